@@ -1,0 +1,234 @@
+Unit interfaces
+===============
+
+The core is split into the units below. Every type named here is defined in
+``bsm_pkg``, and every unit port list is fixed by its module header. This
+chapter gives the timing and the rules behind those ports, so that each unit
+can be built and tested on its own.
+
+Pipeline
+--------
+
+============  =======  ==========================================================
+Stage         Suffix   Work
+============  =======  ==========================================================
+Fetch 1       ``_f1``  Fetch thread choice, PC select, BTB and counter RAM read,
+                       fetch request
+Fetch 2       ``_f2``  Prediction, next PC, redirect of the same thread
+Fetch 3       ``_f3``  Response, predecode, fetch-queue write
+Decode        ``_de``  Dispatch thread choice, up to three instructions decoded
+Rename 1      ``_rn1`` Map reads of both copies, free-list pops, in-group
+                       dependence
+Rename 2      ``_rn2`` SECDED correction, copy comparison, map and checkpoint
+                       writes
+Dispatch      ``_ds``  Reorder buffer, load/store queue and issue-queue writes,
+                       ready-table read
+Issue         ``_is``  Wakeup and select
+Register read ``_rf``  Payload and register read, payload parity check
+Execute       ``_ex``  ALU and branch, address generation, ``_ex1`` to ``_ex4``
+                       for multiplies
+Writeback     ``_wb``  Register write, completion, branch redirect and kill
+Compare       ``_cm1`` Read of each partition's oldest entries
+Retire        ``_cm2`` Retirement, architectural updates, store release
+============  =======  ==========================================================
+
+Front end
+---------
+
+``bsm_fetch`` keeps a fetch queue of ``FQ_DEPTH`` instructions per thread. Its
+outputs ``fq_head_o[t][k]`` are the ``k``-th oldest entries of thread ``t``, valid
+for ``k < fq_count_o[t]``, both driven from flops. ``bsm_thread_select`` chooses
+one thread in ``_de`` and pops up to ``GROUP_WIDTH`` entries with ``fq_pop_i``,
+which takes effect at the clock edge. The chosen entries go to ``bsm_decode`` on
+``de_entry_o`` in the same cycle, and decode registers the micro-ops into
+``_rn1``.
+
+Every control-transfer instruction carries the index of its fetch block in the
+fetch target queue (``ftq_idx``). The queue entry holds the block's prediction
+state: the global history and the return-stack pointer and top at prediction,
+and the counter row read for the prediction. These are the fetch-side part of
+the branch checkpoint. Fetch frees queue entries when the last instruction of
+a block retires, and stops fetching a thread whose queue is full.
+
+A direct jump (``jal``) whose target was not predicted is redirected by fetch in
+``_f3`` from predecode, so a ``jal`` never mispredicts later and needs no
+checkpoint. Conditional branches and ``jalr`` take a checkpoint
+(``needs_ckpt``).
+
+Resource accounting
+-------------------
+
+Groups are never stalled between ``_de`` and ``_ds``: a group chosen in ``_de``
+reaches ``_ds`` three cycles later unless a flush of its thread kills it. Thread
+select therefore checks every resource before it chooses a group. Each owner
+reports a registered free count per thread (reorder buffer, load queue, store
+queue, free list, checkpoints) or an occupancy (issue queues), and thread
+select subtracts what the groups in ``_rn1``, ``_rn2`` and ``_ds`` will still
+take. Free counts may lag a release by a cycle, which only delays a group. A
+group needs, per thread:
+
+- one reorder-buffer entry per micro-op,
+- one load-queue entry per load, one store-queue entry per store, and one
+  load-queue entry per AMO, LR or SC,
+- one physical register per micro-op that writes ``rd`` (not ``x0``),
+- one checkpoint per micro-op with ``needs_ckpt``,
+- one issue-queue entry per micro-op in its queue, within the thread's cap of
+  the configuration and within the queue's free entries.
+
+A group is cut at the first micro-op that does not fit, and at the second
+head-only micro-op. A micro-op with an exception from fetch or decode takes a
+reorder-buffer entry only, and is written complete.
+
+Dispatch
+--------
+
+In ``_ds`` thread select writes the group into the reorder buffer, the load and
+store queues and the issue queues, all of the same thread. The reorder buffer,
+load queue and store queue report the next ``GROUP_WIDTH`` indices of each
+thread's partition (``rob_alloc_idx``, ``lq_alloc_idx``, ``sq_alloc_idx``), and
+the ``k``-th micro-op that needs an entry takes the ``k``-th index. The issue
+queue chooses its own free entries. ALU operations alternate between queues A
+and B to balance them, multiplies, divides and CSR instructions go to queue B,
+and loads, stores and atomics go to queue M. ``FU_SYSTEM`` micro-ops (``ecall``,
+``ebreak``, ``mret``, ``wfi``, ``fence``, ``fence.i``) and micro-ops with an
+exception go to the reorder buffer only, written complete.
+
+A micro-op whose ``hold`` bit is set (rename found a bad register) is not
+dispatched, nor is anything after it in the group, and a recovery flush
+follows.
+
+Issue, wakeup and bypass
+------------------------
+
+Each queue selects the oldest ready entry per port. Queue A has port 0 (ALU 0),
+queue B has port 0 (ALU 1) and port 1 (multiply and divide), queue M has port 0
+(load/store). The issue ports of the core are numbered 0 (ALU 0), 1 (ALU 1), 2
+(multiply and divide) and 3 (load/store), and so are the writeback ports.
+
+The wakeup buses, in the order of ``wakeup_i``, are:
+
+=====  ========================  =============================================
+Bus    Source                    Timing
+=====  ========================  =============================================
+0      Queue A select            Cycle of select, for single-cycle operations
+1      Queue A delayed           Cycle after a load confirm, for operations
+                                 issued on a speculative wakeup
+2      Queue B select            As bus 0
+3      Queue B delayed           As bus 1
+4      Multiply and divide       Multiply: four cycles after its select.
+                                 Divide: the cycle before its writeback
+5      Load/store unit           Load hit: speculative, three cycles after the
+                                 load's select. Miss, forward or atomic: the
+                                 cycle its data arrives, not speculative
+=====  ========================  =============================================
+
+A consumer selected in cycle ``n`` reads its operands in ``n+1`` and executes in
+``n+2``. A producer that broadcasts in cycle ``n`` has its result in the
+writeback stage in ``n+2``, from where the bypass feeds the consumer's execute
+stage. Results written in writeback are visible to a register read in the same
+cycle through the bypass.
+
+A speculative wakeup (load hit) is confirmed or cancelled by ``load_confirm``
+two cycles later, in the cycle in which the consumer selected on it is in
+register read. On a cancel the queue kills that consumer in register read, puts
+its entry back to waiting and clears the ready bit of the load's register in
+every entry. A consumer selected on a speculative operand keeps its queue entry
+until the confirm and does not broadcast at select. On the confirm it
+broadcasts on its queue's delayed bus and frees the entry. The confirm with a
+hit also acts as a wakeup of the load's register for entries that were not yet
+ready. A cancelled load's later data return broadcasts again on bus 5.
+
+A unit never broadcasts a wakeup, writes a register or completes a micro-op
+that a flush or branch kill has removed. The ready table in rename is set by
+non-speculative wakeups and hit confirms, and cleared when the register is
+allocated.
+
+Execution and completion
+------------------------
+
+Writeback ports drive ``wb_t`` into the register file and bypass, and
+completion ports drive ``complete_t`` into the reorder buffer. Completion ports
+are 0 (ALU 0), 1 (ALU 1), 2 (multiply and divide), 3 and 4 (load/store). An ALU
+completes a control transfer with ``next_pc_valid`` and the resolved next PC.
+The reorder buffer otherwise takes ``pc + 4`` as the next PC. A completion with
+an exception carries ``mtval`` in ``value``.
+
+ALU 1 executes CSR instructions. In its execute stage it sends
+``csr_access_t`` to ``bsm_csr``, which returns the old value and an illegal
+flag in the same cycle. The CSR unit keeps the new value pending and writes it
+when the instruction retires (``retire_t.fu == FU_CSR``), so a flush drops it.
+
+Branch resolution and flushes
+-----------------------------
+
+Each ALU drives ``br_resolve_t`` from its writeback stage. ``bsm_redundancy``
+turns the resolutions into flushes and checkpoint releases in the same cycle,
+without a register:
+
+- A mispredict becomes a branch kill ``flush_o[t]`` with ``kind ==
+  FLUSH_BRANCH``, the branch's checkpoint, its ``ftq_idx``, the outcome and the
+  redirect target. When both ALUs mispredict in one thread, the older wins. A
+  branch is older than another when the other's ``br_mask`` has its
+  checkpoint bit set.
+- A correct branch with a checkpoint becomes ``br_clear_o``.
+
+Every holder of a micro-op applies, every cycle and also to what it writes in
+that cycle:
+
+- a branch kill of thread ``t`` and checkpoint ``c``: remove every micro-op of
+  ``t`` whose ``br_mask[c]`` is set. The front end (fetch queue, ``_de``,
+  ``_rn1``, ``_rn2``, ``_ds``) removes every micro-op of ``t``, because all of
+  them are younger than a dispatched branch.
+- a checkpoint release of thread ``t`` and checkpoint ``c``: clear
+  ``br_mask[c]`` of every micro-op of ``t``.
+- a thread flush or recovery flush of thread ``t``: remove every micro-op of
+  ``t`` that has not retired. Committed stores stay.
+
+Flush priority is fatal, recovery flush, thread flush, branch kill, per thread.
+A flush carries ``redirect`` and ``target`` when fetch must restart. A recovery
+flush is not issued while ``performed_pending`` of a thread is set, and starts
+in the cycle after the response arrives.
+
+Retirement
+----------
+
+The reorder buffer retires up to ``GROUP_WIDTH`` instructions per thread per
+cycle on ``retire_o[t]``, oldest in slot 0. In split mode one thread retires
+per cycle, round-robin among threads that can. Retirement is seen in the same
+cycle by rename (committed map, previous mapping freed), the load/store unit
+(store committed, load entry freed), the CSR unit (pending write, ``minstret``)
+and fetch (fetch target queue freed). ``commit_trace_o`` and ``trap_trace_o``
+carry the same events for the bound commit monitor.
+
+An exception, interrupt, ``mret`` or refetch at the head is raised on
+``trap_req_o`` or ``mret_o`` (the CSR unit updates its state at the clock
+edge and returns the vector or ``mepc`` in the same cycle) and on
+``tflush_req_o``, which the redundancy controller turns into a thread flush
+with a redirect. Nothing younger retires in that cycle.
+
+Head-only operations
+--------------------
+
+CSR instructions, atomics, LR, SC, ``fence``, ``fence.i``, ``ecall``,
+``ebreak``, ``mret``, ``wfi`` and every device-region access execute only at
+the head of their partition. The issue queue holds such an entry until its
+``rob_idx`` equals ``rob_head_i`` of its thread, and for a memory operation also
+until ``sq_drained_i`` of its thread is set. A device access is only known
+after address generation, so the load/store unit holds a load or store whose
+address falls in the device region until it is at the head and the thread's
+committed stores are drained.
+
+An atomic, SC or device access is performed once its request is accepted.
+From then on ``performed_pending_o`` of its thread is set until its response
+arrives, its destination is reported on ``pending_preg_o``, no interrupt is
+taken and no flush of that thread is issued. It completes, and retires, with
+its response. ``fence``, ``fence.i``, an atomic or LR with ``aq`` set, and
+every CSR write retire with a refetch of the next instruction, so that no
+younger load has executed before them.
+
+Errors
+------
+
+Each unit reports at most one error per cycle on ``err_t`` to the redundancy
+controller, with the syndrome given in the specification. The controller
+counts, reports and recovers as the specification's error table says.

@@ -1,0 +1,717 @@
+// Boyle-SMT shared definitions
+
+package bsm_pkg;
+
+  // Core sizes
+  //
+  // Every structure size below can be reduced for unit tests and proofs by
+  // compiling with BSM_SMALL defined. The full-size build leaves it undefined.
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned ILEN = 32;
+  localparam int unsigned NUM_THREADS = 2;
+  localparam int unsigned THREAD_W = 1;
+  localparam int unsigned NUM_AREGS = 32;
+  localparam int unsigned AREG_W = 5;
+
+  localparam int unsigned FETCH_BYTES = 16;
+  localparam int unsigned FETCH_DATA_W = 8 * FETCH_BYTES;
+  localparam int unsigned FETCH_INSTRS = FETCH_BYTES / 4;
+  localparam int unsigned FETCH_SLOT_W = $clog2(FETCH_INSTRS);
+  localparam int unsigned IFETCH_MAX_OUTSTANDING = 4;
+  localparam int unsigned IFETCH_MAX_SEQUENTIAL = 3;
+
+  localparam int unsigned GROUP_WIDTH = 3;
+  localparam int unsigned GROUP_CNT_W = 2;
+
+  localparam int unsigned GHIST_W = 12;
+  localparam int unsigned RAS_DEPTH = 8;
+  localparam int unsigned RAS_PTR_W = $clog2(RAS_DEPTH);
+
+  localparam int unsigned NUM_ISSUE_PORTS = 4;
+  localparam int unsigned NUM_RF_READ = 2 * NUM_ISSUE_PORTS;
+  localparam int unsigned NUM_WB_PORTS = 4;
+  localparam int unsigned NUM_IQ_WAKEUP = 2;
+  localparam int unsigned NUM_WAKEUP = 6;
+  localparam int unsigned NUM_COMPLETE = 5;
+
+  localparam int unsigned DMEM_ID_W = 3;
+  localparam int unsigned DMEM_IDS = 1 << DMEM_ID_W;
+  localparam int unsigned DMEM_HIT_LATENCY = 3;
+  localparam int unsigned DMEM_STRB_W = XLEN / 8;
+
+  localparam int unsigned REPLAY_BOUND = 24;
+  localparam int unsigned REPLAY_FAIL_LIMIT = 2;
+  localparam int unsigned WATCHDOG_W = 20;
+  localparam int unsigned WATCHDOG_RESET_LIMIT = 16384;
+
+`ifdef BSM_SMALL
+  localparam int unsigned NUM_PREGS = 80;
+  localparam int unsigned ROB_ENTRIES = 16;
+  localparam int unsigned LQ_ENTRIES = 8;
+  localparam int unsigned SQ_ENTRIES = 4;
+  localparam int unsigned IQ_ENTRIES = 8;
+  localparam int unsigned NUM_CKPTS = 2;
+  localparam int unsigned FQ_DEPTH = 8;
+  localparam int unsigned FTQ_DEPTH = 8;
+  localparam int unsigned BTB_SETS = 16;
+  localparam int unsigned PHT_ROWS = 16;
+`else
+  localparam int unsigned NUM_PREGS = 128;
+  localparam int unsigned ROB_ENTRIES = 96;
+  localparam int unsigned LQ_ENTRIES = 24;
+  localparam int unsigned SQ_ENTRIES = 16;
+  localparam int unsigned IQ_ENTRIES = 16;
+  localparam int unsigned NUM_CKPTS = 6;
+  localparam int unsigned FQ_DEPTH = 16;
+  localparam int unsigned FTQ_DEPTH = 32;
+  localparam int unsigned BTB_SETS = 256;
+  localparam int unsigned PHT_ROWS = 256;
+`endif
+
+  localparam int unsigned PREG_W = $clog2(NUM_PREGS);
+  localparam int unsigned PREG_CNT_W = $clog2(NUM_PREGS + 1);
+  localparam int unsigned ROB_IDX_W = $clog2(ROB_ENTRIES);
+  localparam int unsigned ROB_CNT_W = $clog2(ROB_ENTRIES + 1);
+  localparam int unsigned LQ_IDX_W = $clog2(LQ_ENTRIES);
+  localparam int unsigned LQ_CNT_W = $clog2(LQ_ENTRIES + 1);
+  localparam int unsigned SQ_IDX_W = $clog2(SQ_ENTRIES);
+  localparam int unsigned SQ_CNT_W = $clog2(SQ_ENTRIES + 1);
+  localparam int unsigned IQ_IDX_W = $clog2(IQ_ENTRIES);
+  localparam int unsigned IQ_CNT_W = $clog2(IQ_ENTRIES + 1);
+  localparam int unsigned CKPT_ID_W = $clog2(NUM_CKPTS);
+  localparam int unsigned CKPT_CNT_W = $clog2(NUM_CKPTS + 1);
+  localparam int unsigned FQ_CNT_W = $clog2(FQ_DEPTH + 1);
+  localparam int unsigned FTQ_IDX_W = $clog2(FTQ_DEPTH);
+  localparam int unsigned ICOUNT_W = 8;
+
+  // Two BTB ways of BTB_SETS rows each, one RAM per way
+  localparam int unsigned BTB_WAYS = 2;
+  localparam int unsigned BTB_SET_W = $clog2(BTB_SETS);
+  localparam int unsigned PHT_ROW_W = $clog2(PHT_ROWS);
+  localparam int unsigned PHT_COUNTERS_PER_ROW = 16;
+  localparam int unsigned PHT_ROW_BITS = 2 * PHT_COUNTERS_PER_ROW;
+
+  // SECDED codeword of one map entry: Hamming over PREG_W data bits plus an
+  // overall parity bit, which corrects one flipped bit and detects two
+  localparam int unsigned MAP_CHECK_W = $clog2(PREG_W + $clog2(PREG_W) + 2) + 1;
+  localparam int unsigned MAP_CODE_W = PREG_W + MAP_CHECK_W;
+
+  // Thread configurations
+  typedef enum logic [1:0] {
+    CFG_SPLIT_BOTH = 2'd0,
+    CFG_SPLIT_PARKED = 2'd1,
+    CFG_REDUNDANT = 2'd2
+  } config_e;
+
+  // Per-thread shares of each configuration
+  function automatic logic [ROB_CNT_W-1:0] rob_share(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : ROB_CNT_W'(ROB_ENTRIES);
+    return ROB_CNT_W'(ROB_ENTRIES / 2);
+  endfunction
+
+  function automatic logic [ROB_IDX_W-1:0] rob_base(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED || !thread) return '0;
+    return ROB_IDX_W'(ROB_ENTRIES / 2);
+  endfunction
+
+  function automatic logic [LQ_CNT_W-1:0] lq_share(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : LQ_CNT_W'(LQ_ENTRIES);
+    return LQ_CNT_W'(LQ_ENTRIES / 2);
+  endfunction
+
+  function automatic logic [LQ_IDX_W-1:0] lq_base(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED || !thread) return '0;
+    return LQ_IDX_W'(LQ_ENTRIES / 2);
+  endfunction
+
+  function automatic logic [SQ_CNT_W-1:0] sq_share(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : SQ_CNT_W'(SQ_ENTRIES);
+    return SQ_CNT_W'(SQ_ENTRIES / 2);
+  endfunction
+
+  function automatic logic [SQ_IDX_W-1:0] sq_base(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED || !thread) return '0;
+    return SQ_IDX_W'(SQ_ENTRIES / 2);
+  endfunction
+
+  // Physical registers a thread owns, its 31 architectural ones included
+  function automatic logic [PREG_CNT_W-1:0] preg_share(config_e cfg, logic thread);
+    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : PREG_CNT_W'(NUM_PREGS);
+    return PREG_CNT_W'(NUM_PREGS / 2);
+  endfunction
+
+  function automatic logic [IQ_CNT_W-1:0] iq_cap(config_e cfg, logic thread);
+    case (cfg)
+      CFG_SPLIT_PARKED: return thread ? '0 : IQ_CNT_W'(IQ_ENTRIES);
+      CFG_REDUNDANT: return IQ_CNT_W'(IQ_ENTRIES / 2);
+      default: return IQ_CNT_W'((IQ_ENTRIES * 3) / 4);
+    endcase
+  endfunction
+
+  function automatic logic thread_runs(config_e cfg, logic thread);
+    return !(cfg == CFG_SPLIT_PARKED && thread);
+  endfunction
+
+  // Exception causes (mcause codes)
+  localparam int unsigned CAUSE_W = 6;
+  typedef enum logic [CAUSE_W-1:0] {
+    EXC_INSTR_MISALIGNED = 6'd0,
+    EXC_INSTR_ACCESS = 6'd1,
+    EXC_ILLEGAL = 6'd2,
+    EXC_BREAKPOINT = 6'd3,
+    EXC_LOAD_MISALIGNED = 6'd4,
+    EXC_LOAD_ACCESS = 6'd5,
+    EXC_STORE_MISALIGNED = 6'd6,
+    EXC_STORE_ACCESS = 6'd7,
+    EXC_ECALL_U = 6'd8,
+    EXC_ECALL_M = 6'd11
+  } exc_cause_e;
+
+  localparam logic [CAUSE_W-1:0] IRQ_M_SOFTWARE = 6'd3;
+  localparam logic [CAUSE_W-1:0] IRQ_M_TIMER = 6'd7;
+  localparam logic [CAUSE_W-1:0] IRQ_M_EXTERNAL = 6'd11;
+
+  typedef enum logic {
+    PRIV_U = 1'b0,
+    PRIV_M = 1'b1
+  } priv_e;
+
+  // Functional unit classes
+  typedef enum logic [3:0] {
+    FU_NONE = 4'd0,
+    FU_ALU = 4'd1,
+    FU_BRANCH = 4'd2,
+    FU_MUL = 4'd3,
+    FU_DIV = 4'd4,
+    FU_LOAD = 4'd5,
+    FU_STORE = 4'd6,
+    FU_AMO = 4'd7,
+    FU_CSR = 4'd8,
+    FU_SYSTEM = 4'd9
+  } fu_e;
+
+  typedef enum logic [1:0] {
+    IQ_A = 2'd0,
+    IQ_B = 2'd1,
+    IQ_M = 2'd2,
+    IQ_NONE = 2'd3
+  } iq_sel_e;
+
+  localparam int unsigned NUM_IQS = 3;
+  localparam int unsigned OP_W = 5;
+
+  // ALU operations, W forms are marked by the micro-op's word bit
+  typedef enum logic [OP_W-1:0] {
+    ALU_ADD = 5'd0,
+    ALU_SUB = 5'd1,
+    ALU_SLL = 5'd2,
+    ALU_SLT = 5'd3,
+    ALU_SLTU = 5'd4,
+    ALU_XOR = 5'd5,
+    ALU_SRL = 5'd6,
+    ALU_SRA = 5'd7,
+    ALU_OR = 5'd8,
+    ALU_AND = 5'd9,
+    ALU_LUI = 5'd10
+  } alu_op_e;
+
+  typedef enum logic [OP_W-1:0] {
+    BR_BEQ = 5'd0,
+    BR_BNE = 5'd1,
+    BR_BLT = 5'd4,
+    BR_BGE = 5'd5,
+    BR_BLTU = 5'd6,
+    BR_BGEU = 5'd7,
+    BR_JAL = 5'd8,
+    BR_JALR = 5'd9
+  } br_op_e;
+
+  typedef enum logic [OP_W-1:0] {
+    MD_MUL = 5'd0,
+    MD_MULH = 5'd1,
+    MD_MULHSU = 5'd2,
+    MD_MULHU = 5'd3,
+    MD_DIV = 5'd4,
+    MD_DIVU = 5'd5,
+    MD_REM = 5'd6,
+    MD_REMU = 5'd7
+  } md_op_e;
+
+  // AMO functions, encoded as instruction bits 31:27
+  typedef enum logic [OP_W-1:0] {
+    AMO_ADD = 5'b00000,
+    AMO_SWAP = 5'b00001,
+    AMO_LR = 5'b00010,
+    AMO_SC = 5'b00011,
+    AMO_XOR = 5'b00100,
+    AMO_OR = 5'b01000,
+    AMO_AND = 5'b01100,
+    AMO_MIN = 5'b10000,
+    AMO_MAX = 5'b10100,
+    AMO_MINU = 5'b11000,
+    AMO_MAXU = 5'b11100
+  } amo_op_e;
+
+  // CSR operations, the immediate forms take zimm from the rs1 field
+  typedef enum logic [OP_W-1:0] {
+    CSR_RW = 5'd1,
+    CSR_RS = 5'd2,
+    CSR_RC = 5'd3,
+    CSR_RWI = 5'd5,
+    CSR_RSI = 5'd6,
+    CSR_RCI = 5'd7
+  } csr_op_e;
+
+  // Operations completed at retirement by the reorder buffer
+  typedef enum logic [OP_W-1:0] {
+    SYS_ECALL = 5'd0,
+    SYS_EBREAK = 5'd1,
+    SYS_MRET = 5'd2,
+    SYS_WFI = 5'd3,
+    SYS_FENCE = 5'd4,
+    SYS_FENCE_I = 5'd5
+  } sys_op_e;
+
+  typedef enum logic [1:0] {
+    SIZE_B = 2'd0,
+    SIZE_H = 2'd1,
+    SIZE_W = 2'd2,
+    SIZE_D = 2'd3
+  } mem_size_e;
+
+  // Control transfer kind, as the predictor sees it
+  typedef enum logic [2:0] {
+    CTRL_NONE = 3'd0,
+    CTRL_BRANCH = 3'd1,
+    CTRL_JUMP = 3'd2,
+    CTRL_CALL = 3'd3,
+    CTRL_RETURN = 3'd4,
+    CTRL_INDIRECT = 3'd5
+  } ctrl_kind_e;
+
+  // Fetch queue entry with predecode
+  typedef struct packed {
+    logic [XLEN-1:0] pc;
+    logic [ILEN-1:0] instr;
+    logic            fetch_error;
+    logic            pred_taken;
+    logic [XLEN-1:0] pred_target;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    ctrl_kind_e      ctrl;
+    logic            needs_ckpt;
+    logic            writes_rd;
+    logic            is_load;
+    logic            is_store;
+    iq_sel_e         iq;
+  } fq_entry_t;
+
+  // Decoded micro-op
+  typedef struct packed {
+    logic [XLEN-1:0] pc;
+    logic [ILEN-1:0] instr;
+    fu_e             fu;
+    logic [OP_W-1:0] op;
+    logic            word;
+    iq_sel_e         iq;
+    logic [AREG_W-1:0] rs1;
+    logic [AREG_W-1:0] rs2;
+    logic [AREG_W-1:0] rd;
+    logic            rs1_used;
+    logic            rs2_used;
+    logic            rd_used;
+    logic            src1_pc;
+    logic            src2_imm;
+    logic [31:0]     imm;
+    mem_size_e       mem_size;
+    logic            mem_unsigned;
+    logic            aq;
+    logic            rl;
+    logic            head_only;
+    ctrl_kind_e      ctrl;
+    logic            needs_ckpt;
+    logic            pred_taken;
+    logic [XLEN-1:0] pred_target;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic            exc_valid;
+    exc_cause_e      exc_cause;
+  } uop_t;
+
+  typedef logic [NUM_CKPTS-1:0] br_mask_t;
+
+  // Renamed micro-op as it leaves rename for dispatch
+  typedef struct packed {
+    uop_t            uop;
+    logic            thread;
+    logic [PREG_W-1:0] prs1;
+    logic [PREG_W-1:0] prs2;
+    logic [PREG_W-1:0] prd;
+    logic [PREG_W-1:0] old_prd;
+    logic            prs1_ready;
+    logic            prs2_ready;
+    logic            ckpt_valid;
+    logic [CKPT_ID_W-1:0] ckpt_id;
+    br_mask_t        br_mask;
+    logic            hold;
+  } rn_uop_t;
+
+  // Issue-queue payload, protected by one parity bit in the queue
+  typedef struct packed {
+    logic            thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    fu_e             fu;
+    logic [OP_W-1:0] op;
+    logic            word;
+    logic [PREG_W-1:0] prs1;
+    logic [PREG_W-1:0] prs2;
+    logic [PREG_W-1:0] prd;
+    logic            rs1_used;
+    logic            rs2_used;
+    logic            rd_used;
+    logic            src1_pc;
+    logic            src2_imm;
+    logic [31:0]     imm;
+    logic [XLEN-1:0] pc;
+    ctrl_kind_e      ctrl;
+    logic            pred_taken;
+    logic [XLEN-1:0] pred_target;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic            ckpt_valid;
+    logic [CKPT_ID_W-1:0] ckpt_id;
+    br_mask_t        br_mask;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    mem_size_e       mem_size;
+    logic            mem_unsigned;
+    logic            aq;
+    logic            rl;
+    logic            head_only;
+  } iq_payload_t;
+
+  // Issue-queue write from dispatch
+  typedef struct packed {
+    logic        valid;
+    iq_payload_t payload;
+    logic        prs1_ready;
+    logic        prs2_ready;
+  } iq_write_t;
+
+  // Tag broadcast that wakes waiting operands
+  typedef struct packed {
+    logic        valid;
+    logic [PREG_W-1:0] preg;
+    logic        speculative;
+  } wakeup_t;
+
+  // Load hit confirmation, one cycle after the consumers of a speculative
+  // wakeup were selected
+  typedef struct packed {
+    logic        valid;
+    logic [PREG_W-1:0] preg;
+    logic        hit;
+  } load_confirm_t;
+
+  // Micro-op in register read, then in execute with its operands
+  typedef struct packed {
+    logic        valid;
+    iq_payload_t payload;
+  } issue_t;
+
+  typedef struct packed {
+    logic        valid;
+    iq_payload_t payload;
+    logic [XLEN-1:0] src1;
+    logic [XLEN-1:0] src2;
+  } exec_t;
+
+  // Register write and bypass source
+  typedef struct packed {
+    logic        valid;
+    logic [PREG_W-1:0] prd;
+    logic [XLEN-1:0] value;
+  } wb_t;
+
+  // Reorder-buffer completion
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [XLEN-1:0] value;
+    logic        next_pc_valid;
+    logic [XLEN-1:0] next_pc;
+    logic        exc_valid;
+    exc_cause_e  exc_cause;
+  } complete_t;
+
+  // Branch and jump resolution, registered in writeback
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [XLEN-1:0] pc;
+    ctrl_kind_e  ctrl;
+    logic        taken;
+    logic [XLEN-1:0] target;
+    logic        mispredict;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic        ckpt_valid;
+    logic [CKPT_ID_W-1:0] ckpt_id;
+    br_mask_t    br_mask;
+  } br_resolve_t;
+
+  // Checkpoint release by a correctly predicted branch
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [CKPT_ID_W-1:0] ckpt_id;
+  } br_clear_t;
+
+  typedef enum logic [1:0] {
+    FLUSH_BRANCH = 2'd0,
+    FLUSH_THREAD = 2'd1,
+    FLUSH_RECOVERY = 2'd2
+  } flush_kind_e;
+
+  // Flush of one thread, as broadcast to every unit
+  typedef struct packed {
+    logic        valid;
+    flush_kind_e kind;
+    logic [CKPT_ID_W-1:0] ckpt_id;
+    logic [XLEN-1:0] target;
+    logic        redirect;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic        taken;
+  } flush_t;
+
+  // Thread flush request from retirement
+  typedef enum logic [1:0] {
+    TFLUSH_TRAP = 2'd0,
+    TFLUSH_REFETCH = 2'd1,
+    TFLUSH_MRET = 2'd2
+  } tflush_reason_e;
+
+  typedef struct packed {
+    logic        valid;
+    tflush_reason_e reason;
+    logic [XLEN-1:0] target;
+  } tflush_req_t;
+
+  // Dispatch write into the reorder buffer
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [XLEN-1:0] pc;
+    logic [ILEN-1:0] instr;
+    fu_e         fu;
+    logic [OP_W-1:0] op;
+    logic        rd_used;
+    logic [AREG_W-1:0] rd;
+    logic [PREG_W-1:0] prd;
+    logic [PREG_W-1:0] old_prd;
+    logic        is_load;
+    logic        is_store;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic        head_only;
+    logic        complete;
+    logic        exc_valid;
+    exc_cause_e  exc_cause;
+    br_mask_t    br_mask;
+  } rob_dispatch_t;
+
+  // Dispatch write into the load or store queue
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic        is_load;
+    logic        is_store;
+    logic        is_amo;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    mem_size_e   mem_size;
+    br_mask_t    br_mask;
+  } lsu_dispatch_t;
+
+  // Oldest not yet retired store of a thread, for the trace and comparator
+  typedef struct packed {
+    logic        valid;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic        addr_valid;
+    logic [XLEN-1:0] addr;
+    mem_size_e   size;
+    logic [XLEN-1:0] data;
+  } store_view_t;
+
+  // Retirement of one instruction
+  typedef struct packed {
+    logic        valid;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [XLEN-1:0] pc;
+    logic [ILEN-1:0] instr;
+    logic [XLEN-1:0] next_pc;
+    logic        rd_used;
+    logic [AREG_W-1:0] rd;
+    logic [PREG_W-1:0] prd;
+    logic [PREG_W-1:0] old_prd;
+    logic [XLEN-1:0] value;
+    logic        is_load;
+    logic        is_store;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    fu_e         fu;
+    logic [OP_W-1:0] op;
+  } retire_t;
+
+  // Trap taken at retirement
+  typedef struct packed {
+    logic        valid;
+    logic        interrupt;
+    logic [CAUSE_W-1:0] cause;
+    logic [XLEN-1:0] epc;
+    logic [XLEN-1:0] tval;
+  } trap_req_t;
+
+  // Architectural commit trace, observed by the bound commit monitor
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [XLEN-1:0] pc;
+    logic [ILEN-1:0] instr;
+    logic        rd_we;
+    logic [AREG_W-1:0] rd;
+    logic [XLEN-1:0] rd_value;
+    logic        store;
+    logic [XLEN-1:0] store_addr;
+    mem_size_e   store_size;
+    logic [XLEN-1:0] store_data;
+  } commit_trace_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic        interrupt;
+    logic [CAUSE_W-1:0] cause;
+    logic [XLEN-1:0] epc;
+    logic [XLEN-1:0] tval;
+  } trap_trace_t;
+
+  // CSR instruction from ALU 1 in execute
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    csr_op_e     op;
+    logic [11:0] addr;
+    logic [XLEN-1:0] operand;
+    logic        writes;
+  } csr_access_t;
+
+  typedef struct packed {
+    logic [XLEN-1:0] rdata;
+    logic        illegal;
+  } csr_result_t;
+
+  // Data port operations
+  typedef enum logic [2:0] {
+    DOP_LOAD = 3'd0,
+    DOP_STORE = 3'd1,
+    DOP_AMO = 3'd2,
+    DOP_LR = 3'd3,
+    DOP_SC = 3'd4
+  } dmem_op_e;
+
+  // Error reports to the redundancy controller
+  typedef enum logic [3:0] {
+    ERR_NONE = 4'd0,
+    ERR_MAP_CORRECTED = 4'd1,
+    ERR_MAP_SPECULATIVE = 4'd2,
+    ERR_MAP_COMMITTED = 4'd3,
+    ERR_FREELIST = 4'd4,
+    ERR_ALLOCATION = 4'd5,
+    ERR_ROB_PARITY = 4'd6,
+    ERR_RETIRE_PC = 4'd7,
+    ERR_IQ_PARITY = 4'd8,
+    ERR_STORE_RESPONSE = 4'd9,
+    ERR_DIVERGENCE = 4'd10,
+    ERR_WATCHDOG = 4'd11,
+    ERR_STORE_RELEASE = 4'd12
+  } err_kind_e;
+
+  localparam int unsigned SYNDROME_W = 16;
+
+  typedef struct packed {
+    logic        valid;
+    err_kind_e   kind;
+    logic        thread;
+    logic [SYNDROME_W-1:0] syndrome;
+  } err_t;
+
+  // Event classes on the fault report port
+  typedef enum logic [1:0] {
+    EVENT_CORRECTED = 2'd0,
+    EVENT_RECOVERY = 2'd1,
+    EVENT_REPLAY = 2'd2,
+    EVENT_STORE_ERROR = 2'd3
+  } event_class_e;
+
+  // APB register map, byte addresses
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_MODE = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_SYNDROME = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_FATAL_CAUSE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_FATAL_PC_LO = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_FATAL_PC_HI = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CORRECTED = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RECOVERY = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_REPLAY = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_WATCHDOG = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_LO = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_BASE_HI = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_LO = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_MASK_HI = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_T1_VECTOR_LO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_T1_VECTOR_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_STORE_ERR_LO = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_STORE_ERR_HI = 12'h04C;
+
+  localparam logic [APB_DATA_W-1:0] BSM_ID_VALUE = 32'h4253_4d01;
+  localparam logic [XLEN-1:0] DEV_BASE_RESET = 64'h0000_0000_1000_0000;
+  localparam logic [XLEN-1:0] DEV_MASK_RESET = 64'hffff_ffff_ffff_f000;
+  localparam logic [XLEN-1:0] T1_VECTOR_RESET = 64'h0000_0000_8000_0000;
+
+  // MODE register fields
+  localparam int unsigned MODE_REDUNDANT_BIT = 0;
+  localparam int unsigned MODE_T1_RUN_BIT = 1;
+
+  // STATUS register fields
+  localparam int unsigned STATUS_REDUNDANT_BIT = 0;
+  localparam int unsigned STATUS_T1_RUN_BIT = 1;
+  localparam int unsigned STATUS_SWITCHING_BIT = 2;
+  localparam int unsigned STATUS_FATAL_BIT = 3;
+  localparam int unsigned STATUS_REBUILD_BIT = 4;
+
+  // Ordering-violation mark on an executed load
+  typedef struct packed {
+    logic        valid;
+    logic        thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+  } refetch_t;
+
+  // Destination of an access that was performed and still waits for data
+  typedef struct packed {
+    logic        valid;
+    logic [PREG_W-1:0] preg;
+  } pending_preg_t;
+
+  // Parity over a packed value
+  function automatic logic parity_of(logic [1023:0] value);
+    return ^value;
+  endfunction
+
+endpackage
