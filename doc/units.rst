@@ -111,26 +111,32 @@ The wakeup buses, in the order of ``wakeup_i``, are:
 Bus    Source                    Timing
 =====  ========================  =============================================
 0      Queue A select            Cycle of select, for single-cycle operations
-1      Queue A delayed           Cycle after a load confirm, for operations
-                                 issued on a speculative wakeup
+1      Queue A delayed           Cycle of a load hit confirm, for operations
+                                 selected on its speculative wakeup
 2      Queue B select            As bus 0
 3      Queue B delayed           As bus 1
-4      Multiply and divide       Multiply: four cycles after its select.
-                                 Divide: the cycle before its writeback
+4      Multiply and divide       Multiply: three cycles after its select.
+                                 Divide: between three cycles and one cycle
+                                 before its writeback
 5      Load/store unit           Load hit: speculative, three cycles after the
                                  load's select. Miss, forward or atomic: the
                                  cycle its data arrives, not speculative
 =====  ========================  =============================================
 
-A consumer selected in cycle ``n`` reads its operands in ``n+1`` and executes in
-``n+2``. A producer that broadcasts in cycle ``n`` has its result in the
-writeback stage in ``n+2``, from where the bypass feeds the consumer's execute
-stage. Results written in writeback are visible to a register read in the same
-cycle through the bypass.
+The rule behind the table: a consumer woken in cycle ``c`` can be selected in
+``c+1``, reads its operands in ``c+2`` and executes in ``c+3``. Its producer's
+result must be on a writeback bus in ``c+3`` or earlier. The bypass forwards a
+writeback bus into the execute stage in the same cycle, and a register write
+into a register read in the same cycle. An ALU operation selected in ``n``
+executes in ``n+2`` and is on its writeback bus in ``n+3``, so a dependent ALU
+operation is selected in ``n+1``. A multiply selected in ``n`` is in ``_ex1`` to
+``_ex4`` in ``n+2`` to ``n+5`` and on its writeback bus in ``n+6``. A load
+selected in ``n`` sends its request in ``n+2``. On a hit the response arrives in
+``n+5`` and the data is on the load/store writeback bus in ``n+6``.
 
 A speculative wakeup (load hit) is confirmed or cancelled by ``load_confirm``
-two cycles later, in the cycle in which the consumer selected on it is in
-register read. On a cancel the queue kills that consumer in register read, puts
+two cycles later (``n+5`` for a load selected in ``n``), in the cycle in which
+the consumer selected on it is in register read. On a cancel the queue kills that consumer in register read, puts
 its entry back to waiting and clears the ready bit of the load's register in
 every entry. A consumer selected on a speculative operand keeps its queue entry
 until the confirm and does not broadcast at select. On the confirm it
@@ -146,6 +152,11 @@ allocated.
 Execution and completion
 ------------------------
 
+Decode clears ``rs1_used`` and ``rs2_used`` for ``x0`` and for operands that an
+instruction does not read, and ``rd_used`` for ``rd == x0``. The bypass gives 0
+for an unused source, and the execution unit then picks the PC or the
+immediate where ``src1_pc`` or ``src2_imm`` is set.
+
 Writeback ports drive ``wb_t`` into the register file and bypass, and
 completion ports drive ``complete_t`` into the reorder buffer. Completion ports
 are 0 (ALU 0), 1 (ALU 1), 2 (multiply and divide), 3 and 4 (load/store). An ALU
@@ -153,7 +164,9 @@ completes a control transfer with ``next_pc_valid`` and the resolved next PC.
 The reorder buffer otherwise takes ``pc + 4`` as the next PC. A completion with
 an exception carries ``mtval`` in ``value``.
 
-ALU 1 executes CSR instructions. In its execute stage it sends
+ALU 1 executes CSR instructions. Decode places the CSR address in
+``imm[11:0]`` and, for the immediate forms, ``zimm`` in ``imm[16:12]``. In its
+execute stage it sends
 ``csr_access_t`` to ``bsm_csr``, which returns the old value and an illegal
 flag in the same cycle. The CSR unit keeps the new value pending and writes it
 when the instruction retires (``retire_t.fu == FU_CSR``), so a flush drops it.
@@ -200,6 +213,10 @@ cycle by rename (committed map, previous mapping freed), the load/store unit
 and fetch (fetch target queue freed). ``commit_trace_o`` and ``trap_trace_o``
 carry the same events for the bound commit monitor.
 
+At most one store retires per thread per cycle, so ``store_view_i`` of the
+thread describes it. An instruction that traps does not retire and is not on
+the commit trace. Its trap is on the trap trace.
+
 An exception, interrupt, ``mret`` or refetch at the head is raised on
 ``trap_req_o`` or ``mret_o`` (the CSR unit updates its state at the clock
 edge and returns the vector or ``mepc`` in the same cycle) and on
@@ -223,8 +240,11 @@ From then on ``performed_pending_o`` of its thread is set until its response
 arrives, its destination is reported on ``pending_preg_o``, no interrupt is
 taken and no flush of that thread is issued. It completes, and retires, with
 its response. ``fence``, ``fence.i``, an atomic or LR with ``aq`` set, and
-every CSR write retire with a refetch of the next instruction, so that no
-younger load has executed before them.
+every CSR instruction, SC and ``mret`` retire with a thread flush that
+refetches the next instruction, so that no younger instruction has executed
+before them. ``wfi`` in U mode is an illegal instruction. In M mode it waits at
+the head until an interrupt is pending in ``mip`` and enabled in ``mie``,
+whatever ``mstatus.MIE`` says, and then retires.
 
 Errors
 ------

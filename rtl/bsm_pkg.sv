@@ -568,7 +568,7 @@ package bsm_pkg;
   // Trap taken at retirement
   typedef struct packed {
     logic        valid;
-    logic        interrupt;
+    logic        is_interrupt;
     logic [CAUSE_W-1:0] cause;
     logic [XLEN-1:0] epc;
     logic [XLEN-1:0] tval;
@@ -592,7 +592,7 @@ package bsm_pkg;
   typedef struct packed {
     logic        valid;
     logic        thread;
-    logic        interrupt;
+    logic        is_interrupt;
     logic [CAUSE_W-1:0] cause;
     logic [XLEN-1:0] epc;
     logic [XLEN-1:0] tval;
@@ -709,9 +709,5 @@ package bsm_pkg;
     logic [PREG_W-1:0] preg;
   } pending_preg_t;
 
-  // Parity over a packed value
-  function automatic logic parity_of(logic [1023:0] value);
-    return ^value;
-  endfunction
 
 endpackage
