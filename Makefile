@@ -1,0 +1,53 @@
+# Boyle-SMT build and test targets
+
+include tools/tools.mk
+
+RTL_F     := rtl/bsm_core.f
+TOP       := bsm_core
+BUILD     := build
+SEED      ?= 1
+UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+
+export SIM SIM_TOP SIM_SEED VERILATOR
+
+.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests mutants model synth clean
+
+all: ci
+
+ci: lint elab test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator on $(RTL_F)"
+	$(LINT_VERILATOR) rtl/bsm_lint.vlt -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	@echo "lint: slang on $(RTL_F)"
+	$(LINT_SLANG) -f $(RTL_F) --top $(TOP)
+
+# Check the elaborated design for latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP)"
+	$(ELAB_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	@grep -E "^(Warning|ERROR)" $(BUILD)/elab/elab.log || echo "elab: no findings"
+
+# Unit tests, top-level tests and the mutants of units whose tests pass
+test: unit-tests test-top mutants
+
+unit-tests:
+	@bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
+
+mutants:
+	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv dv/mutants/ci_units.txt
+
+# Protocol models, outside CI
+model:
+	@bash dv/murphi/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
+
+-include dv/top.mk

@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Run unit testbenches and summarize
+set -u
+out=$1
+seed=$2
+shift 2
+mkdir -p "$out"
+passed=0
+failed=0
+for unit in "$@"; do
+  log="$out/$unit.log"
+  echo "unit: $unit (seed $seed)"
+  # Run from the repository root so file lists resolve
+  if $SIM -f "dv/unit/$unit/files.f" $SIM_TOP "tb_$unit" $SIM_SEED "$seed" "+SEED=$seed" >"$log" 2>&1 \
+    && grep -Eq '^[0-9]+ passed, 0 failed' "$log"; then
+    echo "unit: $unit passed ($(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1))"
+    passed=$((passed + 1))
+  else
+    echo "unit: $unit FAILED, last lines of $log:"
+    tail -n 15 "$log"
+    failed=$((failed + 1))
+  fi
+done
+echo "units: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
