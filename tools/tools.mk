@@ -1,0 +1,20 @@
+# Tool commands, included by the Makefile
+
+# Simulation
+SIM            ?= poppy sim
+SIM_TOP        ?= --top
+SIM_SEED       ?= --seed
+SIM_DEFINE     ?= -D
+
+# Lint
+VERILATOR      ?= verilator
+LINT_VERILATOR ?= $(VERILATOR) --lint-only -Wall -Wno-MULTITOP
+LINT_SLANG     ?= slang --strict-driver-checking
+
+# Elaboration check for latches, loops and bad drivers
+ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
+
+# Synthesis, layout and equivalence
+SYNTH          ?= gatesyn
+PNR            ?= laypnr
+EQUIV          ?= eqcheck
