@@ -18,3 +18,6 @@ ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
 SYNTH          ?= gatesyn
 PNR            ?= laypnr
 EQUIV          ?= eqcheck
+
+# Lines of the elaboration log that are findings
+ELAB_FINDINGS  ?= grep -E "^(Warning|ERROR)"
