@@ -32,7 +32,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP)"
 	$(ELAB_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
-	@grep -E "^(Warning|ERROR)" $(BUILD)/elab/elab.log || echo "elab: no findings"
+	@$(ELAB_FINDINGS) $(BUILD)/elab/elab.log || echo "elab: no findings"
 
 # Unit tests, top-level tests and the mutants of units whose tests pass
 test: unit-tests test-top mutants
