@@ -16,7 +16,7 @@ for model in dv/murphi/*.m; do
   fi
   # A model that runs past five minutes has to be cut down
   if timeout 300 "$out/$name" >"$out/$name.log" 2>&1 && grep -q "No error found" "$out/$name.log"; then
-    echo "model: $name $(grep -E '[0-9]+ states' "$out/$name.log" | tr -s ' \t' ' ')"
+    echo "model: $name $(grep -E 'states, [0-9]+ rules fired' "$out/$name.log" | tail -n 1 | tr -s ' \t' ' ')"
     passed=$((passed + 1))
   else
     echo "model: $name FAILED, see $out/$name.log"
