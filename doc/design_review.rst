@@ -1,0 +1,184 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults below, each with its failing case. A second reading of
+the plan added the cases R2-1 to R2-6. The table gives the fix that the
+specification now contains and the test or run that covers it. "Not yet
+covered" means that the covering test has not landed, and such a row is also
+on the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 8 30 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OP-1
+     - One thread retiring every cycle: the compare stage read the same head
+       entries again while retirement moved the head, so a group retired twice
+       and freed its previous registers twice.
+     - High
+     - The compare stage reads at a look-ahead pointer that assumes full
+       retirement and rereads with one bubble otherwise.
+     - ``dv/unit/rob`` three-wide retirement, top-level back-to-back
+       retirement program, ownership assertion in the rename checker
+   * - OP-2
+     - A pair asleep in ``wfi`` retired nothing, the watchdog fired three
+       times at one PC and the core stopped with a fatal fault.
+     - High
+     - The watchdog does not count cycles in which the oldest instruction is
+       a waiting ``wfi``.
+     - ``dv/unit/redundancy`` watchdog with WFI, top-level long WFI program
+   * - OP-3
+     - ``sw`` then ``amoadd`` to one address: the AMO reached memory while the
+       retired store still sat in the store queue and read the old value.
+     - High
+     - Head-only memory operations wait until every committed store of their
+       thread has been accepted.
+     - Top-level store-then-AMO, LR and fence programs with the data port
+       stalling
+   * - OP-4
+     - Both copies of an AMO sit in queue M, which issues one operation per
+       cycle, so requiring both in one cycle deadlocked the first atomic in
+       redundant mode.
+     - High
+     - Pair operations: the first copy waits in its unit, the second is
+       compared with it, the operation is done once and written to both.
+     - Not yet covered (redundant mode is not built)
+   * - OP-5
+     - Only one copy issued a load ahead of an older store with an unknown
+       address, so its refetch made the pair disagree on every replay and the
+       run ended fatal.
+     - High
+     - Refetch marks are handled in each copy by a thread flush of that copy
+       before comparison.
+     - Not yet covered (redundant mode is not built)
+   * - ER-1
+     - An interrupt or recovery flush after an AMO's request was accepted
+       removed the AMO, and it ran a second time after the handler.
+     - High
+     - An accepted AMO, SC or device access cannot be flushed, no interrupt
+       is taken while its response is outstanding, and it retires with its
+       response.
+     - Top-level interrupt during an AMO miss, memory checked for one update
+   * - ER-2
+     - A flipped speculative free-list pointer handed out a register holding
+       a committed value, the pair agreed on the corrupted state and every
+       replay diverged.
+     - High
+     - Parity on free-list entries, pointers and their checkpoint copies, and
+       an allocated bit per register checked at every pop and free.
+     - ``dv/unit/rename`` pointer and entry upsets, ownership assertion
+   * - ER-3
+     - A corrected map entry was written back a cycle after rename had
+       written a newer mapping to it, which undid the newer mapping.
+     - High
+     - The write-back is cancelled when rename, a restore or a flush writes
+       the entry first.
+     - ``dv/unit/rename`` scrub racing a rename write
+   * - ER-4
+     - Each copy read an interrupt controller's claim register, so the copies
+       disagreed and a claim was lost. Replays and wrong-path loads repeat such
+       reads too.
+     - High
+     - A device region whose accesses execute at the head, are never
+       speculative and are sent once.
+     - Top-level read-to-clear register program
+   * - ER-5
+     - Finishing a mode switch after a replay re-ran the divergent pair on
+       one thread unchecked, and waiting for the drain broke the replay bound.
+     - Medium
+     - The replay runs in the current mode within the bound, the switch stays
+       pending, and the drain starts again once the pair has retired.
+     - Not yet covered (mode switching is not built)
+   * - BU-1
+     - Estimates gave a redundant pair 46% of single-thread throughput on
+       matrix multiply, short of the 65% target.
+     - High
+     - Speculative load wakeup and a data model whose misses merge. The ratio
+       is measured on every kernel once redundant mode runs.
+     - Not yet covered (redundant mode is not built)
+   * - BU-2
+     - Waking load consumers on data return gave a six-cycle load-to-use
+       path and about 1.35 IPC for a list walk paired with CRC.
+     - Medium
+     - The request leaves from the address stage with the store-queue search
+       in parallel, and consumers wake speculatively for a hit (four
+       cycles).
+     - ``dv/unit/issue_queue`` speculative wakeup and cancel,
+       ``dv/unit/lsu`` hit timing, ``make ipc``
+   * - BU-3
+     - Checking payload parity before select put about 22 logic levels in the
+       wakeup-select loop.
+     - Medium
+     - The parity error is registered per entry and the issued payload is
+       checked again in register read.
+     - ``dv/unit/issue_queue`` parity blocking, synthesis timing of the queue
+       not yet run
+   * - BU-4
+     - With four sequential fetch requests outstanding and a 30-cycle miss,
+       a restart request could not leave within the replay bound.
+     - Medium
+     - At most three sequential requests are outstanding, so a redirect
+       always has a slot, and the bound counts the restart request being
+       valid on the port.
+     - ``dv/unit/fetch`` outstanding limit, top-level recovery bound check
+   * - BU-5
+     - Two thousand separate upset runs would take most of an hour.
+     - Medium
+     - Many upsets per long simulation, checked at retirement boundaries and
+       sharded across cores.
+     - Not yet covered (the upset campaign is not built)
+   * - R2-1
+     - A device load retired when its request was accepted. A younger
+       instruction freed its register, which was reallocated and then
+       overwritten by the late response. An error response could no longer
+       be precise.
+     - High
+     - An accepted AMO, SC or device access completes and retires with its
+       response, and nothing younger of its thread retires before it.
+     - Top-level device read with a long response, and device error response
+   * - R2-2
+     - A transient made one copy of a branch taken. The pair agreed on every
+       compared field and retired with two different next PCs, so both
+       replays failed and the core stopped.
+     - High
+     - The comparator also compares each pair's next PC, so a control
+       transfer retires only when both copies agree on its outcome.
+     - Not yet covered (the comparator is not built)
+   * - R2-3
+     - ``lw flag; fence; lw data`` with the second load executed early and
+       kept stale data after another hart's stores.
+     - High
+     - ``fence``, ``fence.i``, AMOs and LR with acquire retire with a
+       refetch of the next instruction, and a load that executes after a
+       younger load to overlapping bytes marks the younger one for refetch.
+     - Top-level message-passing program across the two harts
+   * - R2-4
+     - A mode-switch drain waited for a thread asleep in ``wfi`` and for
+       redundant entries without partners, so it never ended.
+     - High
+     - The drain stops retirement at a boundary, flushes every unretired
+       instruction of both threads, and waits only for committed stores and
+       outstanding data requests.
+     - Not yet covered (mode switching is not built)
+   * - R2-5
+     - An upset in thread 0's store-queue entry after the pair agreed sent a
+       value that the copies never agreed on.
+     - High
+     - At release, thread 0's entry is compared with thread 1's retained
+       copy. A mismatch blocks the store and stops the core with a fatal
+       fault.
+     - Not yet covered (redundant mode is not built)
+   * - R2-6
+     - Another master wrote a reserved lock location, and SC still succeeded
+       because only the core tracked the reservation.
+     - High
+     - LR and SC are operations of the data port, and the memory system
+       decides the SC result.
+     - ``dv/unit/lsu`` LR and SC, top-level reservation program

@@ -1,0 +1,213 @@
+Interface
+=========
+
+This chapter specifies what is seen at the ports and registers of
+``bsm_core``, fully enough to verify the core from them. Types and encodings
+named here are defined in ``bsm_pkg``.
+
+Clock and reset
+---------------
+
+The core has one clock, ``clk_i``, and one asynchronous active-low reset,
+``rst_ni``, which the SoC must release synchronously to ``clk_i``. The APB
+slave runs on ``clk_i``. While ``rst_ni`` is low, no port accepts or starts a
+transfer: ``ifetch_req_valid_o``, ``dmem_req_valid_o``, ``pready_o``,
+``pslverr_o``, ``fault_event_valid_o`` and ``fault_fatal_o`` are low,
+``fault_fatal_n_o`` is high and ``mode_redundant_o`` is low. The first fetch
+request may appear in the first cycle after reset ends, and the APB slave
+accepts an access from that cycle on.
+
+After reset both threads run in split mode, in M mode, from their boot
+addresses. The values of the architectural registers ``x1`` to ``x31`` after
+reset are not defined, so software must write a register before it reads it.
+
+Ports
+-----
+
+=========================  =====  =====  ==========================================
+Port                       Dir    Width  Description
+=========================  =====  =====  ==========================================
+``clk_i``                  in     1      Core clock
+``rst_ni``                 in     1      Asynchronous reset, active low
+``ifetch_req_valid_o``     out    1      Fetch request valid
+``ifetch_req_ready_i``     in     1      Fetch request accepted
+``ifetch_req_addr_o``      out    64     Fetch address, 16-byte aligned
+``ifetch_rsp_valid_i``     in     1      Fetch response valid
+``ifetch_rsp_data_i``      in     128    Four instructions, lowest address in bits
+                                         31:0
+``ifetch_rsp_error_i``     in     1      Fetch access error
+``dmem_req_valid_o``       out    1      Data request valid
+``dmem_req_ready_i``       in     1      Data request accepted
+``dmem_req_id_o``          out    3      Request identifier
+``dmem_req_op_o``          out    3      ``dmem_op_e``: load, store, AMO, LR, SC
+``dmem_req_amo_o``         out    5      ``amo_op_e`` of an AMO
+``dmem_req_hart_o``        out    1      Issuing hart
+``dmem_req_device_o``      out    1      Access to the device region
+``dmem_req_addr_o``        out    64     Byte address
+``dmem_req_size_o``        out    2      ``mem_size_e``: 1, 2, 4 or 8 bytes
+``dmem_req_wdata_o``       out    64     Store or AMO data, lane-aligned
+``dmem_req_strb_o``        out    8      Byte strobes, lane-aligned
+``dmem_rsp_valid_i``       in     1      Data response valid
+``dmem_rsp_id_i``          in     3      Identifier of the answered request
+``dmem_rsp_rdata_i``       in     64     Load data, lane-aligned
+``dmem_rsp_error_i``       in     1      Data access error
+``irq_timer_i``            in     2      Timer interrupt per thread, level
+``irq_software_i``         in     2      Software interrupt per thread, level
+``irq_external_i``         in     2      External interrupt per thread, level
+``boot_addr_i``            in     2x64   Boot address per thread
+``fault_fatal_o``          out    1      Fatal fault, latched until reset
+``fault_fatal_n_o``        out    1      Complement of ``fault_fatal_o``
+``fault_event_valid_o``    out    1      One-cycle event pulse
+``fault_event_class_o``    out    2      ``event_class_e`` of the event
+``mode_redundant_o``       out    1      Redundant mode in effect
+``psel_i`` to ``pprot_i``  in     \-     APB4 request
+``prdata_o``               out    32     APB read data
+``pready_o``               out    1      APB ready
+``pslverr_o``              out    1      APB error
+=========================  =====  =====  ==========================================
+
+Instruction fetch
+-----------------
+
+A request is transferred in a cycle in which ``ifetch_req_valid_o`` and
+``ifetch_req_ready_i`` are both high. The core holds the address stable while
+valid is high and ready is low, but it may withdraw a request that has not
+been accepted when a redirect makes it useless. Responses return in request
+order, one per accepted request, with ``ifetch_rsp_valid_i`` for one cycle.
+The core accepts a response in every cycle. The core keeps at most four
+requests outstanding, and at most three of them for sequential fetch, so
+that a redirect always has a free slot. A response with
+``ifetch_rsp_error_i`` set gives an instruction access fault on each
+instruction of the block that the core executes.
+
+Data port
+---------
+
+A request is transferred in a cycle in which ``dmem_req_valid_o`` and
+``dmem_req_ready_i`` are both high, and its fields are held while it waits.
+Every request gets exactly one response, identified by ``dmem_rsp_id_i``, in
+any order. The core accepts a response in every cycle and never reuses an
+identifier until its response has arrived, so at most eight requests are
+outstanding. A hit must respond exactly three cycles after acceptance (the
+core times its load wakeup to it). Any later response is treated as a miss.
+
+Data is lane-aligned: byte ``i`` of ``dmem_req_wdata_o``,
+``dmem_req_strb_o`` and ``dmem_rsp_rdata_i`` belongs to address
+``(addr & ~7) + i``. A load response carries the whole doubleword. Accesses
+are naturally aligned, because the core raises a misaligned exception
+otherwise.
+
+======  ===============================================  ======================
+Op      Memory action                                    Response data
+======  ===============================================  ======================
+LOAD    Read                                             Doubleword
+STORE   Write the strobed bytes                          Not used
+AMO     Read, apply ``dmem_req_amo_o`` with the strobed  Old value
+        bytes of ``wdata``, write
+LR      Read, set the hart's reservation on the          Doubleword
+        doubleword
+SC      Write if the hart holds a reservation on the     0 on success, 1 on
+        doubleword, then clear the reservation           failure
+======  ===============================================  ======================
+
+Requests that meet on one address take effect in the order of acceptance: a
+load accepted after a store to the same bytes returns the stored data,
+whatever the order of their responses. The memory system keeps one
+reservation per hart and clears it when another hart or another master
+writes to the reserved doubleword. The core keeps a reservation of its own
+as well, cleared by every flush, trap and mode switch and by a store of the
+other thread to the doubleword, and fails an SC without a request when its
+own reservation is gone.
+
+Requests to the device region (``DEV_BASE`` and ``DEV_MASK``) carry
+``dmem_req_device_o``. They are sent only for instructions that will retire,
+once per access, and in program order with the other accesses of their
+thread. An AMO, SC or device access is sent only when it is the oldest
+instruction of its thread and every older store of the thread has been
+accepted. Stores leave after retirement, in program order per thread.
+
+An error response to a load, LR, AMO or SC gives a precise access fault on
+that instruction. A store's error response arrives after the store has
+retired, so it is reported as an event of class ``EVENT_STORE_ERROR`` with
+the address in ``STORE_ERR_LO`` and ``STORE_ERR_HI``.
+
+Interrupts
+----------
+
+Each interrupt input is synchronized by two flops before it is seen in
+``mip``, so it may come from another clock domain. Inputs are level
+sensitive: software must clear the source. An interrupt is taken at an
+instruction boundary when it is pending in ``mip``, enabled in ``mie`` and
+globally enabled (``mstatus.MIE`` in M mode, always in U mode). External has
+priority over software, and software over timer. No interrupt is taken while
+an AMO, SC or device access of the thread waits for its response.
+
+Fault report
+------------
+
+``fault_fatal_o`` rises, and ``fault_fatal_n_o`` falls, in the cycle in which
+the core stops after a fatal fault. Both hold until reset. Every other
+observable detection raises ``fault_event_valid_o`` for one cycle with its
+class.
+
+==================  ==========================================================
+Class               Raised for
+==================  ==========================================================
+``CORRECTED``       A map-table entry corrected in line
+``RECOVERY``        A recovery flush after a detected error
+``REPLAY``          A recovery flush after a divergence of the redundant pair
+``STORE_ERROR``     An error response to a retired store
+==================  ==========================================================
+
+When two events meet in one cycle, the pulse carries the later class in the
+table and both are counted in the counter registers.
+
+APB registers
+-------------
+
+The APB slave has no wait states: ``pready_o`` is high in every access phase.
+``pslverr_o`` is raised with ``pready_o`` for an unmapped address, a write to
+a read-only register and a refused write. A refused write changes nothing.
+``pstrb_i`` selects the bytes written. ``pprot_i`` is ignored.
+
+=======  ==================  ======  ===============  ====================================
+Offset   Name                Access  Reset            Content
+=======  ==================  ======  ===============  ====================================
+0x000    ``ID``              RO      0x4253_4D01      Block identification
+0x004    ``MODE``            RW      0x2              Requested configuration: bit 0
+                                                      redundant, bit 1 thread 1 runs
+0x008    ``STATUS``          RO      \-               Bit 0 redundant, bit 1 thread 1
+                                                      runs, bit 2 switch in progress,
+                                                      bit 3 fatal, bit 4 rebuild busy
+0x00C    ``ERR_STATUS``      W1C     0                One sticky bit per ``err_kind_e``
+0x010    ``ERR_SYNDROME``    RO      0                Last error: bits 3:0 kind, bit 4
+                                                      thread, bits 31:16 syndrome
+0x014    ``FATAL_CAUSE``     RO      0                ``err_kind_e`` of the fatal fault
+0x018    ``FATAL_PC_LO``     RO      0                PC of the fatal fault, bits 31:0
+0x01C    ``FATAL_PC_HI``     RO      0                PC of the fatal fault, bits 63:32
+0x020    ``CNT_CORRECTED``   RO      0                Corrected map entries, saturating
+0x024    ``CNT_RECOVERY``    RO      0                Recovery flushes, saturating
+0x028    ``CNT_REPLAY``      RO      0                Replays after divergence,
+                                                      saturating
+0x02C    ``WATCHDOG``        RW      16384            Retirement watchdog limit in
+                                                      cycles, 0 disables it
+0x030    ``DEV_BASE_LO``     RW      0x1000_0000      Device region base, bits 31:0
+0x034    ``DEV_BASE_HI``     RW      0                Device region base, bits 63:32
+0x038    ``DEV_MASK_LO``     RW      0xFFFF_F000      Device region mask, bits 31:0
+0x03C    ``DEV_MASK_HI``     RW      0xFFFF_FFFF      Device region mask, bits 63:32
+0x040    ``T1_VECTOR_LO``    RW      0x8000_0000      Thread 1 start address, bits 31:0
+0x044    ``T1_VECTOR_HI``    RW      0                Thread 1 start address, bits 63:32
+0x048    ``STORE_ERR_LO``    RO      0                Address of the last store error
+0x04C    ``STORE_ERR_HI``    RO      0                Address of the last store error
+=======  ==================  ======  ===============  ====================================
+
+An address is in the device region when ``(addr & DEV_MASK) == (DEV_BASE &
+DEV_MASK)``. A write to ``DEV_BASE`` or ``DEV_MASK`` takes effect for accesses
+that generate their address from the next cycle on, so software must execute
+``fence`` around a change.
+
+A write to ``MODE`` starts a switch to the requested configuration. Mode
+switching is not built in this release, so every write to ``MODE`` is refused
+with ``pslverr_o``.
+
+The C header ``sw/bsm_regs.h`` gives the same offsets and fields for software.

@@ -1,0 +1,314 @@
+Specification
+=============
+
+Boyle-SMT is a two-thread out-of-order RV64IMA_Zicsr_Zifencei core with M and
+U modes. It runs in one of two modes, chosen at run time. In split mode the
+threads are two independent harts. In redundant mode both threads run one
+program as a pair of copies, each copy with its own mappings and physical
+registers, and a commit comparator lets an instruction retire only when both
+copies agree on it. A divergence flushes both threads and replays from the last
+agreed architectural state.
+
+The ports and registers are specified in :doc:`interface`. The timing of the
+buses between units is specified in :doc:`units`.
+
+Units
+-----
+
+================================  ============================  =============================================
+Unit                              Module                        Content
+================================  ============================  =============================================
+Fetch                             ``bsm_fetch``                 Per-thread PC, ICOUNT fetch choice, 512-entry
+                                                                BTB, gshare with 12-bit history per thread
+                                                                over 4,096 counters, 8-entry return stack per
+                                                                thread, fetch target queue, fetch queue of 16
+                                                                instructions per thread with predecode
+Decode                            ``bsm_decode``                Three instructions per cycle, illegal
+                                                                instruction detection
+Thread select and dispersal       ``bsm_thread_select``         Dispatch thread choice, resource checks
+                                                                against the shares, steering to the queues
+Rename                            ``bsm_rename``                Duplicated SECDED map tables, free lists with
+                                                                parity, six checkpoints per thread, rebuild
+                                                                engine, ready table
+Reorder buffer and commit         ``bsm_rob``                   96 entries in per-thread partitions, three
+                                                                retirements per cycle, precise traps
+Issue queues                      ``bsm_issue_queue``           Queues A, B and M of 16 entries, single-cycle
+                                                                wakeup and select, payload parity
+Register file and bypass          ``bsm_regfile``,              128 x 64 bits, eight read and four write
+                                  ``bsm_bypass``                ports, bypass of the four results
+Integer execution                 ``bsm_alu``, ``bsm_muldiv``   Two ALUs with branch resolution, a pipelined
+                                                                multiplier and a radix-2 divider
+Load/store unit                   ``bsm_lsu``                   24-entry load queue, 16-entry store queue,
+                                                                forwarding, ordering checks, eight
+                                                                outstanding requests
+CSR, privilege and trap           ``bsm_csr``                   One M/U context per thread
+Redundancy controller             ``bsm_redundancy``,           Flush arbitration, replay sequencer,
+                                  ``bsm_apb_regs``              watchdog, fault reporting, APB registers
+================================  ============================  =============================================
+
+Clock and pipeline
+------------------
+
+The core runs on one clock at 425 MHz. The stages, their suffixes and the
+work in each are listed in :doc:`units`. A dependent ALU operation issues in
+the cycle after its producer, because the producer's select broadcasts its tag
+in the same cycle. Multiply results wake their consumers at their fixed
+latency. A load sends its request from the address stage, searches the store
+queue in parallel and wakes its consumers speculatively so that they meet the
+data of a hit, which gives a load-to-use distance of four cycles between the
+two selects. Divides wake their consumers when the quotient is known.
+
+Threads and their shares
+------------------------
+
+The reorder buffer, the load queue and the store queue are split into
+per-thread circular partitions. Physical registers are split by quota through
+the free lists, and a thread's 31 architectural registers are part of its
+quota. Issue-queue entries are a shared pool with a per-thread cap. Shares are
+set only when the pipeline is drained, at reset and at a mode switch.
+
+===========================  =========  =======  ==========  ===========  ===============
+Configuration                Registers  ROB      Load queue  Store queue  Issue-queue cap
+===========================  =========  =======  ==========  ===========  ===============
+Split, both threads (reset)  64 / 64    48 / 48  12 / 12     8 / 8        12 / 12 of 16
+Split, thread 1 parked       128 / 0    96 / 0   24 / 0      16 / 0       16 / 0
+Redundant                    64 / 64    48 / 48  12 / 12     8 / 8        8 / 8
+===========================  =========  =======  ==========  ===========  ===============
+
+No physical register is ever mapped by both threads. Fetch chooses the
+runnable thread with fewer micro-ops in decode, rename and the issue queues,
+and alternates on a tie. Decode and dispatch serve one thread per cycle,
+round-robin among threads that have instructions and room.
+
+Rename protection
+-----------------
+
+Each thread has a speculative and a committed map of 31 entries, each held as
+copy A and copy B, and every entry is stored as a SECDED codeword (Hamming over
+the seven register bits plus an overall parity bit). A lookup reads both
+copies, corrects each, and compares the results.
+
+=========================================  ==================================================
+Lookup outcome                             Action
+=========================================  ==================================================
+Both decode and agree                      The value is used. A corrected entry is written
+                                           back to both copies in the next free write slot
+                                           and counted. The write-back is cancelled if
+                                           rename, a checkpoint restore or a flush writes
+                                           the entry first.
+One copy uncorrectable, the other decodes  The decodable copy is used, written back and
+                                           counted.
+Both uncorrectable, or both decode to      Speculative map: the micro-op is held and a
+different values                           recovery flush follows. Committed map: fatal.
+=========================================  ==================================================
+
+Each thread's free list is a FIFO of register numbers with a parity bit per
+entry. Rename pops at the speculative read pointer. Retirement advances a
+committed read pointer and pushes the freed previous mapping at the tail. The
+pointers and their checkpoint copies carry parity. An allocated bit per
+physical register is set at every pop and cleared at every free, and a pop of
+an allocated register or a free of an unallocated one is an error. A
+micro-op that got a bad register is held at dispatch, so it never writes.
+
+A conditional branch or ``jalr`` takes one of six checkpoints of its thread.
+The checkpoint holds both copies of the speculative map and the free-list read
+pointer. The global history and the return-stack pointer and top of the branch
+are held in the fetch target queue entry of its fetch block, which is the
+fetch-side half of the checkpoint. A correct branch releases its checkpoint. A
+mispredict kills every younger micro-op of its thread and restores the
+checkpoint.
+
+The rebuild engine recomputes both free lists from the two committed maps and
+the shares of the current configuration, scrubs both copies of every
+committed entry, loads the speculative maps from them and clears every
+checkpoint. It runs after reset, after every recovery flush and in every mode
+switch, and rename waits until it is done.
+
+Retirement
+----------
+
+In split mode up to three instructions of one thread retire per cycle,
+round-robin between the threads that can retire, and at most one of them is a
+store. The compare stage reads the oldest entries at a look-ahead pointer
+that assumes the group in the retire stage retires in full, and reads again
+with one bubble when fewer retired. Each thread keeps its architectural PC,
+and a retiring instruction whose PC is not the expected next PC is an error.
+Every entry carries parity over all its fields, checked before it has any
+effect.
+
+Exceptions and interrupts are taken at the head. An instruction that traps
+does not retire. Interrupts are taken only at a retirement boundary, never
+while an AMO, SC or device access of the thread waits for its response, and
+with external before software before timer.
+
+CSR instructions, AMOs, LR, SC, ``fence``, ``fence.i``, ``ecall``,
+``ebreak``, ``mret``, ``wfi`` and every device-region access execute only at
+the head of their partition. A memory operation among them also waits until
+every committed store of its thread has been accepted by the data port. An
+AMO, SC or device access is performed when its request is accepted, and from
+then on it cannot be flushed. It completes and retires with its response, so
+nothing younger of its thread retires before it and an error response gives a
+precise access fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC
+and ``mret`` retire with a thread flush that refetches the next instruction.
+
+Redundant mode
+--------------
+
+In redundant mode both partitions start aligned after every drain and flush,
+and the correct path fills both in the same order, so entry ``i`` of one
+partition pairs with entry ``i`` of the other. Each cycle the comparator takes
+up to three leading pairs that are complete and agree on PC, next PC,
+destination register and value, exception cause and value, and, for stores,
+address, size and data from both store queues. A complete pair that disagrees
+is a divergence. Comparing the next PC makes a control transfer retire only
+when both copies agree on its outcome.
+
+An ordering-violation mark is handled in each copy before comparison by a
+thread flush of that copy. Pair operations (CSR instructions, AMOs, LR, SC
+and device accesses) wait in their unit until the other copy arrives, are
+compared, performed once and written to both copies. Counters read by a pair
+are sampled once. In the data path only thread 0's copy of a store is sent,
+after the comparator agreed. At release, thread 0's entry is compared again
+with thread 1's retained copy, and a mismatch blocks the store and stops the
+core with a fatal fault.
+
+Redundant mode, pair operations and the comparator are not built in this
+release.
+
+Flushes, errors and replay
+--------------------------
+
+A branch kill removes one thread's micro-ops younger than a checkpoint. A
+thread flush removes every unretired micro-op of one thread and restores its
+maps and free list by pointer, for exceptions, interrupts and refetches. A
+recovery flush removes every unretired micro-op of both threads, drops the
+responses of their outstanding loads, runs the rebuild engine and restarts
+both threads at their architectural PCs. Committed stores stay. When flushes
+meet in one cycle, fatal comes first, then a recovery flush, then a thread
+flush, then a branch kill, and the redirect of a flush that lost is dropped.
+
+==============================================  ================  ===========================
+Detected                                        Where             Action
+==============================================  ================  ===========================
+Correctable map entry                           Rename lookup     Corrected, counted, event
+Uncorrectable or disagreeing speculative entry  Rename lookup     Recovery flush
+Uncorrectable or disagreeing committed entry    Rebuild, retire   Fatal
+Free-list entry or pointer parity, allocated    Pop, free         Recovery flush, micro-op
+bit mismatch                                                      held
+ROB entry parity, wrong PC at retirement        Retirement        Recovery flush
+Issue-queue payload parity                      Every entry, and  Entry blocked, recovery
+                                                register read     flush
+No retirement for the watchdog limit while the  Redundancy        Recovery flush
+thread has work and is not waiting in ``wfi``   controller
+Divergence                                      Comparator        Recovery flush (replay)
+Released store differs from its retained copy   Store release     Fatal
+Data or fetch error response                    LSU, fetch        Precise access fault, or an
+                                                                  event for a retired store
+==============================================  ================  ===========================
+
+The replay sequencer puts the first fetch request of the restart on the fetch
+port within 24 cycles of the detection. A recovery flush is not started while
+an AMO, SC or device access waits for its response, because that access has
+been performed and its response must still be written. The bound then counts
+from the response. The sequencer keeps the PC of the last recovery. A
+recovery at the same PC with no retirement in between is a failed replay, and
+at the third detection at one instruction it stops both threads, retires
+nothing more, latches the fatal outputs and records the PC and cause. Any
+retirement clears the count. Every recovery flush, thread flush, trap and mode
+switch clears the LR reservation, so an SC after a replay fails and software
+retries.
+
+Mode switches
+-------------
+
+A write to ``MODE`` starts a switch. The sequencer stops fetch for both
+threads, stops retirement at an instruction or pair boundary and thread-flushes
+everything unretired, including a waiting ``wfi`` and redundant entries
+without partners. It then waits only until the store queues hold no committed
+store and no data request is outstanding. No interrupt is taken from the start
+of the drain, and pending interrupts are taken after the switch by the thread
+that owns them in the new configuration.
+
+=================================  ============================================================
+Switch                             Work after the drain
+=================================  ============================================================
+Split to redundant                 Thread 0's architectural registers are copied into fresh
+                                   registers of thread 1 through the register file ports, four
+                                   per cycle. Thread 1 takes a copy of thread 0's CSR context,
+                                   reporting ``mhartid`` 0. Both resume at thread 0's PC.
+Redundant to split                 Thread 0 continues. Thread 1's registers are written to zero,
+                                   its CSRs take their reset values and it starts at
+                                   ``T1_VECTOR`` in M mode.
+Parking or starting thread 1       As above without the copy.
+=================================  ============================================================
+
+Every switch ends with the rebuild and the new shares. ``mode_redundant_o``
+and the mode status change in the cycle in which the new configuration takes
+effect, and no store is released between the end of the drain and that
+cycle. A divergence during a drain is replayed in the current mode within
+the replay bound and the switch stays pending. A drain starts only when no
+replayed pair is waiting to retire, so a fault that diverges every time still
+ends fatal. A mode write while a switch runs, or after a fatal fault, is
+refused.
+
+Mode switching is not built in this release.
+
+Memory ordering
+---------------
+
+Loads issue out of order. A load searches the older stores of its thread in
+the store queue. The youngest older store that covers all its bytes forwards
+its data. A partly overlapping older store, or an older store with an unknown
+address that the load-wait predictor flags, holds the load. When a store's
+address is computed, younger executed loads of the same thread to overlapping
+bytes are marked, refetch at the head and train the load-wait predictor. A
+load that executes after a younger load of its thread to overlapping bytes
+marks that younger load too, which keeps loads of one address in order.
+Misaligned loads, stores and AMOs raise the misaligned exception.
+
+Stores leave for memory after retirement, in program order per thread.
+Device-region accesses are never speculative and are sent once. A store of
+one thread to the other thread's reserved doubleword clears that reservation,
+and the memory system decides every SC (see :doc:`interface`).
+
+Protocol models
+---------------
+
+Two models in ``dv/murphi`` check the redundant store release and the retire
+pipeline. ``make model`` runs them outside CI.
+
+``release_protocol.m`` models the messages between two copies, the
+comparator, the release gate and memory, at two stores to one address, with a
+replay, a mode-switch drain and an interrupt. The environment chooses no
+fault, a transient fault, a permanent fault or an upset in a queued store. It
+checks that memory receives each agreed store exactly once and in order, that
+no store leaves before agreement, that a transient fault never ends fatal, that
+a permanent fault ends fatal rather than hanging, that the mode changes only
+with no store in flight, and that no pair that diverged retires unchecked. A
+message that a state does not expect is an error. Writing it required two
+decisions that are now rules of this specification: the comparator takes each
+copy's results in pair order, and a switch requested while a replayed pair
+has not yet retired waits for that retirement. The model found the second
+rule: without it, a mode write right after a divergence drained at once and
+ran the diverged pair on one copy unchecked. That counterexample is a case of
+the mode-switch test plan.
+
+``retire_pipeline.m`` models the compare and retire stages cycle by cycle,
+with partitions of four entries, groups of two pairs, five instructions of
+which two are stores, completion in any order, one upset and store release
+under backpressure. It checks that every group is read at the head, that each
+instruction retires exactly once and in order, that the partitions stay
+aligned, that no store leaves before retirement, and that one upset costs one
+recovery. Reading the compare group at the old head instead of the
+look-ahead pointer makes it fail, which is the double retirement of the
+review.
+
+=======================  ========  ===============  ==================
+Model                    States    Rules fired      Result
+=======================  ========  ===============  ==================
+``release_protocol.m``   11,926    33,845           No error
+``retire_pipeline.m``    22,071    4,413,603        No error
+=======================  ========  ===============  ==================
+
+The models leave out the issue, execution and memory latencies, which they
+replace by free interleaving, and the second thread's work in split mode.
