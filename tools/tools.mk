@@ -21,3 +21,6 @@ EQUIV          ?= eqcheck
 
 # Lines of the elaboration log that are findings
 ELAB_FINDINGS  ?= grep -E "^(Warning|ERROR)"
+
+# Synthesis of one build: top, file list, constraints, output folder
+SYNTH_RUN      ?= $(SYNTH) tools/synth.tcl

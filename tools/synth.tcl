@@ -1,0 +1,34 @@
+# Synthesis of one build at the slow corner
+#
+# argv: top, file list, constraints, output folder, extra defines
+
+lassign $argv top file_list constraints out_dir
+set defines [lrange $argv 4 end]
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+
+file mkdir $out_dir
+
+# Read the slow-corner cells of one threshold flavour, then the macros
+set libs [concat \
+  [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
+  [list $lib_dir/fakeram_256x64.lib $lib_dir/fakeram7_256x32.lib]]
+read_liberty $libs
+
+set sources [list]
+foreach line [split [read [open $file_list]] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line]} { lappend sources $line }
+}
+set define_args [list]
+foreach define $defines { lappend define_args -define $define }
+read_rtl -top $top {*}$define_args {*}$sources
+link_design $top
+read_sdc $constraints
+
+synthesize
+report_checks -path_delay max -group_count 10 > $out_dir/timing_max.rpt
+report_checks -path_delay min -group_count 10 > $out_dir/timing_min.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_results > $out_dir/results.rpt
+write_verilog $out_dir/$top.v
