@@ -51,3 +51,9 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/top.mk
+
+# Synthesis and timing of the full-size core at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) $(TOP) $(RTL_F) syn/bsm_core.sdc $(BUILD)/synth BSM_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
+	@grep -A3 -i "slack" $(BUILD)/synth/timing_max.rpt | head -n 20
