@@ -4,27 +4,23 @@ set -u
 out=$1
 table=$2
 units_file=$3
-waivers=dv/mutants/waivers.tsv
+export waivers=dv/mutants/waivers.tsv
 mkdir -p "$out"
-killed=0
-survived=0
-if [ ! -s "$units_file" ]; then
-  echo "mutants: no unit has joined yet"
-  echo "mutants: 0 passed, 0 failed"
-  exit 0
-fi
-while IFS=$'\t' read -r id file line unit class test old new; do
-  case "$id" in id | \#*) continue ;; esac
-  grep -qx "$unit" "$units_file" || continue
-  copy="$out/$id"
+out=$(cd "$out" && pwd)
+export out
+
+run_one() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local copy="$out/$id" log="$out/$id.log" status
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy/"
+
   # Check the drawn line is still there before changing it
   if [ "$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')" != "$old" ]; then
-    echo "mutant $id: line $file:$line no longer matches the table"
-    survived=$((survived + 1))
-    continue
+    echo "mutant $id: line $file:$line no longer matches the table" | tee "$out/$id.result"
+    rm -rf "$copy"
+    return
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -34,26 +30,39 @@ lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   if [ "$test" = "top" ]; then
-    (cd "$copy" && make -s test-top-smoke >"../$id.log" 2>&1)
+    (cd "$copy" && make -s test-top-smoke BUILD="$copy/build") >"$log" 2>&1
+    status=$?
   else
-    (cd "$copy" && $SIM -f "dv/unit/$test/files.f" $SIM_TOP "tb_$test" $SIM_SEED 1 +SEED=1 >"../$id.log" 2>&1 \
-      && grep -Eq '^[0-9]+ passed, 0 failed' "../$id.log")
+    (cd "$copy" && $SIM -f "dv/unit/$test/files.f" $SIM_TOP "tb_$test" $SIM_SEED 1 +SEED=1) >"$log" 2>&1
+    status=$?
+    [ "$status" -eq 0 ] && ! grep -Eq '^[0-9]+ passed, 0 failed' "$log" && status=1
   fi
-  status=$?
-  if grep -Eqi "syntax error|compil.*error|elaborat.*error" "$out/$id.log" && [ "$status" -ne 0 ]; then
-    echo "mutant $id ($file:$line): does not build, which is no kill"
-    survived=$((survived + 1))
+  if [ "$status" -ne 0 ] && grep -Eqi "syntax error|compil.*error|elaborat.*error|parse error" "$log"; then
+    echo "mutant $id ($file:$line): does not build, which is no kill" | tee "$out/$id.result"
   elif [ "$status" -ne 0 ]; then
-    echo "mutant $id ($file:$line): killed by $test"
-    killed=$((killed + 1))
+    echo "mutant $id ($file:$line): killed by $test" | tee "$out/$id.result"
   elif [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
-    echo "mutant $id ($file:$line): survived, waived ($(grep "^$id	" "$waivers" | cut -f2))"
-    killed=$((killed + 1))
+    echo "mutant $id ($file:$line): survived, waived: $(grep "^$id	" "$waivers" | cut -f2)" | tee "$out/$id.result"
   else
-    echo "mutant $id ($file:$line): SURVIVED $test"
-    survived=$((survived + 1))
+    echo "mutant $id ($file:$line): SURVIVED $test" | tee "$out/$id.result"
   fi
   rm -rf "$copy"
-done <"$table"
+}
+export -f run_one
+
+if [ ! -s "$units_file" ]; then
+  echo "mutants: no unit has joined yet"
+  echo "mutants: 0 passed, 0 failed"
+  exit 0
+fi
+
+# Run the rows of joined units in parallel
+rm -f "$out"/*.result
+grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit class test old new; do
+  grep -qx "$unit" "$units_file" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _
+
+killed=$(cat "$out"/*.result 2>/dev/null | grep -c "killed by\|waived")
+survived=$(cat "$out"/*.result 2>/dev/null | grep -vc "killed by\|waived")
 echo "mutants: $killed passed, $survived failed"
 [ "$survived" -eq 0 ]
