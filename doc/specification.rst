@@ -214,8 +214,9 @@ from the response. The sequencer keeps the PC of the last recovery. A
 recovery at the same PC with no retirement in between is a failed replay, and
 at the third detection at one instruction it stops both threads, retires
 nothing more, latches the fatal outputs and records the PC and cause. Any
-retirement clears the count. Every recovery flush, thread flush, trap and mode
-switch clears the LR reservation, so an SC after a replay fails and software
+retirement clears the count. Every recovery flush, trap and mode switch, and
+every thread flush other than the refetch after a serializing instruction,
+clears the LR reservation, so an SC after a replay fails and software
 retries.
 
 Mode switches
