@@ -151,6 +151,41 @@ nothing younger of its thread retires before it and an error response gives a
 precise access fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC
 and ``mret`` retire with a thread flush that refetches the next instruction.
 
+Privilege and CSRs
+------------------
+
+Each thread has one M/U context. The CSRs and the values that software can
+see are listed below. Every CSR not listed, ``time`` included, is illegal, as
+is an access from U mode to an M-mode CSR and a write to a read-only CSR.
+
+=================================  ==============================================================
+CSR                                Content
+=================================  ==============================================================
+``mstatus``                        MIE, MPIE and MPP are writable. An MPP write of 01 or 10 gives
+                                   00. UXL reads 2.
+``misa``                           RV64 with I, M, A and U. Writes are ignored.
+``mie``, ``mip``                   MEIE, MTIE and MSIE (mask 0x888). ``mip`` shows the
+                                   synchronized interrupt wires and ignores writes.
+``mtvec``                          Direct or vectored. Bit 1 reads 0. Vectored interrupts go to
+                                   base + 4 x cause.
+``mepc``                           Bits 1:0 read 0.
+``mcause``, ``mtval``, ``mscratch``  As the privileged architecture defines them.
+``mhartid``                        Thread number in split mode, 0 for both copies in redundant
+                                   mode.
+``mvendorid``, ``marchid``,        0.
+``mimpid``, ``mconfigptr``
+``mcycle``, ``minstret``           Writable. A write to ``minstret`` replaces the increment of
+                                   that instruction.
+``mcounteren``, ``mcountinhibit``  CY and IR only. ``mcountinhibit.IR`` is sampled before the
+                                   instruction.
+``cycle``, ``instret``             Readable in U mode when ``mcounteren`` allows.
+=================================  ==============================================================
+
+``mtval`` holds the instruction word for an illegal instruction, the PC for
+``ebreak``, 0 for ``ecall`` and interrupts, the address for a misaligned or
+faulting access, and the target for a misaligned jump. ``wfi`` and ``mret`` in
+U mode are illegal instructions.
+
 Redundant mode
 --------------
 
