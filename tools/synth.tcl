@@ -28,7 +28,7 @@ read_sdc $constraints
 
 synthesize
 report_checks -path_delay max -group_count 10 > $out_dir/timing_max.rpt
-report_checks -path_delay min -group_count 10 > $out_dir/timing_min.rpt
+report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $out_dir/failing_endpoints.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt
 write_verilog $out_dir/$top.v
