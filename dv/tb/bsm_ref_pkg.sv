@@ -1,0 +1,1146 @@
+// Boyle-SMT reference model and scoreboard
+
+package bsm_ref_pkg;
+  import bsm_pkg::*;
+
+  // Opcodes
+  localparam bit [6:0] OPC_LOAD = 7'h03;
+  localparam bit [6:0] OPC_MISC_MEM = 7'h0f;
+  localparam bit [6:0] OPC_OP_IMM = 7'h13;
+  localparam bit [6:0] OPC_AUIPC = 7'h17;
+  localparam bit [6:0] OPC_OP_IMM_32 = 7'h1b;
+  localparam bit [6:0] OPC_STORE = 7'h23;
+  localparam bit [6:0] OPC_AMO = 7'h2f;
+  localparam bit [6:0] OPC_OP = 7'h33;
+  localparam bit [6:0] OPC_LUI = 7'h37;
+  localparam bit [6:0] OPC_OP_32 = 7'h3b;
+  localparam bit [6:0] OPC_BRANCH = 7'h63;
+  localparam bit [6:0] OPC_JALR = 7'h67;
+  localparam bit [6:0] OPC_JAL = 7'h6f;
+  localparam bit [6:0] OPC_SYSTEM = 7'h73;
+
+  // Whole-word system instructions
+  localparam bit [31:0] INSTR_ECALL = 32'h0000_0073;
+  localparam bit [31:0] INSTR_EBREAK = 32'h0010_0073;
+  localparam bit [31:0] INSTR_MRET = 32'h3020_0073;
+  localparam bit [31:0] INSTR_WFI = 32'h1050_0073;
+
+  // CSR addresses
+  localparam bit [11:0] ADDR_MSTATUS = 12'h300;
+  localparam bit [11:0] ADDR_MISA = 12'h301;
+  localparam bit [11:0] ADDR_MIE = 12'h304;
+  localparam bit [11:0] ADDR_MTVEC = 12'h305;
+  localparam bit [11:0] ADDR_MCOUNTEREN = 12'h306;
+  localparam bit [11:0] ADDR_MCOUNTINHIBIT = 12'h320;
+  localparam bit [11:0] ADDR_MSCRATCH = 12'h340;
+  localparam bit [11:0] ADDR_MEPC = 12'h341;
+  localparam bit [11:0] ADDR_MCAUSE = 12'h342;
+  localparam bit [11:0] ADDR_MTVAL = 12'h343;
+  localparam bit [11:0] ADDR_MIP = 12'h344;
+  localparam bit [11:0] ADDR_MCYCLE = 12'hb00;
+  localparam bit [11:0] ADDR_MINSTRET = 12'hb02;
+  localparam bit [11:0] ADDR_CYCLE = 12'hc00;
+  localparam bit [11:0] ADDR_INSTRET = 12'hc02;
+  localparam bit [11:0] ADDR_MVENDORID = 12'hf11;
+  localparam bit [11:0] ADDR_MARCHID = 12'hf12;
+  localparam bit [11:0] ADDR_MIMPID = 12'hf13;
+  localparam bit [11:0] ADDR_MHARTID = 12'hf14;
+  localparam bit [11:0] ADDR_MCONFIGPTR = 12'hf15;
+
+  // CSR fields
+  localparam int unsigned MSTATUS_MIE = 3;
+  localparam int unsigned MSTATUS_MPIE = 7;
+  localparam int unsigned MSTATUS_MPP_LO = 11;
+  localparam bit [63:0] MSTATUS_UXL_RV64 = 64'h0000_0002_0000_0000;
+  localparam bit [63:0] MSTATUS_WRITE_MASK = 64'h0000_0000_0000_1888;
+  localparam bit [63:0] MIE_WRITE_MASK = 64'h0000_0000_0000_0888;
+  localparam bit [63:0] COUNTER_MASK = 64'h0000_0000_0000_0005;
+  localparam int unsigned COUNTER_CY = 0;
+  localparam int unsigned COUNTER_IR = 2;
+  localparam bit [63:0] MISA_VALUE = 64'h8000_0000_0010_1101;
+
+  // Interrupt lines are counted as recent for this many cycles, which covers
+  // the two-flop synchronizers and the wait for a retirement boundary.
+  localparam int unsigned IRQ_WINDOW = 8;
+
+  // Result of one instruction
+  typedef struct {
+    bit [63:0] pc;
+    bit [31:0] instr;
+    bit        priv_m;
+    bit        exc;
+    bit [5:0]  cause;
+    bit [63:0] tval;
+    bit        rd_we;
+    bit [4:0]  rd;
+    bit [63:0] rd_value;
+    bit        unpredictable;
+    bit        load;
+    bit [63:0] load_addr;
+    bit        store;
+    bit        atomic;
+    bit [63:0] store_addr;
+    bit [1:0]  store_size;
+    bit [63:0] store_data;
+    bit        device;
+    bit        wfi;
+    bit [63:0] next_pc;
+  } ref_step_t;
+
+  typedef struct packed {
+    bit [63:0] addr;
+    bit [63:0] data;
+  } device_read_t;
+
+  // Sign extension helpers
+  function automatic bit [63:0] sext32(bit [31:0] value);
+    return {{32{value[31]}}, value};
+  endfunction
+
+  function automatic bit [63:0] sext_bytes(bit [63:0] value, int bytes);
+    case (bytes)
+      1: return {{56{value[7]}}, value[7:0]};
+      2: return {{48{value[15]}}, value[15:0]};
+      4: return {{32{value[31]}}, value[31:0]};
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic bit [63:0] byte_mask(int bytes);
+    return (bytes >= 8) ? '1 : ((64'd1 << (8 * bytes)) - 64'd1);
+  endfunction
+
+  // Multiply and divide
+  function automatic bit [63:0] mul_high(bit [63:0] a, bit [63:0] b, bit a_signed, bit b_signed);
+    bit [127:0] wide_a;
+    bit [127:0] wide_b;
+    bit [127:0] product;
+    wide_a  = {(a_signed && a[63]) ? 64'hffff_ffff_ffff_ffff : 64'h0, a};
+    wide_b  = {(b_signed && b[63]) ? 64'hffff_ffff_ffff_ffff : 64'h0, b};
+    product = wide_a * wide_b;
+    return product[127:64];
+  endfunction
+
+  function automatic bit [63:0] div64(bit [63:0] a, bit [63:0] b, bit is_signed, bit remainder);
+    bit signed [63:0] sa;
+    bit signed [63:0] sb;
+    sa = a;
+    sb = b;
+    if (b == 0) return remainder ? a : '1;
+    if (is_signed && a == 64'h8000_0000_0000_0000 && b == '1) return remainder ? 64'h0 : a;
+    if (is_signed) return remainder ? 64'(sa % sb) : 64'(sa / sb);
+    return remainder ? a % b : a / b;
+  endfunction
+
+  function automatic bit [63:0] div32(bit [31:0] a, bit [31:0] b, bit is_signed, bit remainder);
+    bit signed [31:0] sa;
+    bit signed [31:0] sb;
+    sa = a;
+    sb = b;
+    if (b == 0) return remainder ? sext32(a) : '1;
+    if (is_signed && a == 32'h8000_0000 && b == '1) return remainder ? 64'h0 : sext32(a);
+    if (is_signed) return remainder ? sext32(32'(sa % sb)) : sext32(32'(sa / sb));
+    return remainder ? sext32(a % b) : sext32(a / b);
+  endfunction
+
+  // Arithmetic shifts
+  function automatic bit [63:0] sra64(bit [63:0] value, bit [5:0] amount);
+    bit signed [63:0] signed_value;
+    signed_value = value;
+    return 64'(signed_value >>> amount);
+  endfunction
+
+  function automatic bit [63:0] sra32(bit [31:0] value, bit [4:0] amount);
+    bit signed [31:0] signed_value;
+    signed_value = value;
+    return sext32(32'(signed_value >>> amount));
+  endfunction
+
+  function automatic bit less_signed(bit [63:0] a, bit [63:0] b);
+    return (a[63] != b[63]) ? a[63] : (a < b);
+  endfunction
+
+  // Two harts, one shared memory
+  class bsm_ref_model;
+    bit [7:0] mem[bit [63:0]];
+    bit [63:0] dev_base;
+    bit [63:0] dev_mask;
+    bit strict_device;
+
+    bit booted[NUM_THREADS];
+    bit [63:0] xreg[NUM_THREADS][NUM_AREGS];
+    bit [63:0] pc[NUM_THREADS];
+    bit priv_m[NUM_THREADS];
+    bit [63:0] mstatus[NUM_THREADS];
+    bit [63:0] mie[NUM_THREADS];
+    bit [63:0] mtvec[NUM_THREADS];
+    bit [63:0] mscratch[NUM_THREADS];
+    bit [63:0] mepc[NUM_THREADS];
+    bit [63:0] mcause[NUM_THREADS];
+    bit [63:0] mtval[NUM_THREADS];
+    bit [63:0] mcycle[NUM_THREADS];
+    bit [63:0] minstret[NUM_THREADS];
+    bit [63:0] mcounteren[NUM_THREADS];
+    bit [63:0] mcountinhibit[NUM_THREADS];
+    bit resv_valid[NUM_THREADS];
+    bit [63:0] resv_addr[NUM_THREADS];
+
+    // Interrupt lines with their recent history
+    longint unsigned cycle;
+    bit [63:0] irq_now[NUM_THREADS];
+    longint unsigned irq_last_high[NUM_THREADS][64];
+    longint unsigned irq_last_change[NUM_THREADS];
+    bit irq_seen[NUM_THREADS][64];
+
+    device_read_t device_queue[NUM_THREADS][$];
+
+    int unsigned error_count;
+    int unsigned note_count;
+    bit errors_to_simulator;
+
+    function new();
+      dev_base = DEV_BASE_RESET;
+      dev_mask = DEV_MASK_RESET;
+      strict_device = 1'b1;
+      errors_to_simulator = 1'b1;
+      cycle = 0;
+      error_count = 0;
+      note_count = 0;
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        booted[h] = 1'b0;
+        irq_now[h] = '0;
+        irq_last_change[h] = 0;
+        for (int b = 0; b < 64; b++) begin
+          irq_seen[h][b] = 1'b0;
+          irq_last_high[h][b] = 0;
+        end
+        reset_hart(h, 64'h0);
+      end
+    endfunction
+
+    // A self-test of the checks clears errors_to_simulator, so that an
+    // expected mismatch is counted without failing the run
+    function void fail(string message);
+      error_count++;
+      if (errors_to_simulator) $error("[ref] %s", message);
+      else $display("[ref] error: %s", message);
+    endfunction
+
+    function void note(string message);
+      note_count++;
+      $display("[ref] note: %s", message);
+    endfunction
+
+    // Reset one hart
+    function void reset_hart(int h, bit [63:0] boot_pc);
+      for (int r = 0; r < NUM_AREGS; r++) xreg[h][r] = '0;
+      pc[h] = boot_pc;
+      priv_m[h] = 1'b1;
+      mstatus[h] = MSTATUS_UXL_RV64;
+      mie[h] = '0;
+      mtvec[h] = '0;
+      mscratch[h] = '0;
+      mepc[h] = '0;
+      mcause[h] = '0;
+      mtval[h] = '0;
+      mcycle[h] = '0;
+      minstret[h] = '0;
+      mcounteren[h] = '0;
+      mcountinhibit[h] = '0;
+      resv_valid[h] = 1'b0;
+      resv_addr[h] = '0;
+      device_queue[h].delete();
+    endfunction
+
+    function void set_boot(int h, bit [63:0] boot_pc);
+      reset_hart(h, boot_pc);
+      booted[h] = 1'b1;
+    endfunction
+
+    // Memory image in objcopy's verilog format
+    function void load_image(string path);
+      int fd;
+      string line;
+      bit [63:0] addr;
+      int unsigned loaded;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open image %s", path));
+        return;
+      end
+      addr   = '0;
+      loaded = 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        int position;
+        position = 0;
+        while (position < line.len()) begin
+          byte character;
+          character = line.getc(position);
+          if (character == "@") begin
+            addr = '0;
+            position++;
+            while (position < line.len() && hex_digit(
+                line.getc(position)
+            ) >= 0) begin
+              addr = (addr << 4) | 64'(hex_digit(line.getc(position)));
+              position++;
+            end
+          end else if (hex_digit(character) >= 0) begin
+            bit [7:0] value;
+            value = '0;
+            while (position < line.len() && hex_digit(
+                line.getc(position)
+            ) >= 0) begin
+              value = (value << 4) | 8'(hex_digit(line.getc(position)));
+              position++;
+            end
+            mem[addr] = value;
+            addr++;
+            loaded++;
+          end else begin
+            position++;
+          end
+        end
+      end
+      $fclose(fd);
+      $display("[ref] loaded %0d bytes from %s", loaded, path);
+    endfunction
+
+    static function int hex_digit(byte character);
+      if (character >= "0" && character <= "9") return int'(character) - int'("0");
+      if (character >= "a" && character <= "f") return int'(character) - int'("a") + 10;
+      if (character >= "A" && character <= "F") return int'(character) - int'("A") + 10;
+      return -1;
+    endfunction
+
+    function bit [63:0] read_memory(bit [63:0] addr, int bytes);
+      bit [63:0] value;
+      value = '0;
+      for (int i = 0; i < bytes; i++) begin
+        bit [63:0] byte_addr;
+        byte_addr = addr + 64'(i);
+        if (mem.exists(byte_addr)) value[8*i+:8] = mem[byte_addr];
+      end
+      return value;
+    endfunction
+
+    function void write_memory(bit [63:0] addr, int bytes, bit [63:0] value);
+      for (int i = 0; i < bytes; i++) mem[addr+64'(i)] = value[8*i+:8];
+    endfunction
+
+    function bit is_device(bit [63:0] addr);
+      return (addr & dev_mask) == (dev_base & dev_mask);
+    endfunction
+
+    // Interrupt lines, with a history so that synchronizer delay is tolerated
+    function void set_irq(int h, bit timer, bit software, bit external);
+      bit [63:0] level;
+      level = '0;
+      level[IRQ_M_TIMER] = timer;
+      level[IRQ_M_SOFTWARE] = software;
+      level[IRQ_M_EXTERNAL] = external;
+      if (level != irq_now[h]) irq_last_change[h] = cycle;
+      for (int b = 0; b < 64; b++) begin
+        if (level[b] || irq_now[h][b]) begin
+          irq_last_high[h][b] = cycle;
+          irq_seen[h][b] = 1'b1;
+        end
+      end
+      irq_now[h] = level;
+    endfunction
+
+    function void tick();
+      cycle++;
+    endfunction
+
+    function bit irq_recent(int h, int b);
+      if (irq_now[h][b]) return 1'b1;
+      return irq_seen[h][b] && (cycle - irq_last_high[h][b] <= 64'(IRQ_WINDOW));
+    endfunction
+
+    function bit irq_stable(int h);
+      return (cycle - irq_last_change[h]) > 64'(IRQ_WINDOW);
+    endfunction
+
+    function bit irq_enabled(int h, int b);
+      return mie[h][b] && (!priv_m[h] || mstatus[h][MSTATUS_MIE]);
+    endfunction
+
+    // Device reads as reported by the data-cache model
+    function void device_read(int h, bit [63:0] addr, bit [63:0] data);
+      device_read_t entry;
+      entry.addr = addr;
+      entry.data = data;
+      device_queue[h].push_back(entry);
+    endfunction
+
+    // The reported data holds the aligned doubleword in its byte lanes.
+    function bit [63:0] device_load(int h, bit [63:0] addr, int bytes);
+      device_read_t entry;
+      if (device_queue[h].size() == 0) begin
+        if (strict_device)
+          fail($sformatf(
+               "hart %0d pc %h: device load at %h, no device read reported", h, pc[h], addr));
+        else note($sformatf("hart %0d pc %h: device load at %h reads 0", h, pc[h], addr));
+        return '0;
+      end
+      entry = device_queue[h].pop_front();
+      if (entry.addr != addr && entry.addr != {addr[63:3], 3'b000})
+        fail(
+            $sformatf(
+            "hart %0d pc %h: device read expected at %h, reported at %h", h, pc[h], addr, entry.addr
+            ));
+      return (entry.data >> (8 * addr[2:0])) & byte_mask(bytes);
+    endfunction
+
+    function bit [63:0] load_value(int h, bit [63:0] addr, int bytes, ref ref_step_t r);
+      r.load = 1'b1;
+      r.load_addr = addr;
+      if (is_device(addr)) begin
+        r.device = 1'b1;
+        return device_load(h, addr, bytes);
+      end
+      return read_memory(addr, bytes);
+    endfunction
+
+    // A write into another hart's reserved doubleword clears that reservation
+    function void store_value(int h, bit [63:0] addr, int bytes, bit [63:0] value,
+                              ref ref_step_t r);
+      r.store = 1'b1;
+      r.store_addr = addr;
+      r.store_size = (bytes == 1) ? 2'd0 : (bytes == 2) ? 2'd1 : (bytes == 4) ? 2'd2 : 2'd3;
+      r.store_data = value & byte_mask(bytes);
+      if (is_device(addr)) r.device = 1'b1;
+      else write_memory(addr, bytes, value);
+      for (int o = 0; o < NUM_THREADS; o++) begin
+        if (o != h && resv_valid[o] && resv_addr[o][63:3] == addr[63:3]) resv_valid[o] = 1'b0;
+      end
+    endfunction
+
+    // Trap entry
+    function void take_trap(int h, bit is_interrupt, bit [5:0] cause, bit [63:0] tval);
+      bit [63:0] base;
+      mepc[h] = pc[h];
+      mcause[h] = {is_interrupt, 57'h0, cause};
+      mtval[h] = tval;
+      mstatus[h][MSTATUS_MPIE] = mstatus[h][MSTATUS_MIE];
+      mstatus[h][MSTATUS_MIE] = 1'b0;
+      mstatus[h][MSTATUS_MPP_LO+:2] = priv_m[h] ? 2'b11 : 2'b00;
+      priv_m[h] = 1'b1;
+      resv_valid[h] = 1'b0;
+      base = {mtvec[h][63:2], 2'b00};
+      pc[h] = (is_interrupt && mtvec[h][0]) ? base + {56'h0, cause, 2'b00} : base;
+    endfunction
+
+    // CSR access rules
+    function bit csr_exists(bit [11:0] addr);
+      case (addr)
+        ADDR_MSTATUS, ADDR_MISA, ADDR_MIE, ADDR_MTVEC, ADDR_MCOUNTEREN, ADDR_MCOUNTINHIBIT,
+        ADDR_MSCRATCH, ADDR_MEPC, ADDR_MCAUSE, ADDR_MTVAL, ADDR_MIP, ADDR_MCYCLE, ADDR_MINSTRET,
+        ADDR_CYCLE, ADDR_INSTRET, ADDR_MVENDORID, ADDR_MARCHID, ADDR_MIMPID, ADDR_MHARTID,
+        ADDR_MCONFIGPTR:
+        return 1'b1;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    function bit csr_allowed(int h, bit [11:0] addr, bit writes);
+      if (!csr_exists(addr)) return 1'b0;
+      if (!priv_m[h] && addr[9:8] != 2'b00) return 1'b0;
+      if (writes && addr[11:10] == 2'b11) return 1'b0;
+      if (!priv_m[h] && addr == ADDR_CYCLE && !mcounteren[h][COUNTER_CY]) return 1'b0;
+      if (!priv_m[h] && addr == ADDR_INSTRET && !mcounteren[h][COUNTER_IR]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit [63:0] csr_read(int h, bit [11:0] addr, ref bit unpredictable);
+      unpredictable = 1'b0;
+      case (addr)
+        ADDR_MSTATUS: return mstatus[h];
+        ADDR_MISA: return MISA_VALUE;
+        ADDR_MIE: return mie[h];
+        ADDR_MTVEC: return mtvec[h];
+        ADDR_MCOUNTEREN: return mcounteren[h];
+        ADDR_MCOUNTINHIBIT: return mcountinhibit[h];
+        ADDR_MSCRATCH: return mscratch[h];
+        ADDR_MEPC: return mepc[h];
+        ADDR_MCAUSE: return mcause[h];
+        ADDR_MTVAL: return mtval[h];
+        ADDR_MIP: begin
+          unpredictable = !irq_stable(h);
+          return irq_now[h];
+        end
+        ADDR_MCYCLE, ADDR_CYCLE: begin
+          unpredictable = 1'b1;
+          return mcycle[h];
+        end
+        ADDR_MINSTRET, ADDR_INSTRET: return minstret[h];
+        ADDR_MHARTID: return 64'(h);
+        default: return '0;
+      endcase
+    endfunction
+
+    function void csr_write(int h, bit [11:0] addr, bit [63:0] value, ref bit minstret_written);
+      case (addr)
+        ADDR_MSTATUS: begin
+          mstatus[h] = MSTATUS_UXL_RV64 | (value & MSTATUS_WRITE_MASK);
+          if (mstatus[h][MSTATUS_MPP_LO+:2] != 2'b11) mstatus[h][MSTATUS_MPP_LO+:2] = 2'b00;
+        end
+        ADDR_MIE: mie[h] = value & MIE_WRITE_MASK;
+        ADDR_MTVEC: mtvec[h] = {value[63:2], 1'b0, value[0]};
+        ADDR_MCOUNTEREN: mcounteren[h] = value & COUNTER_MASK;
+        ADDR_MCOUNTINHIBIT: mcountinhibit[h] = value & COUNTER_MASK;
+        ADDR_MSCRATCH: mscratch[h] = value;
+        ADDR_MEPC: mepc[h] = {value[63:2], 2'b00};
+        ADDR_MCAUSE: mcause[h] = value;
+        ADDR_MTVAL: mtval[h] = value;
+        ADDR_MCYCLE: mcycle[h] = value;
+        ADDR_MINSTRET: begin
+          minstret[h] = value;
+          minstret_written = 1'b1;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Execute the instruction at the hart's pc. An exception leaves every
+    // architectural state unchanged, and the caller takes the trap.
+    function ref_step_t step(int h);
+      ref_step_t r;
+      bit [31:0] instr;
+      bit [6:0] opcode;
+      bit [2:0] funct3;
+      bit [6:0] funct7;
+      bit [4:0] rd;
+      bit [4:0] rs1;
+      bit [4:0] rs2;
+      bit [63:0] a;
+      bit [63:0] b;
+      bit [63:0] imm_i;
+      bit [63:0] imm_s;
+      bit [63:0] imm_b;
+      bit [63:0] imm_u;
+      bit [63:0] imm_j;
+      bit [63:0] next_pc;
+      bit [63:0] result;
+      bit writes_rd;
+      bit minstret_written;
+      bit [63:0] inhibit;
+
+      // Count with the inhibit bits from before the instruction
+      inhibit = mcountinhibit[h];
+      r = '{default: 0};
+      r.pc = pc[h];
+      r.priv_m = priv_m[h];
+      instr = 32'(read_memory(pc[h], 4));
+      r.instr = instr;
+      opcode = instr[6:0];
+      funct3 = instr[14:12];
+      funct7 = instr[31:25];
+      rd = instr[11:7];
+      rs1 = instr[19:15];
+      rs2 = instr[24:20];
+      a = xreg[h][rs1];
+      b = xreg[h][rs2];
+      imm_i = {{52{instr[31]}}, instr[31:20]};
+      imm_s = {{52{instr[31]}}, instr[31:25], instr[11:7]};
+      imm_b = {{52{instr[31]}}, instr[7], instr[30:25], instr[11:8], 1'b0};
+      imm_u = {{32{instr[31]}}, instr[31:12], 12'h000};
+      imm_j = {{44{instr[31]}}, instr[19:12], instr[20], instr[30:21], 1'b0};
+      next_pc = pc[h] + 64'd4;
+      result = '0;
+      writes_rd = 1'b0;
+      minstret_written = 1'b0;
+
+      case (opcode)
+        OPC_LUI: begin
+          result = imm_u;
+          writes_rd = 1'b1;
+        end
+
+        OPC_AUIPC: begin
+          result = pc[h] + imm_u;
+          writes_rd = 1'b1;
+        end
+
+        OPC_JAL: begin
+          next_pc = pc[h] + imm_j;
+          result = pc[h] + 64'd4;
+          writes_rd = 1'b1;
+          if (next_pc[1]) raise(r, EXC_INSTR_MISALIGNED, next_pc);
+        end
+
+        OPC_JALR: begin
+          if (funct3 != 3'd0) raise(r, EXC_ILLEGAL, 64'(instr));
+          else begin
+            next_pc = (a + imm_i) & ~64'd1;
+            result = pc[h] + 64'd4;
+            writes_rd = 1'b1;
+            if (next_pc[1]) raise(r, EXC_INSTR_MISALIGNED, next_pc);
+          end
+        end
+
+        OPC_BRANCH: begin
+          bit taken;
+          taken = 1'b0;
+          case (funct3)
+            3'd0: taken = (a == b);
+            3'd1: taken = (a != b);
+            3'd4: taken = less_signed(a, b);
+            3'd5: taken = !less_signed(a, b);
+            3'd6: taken = (a < b);
+            3'd7: taken = (a >= b);
+            default: raise(r, EXC_ILLEGAL, 64'(instr));
+          endcase
+          if (!r.exc && taken) begin
+            next_pc = pc[h] + imm_b;
+            if (next_pc[1]) raise(r, EXC_INSTR_MISALIGNED, next_pc);
+          end
+        end
+
+        OPC_LOAD: begin
+          bit [63:0] addr;
+          int bytes;
+          addr  = a + imm_i;
+          bytes = 1 << funct3[1:0];
+          if (funct3 == 3'd7) raise(r, EXC_ILLEGAL, 64'(instr));
+          else if ((addr & 64'(bytes - 1)) != 0) raise(r, EXC_LOAD_MISALIGNED, addr);
+          else begin
+            result = load_value(h, addr, bytes, r);
+            if (!funct3[2]) result = sext_bytes(result, bytes);
+            writes_rd = 1'b1;
+          end
+        end
+
+        OPC_STORE: begin
+          bit [63:0] addr;
+          int bytes;
+          addr  = a + imm_s;
+          bytes = 1 << funct3[1:0];
+          if (funct3[2]) raise(r, EXC_ILLEGAL, 64'(instr));
+          else if ((addr & 64'(bytes - 1)) != 0) raise(r, EXC_STORE_MISALIGNED, addr);
+          else store_value(h, addr, bytes, b, r);
+        end
+
+        OPC_OP_IMM: begin
+          writes_rd = 1'b1;
+          case (funct3)
+            3'd0: result = a + imm_i;
+            3'd2: result = 64'(less_signed(a, imm_i));
+            3'd3: result = 64'(a < imm_i);
+            3'd4: result = a ^ imm_i;
+            3'd6: result = a | imm_i;
+            3'd7: result = a & imm_i;
+            3'd1: begin
+              if (instr[31:26] != 6'd0) raise(r, EXC_ILLEGAL, 64'(instr));
+              result = a << instr[25:20];
+            end
+            default: begin
+              if (instr[31:26] == 6'b000000) result = a >> instr[25:20];
+              else if (instr[31:26] == 6'b010000) result = sra64(a, instr[25:20]);
+              else raise(r, EXC_ILLEGAL, 64'(instr));
+            end
+          endcase
+        end
+
+        OPC_OP_IMM_32: begin
+          writes_rd = 1'b1;
+          case (funct3)
+            3'd0: result = sext32(32'(a + imm_i));
+            3'd1: begin
+              if (funct7 != 7'd0) raise(r, EXC_ILLEGAL, 64'(instr));
+              result = sext32(a[31:0] << instr[24:20]);
+            end
+            3'd5: begin
+              if (funct7 == 7'h00) result = sext32(a[31:0] >> instr[24:20]);
+              else if (funct7 == 7'h20) result = sra32(a[31:0], instr[24:20]);
+              else raise(r, EXC_ILLEGAL, 64'(instr));
+            end
+            default: raise(r, EXC_ILLEGAL, 64'(instr));
+          endcase
+        end
+
+        OPC_OP: begin
+          writes_rd = 1'b1;
+          case ({
+            funct7, funct3
+          })
+            {7'h00, 3'd0} : result = a + b;
+            {7'h20, 3'd0} : result = a - b;
+            {7'h00, 3'd1} : result = a << b[5:0];
+            {7'h00, 3'd2} : result = 64'(less_signed(a, b));
+            {7'h00, 3'd3} : result = 64'(a < b);
+            {7'h00, 3'd4} : result = a ^ b;
+            {7'h00, 3'd5} : result = a >> b[5:0];
+            {7'h20, 3'd5} : result = sra64(a, b[5:0]);
+            {7'h00, 3'd6} : result = a | b;
+            {7'h00, 3'd7} : result = a & b;
+            {7'h01, 3'd0} : result = a * b;
+            {7'h01, 3'd1} : result = mul_high(a, b, 1'b1, 1'b1);
+            {7'h01, 3'd2} : result = mul_high(a, b, 1'b1, 1'b0);
+            {7'h01, 3'd3} : result = mul_high(a, b, 1'b0, 1'b0);
+            {7'h01, 3'd4} : result = div64(a, b, 1'b1, 1'b0);
+            {7'h01, 3'd5} : result = div64(a, b, 1'b0, 1'b0);
+            {7'h01, 3'd6} : result = div64(a, b, 1'b1, 1'b1);
+            {7'h01, 3'd7} : result = div64(a, b, 1'b0, 1'b1);
+            default: raise(r, EXC_ILLEGAL, 64'(instr));
+          endcase
+        end
+
+        OPC_OP_32: begin
+          writes_rd = 1'b1;
+          case ({
+            funct7, funct3
+          })
+            {7'h00, 3'd0} : result = sext32(32'(a + b));
+            {7'h20, 3'd0} : result = sext32(32'(a - b));
+            {7'h00, 3'd1} : result = sext32(a[31:0] << b[4:0]);
+            {7'h00, 3'd5} : result = sext32(a[31:0] >> b[4:0]);
+            {7'h20, 3'd5} : result = sra32(a[31:0], b[4:0]);
+            {7'h01, 3'd0} : result = sext32(32'(a * b));
+            {7'h01, 3'd4} : result = div32(a[31:0], b[31:0], 1'b1, 1'b0);
+            {7'h01, 3'd5} : result = div32(a[31:0], b[31:0], 1'b0, 1'b0);
+            {7'h01, 3'd6} : result = div32(a[31:0], b[31:0], 1'b1, 1'b1);
+            {7'h01, 3'd7} : result = div32(a[31:0], b[31:0], 1'b0, 1'b1);
+            default: raise(r, EXC_ILLEGAL, 64'(instr));
+          endcase
+        end
+
+        OPC_MISC_MEM: begin
+          if (funct3 > 3'd1) raise(r, EXC_ILLEGAL, 64'(instr));
+        end
+
+        OPC_AMO: begin
+          bit [63:0] addr;
+          int bytes;
+          bit [4:0] funct5;
+          bit legal;
+          addr   = a;
+          bytes  = (funct3 == 3'd3) ? 8 : 4;
+          funct5 = instr[31:27];
+          legal  = (funct3 == 3'd2 || funct3 == 3'd3);
+          case (funct5)
+            AMO_LR: legal = legal && (rs2 == 5'd0);
+            AMO_SC, AMO_ADD, AMO_SWAP, AMO_XOR, AMO_OR, AMO_AND, AMO_MIN, AMO_MAX, AMO_MINU,
+            AMO_MAXU:
+            ;
+            default: legal = 1'b0;
+          endcase
+          r.atomic = 1'b1;
+          if (!legal) raise(r, EXC_ILLEGAL, 64'(instr));
+          else if ((addr & 64'(bytes - 1)) != 0)
+            raise(r, (funct5 == AMO_LR) ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED, addr);
+          else begin
+            writes_rd = 1'b1;
+            if (funct5 == AMO_LR) begin
+              result = sext_bytes(load_value(h, addr, bytes, r), bytes);
+              resv_valid[h] = 1'b1;
+              resv_addr[h] = addr;
+            end else if (funct5 == AMO_SC) begin
+              if (resv_valid[h] && resv_addr[h][63:3] == addr[63:3]) begin
+                store_value(h, addr, bytes, b, r);
+                result = 64'd0;
+              end else result = 64'd1;
+              resv_valid[h] = 1'b0;
+            end else begin
+              bit [63:0] old_value;
+              bit [63:0] operand;
+              bit [63:0] new_value;
+              old_value = sext_bytes(load_value(h, addr, bytes, r), bytes);
+              operand   = sext_bytes(b, bytes);
+              case (funct5)
+                AMO_ADD:  new_value = old_value + operand;
+                AMO_SWAP: new_value = operand;
+                AMO_XOR:  new_value = old_value ^ operand;
+                AMO_OR:   new_value = old_value | operand;
+                AMO_AND:  new_value = old_value & operand;
+                AMO_MIN:  new_value = less_signed(old_value, operand) ? old_value : operand;
+                AMO_MAX:  new_value = less_signed(old_value, operand) ? operand : old_value;
+                AMO_MINU: new_value = (old_value < operand) ? old_value : operand;
+                default:  new_value = (old_value < operand) ? operand : old_value;
+              endcase
+              store_value(h, addr, bytes, new_value, r);
+              result = old_value;
+            end
+          end
+        end
+
+        OPC_SYSTEM: begin
+          if (funct3 == 3'd0) begin
+            case (instr)
+              INSTR_ECALL: raise(r, priv_m[h] ? EXC_ECALL_M : EXC_ECALL_U, 64'h0);
+              INSTR_EBREAK: raise(r, EXC_BREAKPOINT, pc[h]);
+              INSTR_MRET: begin
+                if (!priv_m[h]) raise(r, EXC_ILLEGAL, 64'(instr));
+                else begin
+                  next_pc = mepc[h];
+                  priv_m[h] = (mstatus[h][MSTATUS_MPP_LO+:2] == 2'b11);
+                  mstatus[h][MSTATUS_MIE] = mstatus[h][MSTATUS_MPIE];
+                  mstatus[h][MSTATUS_MPIE] = 1'b1;
+                  mstatus[h][MSTATUS_MPP_LO+:2] = 2'b00;
+                end
+              end
+              INSTR_WFI: begin
+                if (!priv_m[h]) raise(r, EXC_ILLEGAL, 64'(instr));
+                else r.wfi = 1'b1;
+              end
+              default: raise(r, EXC_ILLEGAL, 64'(instr));
+            endcase
+          end else if (funct3 == 3'd4) begin
+            raise(r, EXC_ILLEGAL, 64'(instr));
+          end else begin
+            bit [11:0] csr_addr;
+            bit csr_writes;
+            bit [63:0] operand;
+            bit [63:0] old_value;
+            bit [63:0] new_value;
+            bit unpredictable;
+            csr_addr = instr[31:20];
+            csr_writes = (funct3[1:0] == 2'b01) || (rs1 != 5'd0);
+            operand = funct3[2] ? 64'(rs1) : a;
+            if (!csr_allowed(h, csr_addr, csr_writes)) raise(r, EXC_ILLEGAL, 64'(instr));
+            else begin
+              old_value = csr_read(h, csr_addr, unpredictable);
+              case (funct3[1:0])
+                2'b01:   new_value = operand;
+                2'b10:   new_value = old_value | operand;
+                default: new_value = old_value & ~operand;
+              endcase
+              if (csr_writes) csr_write(h, csr_addr, new_value, minstret_written);
+              result = old_value;
+              writes_rd = 1'b1;
+              r.unpredictable = unpredictable;
+            end
+          end
+        end
+
+        default: raise(r, EXC_ILLEGAL, 64'(instr));
+      endcase
+
+      if (r.exc) return r;
+
+      // Retire
+      r.rd = rd;
+      r.rd_we = writes_rd && (rd != 5'd0);
+      r.rd_value = result;
+      if (r.rd_we) xreg[h][rd] = result;
+      r.next_pc = next_pc;
+      pc[h] = next_pc;
+      if (!minstret_written && !inhibit[COUNTER_IR]) minstret[h]++;
+      if (!inhibit[COUNTER_CY]) mcycle[h]++;
+      return r;
+    endfunction
+
+    // Mark an exception. Only the first one of an instruction counts.
+    function void raise(ref ref_step_t r, input bit [5:0] cause, input bit [63:0] tval);
+      if (r.exc) return;
+      r.exc   = 1'b1;
+      r.cause = cause;
+      r.tval  = tval;
+    endfunction
+
+    // One line in the form of Spike's commit log
+    function string commit_line(int h, ref_step_t r);
+      string line;
+      line = $sformatf("core %3d: %0d 0x%016h (0x%08h)", h, r.priv_m ? 3 : 0, r.pc, r.instr);
+      if (r.rd_we)
+        line = {line, $sformatf(" x%0d%s0x%016h", r.rd, (r.rd < 10) ? "  " : " ", r.rd_value)};
+      if (r.load) line = {line, $sformatf(" mem 0x%016h", r.load_addr)};
+      if (r.store) begin
+        case (r.store_size)
+          2'd0: line = {line, $sformatf(" mem 0x%016h 0x%02h", r.store_addr, r.store_data[7:0])};
+          2'd1: line = {line, $sformatf(" mem 0x%016h 0x%04h", r.store_addr, r.store_data[15:0])};
+          2'd2: line = {line, $sformatf(" mem 0x%016h 0x%08h", r.store_addr, r.store_data[31:0])};
+          default: line = {line, $sformatf(" mem 0x%016h 0x%016h", r.store_addr, r.store_data)};
+        endcase
+      end
+      return line;
+    endfunction
+  endclass
+
+  // Commit and trap checker around the model
+  class bsm_scoreboard;
+    bsm_ref_model model;
+    bit allow_access_faults;
+    longint unsigned commit_count[NUM_THREADS];
+    longint unsigned trap_count[NUM_THREADS];
+    longint unsigned interrupt_count[NUM_THREADS];
+
+    function new();
+      model = new();
+      allow_access_faults = 1'b0;
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        commit_count[h] = 0;
+        trap_count[h] = 0;
+        interrupt_count[h] = 0;
+      end
+    endfunction
+
+    function void load_image(string path);
+      model.load_image(path);
+    endfunction
+
+    function void set_boot(int hart, bit [63:0] pc);
+      model.set_boot(hart, pc);
+    endfunction
+
+    function void set_irq(int hart, bit timer, bit software, bit external);
+      model.set_irq(hart, timer, software, external);
+    endfunction
+
+    function void device_read(int hart, bit [63:0] addr, bit [63:0] data);
+      model.device_read(hart, addr, data);
+    endfunction
+
+    function void clock_tick();
+      model.tick();
+    endfunction
+
+    // Bring the model to the design's pc after a reported mismatch
+    function bit check_pc(int h, bit [63:0] seen, string what);
+      if (!model.booted[h]) begin
+        model.fail($sformatf("hart %0d pc %h: %s before the hart was booted", h, seen, what));
+        model.booted[h] = 1'b1;
+        model.pc[h] = seen;
+        return 1'b0;
+      end
+      if (seen != model.pc[h]) begin
+        model.fail($sformatf("hart %0d pc %h: %s, expected pc %h", h, seen, what, model.pc[h]));
+        model.pc[h] = seen;
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Stored bytes may come right-aligned or in their byte lanes
+    function bit store_data_match(bit [63:0] seen, bit [63:0] expected, bit [63:0] addr,
+                                  bit [1:0] size);
+      bit [63:0] mask;
+      mask = byte_mask(1 << size);
+      if ((seen & mask) == (expected & mask)) return 1'b1;
+      return ((seen >> (8 * addr[2:0])) & mask) == (expected & mask);
+    endfunction
+
+    function void check_commit(bsm_pkg::commit_trace_t c);
+      int h;
+      ref_step_t r;
+      h = int'(c.thread);
+      void'(check_pc(h, c.pc, "retired out of order"));
+      r = model.step(h);
+      commit_count[h]++;
+
+      if (r.exc) begin
+        model.fail($sformatf(
+                   "hart %0d pc %h: design retired %h, model traps with cause %0d tval %h",
+                   h,
+                   c.pc,
+                   c.instr,
+                   r.cause,
+                   r.tval
+                   ));
+        model.pc[h] = c.pc + 64'd4;
+        return;
+      end
+
+      if (c.instr != r.instr)
+        model.fail($sformatf("hart %0d pc %h: instr expected %h, seen %h", h, c.pc, r.instr, c.instr
+                   ));
+
+      if (c.rd_we != r.rd_we) begin
+        model.fail($sformatf(
+                   "hart %0d pc %h: rd_we expected %0d (x%0d), seen %0d (x%0d)",
+                   h,
+                   c.pc,
+                   r.rd_we,
+                   r.rd,
+                   c.rd_we,
+                   c.rd
+                   ));
+      end else if (r.rd_we) begin
+        if (c.rd != r.rd)
+          model.fail($sformatf("hart %0d pc %h: rd expected x%0d, seen x%0d", h, c.pc, r.rd, c.rd));
+        else if (r.unpredictable) begin
+          if (c.rd_value != r.rd_value)
+            model.note($sformatf(
+                       "hart %0d pc %h: csr %h read %h taken from the design",
+                       h,
+                       c.pc,
+                       r.instr[31:20],
+                       c.rd_value
+                       ));
+          model.xreg[h][r.rd] = c.rd_value;
+        end else if (c.rd_value != r.rd_value)
+          model.fail(
+              $sformatf(
+              "hart %0d pc %h: x%0d expected %h, seen %h", h, c.pc, r.rd, r.rd_value, c.rd_value));
+      end
+
+      if (r.atomic) begin
+        if (c.store && !(r.store || r.load))
+          model.fail($sformatf(
+                     "hart %0d pc %h: store on the trace for an atomic without access", h, c.pc));
+        else if (c.store && c.store_addr != (r.store ? r.store_addr : r.load_addr))
+          model.fail($sformatf(
+                     "hart %0d pc %h: atomic address expected %h, seen %h",
+                     h,
+                     c.pc,
+                     r.store ? r.store_addr : r.load_addr,
+                     c.store_addr
+                     ));
+      end else if (c.store != r.store) begin
+        model.fail($sformatf(
+                   "hart %0d pc %h: store expected %0d, seen %0d", h, c.pc, r.store, c.store));
+      end else if (r.store) begin
+        if (c.store_addr != r.store_addr)
+          model.fail($sformatf(
+                     "hart %0d pc %h: store address expected %h, seen %h",
+                     h,
+                     c.pc,
+                     r.store_addr,
+                     c.store_addr
+                     ));
+        if (c.store_size != r.store_size)
+          model.fail($sformatf(
+                     "hart %0d pc %h: store size expected %0d, seen %0d",
+                     h,
+                     c.pc,
+                     r.store_size,
+                     c.store_size
+                     ));
+        else if (!store_data_match(c.store_data, r.store_data, r.store_addr, r.store_size))
+          model.fail(
+              $sformatf(
+              "hart %0d pc %h: store data expected %h, seen %h", h, c.pc, r.store_data, c.store_data
+              ));
+      end
+
+      if (r.wfi) begin
+        bit woken;
+        woken = 1'b0;
+        for (int b = 0; b < 64; b++) if (model.mie[h][b] && model.irq_recent(h, b)) woken = 1'b1;
+        if (!woken)
+          model.fail($sformatf(
+                     "hart %0d pc %h: wfi retired with no interrupt pending in mie", h, c.pc));
+      end
+    endfunction
+
+    function void check_trap(bsm_pkg::trap_trace_t t);
+      int h;
+      h = int'(t.thread);
+      trap_count[h]++;
+      if (t.is_interrupt) check_interrupt(h, t);
+      else check_exception(h, t);
+    endfunction
+
+    function void check_interrupt(int h, bsm_pkg::trap_trace_t t);
+      bit [5:0] cause;
+      cause = t.cause;
+      interrupt_count[h]++;
+      void'(check_pc(h, t.epc, "interrupt taken"));
+      if (cause != IRQ_M_EXTERNAL && cause != IRQ_M_SOFTWARE && cause != IRQ_M_TIMER) begin
+        model.fail($sformatf(
+                   "hart %0d pc %h: interrupt cause %0d is not implemented", h, t.epc, cause));
+      end else begin
+        if (!model.irq_recent(h, int'(cause)))
+          model.fail($sformatf(
+                     "hart %0d pc %h: interrupt %0d taken while its line is low", h, t.epc, cause));
+        if (!model.irq_enabled(h, int'(cause)))
+          model.fail($sformatf(
+                     "hart %0d pc %h: interrupt %0d taken while disabled (mie %h mstatus %h)",
+                     h,
+                     t.epc,
+                     cause,
+                     model.mie[h],
+                     model.mstatus[h]
+                     ));
+        if (model.irq_stable(h)) begin
+          bit [5:0] higher[$];
+          if (cause == IRQ_M_TIMER) higher = '{IRQ_M_EXTERNAL, IRQ_M_SOFTWARE};
+          if (cause == IRQ_M_SOFTWARE) higher = '{IRQ_M_EXTERNAL};
+          foreach (higher[i])
+          if (model.irq_now[h][higher[i]] && model.irq_enabled(h, int'(higher[i])))
+            model.fail(
+                $sformatf(
+                "hart %0d pc %h: interrupt %0d taken ahead of %0d", h, t.epc, cause, higher[i]));
+        end
+      end
+      if (t.tval != 0)
+        model.fail($sformatf("hart %0d pc %h: interrupt tval expected 0, seen %h", h, t.epc, t.tval
+                   ));
+      model.take_trap(h, 1'b1, t.cause, 64'h0);
+    endfunction
+
+    function void check_exception(int h, bsm_pkg::trap_trace_t t);
+      ref_step_t r;
+      void'(check_pc(h, t.epc, "exception taken"));
+
+      // Injected access faults cannot be foreseen, so they are taken as reported
+      if (t.cause == EXC_INSTR_ACCESS || t.cause == EXC_LOAD_ACCESS
+          || t.cause == EXC_STORE_ACCESS) begin
+        if (allow_access_faults)
+          model.note($sformatf(
+                     "hart %0d pc %h: access fault %0d tval %h taken from the design",
+                     h,
+                     t.epc,
+                     t.cause,
+                     t.tval
+                     ));
+        else
+          model.fail(
+              $sformatf(
+              "hart %0d pc %h: access fault %0d tval %h not expected", h, t.epc, t.cause, t.tval));
+        model.take_trap(h, 1'b0, t.cause, t.tval);
+        return;
+      end
+
+      r = model.step(h);
+      if (!r.exc) begin
+        model.fail($sformatf(
+                   "hart %0d pc %h: design traps with cause %0d tval %h, model retires %h",
+                   h,
+                   t.epc,
+                   t.cause,
+                   t.tval,
+                   r.instr
+                   ));
+        model.pc[h] = t.epc;
+      end else if (r.cause != t.cause || r.tval != t.tval) begin
+        model.fail($sformatf(
+                   "hart %0d pc %h: trap expected cause %0d tval %h, seen cause %0d tval %h",
+                   h,
+                   t.epc,
+                   r.cause,
+                   r.tval,
+                   t.cause,
+                   t.tval
+                   ));
+      end
+      model.take_trap(h, 1'b0, t.cause, t.tval);
+    endfunction
+
+    function int unsigned errors();
+      return model.error_count;
+    endfunction
+
+    function longint unsigned commits(int hart);
+      return commit_count[hart];
+    endfunction
+
+    function void final_report();
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        $display("[ref] hart %0d: %0d commits, %0d traps (%0d interrupts), pc %h", h,
+                 commit_count[h], trap_count[h], interrupt_count[h], model.pc[h]);
+        if (model.device_queue[h].size() != 0)
+          $display(
+              "[ref] hart %0d: %0d device reads never consumed", h, model.device_queue[h].size()
+          );
+      end
+      $display("[ref] %0d notes, %0d errors", model.note_count, model.error_count);
+    endfunction
+  endclass
+
+  bsm_scoreboard sb;
+
+endpackage

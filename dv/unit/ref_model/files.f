@@ -1,0 +1,3 @@
+rtl/bsm_pkg.sv
+dv/tb/bsm_ref_pkg.sv
+dv/unit/ref_model/tb_ref_model.sv
