@@ -10,7 +10,7 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check mutants model synth clean
 
 all: ci
 
@@ -35,13 +35,30 @@ elab:
 	@$(ELAB_FINDINGS) $(BUILD)/elab/elab.log || echo "elab: no findings"
 
 # Unit tests, top-level tests and the mutants of units whose tests pass
-test: unit-tests test-top mutants
+test: unit-tests spike-check test-top mutants
 
 unit-tests:
 	@bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
 
 mutants:
 	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv dv/mutants/ci_units.txt
+
+# Reference model against Spike on the model's own test programs
+SPIKE_VENV    ?= $(BUILD)/spike-venv
+SPIKE         ?= $(SPIKE_VENV)/bin/spike
+SPIKE_PROGRAMS := ref_alu ref_mem ref_trap
+RISCV_PREFIX  ?= riscv64-unknown-elf-
+
+spike-check:
+	@mkdir -p $(BUILD)/spike
+	@passed=0; failed=0; \
+	for program in $(SPIKE_PROGRAMS); do \
+	  $(RISCV_PREFIX)gcc -march=rv64ima_zicsr_zifencei -mabi=lp64 -nostdlib -nostartfiles \
+	    -Wl,-Ttext=0x80000000 -Wl,-N -Wl,--no-relax dv/tests/cases/$$program.S -o $(BUILD)/spike/$$program.elf \
+	  && SPIKE=$(SPIKE) WORK=$(BUILD)/spike bash dv/scripts/spike_check.sh $(BUILD)/spike/$$program.elf \
+	  && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
+	done; \
+	echo "spike: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Protocol models, outside CI
 model:

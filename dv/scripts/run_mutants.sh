@@ -30,7 +30,7 @@ lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   if [ "$test" = "top" ]; then
-    (cd "$copy" && make -s test-top-smoke BUILD="$copy/build") >"$log" 2>&1
+    (cd "$copy" && make -s top-smoke BUILD="$copy/build") >"$log" 2>&1
     status=$?
   else
     (cd "$copy" && $SIM -f "dv/unit/$test/files.f" $SIM_TOP "tb_$test" $SIM_SEED 1 +SEED=1) >"$log" 2>&1
