@@ -1,0 +1,7 @@
+dv/tb/bsm_ref_pkg.sv
+dv/tb/bsm_commit_monitor.sv
+dv/tb/bsm_commit_monitor_bind.sv
+dv/tb/bsm_tb_mem_pkg.sv
+dv/tb/bsm_imem_model.sv
+dv/tb/bsm_dmem_model.sv
+dv/tb/bsm_tb_top.sv

@@ -1,0 +1,618 @@
+// Boyle-SMT top-level testbench
+
+module bsm_tb_top;
+  import bsm_pkg::*;
+
+  localparam int unsigned CLOCK_HALF = 5;
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned DRAIN_CYCLES = 32;
+  localparam int unsigned APB_TIMEOUT = 16;
+  localparam int unsigned PRINTED_FAILURES = 20;
+  localparam logic [APB_ADDR_W-1:0] APB_UNMAPPED = 12'hff0;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  // Fetch port
+  logic ifetch_req_valid;
+  logic ifetch_req_ready;
+  logic [XLEN-1:0] ifetch_req_addr;
+  logic ifetch_rsp_valid;
+  logic [FETCH_DATA_W-1:0] ifetch_rsp_data;
+  logic ifetch_rsp_error;
+
+  // Data port
+  logic dmem_req_valid;
+  logic dmem_req_ready;
+  logic [DMEM_ID_W-1:0] dmem_req_id;
+  dmem_op_e dmem_req_op;
+  amo_op_e dmem_req_amo;
+  logic dmem_req_hart;
+  logic dmem_req_device;
+  logic [XLEN-1:0] dmem_req_addr;
+  mem_size_e dmem_req_size;
+  logic [XLEN-1:0] dmem_req_wdata;
+  logic [DMEM_STRB_W-1:0] dmem_req_strb;
+  logic dmem_rsp_valid;
+  logic [DMEM_ID_W-1:0] dmem_rsp_id;
+  logic [XLEN-1:0] dmem_rsp_rdata;
+  logic dmem_rsp_error;
+
+  // Interrupts and boot
+  logic [NUM_THREADS-1:0] irq_timer;
+  logic [NUM_THREADS-1:0] irq_software;
+  logic [NUM_THREADS-1:0] irq_external;
+  logic [3*NUM_THREADS-1:0] irq_level;
+  logic [NUM_THREADS-1:0][XLEN-1:0] boot_addr;
+
+  // Fault report and mode
+  logic fault_fatal;
+  logic fault_fatal_n;
+  logic fault_event_valid;
+  event_class_e fault_event_class;
+  logic mode_redundant;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // Device side effects
+  logic [NUM_THREADS-1:0] exit_valid;
+  logic [NUM_THREADS-1:0][XLEN-1:0] exit_code;
+  logic [NUM_THREADS-1:0] mark_valid;
+
+  // Settings
+  string image_path;
+  int unsigned seed;
+  longint unsigned max_cycles;
+  logic [NUM_THREADS-1:0] running_harts;
+  longint unsigned reset_at;
+  logic first_access;
+  logic apb_check;
+  logic access_faults;
+  logic trace_traps;
+  logic trace_commits;
+  logic expect_store_error;
+  logic allow_fault_events;
+
+  // Run state
+  longint unsigned total_cycles;
+  longint unsigned cycle;
+  longint unsigned retired[NUM_THREADS];
+  longint unsigned retire_width[NUM_THREADS][GROUP_WIDTH+1];
+  longint unsigned expect_triple;
+  logic [NUM_THREADS-1:0] exited;
+  logic [XLEN-1:0] exit_value[NUM_THREADS];
+  longint unsigned exit_cycle[NUM_THREADS];
+  longint unsigned exit_retired[NUM_THREADS];
+  int unsigned marks[NUM_THREADS];
+  longint unsigned mark_cycle[NUM_THREADS][2];
+  longint unsigned mark_retired[NUM_THREADS][2];
+  longint unsigned fault_events[4];
+  int unsigned prior_errors;
+  int unsigned check_errors;
+  logic fatal_seen;
+  logic ending;
+  logic apb_busy;
+  longint unsigned end_cycle;
+
+  // Clock
+  initial clk = 1'b0;
+  always #(CLOCK_HALF) clk = ~clk;
+
+  // Design under test
+  bsm_core dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ifetch_req_valid_o (ifetch_req_valid),
+      .ifetch_req_ready_i (ifetch_req_ready),
+      .ifetch_req_addr_o  (ifetch_req_addr),
+      .ifetch_rsp_valid_i (ifetch_rsp_valid),
+      .ifetch_rsp_data_i  (ifetch_rsp_data),
+      .ifetch_rsp_error_i (ifetch_rsp_error),
+      .dmem_req_valid_o   (dmem_req_valid),
+      .dmem_req_ready_i   (dmem_req_ready),
+      .dmem_req_id_o      (dmem_req_id),
+      .dmem_req_op_o      (dmem_req_op),
+      .dmem_req_amo_o     (dmem_req_amo),
+      .dmem_req_hart_o    (dmem_req_hart),
+      .dmem_req_device_o  (dmem_req_device),
+      .dmem_req_addr_o    (dmem_req_addr),
+      .dmem_req_size_o    (dmem_req_size),
+      .dmem_req_wdata_o   (dmem_req_wdata),
+      .dmem_req_strb_o    (dmem_req_strb),
+      .dmem_rsp_valid_i   (dmem_rsp_valid),
+      .dmem_rsp_id_i      (dmem_rsp_id),
+      .dmem_rsp_rdata_i   (dmem_rsp_rdata),
+      .dmem_rsp_error_i   (dmem_rsp_error),
+      .irq_timer_i        (irq_timer),
+      .irq_software_i     (irq_software),
+      .irq_external_i     (irq_external),
+      .boot_addr_i        (boot_addr),
+      .fault_fatal_o      (fault_fatal),
+      .fault_fatal_n_o    (fault_fatal_n),
+      .fault_event_valid_o(fault_event_valid),
+      .fault_event_class_o(fault_event_class),
+      .mode_redundant_o   (mode_redundant),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr)
+  );
+
+  // Memory models
+  bsm_imem_model u_imem (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(ifetch_req_valid),
+      .req_ready_o(ifetch_req_ready),
+      .req_addr_i (ifetch_req_addr),
+      .rsp_valid_o(ifetch_rsp_valid),
+      .rsp_data_o (ifetch_rsp_data),
+      .rsp_error_o(ifetch_rsp_error)
+  );
+
+  bsm_dmem_model u_dmem (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .req_valid_i (dmem_req_valid),
+      .req_ready_o (dmem_req_ready),
+      .req_id_i    (dmem_req_id),
+      .req_op_i    (dmem_req_op),
+      .req_amo_i   (dmem_req_amo),
+      .req_hart_i  (dmem_req_hart),
+      .req_device_i(dmem_req_device),
+      .req_addr_i  (dmem_req_addr),
+      .req_size_i  (dmem_req_size),
+      .req_wdata_i (dmem_req_wdata),
+      .req_strb_i  (dmem_req_strb),
+      .rsp_valid_o (dmem_rsp_valid),
+      .rsp_id_o    (dmem_rsp_id),
+      .rsp_rdata_o (dmem_rsp_rdata),
+      .rsp_error_o (dmem_rsp_error),
+      .exit_valid_o(exit_valid),
+      .exit_code_o (exit_code),
+      .mark_valid_o(mark_valid),
+      .irq_level_o (irq_level)
+  );
+
+  // Drive the interrupt wires from the device control register
+  for (genvar h = 0; h < NUM_THREADS; h++) begin : g_irq
+    assign irq_timer[h] = irq_level[3*h];
+    assign irq_software[h] = irq_level[3*h+1];
+    assign irq_external[h] = irq_level[3*h+2];
+  end
+
+  // Report every interrupt level change to the scoreboard
+  always @(irq_level) begin
+    if (bsm_ref_pkg::sb != null) begin
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        bsm_ref_pkg::sb.set_irq(h, irq_level[3*h], irq_level[3*h+1], irq_level[3*h+2]);
+      end
+    end
+  end
+
+  // Record a failed check, the run goes on to its summary
+  function automatic void check_failed(string message);
+    check_errors++;
+    if (check_errors <= PRINTED_FAILURES) $display("CHECK FAILED at cycle %0d: %s", cycle, message);
+    if (check_errors == PRINTED_FAILURES) $display("further failed checks are counted only");
+  endfunction
+
+  // APB transfers, called just after a rising edge
+  task automatic apb_transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                              input logic [APB_DATA_W-1:0] wdata,
+                              output logic [APB_DATA_W-1:0] rdata, output logic error);
+    int unsigned waited;
+    wait (!apb_busy);
+    apb_busy = 1'b1;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? wdata : '0;
+    pstrb <= write ? 4'hf : 4'h0;
+    pprot <= 3'b000;
+    @(posedge clk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (pready !== 1'b1 && waited < APB_TIMEOUT);
+    rdata = prdata;
+    error = pslverr;
+    if (pready !== 1'b1) begin
+      check_failed($sformatf("APB access to %h got no pready in %0d cycles", addr, APB_TIMEOUT));
+      error = 1'bx;
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    apb_busy = 1'b0;
+  endtask
+
+  task automatic apb_expect_read(input logic [APB_ADDR_W-1:0] addr,
+                                 input logic [APB_DATA_W-1:0] expected, input logic error_expected,
+                                 input logic [APB_DATA_W-1:0] ignored = '0);
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    apb_transfer(1'b0, addr, '0, rdata, error);
+    if (error !== error_expected) begin
+      check_failed($sformatf("APB read %h: pslverr %b, expected %b", addr, error, error_expected));
+    end else if (!error_expected && (rdata & ~ignored) !== expected) begin
+      check_failed($sformatf("APB read %h: %h, expected %h", addr, rdata, expected));
+    end else begin
+      $display("APB read %h = %h pslverr %b", addr, rdata, error);
+    end
+  endtask
+
+  task automatic apb_expect_write(input logic [APB_ADDR_W-1:0] addr,
+                                  input logic [APB_DATA_W-1:0] wdata, input logic error_expected);
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    apb_transfer(1'b1, addr, wdata, rdata, error);
+    if (error !== error_expected) begin
+      check_failed($sformatf("APB write %h: pslverr %b, expected %b", addr, error, error_expected));
+    end else begin
+      $display("APB write %h = %h pslverr %b", addr, wdata, error);
+    end
+  endtask
+
+  // Register checks after reset
+  // The rebuild that follows reset may still run, so its status bit is not
+  // compared.
+  task automatic apb_register_checks();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] rebuild;
+    status = '0;
+    status[STATUS_T1_RUN_BIT] = 1'b1;
+    rebuild = '0;
+    rebuild[STATUS_REBUILD_BIT] = 1'b1;
+    apb_expect_read(REG_ID, BSM_ID_VALUE, 1'b0);
+    apb_expect_read(REG_STATUS, status, 1'b0, rebuild);
+    apb_expect_read(REG_DEV_BASE_LO, DEV_BASE_RESET[31:0], 1'b0);
+    apb_expect_read(REG_DEV_BASE_HI, DEV_BASE_RESET[63:32], 1'b0);
+    apb_expect_read(REG_DEV_MASK_LO, DEV_MASK_RESET[31:0], 1'b0);
+    apb_expect_read(REG_DEV_MASK_HI, DEV_MASK_RESET[63:32], 1'b0);
+    apb_expect_read(REG_T1_VECTOR_LO, T1_VECTOR_RESET[31:0], 1'b0);
+    apb_expect_read(REG_T1_VECTOR_HI, T1_VECTOR_RESET[63:32], 1'b0);
+    apb_expect_read(APB_UNMAPPED, '0, 1'b1);
+
+    // Mode switching is refused in this build
+    apb_expect_write(REG_MODE, APB_DATA_W'(1 << MODE_REDUNDANT_BIT), 1'b1);
+    apb_expect_read(REG_STATUS, status, 1'b0, rebuild);
+  endtask
+
+  // Load the image into the memory models and a fresh scoreboard
+  function automatic void load_program();
+    int loaded;
+    loaded = bsm_tb_mem_pkg::load_image(image_path);
+    if (loaded <= 0) $fatal(1, "cannot load image %s", image_path);
+    $display("loaded %0d bytes from %s", loaded, image_path);
+    bsm_ref_pkg::sb = new();
+    bsm_ref_pkg::sb.allow_access_faults = access_faults;
+    bsm_ref_pkg::sb.load_image(image_path);
+    for (int h = 0; h < NUM_THREADS; h++) bsm_ref_pkg::sb.set_boot(h, boot_addr[h]);
+  endfunction
+
+  function automatic void clear_run_state();
+    cycle  = 0;
+    exited = '0;
+    for (int h = 0; h < NUM_THREADS; h++) begin
+      retired[h] = 0;
+      for (int w = 0; w <= GROUP_WIDTH; w++) retire_width[h][w] = 0;
+      exit_value[h] = '0;
+      exit_cycle[h] = 0;
+      exit_retired[h] = 0;
+      marks[h] = 0;
+    end
+  endfunction
+
+  // Release reset on a rising edge, with an optional APB read in the first
+  // cycle out of reset
+  task automatic release_reset();
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("reset released at %0t", $time);
+    if (first_access) begin
+      apb_transfer(1'b0, REG_ID, '0, rdata, error);
+      if (error !== 1'b0 || rdata !== BSM_ID_VALUE) begin
+        check_failed($sformatf("first-cycle APB read of ID gave %h pslverr %b", rdata, error));
+      end else begin
+        $display("first-cycle APB read of ID = %h", rdata);
+      end
+    end
+  endtask
+
+  // Read settings, reset and run
+  initial begin
+    logic [XLEN-1:0] boot;
+    if (!$value$plusargs("IMAGE=%s", image_path)) $fatal(1, "+IMAGE=<hex> is required");
+    seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    max_cycles = 200000;
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    running_harts = '1;
+    void'($value$plusargs("HARTS=%h", running_harts));
+    reset_at = 0;
+    void'($value$plusargs("RESET_AT=%d", reset_at));
+    first_access = $test$plusargs("FIRST_ACCESS");
+    apb_check = $test$plusargs("APB_CHECK");
+    access_faults = $test$plusargs("ACCESS_FAULTS");
+    trace_traps = $test$plusargs("TRAP_TRACE");
+    trace_commits = $test$plusargs("COMMIT_TRACE");
+    expect_store_error = $test$plusargs("EXPECT_STORE_ERROR");
+    allow_fault_events = $test$plusargs("ALLOW_FAULT_EVENTS");
+    expect_triple = 0;
+    void'($value$plusargs("EXPECT_TRIPLE=%d", expect_triple));
+    boot_addr[0] = 64'h8000_0000;
+    boot_addr[1] = 64'h8040_0000;
+    if ($value$plusargs("BOOT0=%h", boot)) boot_addr[0] = boot;
+    if ($value$plusargs("BOOT1=%h", boot)) boot_addr[1] = boot;
+    $display("seed %0d, image %s, boot %h %h, harts %b, limit %0d cycles", seed, image_path,
+             boot_addr[0], boot_addr[1], running_harts, max_cycles);
+
+    apb_busy = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    total_cycles = 0;
+    prior_errors = 0;
+    check_errors = 0;
+    fatal_seen = 1'b0;
+    ending = 1'b0;
+    for (int c = 0; c < 4; c++) fault_events[c] = 0;
+    clear_run_state();
+    load_program();
+
+    // Start high and fall, so that a two-state simulator sees the reset edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    release_reset();
+
+    // Reset in mid-traffic, then run the program again from a fresh image
+    if (reset_at > 0) begin
+      repeat (reset_at) @(posedge clk);
+      #(CLOCK_HALF / 2) rst_n = 1'b0;
+      $display("reset asserted in mid-traffic at cycle %0d", cycle);
+      prior_errors += bsm_ref_pkg::sb.errors();
+      clear_run_state();
+      load_program();
+      release_reset();
+    end
+
+    if (apb_check) begin
+      @(posedge clk);
+      apb_register_checks();
+    end
+  end
+
+  // Count cycles and retirements
+  always @(posedge clk) begin
+    total_cycles++;
+    if (rst_n) begin
+      cycle++;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        int width;
+        width = 0;
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if (dut.commit_trace[t][k].valid === 1'b1) width++;
+        end
+        retired[t] += longint'(width);
+        retire_width[t][width]++;
+      end
+    end
+  end
+
+  // Print traps and retirements on request
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (trace_traps && dut.trap_trace[t].valid === 1'b1) begin
+          $display("trap %0d: hart %0d interrupt %0d cause %0d epc %h tval %h", cycle, t,
+                   dut.trap_trace[t].is_interrupt, dut.trap_trace[t].cause, dut.trap_trace[t].epc,
+                   dut.trap_trace[t].tval);
+        end
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if (trace_commits && dut.commit_trace[t][k].valid === 1'b1) begin
+            $display("commit %0d: hart %0d pc %h instr %h rd x%0d %h", cycle, t,
+                     dut.commit_trace[t][k].pc, dut.commit_trace[t][k].instr,
+                     dut.commit_trace[t][k].rd, dut.commit_trace[t][k].rd_value);
+          end
+        end
+      end
+    end
+  end
+
+  // Check the ports in and out of reset
+  always @(posedge clk) begin
+    if (!rst_n && total_cycles > 1) begin
+      if (ifetch_req_valid !== 1'b0) check_failed("fetch request valid in reset");
+      if (dmem_req_valid !== 1'b0) check_failed("data request valid in reset");
+      if (pready !== 1'b0) check_failed("pready in reset");
+    end
+    if (rst_n) begin
+      if ($isunknown({ifetch_req_valid, dmem_req_valid, fault_fatal, fault_fatal_n})) begin
+        check_failed("request valid or fault output unknown");
+      end
+      if (fault_fatal === fault_fatal_n) check_failed("fault outputs not complementary");
+      if (fault_fatal === 1'b1 && !fatal_seen) begin
+        fatal_seen = 1'b1;
+        check_failed("fatal fault reported");
+      end
+      if (fatal_seen && fault_fatal !== 1'b1) check_failed("fatal fault output not latched");
+      if (mode_redundant !== 1'b0) check_failed("mode_redundant_o set");
+      if (fault_event_valid === 1'b1) begin
+        fault_events[fault_event_class]++;
+        $display("fault event class %s at cycle %0d", fault_event_class.name(), cycle);
+      end
+    end
+  end
+
+  // Read the error registers after each error event, when the bus is free
+  initial begin
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] syndrome;
+    logic error;
+    forever begin
+      @(posedge clk);
+      if (rst_n && fault_event_valid === 1'b1 && !apb_busy) begin
+        apb_transfer(1'b0, REG_ERR_STATUS, '0, status, error);
+        apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
+        $display("error registers at cycle %0d: status %h syndrome %h", cycle, status, syndrome);
+      end
+    end
+  end
+
+  // Collect exits and region marks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        if (exit_valid[h] && !exited[h]) begin
+          exited[h] = 1'b1;
+          exit_value[h] = exit_code[h];
+          exit_cycle[h] = cycle;
+          exit_retired[h] = retired[h];
+          $display("hart %0d exit %0d at cycle %0d", h, exit_code[h], cycle);
+        end
+        if (mark_valid[h]) begin
+          if (marks[h] < 2) begin
+            mark_cycle[h][marks[h]]   = cycle;
+            mark_retired[h][marks[h]] = retired[h];
+          end
+          marks[h]++;
+        end
+      end
+      if (!ending && (exited & running_harts) == running_harts) begin
+        ending = 1'b1;
+        end_cycle = cycle + 64'(DRAIN_CYCLES);
+      end
+      if (ending && cycle >= end_cycle) finish_test("every running hart exited");
+    end
+    if (total_cycles >= max_cycles) finish_test("watchdog expired");
+  end
+
+  // Progress
+  always @(posedge clk) begin
+    if (total_cycles % 20000 == 0 && total_cycles > 0) begin
+      $display("cycle %0d: retired %0d / %0d", cycle, retired[0], retired[1]);
+    end
+  end
+
+  // Final checks and statistics
+  function automatic real ratio(longint unsigned numerator, longint unsigned denominator);
+    if (denominator == 0) return 0.0;
+    return real'(numerator) / real'(denominator);
+  endfunction
+
+  task automatic finish_test(string reason);
+    int unsigned failures;
+    int unsigned sb_errors;
+    failures = check_errors;
+    $display("end of test: %s", reason);
+    if (reason == "watchdog expired") begin
+      $display("CHECK FAILED: watchdog expired after %0d cycles", total_cycles);
+      failures++;
+    end
+
+    for (int h = 0; h < NUM_THREADS; h++) begin
+      if (running_harts[h]) begin
+        if (!exited[h]) begin
+          $display("CHECK FAILED: hart %0d did not exit", h);
+          failures++;
+        end else if (exit_value[h] != 1) begin
+          $display("CHECK FAILED: hart %0d exited with fail code %0d", h, exit_value[h]);
+          failures++;
+        end
+        if (bsm_ref_pkg::sb.commits(h) == 0) begin
+          $display("CHECK FAILED: scoreboard checked no commit of hart %0d", h);
+          failures++;
+        end
+      end
+    end
+
+    sb_errors = prior_errors + bsm_ref_pkg::sb.errors();
+    if (sb_errors != 0) begin
+      $display("CHECK FAILED: scoreboard reported %0d errors", sb_errors);
+      failures++;
+    end
+    if (fatal_seen) failures++;
+    if (expect_store_error && fault_events[EVENT_STORE_ERROR] == 0) begin
+      $display("CHECK FAILED: no store error event was reported");
+      failures++;
+    end
+    if (!expect_store_error && fault_events[EVENT_STORE_ERROR] != 0) begin
+      $display("CHECK FAILED: unexpected store error events");
+      failures++;
+    end
+
+    if (retire_width[0][GROUP_WIDTH] < expect_triple) begin
+      $display("CHECK FAILED: hart 0 retired three in %0d cycles, at least %0d expected",
+               retire_width[0][GROUP_WIDTH], expect_triple);
+      failures++;
+    end
+
+    // Nothing is injected, so any corrected error, recovery or replay is a fault
+    if (!allow_fault_events && fault_events[EVENT_CORRECTED] + fault_events[EVENT_RECOVERY] +
+        fault_events[EVENT_REPLAY] != 0) begin
+      $display("CHECK FAILED: error events in a run without injected faults");
+      failures++;
+    end
+
+    // Statistics per hart
+    for (int h = 0; h < NUM_THREADS; h++) begin
+      longint unsigned cycles;
+      longint unsigned count;
+      cycles = exited[h] ? exit_cycle[h] : cycle;
+      count  = exited[h] ? exit_retired[h] : retired[h];
+      $display("hart %0d: %0d cycles, %0d retired, IPC %0.3f", h, cycles, count, ratio(
+               count, cycles));
+      $display("hart %0d retirement widths 1/2/3: %0d %0d %0d cycles", h, retire_width[h][1],
+               retire_width[h][2], retire_width[h][3]);
+      if (marks[h] >= 2) begin
+        $display("hart %0d region: %0d cycles, %0d retired, IPC %0.3f", h,
+                 mark_cycle[h][1] - mark_cycle[h][0], mark_retired[h][1] - mark_retired[h][0],
+                 ratio(mark_retired[h][1] - mark_retired[h][0], mark_cycle[h][1] - mark_cycle[h][0]
+                 ));
+      end
+    end
+    $display("total: %0d cycles, %0d retired, IPC %0.3f", cycle, retired[0] + retired[1], ratio(
+             retired[0] + retired[1], cycle));
+    $display("fetch: %0d requests, %0d misses; data: %0d accesses, %0d misses, %0d merged",
+             u_imem.requests, u_imem.misses, u_dmem.accesses, u_dmem.misses, u_dmem.merges);
+    $display("fault events: corrected %0d, recovery %0d, replay %0d, store error %0d",
+             fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
+             fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
+    bsm_ref_pkg::sb.final_report();
+
+    if (failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d failed checks", failures);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,184 @@
+# Top-level testbench, programs and runs
+
+RISCV_PREFIX ?= riscv64-unknown-elf-
+BUILD ?= build
+TOP_BUILD ?= $(BUILD)/top
+TOP_RTL_FILES ?= rtl/bsm_core.f
+TOP_ASSERT_FILES ?= $(sort $(wildcard dv/assert/bsm_*_checker.sv))
+TOP_TB_FILES ?= dv/tb/bsm_tb.f
+TOP_JOBS ?= 8
+TOP_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
+TOP_RANDOM_LENGTH ?= 1500
+TOP_SMOKE ?= isa
+
+TOP_CC := $(RISCV_PREFIX)gcc
+TOP_OBJCOPY := $(RISCV_PREFIX)objcopy
+TOP_CASES := dv/tests/cases
+TOP_ARCH := -march=rv64ima_zicsr_zifencei -mabi=lp64
+TOP_CFLAGS := $(TOP_ARCH) -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+              -fno-tree-loop-distribute-patterns -I$(TOP_CASES)
+TOP_LDFLAGS := $(TOP_ARCH) -nostdlib -T dv/tests/link.ld -I$(TOP_CASES)
+TOP_STARTUP := $(TOP_CASES)/crt0.S $(TOP_CASES)/bsm_test.h dv/tests/link.ld
+
+# Programs
+TOP_KERNELS := sort crc matmul listwalk
+TOP_DIRECTED := isa exceptions interrupts csr atomics store_amo irq_amo device wide
+TOP_PAIRS := sort_crc matmul_listwalk
+TOP_RANDOM := $(addprefix random_,$(TOP_SEEDS))
+
+# Runs, each a program with its own settings
+TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 \
+             store_amo_stall sort_stall reset_sort reset_random apb_isa $(TOP_RANDOM)
+
+TOP_PROGRAM_store_amo_stall := store_amo
+TOP_PROGRAM_sort_stall := sort
+TOP_PROGRAM_reset_sort := sort
+TOP_PROGRAM_reset_random := random_1
+TOP_PROGRAM_apb_isa := isa
+
+TOP_ARGS_exceptions := +ACCESS_FAULTS +EXPECT_STORE_ERROR
+TOP_ARGS_interrupts := +MAX_CYCLES=400000
+TOP_ARGS_interrupts_hart1 := +MAX_CYCLES=400000
+TOP_ARGS_irq_amo := +DMISS=1000
+TOP_ARGS_wide := +EXPECT_TRIPLE=100
+TOP_ARGS_store_amo_stall := +DBACKPRESSURE=600 +DMISS=300
+TOP_ARGS_sort_stall := +IBACKPRESSURE=300 +IMISS=100 +DBACKPRESSURE=300 +DMISS=200 \
+                       +MAX_CYCLES=600000
+TOP_ARGS_reset_sort := +RESET_AT=3000
+TOP_ARGS_reset_random := +RESET_AT=5000
+TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
+
+top_program = $(if $(TOP_PROGRAM_$(1)),$(TOP_PROGRAM_$(1)),$(1))
+top_seed = $(if $(filter random_%,$(1)),$(patsubst random_%,%,$(1)),1)
+
+TOP_SIM_FILES := -f $(TOP_RTL_FILES) $(TOP_ASSERT_FILES) -f $(TOP_TB_FILES)
+TOP_GEN_FILES := dv/tb/bsm_gen_pkg.sv dv/tb/bsm_gen_top.sv
+
+.PHONY: test-top top-programs top-runs top-smoke ipc tb-verilator
+.PRECIOUS: $(TOP_BUILD)/prog/%.elf $(TOP_BUILD)/prog/%.hex $(TOP_BUILD)/gen/%.S $(TOP_BUILD)/obj/%.o
+
+# Kernel objects for hart 0, and for hart 1 with its sections renamed
+$(TOP_BUILD)/obj/%_hart0.o: $(TOP_CASES)/%.c $(TOP_CASES)/bsm_test.h
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_CFLAGS) -DMAIN=main0 -c $< -o $@
+
+$(TOP_BUILD)/obj/%_hart1.o: $(TOP_CASES)/%.c $(TOP_CASES)/bsm_test.h
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_CFLAGS) -DMAIN=main1 -c $< -o $@.tmp
+	$(TOP_OBJCOPY) --prefix-alloc-sections=.hart1 $@.tmp $@
+	@rm -f $@.tmp
+
+# Program images
+$(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(TOP_KERNELS))): $(TOP_BUILD)/prog/%.elf: \
+    $(TOP_BUILD)/obj/%_hart0.o $(TOP_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(TOP_DIRECTED))): $(TOP_BUILD)/prog/%.elf: \
+    $(TOP_CASES)/%.S $(TOP_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/smt_sort_crc.elf: $(TOP_BUILD)/obj/sort_hart0.o $(TOP_BUILD)/obj/crc_hart1.o \
+    $(TOP_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $(filter %.o,$^) -o $@
+
+$(TOP_BUILD)/prog/smt_matmul_listwalk.elf: $(TOP_BUILD)/obj/matmul_hart0.o \
+    $(TOP_BUILD)/obj/listwalk_hart1.o $(TOP_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $(filter %.o,$^) -o $@
+
+# Interrupts on hart 1 while hart 0 runs a kernel
+$(TOP_BUILD)/prog/interrupts_hart1.elf: $(TOP_CASES)/interrupts.S $(TOP_BUILD)/obj/crc_hart0.o \
+    $(TOP_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DHART=1 $(TOP_CASES)/crt0.S $< $(TOP_BUILD)/obj/crc_hart0.o -o $@
+
+# Random programs for both harts, from the stream generator
+$(TOP_BUILD)/gen/random_%.S: $(TOP_GEN_FILES)
+	@mkdir -p $(dir $@)
+	@echo "generate: seed $*"
+	@$(SIM) $(TOP_GEN_FILES) $(SIM_TOP) bsm_gen_top $(SIM_SEED) $* +SEED=$* \
+	  +LEN=$(TOP_RANDOM_LENGTH) +HARTS=3 +OUT=$@ > $@.log 2>&1 || (cat $@.log; exit 1)
+
+$(TOP_BUILD)/prog/random_%.elf: $(TOP_BUILD)/gen/random_%.S $(TOP_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/%.hex: $(TOP_BUILD)/prog/%.elf
+	$(TOP_OBJCOPY) -O verilog $< $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/, $(addsuffix .hex,$(TOP_KERNELS) $(TOP_DIRECTED) \
+    $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 $(TOP_RANDOM)))
+
+# One simulation. The result file holds PASS or FAIL and is written last.
+$(TOP_BUILD)/run/%.result: | top-programs
+	@mkdir -p $(dir $@)
+	@echo "run: $* (program $(call top_program,$*))"
+	@$(SIM) $(TOP_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(call top_seed,$*) \
+	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
+	  $(TOP_ARGS_$*) > $(TOP_BUILD)/run/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_BUILD)/run/$*.log; then \
+	  echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "done: $* $$(cat $@) ($$(grep -m1 '^total:' $(TOP_BUILD)/run/$*.log || echo no summary))"
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
+
+# Every directed program, kernel and random seed, then a summary
+test-top:
+	@rm -rf $(TOP_BUILD)/run
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) top-programs
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k top-runs || true
+	@passed=0; failed=0; \
+	echo "top-level summary:"; \
+	for test in $(TOP_TESTS); do \
+	  result=$$(cat $(TOP_BUILD)/run/$$test.result 2>/dev/null || echo FAIL); \
+	  printf "  %-22s %s\n" $$test $$result; \
+	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "logs in $(TOP_BUILD)/run"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# One program, for a quick look at a build
+top-smoke:
+	@rm -f $(TOP_BUILD)/run/$(TOP_SMOKE).result
+	@$(MAKE) --no-print-directory $(TOP_BUILD)/run/$(TOP_SMOKE).result
+	@tail -n 20 $(TOP_BUILD)/run/$(TOP_SMOKE).log
+	@grep -q PASS $(TOP_BUILD)/run/$(TOP_SMOKE).result
+
+# Single-thread IPC of each kernel with hart 1 idle, over the marked region
+TOP_IPC_TESTS := $(TOP_KERNELS) wide
+
+ipc:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS))) || true
+	@echo "single-thread IPC, hart 1 idle, marked region of hart 0"
+	@printf "  %-10s %-6s %10s %10s %7s\n" program result cycles retired IPC
+	@for test in $(TOP_IPC_TESTS); do \
+	  line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/$$test.log); \
+	  cycles=$$(echo "$$line" | sed -n 's/.*region: \([0-9]*\) cycles.*/\1/p'); \
+	  retired=$$(echo "$$line" | sed -n 's/.* \([0-9]*\) retired.*/\1/p'); \
+	  ipc=$$(echo "$$line" | sed -n 's/.*IPC \([0-9.]*\).*/\1/p'); \
+	  printf "  %-10s %-6s %10s %10s %7s\n" $$test $$(cat $(TOP_BUILD)/run/$$test.result) \
+	    "$${cycles:-n/a}" "$${retired:-n/a}" "$${ipc:-n/a}"; \
+	done
+
+# The same testbench under Verilator, for coverage, running one program
+TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
+
+tb-verilator: $(TOP_BUILD)/prog/$(TOP_SMOKE).hex
+	@mkdir -p $(TOP_VERILATOR_DIR)
+	@echo "verilator: building bsm_tb_top"
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TOP_JOBS) \
+	  --top-module bsm_tb_top $(TOP_SIM_FILES) -Mdir $(TOP_VERILATOR_DIR) -o bsm_tb \
+	  > $(TOP_VERILATOR_DIR)/build.log 2>&1 || (tail -n 40 $(TOP_VERILATOR_DIR)/build.log; exit 1)
+	@echo "verilator: running $(TOP_SMOKE)"
+	@$(TOP_VERILATOR_DIR)/bsm_tb +IMAGE=$(TOP_BUILD)/prog/$(TOP_SMOKE).hex +SEED=1 \
+	  +verilator+seed+1 > $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log 2>&1; \
+	status=$$?; tail -n 12 $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log; then \
+	  echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi
