@@ -263,7 +263,7 @@ module bsm_dmem_model
           write_dword(addr, wdata, strb);
           clear_other_reservations(hart, addr);
         end
-        rdata = XLEN'(!success) << (8 * int'(addr[2:0]));
+        rdata = XLEN'(!success);
       end
       default:  $error("dmem: unknown operation %0d", op);
     endcase
