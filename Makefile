@@ -35,7 +35,7 @@ elab:
 	@$(ELAB_FINDINGS) $(BUILD)/elab/elab.log || echo "elab: no findings"
 
 # Unit tests, top-level tests and the mutants of units whose tests pass
-test: unit-tests spike-check test-top mutants
+test: unit-tests spike-check test-top test-upsets mutants
 
 unit-tests:
 	@bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
@@ -68,6 +68,7 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/top.mk
+-include dv/upset.mk
 
 # Synthesis and timing of the full-size core at the slow corner
 synth:

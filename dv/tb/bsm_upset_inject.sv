@@ -1,0 +1,1004 @@
+// Upset injection and recovery bound
+
+module bsm_upset_inject
+  import bsm_pkg::*;
+(
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic                                             ifetch_req_valid_i,
+    input logic          [       XLEN-1:0]                  ifetch_req_addr_i,
+    input logic                                             fault_fatal_i,
+    input logic                                             fault_event_valid_i,
+    input event_class_e                                     fault_event_class_i,
+    input commit_trace_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] commit_trace_i,
+    input err_t                                             rename_err_i,
+    input err_t                                             rob_err_i,
+    input err_t          [    NUM_IQS-1:0]                  iq_err_i,
+    input err_t                                             lsu_err_i,
+    input flush_t        [NUM_THREADS-1:0]                  flush_i,
+    input logic          [NUM_THREADS-1:0]                  performed_pending_i
+);
+
+  // Stored layouts of the injected arrays
+  localparam int unsigned MAP_ENTRIES = NUM_AREGS - 1;
+  localparam int unsigned MAP_BITS = NUM_THREADS * MAP_ENTRIES * MAP_CODE_W;
+  localparam int unsigned CKPT_MAP_BITS = NUM_CKPTS * MAP_BITS;
+  localparam int unsigned FL_DEPTH = 1 << PREG_W;
+  localparam int unsigned FL_ENTRY_W = PREG_W + 1;
+  localparam int unsigned FL_PTR_W = PREG_W + 2;
+  localparam int unsigned FL_BITS = FL_DEPTH * FL_ENTRY_W;
+  localparam int unsigned ROB_ENTRY_W = $bits(bsm_rob_pkg::rob_entry_t);
+  localparam int unsigned IQ_PAYLOAD_W = $bits(iq_payload_t);
+  localparam int unsigned IQ_BITS = IQ_ENTRIES * IQ_PAYLOAD_W;
+  localparam int unsigned WORD_W = ROB_ENTRY_W > IQ_PAYLOAD_W ? ROB_ENTRY_W : IQ_PAYLOAD_W + 1;
+
+  // Run limits
+  localparam longint unsigned DEFAULT_GAP = 1000;
+  localparam longint unsigned DEFAULT_START = 1000;
+  localparam longint unsigned RECOVERY_WAIT = 2000;
+  localparam longint unsigned RESTART_WAIT = 1000;
+  localparam longint unsigned HANG_CYCLES = 3 * WATCHDOG_RESET_LIMIT;
+  localparam longint unsigned PICK_TRIES = 64;
+  localparam int unsigned TARGET_DRAWS = 4;
+  localparam longint unsigned EVENT_SLACK = 16;
+  localparam longint unsigned FATAL_DRAIN = 1000;
+
+  typedef enum int unsigned {
+    TARGET_MAP,
+    TARGET_FREELIST,
+    TARGET_ROB,
+    TARGET_IQ,
+    NUM_TARGETS
+  } target_e;
+
+  // Map arrays
+  typedef enum int unsigned {
+    MAP_SPEC_A,
+    MAP_SPEC_B,
+    MAP_COMM_A,
+    MAP_COMM_B,
+    MAP_CKPT_A,
+    MAP_CKPT_B
+  } map_array_e;
+
+  // Free-list storage
+  typedef enum int unsigned {
+    FL_ENTRY,
+    FL_SPEC_PTR,
+    FL_COMMIT_PTR,
+    FL_TAIL_PTR
+  } fl_array_e;
+
+  typedef enum int unsigned {
+    OUTCOME_OPEN,
+    OUTCOME_LATENT_OPEN,
+    OUTCOME_DETECTED,
+    OUTCOME_MASKED,
+    OUTCOME_LATENT,
+    OUTCOME_FAILED
+  } outcome_e;
+
+  typedef struct {
+    target_e           target;
+    int unsigned       array;
+    int unsigned       thread;
+    int unsigned       index;
+    int unsigned       slot;
+    int unsigned       bit_index;
+    longint unsigned   cycle;
+    outcome_e          outcome;
+    string             reason;
+    logic [WORD_W-1:0] corrupted;
+    logic              changed;
+    longint unsigned   changed_cycle;
+    logic              late;
+    event_class_e      detect_class;
+  } upset_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    event_class_e    class_seen;
+  } event_t;
+
+  // Settings
+  int unsigned upsets_requested;
+  longint unsigned gap;
+  int unsigned burst;
+  longint unsigned start_cycle;
+  logic [NUM_TARGETS-1:0] enabled;
+  logic verbose;
+  longint unsigned rng_state;
+
+  // Run state
+  longint unsigned cycle;
+  longint unsigned last_retire_cycle;
+  upset_t history[$];
+  event_t events[$];
+  int open_upset;
+  int unsigned unattributed_failures;
+  int unsigned skipped;
+  int unsigned last_sb_errors;
+  logic fatal_seen;
+  longint unsigned fatal_cycle;
+  logic injection_stopped;
+  logic summary_printed;
+
+  // Recovery bound state
+  logic detect_pending;
+  longint unsigned detect_cycle;
+  longint unsigned bound_start_cycle;
+  logic recovery_active;
+  longint unsigned recovery_cycle;
+  logic [NUM_THREADS-1:0] restart_seen;
+  logic first_restart_seen;
+  int unsigned recoveries;
+  int unsigned bound_violations;
+  int unsigned restarts_missing;
+  longint unsigned worst_first_restart;
+  longint unsigned worst_thread_restart;
+  longint unsigned worst_flush;
+
+  // Flip requests for arrays behind generate blocks
+  event rob_flip;
+  event freelist_flip;
+  int unsigned flip_index;
+  int unsigned flip_thread;
+  int unsigned flip_array;
+  logic [WORD_W-1:0] flip_mask;
+
+  // Values held during a forced flip
+  logic [MAP_BITS-1:0] map_value;
+  logic [CKPT_MAP_BITS-1:0] ckpt_value;
+  logic [IQ_BITS-1:0] iq_value;
+  logic [IQ_ENTRIES-1:0] iq_parity_value;
+
+  // Mirrors of the arrays behind generate blocks
+  logic [ROB_ENTRIES-1:0] rob_valid;
+  logic [ROB_ENTRIES-1:0][ROB_ENTRY_W-1:0] rob_entry;
+  logic [NUM_THREADS-1:0][FL_BITS-1:0] fl_entry;
+  logic [NUM_THREADS-1:0][FL_PTR_W-1:0] fl_spec;
+  logic [NUM_THREADS-1:0][FL_PTR_W-1:0] fl_commit;
+  logic [NUM_THREADS-1:0][FL_PTR_W-1:0] fl_tail;
+
+  for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_rob
+    bsm_rob_pkg::rob_entry_t flipped;
+
+    assign rob_valid[e] = u_rob.u_array.g_entry[e].valid_q;
+    assign rob_entry[e] = u_rob.u_array.g_entry[e].entry_q;
+
+    // Flip the masked bits of this entry for one time step
+    always @(rob_flip) begin
+      if (flip_index == e) begin
+        flipped = u_rob.u_array.g_entry[e].entry_q ^ flip_mask[ROB_ENTRY_W-1:0];
+        force u_rob.u_array.g_entry[e].entry_q = flipped;
+        #1 release u_rob.u_array.g_entry[e].entry_q;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_freelist
+    logic [ FL_BITS-1:0] entries;
+    logic [FL_PTR_W-1:0] pointer;
+
+    assign fl_entry[t]  = u_rename.g_freelist[t].u_freelist.entry_q;
+    assign fl_spec[t]   = u_rename.g_freelist[t].u_freelist.spec_q;
+    assign fl_commit[t] = u_rename.g_freelist[t].u_freelist.commit_q;
+    assign fl_tail[t]   = u_rename.g_freelist[t].u_freelist.tail_q;
+
+    // Flip the masked bits of an entry or a pointer of this thread
+    always @(freelist_flip) begin
+      if (flip_thread == t) begin
+        case (flip_array)
+          FL_ENTRY: begin
+            entries = u_rename.g_freelist[t].u_freelist.entry_q;
+            entries[flip_index*FL_ENTRY_W+:FL_ENTRY_W] ^= flip_mask[FL_ENTRY_W-1:0];
+            force u_rename.g_freelist[t].u_freelist.entry_q = entries;
+            #1 release u_rename.g_freelist[t].u_freelist.entry_q;
+          end
+          FL_SPEC_PTR: begin
+            pointer = u_rename.g_freelist[t].u_freelist.spec_q;
+            pointer ^= flip_mask[FL_PTR_W-1:0];
+            force u_rename.g_freelist[t].u_freelist.spec_q = pointer;
+            #1 release u_rename.g_freelist[t].u_freelist.spec_q;
+          end
+          FL_COMMIT_PTR: begin
+            pointer = u_rename.g_freelist[t].u_freelist.commit_q;
+            pointer ^= flip_mask[FL_PTR_W-1:0];
+            force u_rename.g_freelist[t].u_freelist.commit_q = pointer;
+            #1 release u_rename.g_freelist[t].u_freelist.commit_q;
+          end
+          default: begin
+            pointer = u_rename.g_freelist[t].u_freelist.tail_q;
+            pointer ^= flip_mask[FL_PTR_W-1:0];
+            force u_rename.g_freelist[t].u_freelist.tail_q = pointer;
+            #1 release u_rename.g_freelist[t].u_freelist.tail_q;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Random numbers from a seeded xorshift, the same in every simulator
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned count);
+    return int'(next_random() % 64'(count));
+  endfunction
+
+  // Names for the reports
+  function automatic string map_name(int unsigned array);
+    case (array)
+      MAP_SPEC_A: return "spec_a";
+      MAP_SPEC_B: return "spec_b";
+      MAP_COMM_A: return "comm_a";
+      MAP_COMM_B: return "comm_b";
+      MAP_CKPT_A: return "ckpt_a";
+      default: return "ckpt_b";
+    endcase
+  endfunction
+
+  function automatic string describe(upset_t u);
+    case (u.target)
+      TARGET_MAP: begin
+        if (u.array >= MAP_CKPT_A) begin
+          return $sformatf(
+              "map %s thread %0d ckpt %0d x%0d bit %0d",
+              map_name(
+                  u.array
+              ),
+              u.thread,
+              u.slot,
+              u.index,
+              u.bit_index
+          );
+        end
+        return $sformatf(
+            "map %s thread %0d x%0d bit %0d", map_name(u.array), u.thread, u.index, u.bit_index
+        );
+      end
+      TARGET_FREELIST: begin
+        case (u.array)
+          FL_ENTRY:
+          return $sformatf("freelist thread %0d entry %0d bit %0d", u.thread, u.index, u.bit_index);
+          FL_SPEC_PTR:
+          return $sformatf("freelist thread %0d spec_ptr bit %0d", u.thread, u.bit_index);
+          FL_COMMIT_PTR:
+          return $sformatf("freelist thread %0d commit_ptr bit %0d", u.thread, u.bit_index);
+          default: return $sformatf("freelist thread %0d tail_ptr bit %0d", u.thread, u.bit_index);
+        endcase
+      end
+      TARGET_ROB: return $sformatf("rob entry %0d bit %0d", u.index, u.bit_index);
+      default: begin
+        return $sformatf(
+            "iq_%s entry %0d %s bit %0d",
+            iq_sel_e'(u.array) == IQ_A ? "a" : iq_sel_e'(u.array) == IQ_B ? "b" : "m",
+            u.index,
+            u.bit_index == IQ_PAYLOAD_W ? "parity" : "payload",
+            u.bit_index
+        );
+      end
+    endcase
+  endfunction
+
+  function automatic string target_name(target_e target);
+    case (target)
+      TARGET_MAP: return "map";
+      TARGET_FREELIST: return "freelist";
+      TARGET_ROB: return "rob";
+      default: return "iq";
+    endcase
+  endfunction
+
+  // Parse +UPSET_TARGETS=map,freelist,rob,iq
+  function automatic logic [NUM_TARGETS-1:0] parse_targets(string text);
+    logic [NUM_TARGETS-1:0] result;
+    string word;
+    result = '0;
+    word   = "";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        case (word)
+          "map": result[TARGET_MAP] = 1'b1;
+          "freelist": result[TARGET_FREELIST] = 1'b1;
+          "rob": result[TARGET_ROB] = 1'b1;
+          "iq": result[TARGET_IQ] = 1'b1;
+          "": ;
+          default: $fatal(1, "upset: unknown target %s", word);
+        endcase
+        word = "";
+      end else begin
+        word = {word, text.substr(i, i)};
+      end
+    end
+    return result;
+  endfunction
+
+  // Same location as an upset that still sits in storage
+  function automatic logic same_location(upset_t a, upset_t b);
+    if (a.target != b.target || a.array != b.array || a.thread != b.thread || a.index != b.index)
+      return 1'b0;
+    if (a.target == TARGET_MAP && a.array >= MAP_CKPT_A) return a.slot == b.slot;
+    return 1'b1;
+  endfunction
+
+  function automatic logic location_blocked(upset_t u);
+    foreach (history[i]) begin
+      if (history[i].outcome == OUTCOME_LATENT_OPEN && same_location(history[i], u)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Stored word of a location, with the parity bit of an issue-queue entry on top
+  function automatic logic [WORD_W-1:0] stored_word(upset_t u);
+    logic [IQ_BITS-1:0] payloads;
+    logic [IQ_ENTRIES-1:0] parities;
+    case (u.target)
+      TARGET_MAP: begin
+        case (u.array)
+          MAP_SPEC_A: return WORD_W'(u_rename.spec_a_q[u.thread][u.index]);
+          MAP_SPEC_B: return WORD_W'(u_rename.spec_b_q[u.thread][u.index]);
+          MAP_COMM_A: return WORD_W'(u_rename.comm_a_q[u.thread][u.index]);
+          MAP_COMM_B: return WORD_W'(u_rename.comm_b_q[u.thread][u.index]);
+          MAP_CKPT_A: return WORD_W'(u_rename.ckpt_a_q[u.thread][u.slot][u.index]);
+          default: return WORD_W'(u_rename.ckpt_b_q[u.thread][u.slot][u.index]);
+        endcase
+      end
+      TARGET_FREELIST: begin
+        case (u.array)
+          FL_ENTRY: return WORD_W'(fl_entry[u.thread][u.index*FL_ENTRY_W+:FL_ENTRY_W]);
+          FL_SPEC_PTR: return WORD_W'(fl_spec[u.thread]);
+          FL_COMMIT_PTR: return WORD_W'(fl_commit[u.thread]);
+          default: return WORD_W'(fl_tail[u.thread]);
+        endcase
+      end
+      TARGET_ROB: return WORD_W'(rob_entry[u.index]);
+      default: begin
+        payloads = iq_payloads(u.array);
+        parities = iq_parities(u.array);
+        return WORD_W'({parities[u.index], payloads[u.index*IQ_PAYLOAD_W+:IQ_PAYLOAD_W]});
+      end
+    endcase
+  endfunction
+
+  // Whether a location still holds live state
+  function automatic logic location_live(upset_t u);
+    logic [PREG_W:0] offset;
+    logic [PREG_W:0] count;
+    logic [IQ_ENTRIES-1:0] valid;
+    case (u.target)
+      TARGET_MAP: return u.array < MAP_CKPT_A || u_rename.ckpt_busy_q[u.thread][u.slot];
+      TARGET_FREELIST: begin
+        if (u.array != FL_ENTRY) return 1'b1;
+        count = fl_tail[u.thread][PREG_W:0] - fl_commit[u.thread][PREG_W:0];
+        offset = (PREG_W + 1)'(u.index) - (PREG_W + 1)'(fl_commit[u.thread][PREG_W-1:0]);
+        offset[PREG_W] = 1'b0;
+        return offset < count;
+      end
+      TARGET_ROB: return rob_valid[u.index];
+      default: begin
+        valid = iq_valids(u.array);
+        return valid[u.index];
+      end
+    endcase
+  endfunction
+
+  function automatic logic [IQ_BITS-1:0] iq_payloads(int unsigned queue);
+    case (iq_sel_e'(queue))
+      IQ_A: return u_iq_a.entry_payload_q;
+      IQ_B: return u_iq_b.entry_payload_q;
+      default: return u_iq_m.entry_payload_q;
+    endcase
+  endfunction
+
+  function automatic logic [IQ_ENTRIES-1:0] iq_parities(int unsigned queue);
+    case (iq_sel_e'(queue))
+      IQ_A: return u_iq_a.entry_parity_q;
+      IQ_B: return u_iq_b.entry_parity_q;
+      default: return u_iq_m.entry_parity_q;
+    endcase
+  endfunction
+
+  function automatic logic [IQ_ENTRIES-1:0] iq_valids(int unsigned queue);
+    case (iq_sel_e'(queue))
+      IQ_A: return u_iq_a.valid_q;
+      IQ_B: return u_iq_b.valid_q;
+      default: return u_iq_m.valid_q;
+    endcase
+  endfunction
+
+  // Candidate locations of one target
+  function automatic void candidates(target_e target, ref upset_t list[$]);
+    upset_t u;
+    list.delete();
+    u.target = target;
+    u.slot = 0;
+    u.bit_index = 0;
+    u.outcome = OUTCOME_OPEN;
+    case (target)
+      TARGET_MAP: begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          for (int r = 1; r <= MAP_ENTRIES; r++) begin
+            u.thread = t;
+            u.index  = r;
+            for (int a = MAP_SPEC_A; a <= MAP_COMM_B; a++) begin
+              u.array = a;
+              list.push_back(u);
+            end
+            for (int c = 0; c < NUM_CKPTS; c++) begin
+              if (u_rename.ckpt_busy_q[t][c]) begin
+                u.slot  = c;
+                u.array = MAP_CKPT_A;
+                list.push_back(u);
+                u.array = MAP_CKPT_B;
+                list.push_back(u);
+              end
+            end
+            u.slot = 0;
+          end
+        end
+      end
+      TARGET_FREELIST: begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          logic [PREG_W:0] count;
+          count = fl_tail[t][PREG_W:0] - fl_commit[t][PREG_W:0];
+          u.thread = t;
+          u.array = FL_ENTRY;
+          for (int k = 0; k < int'(count) && k < FL_DEPTH; k++) begin
+            u.index = (int'(fl_commit[t][PREG_W-1:0]) + k) % FL_DEPTH;
+            list.push_back(u);
+          end
+          u.index = 0;
+          for (int a = FL_SPEC_PTR; a <= FL_TAIL_PTR; a++) begin
+            u.array = a;
+            list.push_back(u);
+          end
+        end
+      end
+      TARGET_ROB: begin
+        u.array  = 0;
+        u.thread = 0;
+        for (int e = 0; e < ROB_ENTRIES; e++) begin
+          if (rob_valid[e]) begin
+            u.index = e;
+            list.push_back(u);
+          end
+        end
+      end
+      default: begin
+        u.thread = 0;
+        for (int q = 0; q < NUM_IQS; q++) begin
+          logic [IQ_ENTRIES-1:0] valid;
+          valid   = iq_valids(q);
+          u.array = q;
+          for (int e = 0; e < IQ_ENTRIES; e++) begin
+            if (valid[e]) begin
+              u.index = e;
+              list.push_back(u);
+            end
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  // Width of the stored word at a location
+  function automatic int unsigned location_width(upset_t u);
+    case (u.target)
+      TARGET_MAP: return MAP_CODE_W;
+      TARGET_FREELIST: return u.array == FL_ENTRY ? FL_ENTRY_W : FL_PTR_W;
+      TARGET_ROB: return ROB_ENTRY_W;
+      default: return IQ_PAYLOAD_W + 1;
+    endcase
+  endfunction
+
+  // Choose a target with at least one enabled bit
+  function automatic target_e choose_target();
+    target_e order[$];
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      if (enabled[t]) order.push_back(target_e'(t));
+    end
+    return order[pick(order.size())];
+  endfunction
+
+  // Choose a valid location of a target, or report that none is valid now
+  function automatic logic choose_location(target_e target, output upset_t chosen);
+    upset_t list[$];
+    candidates(target, list);
+    for (int i = list.size() - 1; i >= 0; i--) begin
+      if (location_blocked(list[i])) list.delete(i);
+    end
+    if (list.size() == 0) return 1'b0;
+    chosen = list[pick(list.size())];
+    chosen.bit_index = pick(location_width(chosen));
+    return 1'b1;
+  endfunction
+
+  // Bits flipped at a location, which is one unless +UPSET_BITS asks for a
+  // burst of neighbours
+  function automatic logic [WORD_W-1:0] upset_mask(upset_t u);
+    logic [WORD_W-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < int'(burst); j++) begin
+      if (u.bit_index + j < location_width(u)) mask[u.bit_index+j] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Flip the chosen bits after the falling edge, so that the next rising
+  // edge stores normally. The force lasts one time step and the variable
+  // keeps the flipped value until the design writes it again.
+  task automatic flip(upset_t u);
+    int unsigned base;
+    logic [WORD_W-1:0] mask;
+    mask = upset_mask(u);
+    case (u.target)
+      TARGET_MAP: begin
+        if (u.array >= MAP_CKPT_A) begin
+          base = ((u.thread * NUM_CKPTS + u.slot) * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
+          ckpt_value = u.array == MAP_CKPT_A ? u_rename.ckpt_a_q : u_rename.ckpt_b_q;
+          ckpt_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+          if (u.array == MAP_CKPT_A) begin
+            force u_rename.ckpt_a_q = ckpt_value;
+            #1 release u_rename.ckpt_a_q;
+          end else begin
+            force u_rename.ckpt_b_q = ckpt_value;
+            #1 release u_rename.ckpt_b_q;
+          end
+        end else begin
+          base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
+          case (u.array)
+            MAP_SPEC_A: begin
+              map_value = u_rename.spec_a_q;
+              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+              force u_rename.spec_a_q = map_value;
+              #1 release u_rename.spec_a_q;
+            end
+            MAP_SPEC_B: begin
+              map_value = u_rename.spec_b_q;
+              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+              force u_rename.spec_b_q = map_value;
+              #1 release u_rename.spec_b_q;
+            end
+            MAP_COMM_A: begin
+              map_value = u_rename.comm_a_q;
+              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+              force u_rename.comm_a_q = map_value;
+              #1 release u_rename.comm_a_q;
+            end
+            default: begin
+              map_value = u_rename.comm_b_q;
+              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+              force u_rename.comm_b_q = map_value;
+              #1 release u_rename.comm_b_q;
+            end
+          endcase
+        end
+      end
+      TARGET_FREELIST: begin
+        flip_thread = u.thread;
+        flip_array  = u.array;
+        flip_index  = u.index;
+        flip_mask   = mask;
+        ->freelist_flip;
+        #1;
+      end
+      TARGET_ROB: begin
+        flip_index = u.index;
+        flip_mask  = mask;
+        ->rob_flip;
+        #1;
+      end
+      default: begin
+        base = u.index * IQ_PAYLOAD_W;
+        iq_value = iq_payloads(u.array);
+        iq_value[base+:IQ_PAYLOAD_W] ^= mask[IQ_PAYLOAD_W-1:0];
+        iq_parity_value = iq_parities(u.array);
+        iq_parity_value[u.index] ^= mask[IQ_PAYLOAD_W];
+        case (iq_sel_e'(u.array))
+          IQ_A: begin
+            force u_iq_a.entry_payload_q = iq_value;
+            force u_iq_a.entry_parity_q = iq_parity_value;
+            #1 release u_iq_a.entry_payload_q;
+            release u_iq_a.entry_parity_q;
+          end
+          IQ_B: begin
+            force u_iq_b.entry_payload_q = iq_value;
+            force u_iq_b.entry_parity_q = iq_parity_value;
+            #1 release u_iq_b.entry_payload_q;
+            release u_iq_b.entry_parity_q;
+          end
+          default: begin
+            force u_iq_m.entry_payload_q = iq_value;
+            force u_iq_m.entry_parity_q = iq_parity_value;
+            #1 release u_iq_m.entry_payload_q;
+            release u_iq_m.entry_parity_q;
+          end
+        endcase
+      end
+    endcase
+  endtask
+
+  // Event near the cycle in which an upset left its location
+  function automatic logic event_near(longint unsigned changed_cycle, output event_class_e found);
+    for (int i = events.size() - 1; i >= 0; i--) begin
+      if (events[i].cycle + EVENT_SLACK < changed_cycle) break;
+      if (events[i].cycle <= changed_cycle + EVENT_SLACK) begin
+        found = events[i].class_seen;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Note when an upset leaves its location: rewritten, corrected, freed or
+  // flushed. It counts as detected when an event comes within a few cycles of
+  // that, otherwise as masked.
+  function automatic void watch_upset(int index);
+    upset_t u;
+    event_class_e found;
+    u = history[index];
+    if (u.outcome != OUTCOME_OPEN && u.outcome != OUTCOME_LATENT_OPEN) return;
+    if (!u.changed && (!location_live(u) || stored_word(u) !== u.corrupted)) begin
+      u.changed = 1'b1;
+      u.changed_cycle = cycle;
+    end
+    if (u.changed && cycle > u.changed_cycle + EVENT_SLACK && u.outcome == OUTCOME_LATENT_OPEN) begin
+      u.late = 1'b1;
+      u.outcome = event_near(u.changed_cycle, found) ? OUTCOME_DETECTED : OUTCOME_MASKED;
+      u.detect_class = found;
+      if (verbose) begin
+        $display("upset %0d left its location late at cycle %0d: %s", index, u.changed_cycle,
+                 u.outcome.name());
+      end
+    end
+    history[index] = u;
+  endfunction
+
+  // Close the window of the open upset
+  function automatic void close_upset();
+    upset_t u;
+    event_class_e found;
+    if (open_upset < 0) return;
+    u = history[open_upset];
+    if (u.outcome == OUTCOME_OPEN) begin
+      if (!u.changed) u.outcome = OUTCOME_LATENT_OPEN;
+      else if (event_near(u.changed_cycle, found)) u.outcome = OUTCOME_DETECTED;
+      else u.outcome = OUTCOME_MASKED;
+      u.detect_class = found;
+    end
+    history[open_upset] = u;
+    if (verbose) begin
+      $display("upset %0d closed at cycle %0d: %s%s", open_upset, cycle, u.outcome.name(),
+               u.outcome == OUTCOME_DETECTED ? $sformatf(" by %s", u.detect_class.name()) : "");
+    end
+    open_upset = -1;
+  endfunction
+
+  // Mark the open upset failed and stop injecting
+  function automatic void fail_upset(string reason);
+    if (open_upset >= 0 && history[open_upset].outcome == OUTCOME_OPEN) begin
+      history[open_upset].outcome = OUTCOME_FAILED;
+      history[open_upset].reason  = reason;
+      $display("upset %0d failed at cycle %0d (%s): %s", open_upset, cycle, reason, describe(
+               history[open_upset]));
+    end else if (open_upset < 0 && upsets_requested != 0) begin
+      unattributed_failures++;
+      $display("upset: %s at cycle %0d outside any upset window", reason, cycle);
+    end
+    foreach (history[i]) begin
+      if (history[i].outcome == OUTCOME_LATENT_OPEN) begin
+        $display("upset: still latent from cycle %0d: %s", history[i].cycle, describe(history[i]));
+      end
+    end
+    injection_stopped = 1'b1;
+  endfunction
+
+  // Summary, printed once at the end of the run
+  function automatic void print_summary();
+    int unsigned count[OUTCOME_FAILED+1];
+    int unsigned per_target[NUM_TARGETS][OUTCOME_FAILED+1];
+    int unsigned injected[NUM_TARGETS];
+    if (summary_printed) return;
+    summary_printed = 1'b1;
+    $display(
+        "recovery bound: %0d recoveries, worst first restart %0d cycles, worst restart of a thread %0d cycles, worst flush %0d cycles, bound %0d, %0d over, %0d without restart",
+        recoveries, worst_first_restart, worst_thread_restart, worst_flush, REPLAY_BOUND,
+        bound_violations, restarts_missing);
+    if (upsets_requested == 0) return;
+    foreach (count[i]) count[i] = 0;
+    foreach (per_target[t, i]) per_target[t][i] = 0;
+    foreach (injected[t]) injected[t] = 0;
+    foreach (history[i]) begin
+      outcome_e outcome;
+      outcome = history[i].outcome;
+      if (outcome == OUTCOME_OPEN) outcome = history[i].changed ? OUTCOME_MASKED : OUTCOME_LATENT;
+      if (outcome == OUTCOME_LATENT_OPEN) outcome = OUTCOME_LATENT;
+      count[outcome]++;
+      per_target[history[i].target][outcome]++;
+      injected[history[i].target]++;
+    end
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      $display("upset target %s: injected %0d detected %0d masked %0d latent %0d failed %0d",
+               target_name(target_e'(t)), injected[t], per_target[t][OUTCOME_DETECTED],
+               per_target[t][OUTCOME_MASKED], per_target[t][OUTCOME_LATENT],
+               per_target[t][OUTCOME_FAILED]);
+    end
+    foreach (history[i]) begin
+      if (history[i].outcome == OUTCOME_FAILED) begin
+        $display("upset miss: %s, cycle %0d, %s", describe(history[i]), history[i].cycle,
+                 history[i].reason);
+      end
+    end
+    foreach (history[i]) begin
+      if (history[i].outcome == OUTCOME_LATENT_OPEN) begin
+        $display("upset latent: %s, cycle %0d", describe(history[i]), history[i].cycle);
+      end
+    end
+    $display(
+        "upset result: requested %0d injected %0d skipped %0d detected %0d masked %0d latent %0d failed %0d unattributed %0d",
+        upsets_requested, history.size(), skipped, count[OUTCOME_DETECTED], count[OUTCOME_MASKED],
+        count[OUTCOME_LATENT], count[OUTCOME_FAILED], unattributed_failures);
+  endfunction
+
+  function automatic logic recovery_error(err_t err);
+    if (err.valid !== 1'b1) return 1'b0;
+    case (err.kind)
+      ERR_MAP_SPECULATIVE, ERR_FREELIST, ERR_ALLOCATION, ERR_ROB_PARITY, ERR_RETIRE_PC,
+          ERR_IQ_PARITY, ERR_DIVERGENCE, ERR_WATCHDOG:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [XLEN-1:0] restart_block(int unsigned thread);
+    logic [XLEN-1:0] pc;
+    pc = bsm_ref_pkg::sb.model.pc[thread];
+    return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
+  endfunction
+
+  // Count cycles and watch events, mismatches, the fatal outputs and progress
+  always @(posedge clk_i) begin
+    int unsigned errors;
+    if (rst_ni === 1'b1) begin
+      cycle++;
+
+      if (fault_event_valid_i === 1'b1)
+        events.push_back('{cycle: cycle, class_seen: fault_event_class_i});
+      foreach (history[i]) watch_upset(i);
+
+      if (bsm_ref_pkg::sb != null) begin
+        errors = bsm_ref_pkg::sb.errors();
+        if (errors > last_sb_errors) fail_upset("scoreboard mismatch");
+        last_sb_errors = errors;
+      end
+
+      if (fault_fatal_i === 1'b1 && !fatal_seen) begin
+        fatal_seen  = 1'b1;
+        fatal_cycle = cycle;
+        fail_upset("fatal fault");
+      end
+
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (commit_trace_i[t][0].valid === 1'b1) last_retire_cycle = cycle;
+      end
+      // End the run once the core has stopped for good, instead of waiting
+      // for the cycle limit of the testbench
+      if (upsets_requested != 0 && fatal_seen && cycle - fatal_cycle > FATAL_DRAIN) begin
+        print_summary();
+        $fatal(1, "upset: the core stopped after a fatal fault");
+      end
+      if (upsets_requested != 0 && !fatal_seen && cycle - last_retire_cycle > HANG_CYCLES) begin
+        fail_upset($sformatf("hang, no retirement in %0d cycles", HANG_CYCLES));
+        print_summary();
+        $fatal(1, "upset: the core stopped retiring");
+      end
+    end
+  end
+
+  // Measure each recovery flush from the detection to the restart fetch. A
+  // detection that waits for a performed access counts from its response.
+  always @(posedge clk_i) begin
+    logic detected;
+    logic recovery_flush;
+    longint unsigned latency;
+    if (rst_ni !== 1'b1) begin
+      detect_pending  = 1'b0;
+      recovery_active = 1'b0;
+    end else begin
+      detected = recovery_error(rename_err_i) || recovery_error(rob_err_i) ||
+          recovery_error(lsu_err_i);
+      for (int q = 0; q < NUM_IQS; q++) detected |= recovery_error(iq_err_i[q]);
+      recovery_flush = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_RECOVERY) recovery_flush = 1'b1;
+      end
+
+      // Detection
+      if (detected && !detect_pending && !recovery_active) begin
+        detect_pending = 1'b1;
+        detect_cycle = cycle;
+        bound_start_cycle = cycle;
+      end
+      if (detect_pending && performed_pending_i != '0) bound_start_cycle = cycle + 1;
+
+      // Flush
+      if (recovery_flush && !recovery_active) begin
+        if (!detect_pending) begin
+          detect_cycle = cycle;
+          bound_start_cycle = cycle;
+        end
+        detect_pending = 1'b0;
+        recovery_active = 1'b1;
+        recovery_cycle = cycle;
+        restart_seen = '0;
+        first_restart_seen = 1'b0;
+        recoveries++;
+        if (cycle - bound_start_cycle > worst_flush) worst_flush = cycle - bound_start_cycle;
+        if (verbose) begin
+          $display("recovery flush at cycle %0d, detected at %0d", cycle, detect_cycle);
+        end
+      end else if (recovery_active && cycle > recovery_cycle && ifetch_req_valid_i === 1'b1) begin
+        if (verbose) begin
+          $display("recovery fetch at cycle %0d: %h, restart blocks %h %h", cycle,
+                   ifetch_req_addr_i, restart_block(0), restart_block(1));
+        end
+        // Restart fetch of each thread
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (!restart_seen[t] && ifetch_req_addr_i == restart_block(t)) begin
+            restart_seen[t] = 1'b1;
+            latency = cycle - bound_start_cycle;
+            if (latency > worst_thread_restart) worst_thread_restart = latency;
+            if (!first_restart_seen) begin
+              first_restart_seen = 1'b1;
+              if (latency > worst_first_restart) worst_first_restart = latency;
+              if (latency > 64'(REPLAY_BOUND)) begin
+                bound_violations++;
+                $error(
+                    "recovery bound: restart fetch of thread %0d at %h %0d cycles after the detection at cycle %0d, bound %0d",
+                    t, ifetch_req_addr_i, latency, detect_cycle, REPLAY_BOUND);
+              end else if (verbose) begin
+                $display("recovery restart of thread %0d at %h after %0d cycles", t,
+                         ifetch_req_addr_i, latency);
+              end
+            end
+          end
+        end
+        if (restart_seen == '1) recovery_active = 1'b0;
+      end
+
+      if (recovery_active && !fatal_seen && cycle - recovery_cycle > RESTART_WAIT) begin
+        recovery_active = 1'b0;
+        restarts_missing++;
+        $error(
+            "recovery bound: no restart fetch at the architectural pc of every thread within %0d cycles of the flush at cycle %0d (seen %b)",
+            RESTART_WAIT, recovery_cycle, restart_seen);
+      end
+      if (detect_pending && !fatal_seen && cycle - detect_cycle > RESTART_WAIT) begin
+        detect_pending = 1'b0;
+        $error("recovery bound: no recovery flush within %0d cycles of the detection at cycle %0d",
+               RESTART_WAIT, detect_cycle);
+      end
+    end
+  end
+
+  // Settings and the injection sequence
+  initial begin
+    string targets;
+    longint unsigned seed;
+    target_e target;
+    upset_t chosen;
+    longint unsigned tries;
+    logic found;
+
+    upsets_requested = 0;
+    void'($value$plusargs("UPSETS=%d", upsets_requested));
+    seed = 1;
+    void'($value$plusargs("UPSET_SEED=%d", seed));
+    gap = DEFAULT_GAP;
+    void'($value$plusargs("UPSET_GAP=%d", gap));
+    start_cycle = DEFAULT_START;
+    void'($value$plusargs("UPSET_START=%d", start_cycle));
+    burst = 1;
+    void'($value$plusargs("UPSET_BITS=%d", burst));
+    targets = "map,freelist,rob,iq";
+    void'($value$plusargs("UPSET_TARGETS=%s", targets));
+    enabled   = parse_targets(targets);
+    verbose   = $test$plusargs("UPSET_VERBOSE");
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ (seed * 64'hbf58_476d_1ce4_e5b9);
+    if (rng_state == 0) rng_state = 1;
+
+    cycle = 0;
+    last_retire_cycle = 0;
+    open_upset = -1;
+    unattributed_failures = 0;
+    skipped = 0;
+    last_sb_errors = 0;
+    fatal_seen = 1'b0;
+    injection_stopped = 1'b0;
+    summary_printed = 1'b0;
+    detect_pending = 1'b0;
+    recovery_active = 1'b0;
+    recoveries = 0;
+    bound_violations = 0;
+    restarts_missing = 0;
+    worst_first_restart = 0;
+    worst_thread_restart = 0;
+    worst_flush = 0;
+
+    if (upsets_requested != 0) begin
+      if (enabled == '0) $fatal(1, "upset: no target enabled");
+      $display(
+          "upset: %0d upsets, %0d bits each, seed %0d, targets %s, gap %0d cycles, start at cycle %0d",
+          upsets_requested, burst, seed, targets, gap, start_cycle);
+      wait (rst_ni === 1'b1 && cycle >= start_cycle);
+
+      for (int n = 0; n < upsets_requested && !injection_stopped; n++) begin
+        // Wait until no recovery is running
+        tries = 0;
+        while ((recovery_active || detect_pending) && tries < RECOVERY_WAIT) begin
+          @(posedge clk_i);
+          tries++;
+        end
+
+        // Pick a target, then wait for a valid location in it. A target that
+        // stays empty, such as the issue queues of two idle threads, is
+        // replaced by another draw.
+        found = 1'b0;
+        for (int draw = 0; draw < TARGET_DRAWS && !found && !injection_stopped; draw++) begin
+          target = choose_target();
+          tries  = 0;
+          do begin
+            @(negedge clk_i);
+            found = choose_location(target, chosen);
+            tries++;
+          end while (!found && tries < PICK_TRIES && !injection_stopped);
+        end
+        if (injection_stopped) break;
+        if (!found) begin
+          $display("upset: no valid location at cycle %0d, skipped", cycle);
+          skipped++;
+          continue;
+        end
+
+        // Flip and check that the flip took
+        chosen.cycle = cycle;
+        chosen.outcome = OUTCOME_OPEN;
+        chosen.reason = "";
+        chosen.changed = 1'b0;
+        chosen.late = 1'b0;
+        chosen.corrupted = stored_word(chosen);
+        chosen.corrupted ^= upset_mask(chosen);
+        flip(chosen);
+        #1;
+        if (stored_word(chosen) !== chosen.corrupted) begin
+          $error("upset: the flip did not take: %s", describe(chosen));
+        end
+        history.push_back(chosen);
+        open_upset = history.size() - 1;
+        $display("upset %0d at cycle %0d: %s", open_upset, cycle, describe(chosen));
+
+        // Hold the window for the gap and for any recovery in it
+        repeat (int'(gap)) @(posedge clk_i);
+        while (history[open_upset].changed &&
+               cycle <= history[open_upset].changed_cycle + EVENT_SLACK) begin
+          @(posedge clk_i);
+        end
+        tries = 0;
+        while ((recovery_active || detect_pending) && tries < RECOVERY_WAIT) begin
+          @(posedge clk_i);
+          tries++;
+        end
+        close_upset();
+      end
+      if (!injection_stopped) $display("upset: injection done at cycle %0d", cycle);
+    end
+  end
+
+  final print_summary();
+
+endmodule
