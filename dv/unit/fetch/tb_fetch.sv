@@ -1,0 +1,1109 @@
+// Fetch unit testbench
+
+module tb_fetch;
+  import bsm_pkg::*;
+
+  localparam int unsigned ROB_MODEL_DEPTH = 48;
+  localparam int unsigned MISS_LATENCY = 30;
+  localparam int unsigned RESTART_LIMIT = 6;
+  localparam int unsigned QUIET_CYCLES = 2 * MISS_LATENCY;
+  localparam logic [XLEN-1:0] NOP = 64'h0000_0013;
+  localparam logic [XLEN-1:0] BLOCK_MASK = ~64'(FETCH_BYTES - 1);
+
+  typedef enum int {
+    BEH_LOOP6,
+    BEH_LOOP3,
+    BEH_ALT,
+    BEH_HASH
+  } behaviour_e;
+
+  typedef struct {
+    fq_entry_t entry;
+    bit        executed;
+    bit        trap;
+  } rob_entry_t;
+
+  typedef struct {
+    logic [XLEN-1:0] addr;
+    longint          due;
+  } port_req_t;
+
+  // Clock, reset and DUT ports
+  logic clk;
+  logic rst_n;
+  config_e cfg;
+  logic [NUM_THREADS-1:0][XLEN-1:0] boot_addr;
+  logic [NUM_THREADS-1:0] fetch_stop;
+  logic [NUM_THREADS-1:0][ICOUNT_W-1:0] icount;
+  flush_t [NUM_THREADS-1:0] flush;
+  br_resolve_t [1:0] resolve;
+  retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
+  logic req_valid;
+  logic req_ready;
+  logic [XLEN-1:0] req_addr;
+  logic rsp_valid;
+  logic [FETCH_DATA_W-1:0] rsp_data;
+  logic rsp_error;
+  fq_entry_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] fq_head;
+  logic [NUM_THREADS-1:0][FQ_CNT_W-1:0] fq_count;
+  logic [NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop;
+
+  bsm_fetch u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .boot_addr_i       (boot_addr),
+      .fetch_stop_i      (fetch_stop),
+      .icount_i          (icount),
+      .flush_i           (flush),
+      .resolve_i         (resolve),
+      .retire_i          (retire),
+      .ifetch_req_valid_o(req_valid),
+      .ifetch_req_ready_i(req_ready),
+      .ifetch_req_addr_o (req_addr),
+      .ifetch_rsp_valid_i(rsp_valid),
+      .ifetch_rsp_data_i (rsp_data),
+      .ifetch_rsp_error_i(rsp_error),
+      .fq_head_o         (fq_head),
+      .fq_count_o        (fq_count),
+      .fq_pop_i          (fq_pop)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Memory and program model
+  logic [ILEN-1:0] mem[logic [XLEN-1:0]];
+  bit error_block[logic [XLEN-1:0]];
+  behaviour_e behaviour[logic [XLEN-1:0]];
+  logic [XLEN-1:0] indirect_target[logic [XLEN-1:0]];
+  int exec_count[NUM_THREADS][logic [XLEN-1:0]];
+  logic [XLEN-1:0] call_stack[NUM_THREADS][$];
+  logic [XLEN-1:0] arch_pc[NUM_THREADS];
+  logic [XLEN-1:0] program_base[NUM_THREADS];
+  logic [XLEN-1:0] expect_pc[NUM_THREADS];
+  bit expect_ftq_valid[NUM_THREADS];
+  logic [FTQ_IDX_W-1:0] expect_ftq[NUM_THREADS];
+  logic [FTQ_IDX_W-1:0] last_ftq[NUM_THREADS];
+  rob_entry_t rob[NUM_THREADS][$];
+  port_req_t port_queue[$];
+  longint cycle;
+  longint quiet_until;
+  longint last_due;
+  int unsigned ckpt_counter;
+
+  // Knobs of the running phase, applied on the falling edge with every other input
+  int ready_percent;
+  int miss_percent;
+  int pop_percent;
+  int exec_percent;
+  int retire_percent;
+  int drain_percent;
+  int recovery_percent;
+  int stop_percent;
+  int long_stall_percent;
+  bit check_restart;
+  config_e cfg_next;
+  bit release_stops;
+  bit port_stalled;
+  bit parked_check;
+
+  // Drain and flush requests
+  bit drain[NUM_THREADS];
+  bit drain_recovery;
+  bit drain_no_redirect[NUM_THREADS];
+  bit swap_program[NUM_THREADS];
+  logic [XLEN-1:0] pending_error[NUM_THREADS][$];
+  bit restart_pending[NUM_THREADS];
+  bit restart_pair;
+  longint restart_cycle[NUM_THREADS];
+  logic [XLEN-1:0] restart_addr[NUM_THREADS];
+  int stall_left;
+
+  // Scoreboard counts
+  int errors;
+  int phase_errors;
+  int passed;
+  int failed;
+  longint executed[NUM_THREADS];
+  int count_mispredict[ctrl_kind_e];
+  int count_resolved[ctrl_kind_e];
+  int alt_resolved;
+  int alt_mispredict;
+  int redirects_f2;
+  int redirects_f3;
+  int max_fq_count;
+  int thread_flushes;
+  int branch_flushes;
+  int recovery_flushes;
+  int error_traps;
+  int parked_requests;
+  int restarts_measured;
+  longint restart_worst;
+
+  // -------------------------------------------------------------------------
+  // Encoders
+
+  function automatic logic [ILEN-1:0] enc_i(int imm, int rs1, int funct3, int rd, int opcode);
+    logic [11:0] value;
+    value = 12'(imm);
+    return {value, 5'(rs1), 3'(funct3), 5'(rd), 7'(opcode)};
+  endfunction
+
+  function automatic logic [ILEN-1:0] enc_b(int funct3, int rs1, int rs2, longint offset);
+    logic [12:0] off;
+    off = 13'(offset);
+    return {off[12], off[10:5], 5'(rs2), 5'(rs1), 3'(funct3), off[4:1], off[11], 7'h63};
+  endfunction
+
+  function automatic logic [ILEN-1:0] enc_jal(int rd, longint offset);
+    logic [20:0] off;
+    off = 21'(offset);
+    return {off[20], off[10:1], off[11], off[19:12], 5'(rd), 7'h6f};
+  endfunction
+
+  function automatic logic [ILEN-1:0] enc_jalr(int rd, int rs1, int imm);
+    return enc_i(imm, rs1, 0, rd, 7'h67);
+  endfunction
+
+  // Straight-line instructions of every issue class
+  function automatic logic [ILEN-1:0] filler(int pick);
+    case (pick % 12)
+      0: return enc_i(5, 6, 0, 5, 7'h13);
+      1: return 32'h0094_03b3;
+      2: return 32'h02c5_8533;
+      3: return 32'h0081_3683;
+      4: return 32'h00e1_3823;
+      5: return 32'h0118_27af;
+      6: return 32'h3409_9973;
+      7: return 32'h0ff0_000f;
+      8: return 32'h0000_1037;
+      9: return 32'h0000_0000;
+      10: return 32'h0000_0073;
+      default: return 32'h0020_871b;
+    endcase
+  endfunction
+
+  // Expected predecode, from the opcode table
+  function automatic void expect_predecode(logic [ILEN-1:0] instr, output ctrl_kind_e ctrl,
+                                           output bit ckpt, output bit wr, output bit ld,
+                                           output bit st, output iq_sel_e iq);
+    logic [4:0] rd;
+    logic [4:0] rs1;
+    rd   = instr[11:7];
+    rs1  = instr[19:15];
+    ctrl = CTRL_NONE;
+    ckpt = 0;
+    wr   = 0;
+    ld   = 0;
+    st   = 0;
+    iq   = IQ_NONE;
+    case (instr[6:0])
+      7'h13, 7'h1b, 7'h37, 7'h17: begin
+        iq = IQ_A;
+        wr = (rd != 0);
+      end
+      7'h33, 7'h3b: begin
+        iq = (instr[31:25] == 7'h01) ? IQ_B : IQ_A;
+        wr = (rd != 0);
+      end
+      7'h03: begin
+        iq = IQ_M;
+        ld = 1;
+        wr = (rd != 0);
+      end
+      7'h23: begin
+        iq = IQ_M;
+        st = 1;
+      end
+      7'h2f: begin
+        iq = IQ_M;
+        ld = 1;
+        wr = (rd != 0);
+      end
+      7'h73: begin
+        if (instr[14:12] != 0) begin
+          iq = IQ_B;
+          wr = (rd != 0);
+        end
+      end
+      7'h6f: begin
+        iq   = IQ_A;
+        wr   = (rd != 0);
+        ctrl = (rd == 1 || rd == 5) ? CTRL_CALL : CTRL_JUMP;
+      end
+      7'h67: begin
+        iq   = IQ_A;
+        wr   = (rd != 0);
+        ckpt = 1;
+        if (rd == 1 || rd == 5) ctrl = CTRL_CALL;
+        else if ((rs1 == 1 || rs1 == 5) && rd == 0) ctrl = CTRL_RETURN;
+        else ctrl = CTRL_INDIRECT;
+      end
+      7'h63: begin
+        iq   = IQ_A;
+        ckpt = 1;
+        ctrl = CTRL_BRANCH;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic logic [XLEN-1:0] imm_b(logic [ILEN-1:0] instr);
+    return {{52{instr[31]}}, instr[7], instr[30:25], instr[11:8], 1'b0};
+  endfunction
+
+  function automatic logic [XLEN-1:0] imm_j(logic [ILEN-1:0] instr);
+    return {{44{instr[31]}}, instr[19:12], instr[20], instr[30:21], 1'b0};
+  endfunction
+
+  function automatic logic [ILEN-1:0] read_mem(logic [XLEN-1:0] addr);
+    if (mem.exists(addr)) return mem[addr];
+    return ILEN'(NOP);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Program generator
+
+  logic [XLEN-1:0] emit_at;
+
+  function automatic void emit(logic [ILEN-1:0] instr);
+    mem[emit_at] = instr;
+    emit_at += 4;
+  endfunction
+
+  function automatic void emit_fill(int count);
+    for (int i = 0; i < count; i++) emit(filler($urandom));
+  endfunction
+
+  function automatic void emit_branch(int funct3, logic [XLEN-1:0] target, behaviour_e kind);
+    behaviour[emit_at] = kind;
+    emit(enc_b(funct3, 8, 9, longint'(target - emit_at)));
+  endfunction
+
+  // Main loop with a call, an indirect call, nested calls, loops and jumps. At most
+  // two transfers share a fetch block, which is what the two BTB ways can hold.
+  function automatic void build_program(int t, logic [XLEN-1:0] base);
+    logic [XLEN-1:0] loop_head;
+    logic [XLEN-1:0] func1;
+    logic [XLEN-1:0] func2;
+    logic [XLEN-1:0] func3;
+    logic [XLEN-1:0] indirect;
+    logic [XLEN-1:0] inner;
+    int skip;
+    func1 = base + 'h400 + 64'($urandom_range(0, 3) * 4);
+    func2 = base + 'h500 + 64'($urandom_range(0, 3) * 4);
+    func3 = base + 'h600 + 64'($urandom_range(0, 3) * 4);
+    indirect = base + 'h300 + 64'($urandom_range(0, 3) * 4);
+    for (logic [XLEN-1:0] a = base; a < base + 'h800; a += 4) begin
+      mem.delete(a);
+      behaviour.delete(a);
+      indirect_target.delete(a);
+    end
+    program_base[t] = base;
+
+    emit_at = base;
+    emit_fill($urandom_range(0, 3));
+    loop_head = emit_at;
+    emit_fill($urandom_range(0, 2));
+    emit_branch(1, emit_at + 12, BEH_ALT);
+    emit_fill(2);
+    emit(enc_jal(1, longint'(func1 - emit_at)));
+    emit_fill($urandom_range(2, 3));
+    indirect_target[emit_at] = func2;
+    emit(enc_jalr(1, 6, 0));
+    emit_fill($urandom_range(2, 3));
+    emit_branch(4, loop_head, BEH_LOOP6);
+    emit_fill(2);
+    skip = $urandom_range(2, 3);
+    emit(enc_jal(0, 4 * (skip + 1)));
+    emit_fill(skip);
+    indirect_target[emit_at] = indirect;
+    emit(enc_jalr(0, 7, 0));
+
+    emit_at = indirect;
+    emit_fill($urandom_range(0, 2));
+    emit_branch(0, emit_at + 12, BEH_HASH);
+    emit_fill(2);
+    emit(enc_jal(0, longint'(base - emit_at)));
+
+    emit_at = func1;
+    emit_fill($urandom_range(0, 2));
+    emit(enc_jal(5, longint'(func3 - emit_at)));
+    emit_fill($urandom_range(0, 1));
+    emit(enc_jalr(0, 1, 0));
+
+    emit_at = func2;
+    emit_fill($urandom_range(0, 1));
+    inner = emit_at;
+    emit_fill(1);
+    emit_branch(1, inner, BEH_LOOP3);
+    emit(enc_jalr(0, 1, 0));
+
+    emit_at = func3;
+    emit_fill($urandom_range(0, 2));
+    emit(enc_jalr(0, 5, 0));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Architectural model of control flow
+
+  function automatic void arch_step(int t, logic [XLEN-1:0] pc, output bit taken,
+                                    output logic [XLEN-1:0] next);
+    logic [ILEN-1:0] instr;
+    logic [4:0] rd;
+    logic [4:0] rs1;
+    int n;
+    instr = read_mem(pc);
+    rd = instr[11:7];
+    rs1 = instr[19:15];
+    taken = 0;
+    next = pc + 4;
+    case (instr[6:0])
+      7'h6f: begin
+        taken = 1;
+        next  = pc + imm_j(instr);
+        if (rd == 1 || rd == 5) call_stack[t].push_back(pc + 4);
+      end
+      7'h67: begin
+        taken = 1;
+        if ((rs1 == 1 || rs1 == 5) && rd == 0) begin
+          if (call_stack[t].size() == 0) begin
+            report_error($sformatf("thread %0d return at %h with an empty call stack", t, pc));
+            next = program_base[t];
+          end else begin
+            next = call_stack[t].pop_back();
+          end
+        end else begin
+          next = indirect_target.exists(pc) ? indirect_target[pc] : program_base[t];
+          if (rd == 1 || rd == 5) call_stack[t].push_back(pc + 4);
+        end
+      end
+      7'h63: begin
+        n = exec_count[t].exists(pc) ? exec_count[t][pc] : 0;
+        exec_count[t][pc] = n + 1;
+        case (behaviour.exists(
+            pc
+        ) ? behaviour[pc] : BEH_HASH)
+          BEH_LOOP6: taken = (n % 6) != 5;
+          BEH_LOOP3: taken = (n % 3) != 2;
+          BEH_ALT:   taken = (n % 2) == 0;
+          default:   taken = (((n * 37) ^ (n >> 2)) % 5) < 2;
+        endcase
+        if (taken) next = pc + imm_b(instr);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void report_error(string message);
+    errors++;
+    phase_errors++;
+    if (errors <= 30) $display("[%0d] ERROR %s", cycle, message);
+  endfunction
+
+  // Reset every model to the boot state
+  function automatic void reset_models();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      arch_pc[t]   = program_base[t];
+      expect_pc[t] = program_base[t];
+      rob[t].delete();
+      call_stack[t].delete();
+      exec_count[t].delete();
+      drain[t] = 0;
+      drain_no_redirect[t] = 0;
+      swap_program[t] = 0;
+      expect_ftq_valid[t] = 1;
+      expect_ftq[t] = '0;
+      restart_pending[t] = 0;
+    end
+    drain_recovery = 0;
+    port_queue.delete();
+    last_due   = 0;
+    stall_left = 0;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Per-cycle stimulus and checks, applied on the falling edge
+
+  function automatic bit thread_of(logic [XLEN-1:0] addr);
+    return addr >= program_base[1];
+  endfunction
+
+  // Pop entries and check them against memory and the predicted path
+  function automatic void check_pop(int t, fq_entry_t entry);
+    ctrl_kind_e ctrl;
+    bit ckpt;
+    bit wr;
+    bit ld;
+    bit st;
+    iq_sel_e iq;
+    bit err;
+    logic [XLEN-1:0] fall;
+    err  = error_block.exists(entry.pc & BLOCK_MASK);
+    fall = entry.pc + 4;
+    if (expect_ftq_valid[t] && entry.ftq_idx !== expect_ftq[t]) begin
+      report_error($sformatf(
+                   "thread %0d first block after a flush in target queue entry %0d, expected %0d",
+                   t,
+                   entry.ftq_idx,
+                   expect_ftq[t]
+                   ));
+    end
+    if (!expect_ftq_valid[t] && entry.ftq_idx !== last_ftq[t]
+        && entry.ftq_idx !== FTQ_IDX_W'(last_ftq[t] + 1'b1)) begin
+      report_error($sformatf(
+                   "thread %0d target queue entry %0d follows %0d", t, entry.ftq_idx, last_ftq[t]));
+    end
+    expect_ftq_valid[t] = 0;
+    last_ftq[t] = entry.ftq_idx;
+    if (entry.pc !== expect_pc[t]) begin
+      report_error($sformatf("thread %0d popped pc %h, expected %h", t, entry.pc, expect_pc[t]));
+    end
+    if (entry.fetch_error !== err) begin
+      report_error(
+          $sformatf(
+          "thread %0d pc %h fetch_error %0b, expected %0b", t, entry.pc, entry.fetch_error, err));
+    end
+    if (!err) begin
+      if (entry.instr !== read_mem(entry.pc)) begin
+        report_error(
+            $sformatf(
+            "thread %0d pc %h instr %h, expected %h", t, entry.pc, entry.instr, read_mem(entry.pc)
+            ));
+      end
+      expect_predecode(entry.instr, ctrl, ckpt, wr, ld, st, iq);
+      if (entry.ctrl !== ctrl || entry.needs_ckpt !== ckpt || entry.writes_rd !== wr
+          || entry.is_load !== ld || entry.is_store !== st || entry.iq !== iq) begin
+        report_error($sformatf(
+                     "pc %h instr %h predecode %s/%0b/%0b/%0b/%0b/%s",
+                     entry.pc,
+                     entry.instr,
+                     entry.ctrl.name(),
+                     entry.needs_ckpt,
+                     entry.writes_rd,
+                     entry.is_load,
+                     entry.is_store,
+                     entry.iq.name()
+                     ));
+      end
+    end else if (entry.iq !== IQ_NONE || entry.ctrl !== CTRL_NONE) begin
+      report_error($sformatf(
+                   "pc %h with fetch error is not sent to the reorder buffer alone", entry.pc));
+    end
+    if (!entry.pred_taken && entry.pred_target !== fall) begin
+      report_error($sformatf("pc %h not taken with target %h", entry.pc, entry.pred_target));
+    end
+    if ($test$plusargs("DEBUG"))
+      $display(
+          "[%0d] t%0d pop %h err %0b taken %0b %h ftq %0d",
+          cycle,
+          t,
+          entry.pc,
+          entry.fetch_error,
+          entry.pred_taken,
+          entry.pred_target,
+          entry.ftq_idx
+      );
+    expect_pc[t] = entry.pred_taken ? entry.pred_target : fall;
+    rob[t].push_back('{entry: entry, executed: 0, trap: 0});
+  endfunction
+
+  // A restart of an earlier flush holds the spare port slot, or waits for it
+  function automatic bit restart_busy();
+    for (int r = 0; r < IFETCH_MAX_OUTSTANDING; r++) begin
+      if (u_dut.req_q[r].valid && u_dut.req_q[r].restart) return 1;
+    end
+    return (u_dut.hold_q && u_dut.hold_restart_q) || (u_dut.restart_q != '0);
+  endfunction
+
+  // Issue a flush and start the restart clock of a thread or recovery flush
+  function automatic void send_flush(int t, flush_kind_e kind, logic [XLEN-1:0] target,
+                                     bit redirect);
+    if ($test$plusargs("DEBUG"))
+      $display("[%0d] t%0d flush %s to %h redirect %0b", cycle, t, kind.name(), target, redirect);
+    flush[t].valid = 1'b1;
+    flush[t].kind = kind;
+    flush[t].target = target;
+    flush[t].redirect = redirect;
+    rob[t].delete();
+    expect_ftq_valid[t] = 1;
+    expect_ftq[t] = '0;
+    if (kind != FLUSH_BRANCH) quiet_until = cycle + QUIET_CYCLES;
+    expect_pc[t] = target;
+    if (redirect && kind != FLUSH_BRANCH && !restart_busy()) begin
+      restart_pending[t] = 1;
+      restart_pair = (kind == FLUSH_RECOVERY);
+      restart_cycle[t] = cycle;
+      restart_addr[t] = target & BLOCK_MASK;
+    end
+  endfunction
+
+  // Retire stage: thread flushes at a drained head, then in-order retirement
+  function automatic void drive_retire(ref bit flushed[NUM_THREADS]);
+    int t;
+    int n;
+    bit all_drained;
+    all_drained = 1;
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      if (!(drain[i] && (rob[i].size() == 0 || !rob[i][0].executed))) all_drained = 0;
+    end
+
+    // Recovery flush of both threads
+    if (drain_recovery && all_drained) begin
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        send_flush(i, FLUSH_RECOVERY, arch_pc[i], 1);
+        flushed[i] = 1;
+        drain[i]   = 0;
+      end
+      drain_recovery = 0;
+      recovery_flushes++;
+      return;
+    end
+
+    // Thread flush of one drained thread
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      if (!drain_recovery && drain[i] && (rob[i].size() == 0 || !rob[i][0].executed)) begin
+        while (pending_error[i].size() > 0) error_block[pending_error[i].pop_front()] = 1;
+        if (swap_program[i]) begin
+          build_program(i, program_base[i]);
+          arch_pc[i] = program_base[i];
+          call_stack[i].delete();
+          exec_count[i].delete();
+          swap_program[i] = 0;
+        end
+        send_flush(i, FLUSH_THREAD, arch_pc[i], !drain_no_redirect[i]);
+        drain_no_redirect[i] = 0;
+        flushed[i] = 1;
+        drain[i] = 0;
+        thread_flushes++;
+        return;
+      end
+    end
+
+    // Trap at the head: repair the block and restart at the program entry
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      if (rob[i].size() > 0 && rob[i][0].executed && rob[i][0].trap) begin
+        error_block.delete(rob[i][0].entry.pc & BLOCK_MASK);
+        arch_pc[i] = program_base[i];
+        call_stack[i].delete();
+        send_flush(i, FLUSH_THREAD, program_base[i], 1);
+        flushed[i] = 1;
+        error_traps++;
+        return;
+      end
+    end
+
+    if ($urandom_range(0, 99) >= retire_percent) return;
+    t = $urandom_range(0, NUM_THREADS - 1);
+    n = 0;
+    while (n < GROUP_WIDTH && rob[t].size() > 0 && rob[t][0].executed && !rob[t][0].trap) begin
+      retire[t][n].valid = 1'b1;
+      retire[t][n].pc = rob[t][0].entry.pc;
+      retire[t][n].ftq_idx = rob[t][0].entry.ftq_idx;
+      void'(rob[t].pop_front());
+      n++;
+    end
+  endfunction
+
+  // Execute stage: two in-order resolutions a cycle
+  function automatic void drive_execute(bit flushed[NUM_THREADS]);
+    int port;
+    int t;
+    int idx;
+    bit taken;
+    bit mispredict;
+    logic [XLEN-1:0] next;
+    logic [XLEN-1:0] predicted;
+    fq_entry_t entry;
+    bit blocked[NUM_THREADS];
+    for (int i = 0; i < NUM_THREADS; i++) blocked[i] = flushed[i] || drain[i];
+    port = 0;
+    for (int slot = 0; slot < 3 && port < 2; slot++) begin
+      t = $urandom_range(0, NUM_THREADS - 1);
+      if (blocked[t] || $urandom_range(0, 99) >= exec_percent) continue;
+      idx = -1;
+      for (int i = 0; i < rob[t].size(); i++) begin
+        if (rob[t][i].trap) break;
+        if (!rob[t][i].executed) begin
+          idx = i;
+          break;
+        end
+      end
+      if (idx < 0) continue;
+      entry = rob[t][idx].entry;
+      rob[t][idx].executed = 1;
+      executed[t]++;
+      if (entry.pc !== arch_pc[t]) begin
+        report_error($sformatf(
+                     "thread %0d executes pc %h off the path at %h", t, entry.pc, arch_pc[t]));
+        arch_pc[t] = entry.pc;
+      end
+      if (entry.fetch_error) begin
+        rob[t][idx].trap = 1;
+        blocked[t] = 1;
+        continue;
+      end
+      arch_step(t, entry.pc, taken, next);
+      arch_pc[t] = next;
+      predicted  = entry.pred_taken ? entry.pred_target : entry.pc + 4;
+      mispredict = (predicted !== next);
+      if (entry.ctrl == CTRL_NONE) begin
+        if (entry.pred_taken) report_error($sformatf("pc %h is predicted taken", entry.pc));
+        continue;
+      end
+      count_resolved[entry.ctrl]++;
+      if (behaviour.exists(entry.pc) && behaviour[entry.pc] == BEH_ALT) begin
+        alt_resolved++;
+        alt_mispredict += int'(mispredict);
+      end
+      if (mispredict) count_mispredict[entry.ctrl]++;
+      if (mispredict && $test$plusargs("DEBUG"))
+        $display(
+            "[%0d] t%0d mispredict %s pc %h pred %0b %h actual %h ftq %0d",
+            cycle,
+            t,
+            entry.ctrl.name(),
+            entry.pc,
+            entry.pred_taken,
+            entry.pred_target,
+            next,
+            entry.ftq_idx
+        );
+      if (mispredict && entry.instr[6:0] == 7'h6f)
+        report_error($sformatf("jal at %h mispredicted", entry.pc));
+      resolve[port].valid = 1'b1;
+      resolve[port].thread = t[0];
+      resolve[port].pc = entry.pc;
+      resolve[port].ctrl = entry.ctrl;
+      resolve[port].taken = taken;
+      resolve[port].target = next;
+      resolve[port].mispredict = mispredict;
+      resolve[port].ftq_idx = entry.ftq_idx;
+      resolve[port].ckpt_valid = entry.needs_ckpt;
+      resolve[port].ckpt_id = CKPT_ID_W'(ckpt_counter % NUM_CKPTS);
+      ckpt_counter++;
+      port++;
+      if (mispredict) begin
+        while (rob[t].size() > idx + 1) void'(rob[t].pop_back());
+        flush[t].valid = 1'b1;
+        flush[t].kind = FLUSH_BRANCH;
+        flush[t].ckpt_id = resolve[port-1].ckpt_id;
+        flush[t].target = next;
+        flush[t].redirect = 1'b1;
+        flush[t].ftq_idx = entry.ftq_idx;
+        flush[t].taken = taken;
+        expect_pc[t] = next;
+        expect_ftq_valid[t] = 1;
+        expect_ftq[t] = entry.ftq_idx + 1'b1;
+        branch_flushes++;
+        blocked[t] = 1;
+      end
+    end
+  endfunction
+
+  // Thread select model: one thread pops up to three entries
+  function automatic void drive_pop(bit flushed[NUM_THREADS]);
+    int t;
+    int n;
+    if ($urandom_range(0, 99) >= pop_percent) return;
+    t = $urandom_range(0, NUM_THREADS - 1);
+    if (flushed[t] || flush[t].valid || fq_count[t] == 0) return;
+    n = $urandom_range(1, GROUP_WIDTH);
+    if (n > int'(fq_count[t])) n = int'(fq_count[t]);
+    if (rob[t].size() + n > ROB_MODEL_DEPTH) return;
+    fq_pop[t] = GROUP_CNT_W'(n);
+    for (int k = 0; k < n; k++) check_pop(t, fq_head[t][k]);
+  endfunction
+
+  // Fetch port model: in-order responses with hits, misses and stalls
+  function automatic void drive_port();
+    logic [XLEN-1:0] addr;
+    if (port_queue.size() > 0 && port_queue[0].due <= cycle) begin
+      addr = port_queue[0].addr;
+      void'(port_queue.pop_front());
+      rsp_valid = 1'b1;
+      rsp_error = error_block.exists(addr);
+      if ($test$plusargs("DEBUG"))
+        $display(
+            "[%0d] respond %h %h %h %h %h",
+            cycle,
+            addr,
+            read_mem(
+                addr
+            ),
+            read_mem(
+                addr + 4
+            ),
+            read_mem(
+                addr + 8
+            ),
+            read_mem(
+                addr + 12
+            )
+        );
+      for (int j = 0; j < FETCH_INSTRS; j++) begin
+        rsp_data[j*ILEN+:ILEN] = read_mem(addr + 64'(4 * j));
+      end
+    end
+    if (stall_left > 0) begin
+      stall_left--;
+      req_ready = 1'b0;
+    end else if ($urandom_range(0, 999) < long_stall_percent) begin
+      stall_left = $urandom_range(8, 20);
+      req_ready  = 1'b0;
+    end else begin
+      req_ready = ($urandom_range(0, 99) < ready_percent);
+    end
+  endfunction
+
+  // Accept a request once the inputs of the cycle have settled
+  function automatic void sample_port();
+    longint due;
+    int t;
+    if (!req_valid) begin
+      port_stalled = 0;
+      return;
+    end
+    t = thread_of(req_addr);
+    if (restart_pending[t] && req_addr == restart_addr[t]) begin
+      restarts_measured++;
+      if (cycle - restart_cycle[t] > restart_worst) restart_worst = cycle - restart_cycle[t];
+      if (check_restart && (cycle - restart_cycle[t]) > RESTART_LIMIT) begin
+        report_error($sformatf(
+                     "thread %0d restart request after %0d cycles", t, cycle - restart_cycle[t]));
+      end
+      // The first restart of a recovery counts for both threads
+      if (restart_pair) begin
+        restart_pending[0] = 0;
+        restart_pending[1] = 0;
+      end else begin
+        restart_pending[t] = 0;
+      end
+    end
+    if (parked_check && t == 1 && !port_stalled) parked_requests++;
+    port_stalled = !req_ready;
+    if (!req_ready) return;
+    if (req_addr[3:0] != 0) report_error($sformatf("unaligned fetch address %h", req_addr));
+    due = cycle + (($urandom_range(0, 99) < miss_percent) ? MISS_LATENCY : $urandom_range(1, 3));
+    if (due <= last_due) due = last_due + 1;
+    last_due = due;
+    port_queue.push_back('{addr: req_addr, due: due});
+    if ($test$plusargs("DEBUG")) $display("[%0d] accept %h due %0d", cycle, req_addr, due);
+    if (port_queue.size() > IFETCH_MAX_OUTSTANDING) begin
+      report_error($sformatf("%0d fetch requests outstanding", port_queue.size()));
+    end
+  endfunction
+
+  // Start drains and stops at random. A drain waits until the restart of the
+  // last one has left the port, because back-to-back restarts share one spare slot.
+  function automatic void drive_events();
+    bit quiet;
+    quiet = (cycle < quiet_until);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!quiet && !drain[t] && !drain_recovery && $urandom_range(0, 9999) < drain_percent)
+        drain[t] = 1;
+      if ($urandom_range(0, 999) < stop_percent) fetch_stop[t] = !fetch_stop[t];
+      icount[t] = ICOUNT_W'($urandom_range(0, 40));
+    end
+    if (!quiet && !drain_recovery && $urandom_range(0, 9999) < recovery_percent) begin
+      drain_recovery = 1;
+      drain[0] = 1;
+      drain[1] = 1;
+    end
+    if (restart_pending[0] && fetch_stop[0]) restart_pending[0] = 0;
+    if (restart_pending[1] && fetch_stop[1]) restart_pending[1] = 0;
+  endfunction
+
+  task automatic step_cycle();
+    bit flushed[NUM_THREADS];
+    @(negedge clk);
+    cycle++;
+
+    // Change inputs only here, before the port is sampled
+    cfg = cfg_next;
+    if (release_stops) fetch_stop = '0;
+    release_stops = 0;
+    flush = '0;
+    resolve = '0;
+    retire = '0;
+    fq_pop = '0;
+    rsp_valid = 1'b0;
+    rsp_error = 1'b0;
+    rsp_data = '0;
+    for (int t = 0; t < NUM_THREADS; t++) flushed[t] = 0;
+    if (rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (int'(fq_count[t]) > max_fq_count) max_fq_count = int'(fq_count[t]);
+        if (fq_count[t] > FQ_DEPTH) report_error("fetch queue overrun");
+      end
+      drive_events();
+      drive_retire(flushed);
+      drive_execute(flushed);
+      drive_pop(flushed);
+      drive_port();
+      if (u_dut.redirect_f2) redirects_f2++;
+      if (u_dut.redirect_f3) redirects_f3++;
+      #1;
+      sample_port();
+    end else if (req_valid) begin
+      report_error("request valid in reset");
+    end
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) step_cycle();
+  endtask
+
+  task automatic set_knobs(int ready, int miss, int pop, int exec, int ret, int drains,
+                           int recoveries, int stops, int long_stalls);
+    ready_percent = ready;
+    miss_percent = miss;
+    pop_percent = pop;
+    exec_percent = exec;
+    retire_percent = ret;
+    drain_percent = drains;
+    recovery_percent = recoveries;
+    stop_percent = stops;
+    long_stall_percent = long_stalls;
+  endtask
+
+  task automatic clear_stats();
+    count_mispredict.delete();
+    count_resolved.delete();
+    alt_resolved = 0;
+    alt_mispredict = 0;
+    redirects_f2 = 0;
+    redirects_f3 = 0;
+    max_fq_count = 0;
+    executed[0] = 0;
+    executed[1] = 0;
+    thread_flushes = 0;
+    branch_flushes = 0;
+    recovery_flushes = 0;
+    error_traps = 0;
+    restarts_measured = 0;
+    restart_worst = 0;
+  endtask
+
+  task automatic begin_phase(string name);
+    phase_errors = 0;
+    clear_stats();
+    $display("[%0d] phase %s", cycle, name);
+  endtask
+
+  task automatic end_phase(string name, bit ok);
+    if (executed[0] < 50 || (cfg != CFG_SPLIT_PARKED && executed[1] < 50)) begin
+      report_error($sformatf(
+                   "too little progress: %0d and %0d instructions", executed[0], executed[1]));
+    end
+    if (phase_errors == 0 && ok) begin
+      passed++;
+      $display(
+          "[%0d] phase %s passed (executed %0d/%0d, flushes %0d branch %0d thread %0d recovery)",
+          cycle, name, executed[0], executed[1], branch_flushes, thread_flushes, recovery_flushes);
+    end else begin
+      failed++;
+      $display(
+          "[%0d] phase %s FAILED (%0d errors, executed %0d/%0d, flushes %0d branch %0d thread %0d recovery)",
+          cycle, name, phase_errors, executed[0], executed[1], branch_flushes, thread_flushes,
+          recovery_flushes);
+    end
+  endtask
+
+  function automatic int kind_count(ref int table_in[ctrl_kind_e], input ctrl_kind_e kind);
+    return table_in.exists(kind) ? table_in[kind] : 0;
+  endfunction
+
+  task automatic wait_drained();
+    int guard;
+    guard = 0;
+    while ((drain[0] || drain[1] || drain_recovery) && guard < 2000) begin
+      step_cycle();
+      guard++;
+    end
+    if (guard >= 2000) report_error("drain did not finish");
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    reset_models();
+    repeat (cycles) step_cycle();
+    rst_n = 1'b1;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Phases
+
+  initial begin
+    int seed;
+    bit ok;
+    rst_n = 1'b1;
+    #1;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_fetch: seed %0d", seed);
+    cycle = 0;
+    quiet_until = 0;
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    ckpt_counter = 0;
+    cfg = CFG_SPLIT_BOTH;
+    cfg_next = CFG_SPLIT_BOTH;
+    release_stops = 0;
+    fetch_stop = '0;
+    icount = '0;
+    flush = '0;
+    resolve = '0;
+    retire = '0;
+    fq_pop = '0;
+    req_ready = 1'b0;
+    rsp_valid = 1'b0;
+    rsp_data = '0;
+    rsp_error = 1'b0;
+    check_restart = 0;
+    parked_check = 0;
+    parked_requests = 0;
+    program_base[0] = 64'h0000_0000_8000_0000;
+    program_base[1] = 64'h0000_0000_9000_0800;
+    boot_addr[0] = program_base[0];
+    boot_addr[1] = program_base[1];
+    build_program(0, program_base[0]);
+    build_program(1, program_base[1]);
+    set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    apply_reset(4);
+
+    // Prediction after training: BTB hits, gshare and the return stack
+    begin_phase("training");
+    run_cycles(2500);
+    clear_stats();
+    run_cycles(2500);
+    ok = 1;
+`ifdef BSM_SMALL
+    $display("  accuracy checks skipped, they need the full-size predictor");
+`else
+    $display("  resolved %0d branches, %0d returns, %0d calls, %0d indirect", kind_count(
+             count_resolved, CTRL_BRANCH), kind_count(count_resolved, CTRL_RETURN), kind_count(
+             count_resolved, CTRL_CALL), kind_count(count_resolved, CTRL_INDIRECT));
+    $display("  mispredicted %0d branches (alternating %0d of %0d), %0d returns, %0d calls",
+             kind_count(count_mispredict, CTRL_BRANCH), alt_mispredict, alt_resolved, kind_count(
+             count_mispredict, CTRL_RETURN), kind_count(count_mispredict, CTRL_CALL));
+    $display("  redirects from prediction %0d, from predecode %0d", redirects_f2, redirects_f3);
+    if (kind_count(count_mispredict, CTRL_RETURN) != 0) begin
+      report_error("returns mispredicted after training");
+      ok = 0;
+    end
+    if (kind_count(
+            count_mispredict, CTRL_CALL
+        ) != 0 || kind_count(
+            count_mispredict, CTRL_INDIRECT
+        ) != 0) begin
+      report_error("fixed indirect targets mispredicted after training");
+      ok = 0;
+    end
+    // The hashed branch puts noise into the history, so allow one miss in five
+    if (alt_resolved == 0 || alt_mispredict * 5 > alt_resolved) begin
+      report_error("alternating branch not learned by gshare");
+      ok = 0;
+    end
+    if (kind_count(
+            count_mispredict, CTRL_BRANCH
+        ) * 4 > kind_count(
+            count_resolved, CTRL_BRANCH
+        )) begin
+      report_error("branch accuracy below 75% after training");
+      ok = 0;
+    end
+    if (redirects_f3 * 20 > redirects_f2) begin
+      report_error("BTB misses dominate after training");
+      ok = 0;
+    end
+`endif
+    end_phase("training", ok);
+
+    // Thread and recovery flushes with a missing fetch memory
+    begin_phase("flushes");
+    set_knobs(90, 60, 70, 60, 60, 40, 30, 0, 0);
+    check_restart = 1;
+    run_cycles(4000);
+    set_knobs(90, 60, 70, 60, 60, 0, 0, 0, 0);
+    wait_drained();
+    check_restart = 0;
+    $display("  %0d recovery restarts measured, worst %0d cycles to the request",
+             restarts_measured, restart_worst);
+    end_phase(
+        "flushes",
+        thread_flushes > 3 && recovery_flushes > 0 && branch_flushes > 20 && restarts_measured > 0);
+
+    // Error responses trap and restart at the program entry
+    begin_phase("errors");
+    set_knobs(85, 10, 70, 60, 60, 0, 0, 0, 0);
+    for (int i = 0; i < 6; i++) begin
+      pending_error[i%2].push_back(program_base[i%2] + 64'('h10 * $urandom_range(0, 3)));
+      pending_error[i%2].push_back(program_base[i%2] + 'h400);
+      drain[i%2] = 1;
+      wait_drained();
+      run_cycles(400);
+    end
+    end_phase("errors", error_traps > 3);
+
+    // Full queues, stops and long port stalls
+    begin_phase("backpressure");
+    set_knobs(70, 20, 3, 60, 60, 0, 0, 0, 20);
+    run_cycles(1500);
+    // A full queue has no room for one more block
+    ok = (max_fq_count > FQ_DEPTH - FETCH_INSTRS);
+    if (!ok) $display("  fetch queue never filled (max %0d)", max_fq_count);
+    set_knobs(70, 20, 60, 60, 60, 0, 0, 30, 5);
+    run_cycles(2000);
+    release_stops = 1;
+    end_phase("backpressure", ok);
+
+    // Thread 1 parked, then restarted by a redirect
+    begin_phase("parked");
+    set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    drain[1] = 1;
+    drain_no_redirect[1] = 1;
+    wait_drained();
+    run_cycles(40);
+    cfg_next = CFG_SPLIT_PARKED;
+    parked_requests = 0;
+    parked_check = 1;
+    run_cycles(1000);
+    parked_check = 0;
+    ok = (parked_requests == 0);
+    if (!ok) $display("  parked thread sent %0d requests", parked_requests);
+    cfg_next = CFG_SPLIT_BOTH;
+    drain[1] = 1;
+    wait_drained();
+    run_cycles(1000);
+    end_phase("parked", ok);
+
+    // New programs behind stale BTB entries
+    begin_phase("stale predictions");
+    set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      swap_program[i%2] = 1;
+      drain[i%2] = 1;
+      wait_drained();
+      run_cycles(800);
+    end
+    end_phase("stale predictions", 1);
+
+    // Reset in mid-traffic
+    begin_phase("reset");
+    set_knobs(80, 30, 70, 60, 60, 20, 5, 0, 0);
+    run_cycles(700);
+    apply_reset(3);
+    run_cycles(2000);
+    set_knobs(80, 30, 70, 60, 60, 0, 0, 0, 0);
+    wait_drained();
+    end_phase("reset", 1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("tb_fetch failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,713 @@
+// Fetch unit
+
+module bsm_fetch
+  import bsm_pkg::*;
+  import bsm_fetch_pkg::*;
+(
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  config_e                                         cfg_i,
+    input  logic        [ NUM_THREADS-1:0][       XLEN-1:0] boot_addr_i,
+    input  logic        [ NUM_THREADS-1:0]                  fetch_stop_i,
+    input  logic        [ NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
+    input  flush_t      [ NUM_THREADS-1:0]                  flush_i,
+    input  br_resolve_t [             1:0]                  resolve_i,
+    input  retire_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
+    output logic                                            ifetch_req_valid_o,
+    input  logic                                            ifetch_req_ready_i,
+    output logic        [        XLEN-1:0]                  ifetch_req_addr_o,
+    input  logic                                            ifetch_rsp_valid_i,
+    input  logic        [FETCH_DATA_W-1:0]                  ifetch_rsp_data_i,
+    input  logic                                            ifetch_rsp_error_i,
+    output fq_entry_t   [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] fq_head_o,
+    output logic        [ NUM_THREADS-1:0][   FQ_CNT_W-1:0] fq_count_o,
+    input  logic        [ NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop_i
+);
+
+  // Sizes
+  localparam int unsigned NUM_REQ = IFETCH_MAX_OUTSTANDING;
+  localparam int unsigned REQ_IDX_W = $clog2(NUM_REQ);
+  localparam int unsigned REQ_CNT_W = $clog2(NUM_REQ + 1);
+  localparam int unsigned ROOM_W = FQ_CNT_W + 2;
+  localparam int unsigned FTQ_READS = NUM_RESOLVE + 1;
+  localparam int unsigned FTQ_READ_FLUSH = NUM_RESOLVE;
+  localparam int unsigned BTB_PUSH = 2;
+
+  // Branch kill restore, applied in the cycle after the kill
+  typedef struct packed {
+    logic                 valid;
+    logic                 branch;
+    logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic                 taken;
+    logic                 shift;
+    logic                 push;
+    logic                 pop;
+    logic [XLEN-1:0]      pc;
+  } restore_t;
+
+  // Per-thread state
+  logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         pc_q;
+  logic        [ NUM_THREADS-1:0][     GHIST_W-1:0]                         ghist_q;
+  logic        [ NUM_THREADS-1:0]                                           restart_q;
+  logic        [ NUM_THREADS-1:0]                                           idle_q;
+  logic                                                                     boot_q;
+  logic                                                                     tie_q;
+  logic        [ NUM_THREADS-1:0][    ICOUNT_W-1:0]                         icount_q;
+  logic                                                                     victim_q;
+
+  // Request table, oldest at the head
+  request_t    [     NUM_REQ-1:0]                                           req_q;
+  logic        [   REQ_IDX_W-1:0]                                           req_head_q;
+  logic        [   REQ_IDX_W-1:0]                                           req_tail_q;
+  logic        [   REQ_CNT_W-1:0]                                           req_count_q;
+  logic        [   REQ_CNT_W-1:0]                                           port_count;
+  logic        [   REQ_CNT_W-1:0]                                           seq_count;
+  logic        [ NUM_THREADS-1:0][      ROOM_W-1:0]                         inflight;
+
+  // Request held on a stalled port
+  logic                                                                     hold_q;
+  logic                                                                     hold_thread_q;
+  logic        [        XLEN-1:0]                                           hold_pc_q;
+  logic                                                                     hold_restart_q;
+  logic                                                                     hold_dropped_q;
+
+  // Stage _f1
+  logic        [ NUM_THREADS-1:0]                                           eligible_f1;
+  logic                                                                     active_f1;
+  logic                                                                     valid_f1;
+  logic                                                                     thread_f1;
+  logic        [        XLEN-1:0]                                           pc_f1;
+  logic                                                                     restart_f1;
+  logic                                                                     tie_f1;
+  logic                                                                     accept_f1;
+  logic                                                                     kill_f1;
+  logic        [   PHT_ROW_W-1:0]                                           row_f1;
+
+  // Stage _f2
+  logic                                                                     valid_f2_q;
+  logic        [   REQ_IDX_W-1:0]                                           req_f2_q;
+  logic                                                                     thread_f2_q;
+  logic        [        XLEN-1:0]                                           pc_f2_q;
+  logic        [   PHT_ROW_W-1:0]                                           row_f2_q;
+  logic                                                                     live_f2;
+  btb_entry_t  [    BTB_WAYS-1:0]                                           btb_f2;
+  logic        [PHT_ROW_BITS-1:0]                                           pht_f2;
+  logic        [    BTB_WAYS-1:0]                                           match_f2;
+  logic        [    BTB_WAYS-1:0]                                           usable_f2;
+  logic        [    BTB_WAYS-1:0]                                           way_valid_f2;
+  logic        [    BTB_WAYS-1:0][FETCH_SLOT_W-1:0]                         way_slot_f2;
+  logic        [   BTB_WAY_W-1:0]                                           way_f2;
+  logic        [    BTB_WAYS-1:0]                                           branch_f2;
+  logic        [    BTB_WAYS-1:0]                                           fire_f2;
+  btb_entry_t                                                               entry_f2;
+  logic        [        XLEN-1:0]                                           slot_pc_f2;
+  logic                                                                     taken_f2;
+  logic                                                                     ghist_bit_f2;
+  logic        [        XLEN-1:0]                                           target_f2;
+  logic                                                                     redirect_f2;
+  logic                                                                     ghist_shift_f2;
+  logic                                                                     push_f2;
+  logic                                                                     pop_f2;
+
+  // Stage _f3
+  logic                                                                     rsp_valid_q;
+  logic        [FETCH_DATA_W-1:0]                                           rsp_data_q;
+  logic                                                                     rsp_error_q;
+  request_t                                                                 req_f3;
+  logic                                                                     thread_f3;
+  logic                                                                     live_f3;
+  logic                                                                     fix_f3;
+  logic                                                                     redirect_f3;
+  logic        [        XLEN-1:0]                                           target_f3;
+  logic                                                                     call_f3;
+  logic        [        XLEN-1:0]                                           return_addr_f3;
+  logic        [ BLOCK_CNT_W-1:0]                                           write_count_f3;
+  fq_entry_t   [FETCH_INSTRS-1:0]                                           write_entry_f3;
+  btb_update_t                                                              btb_update_f3;
+
+  // Fetch queues, target queues and return stacks
+  logic        [ NUM_THREADS-1:0][    FQ_CNT_W-1:0]                         fq_count;
+  logic        [ NUM_THREADS-1:0][     FTQ_IDX_W:0]                         ftq_count;
+  logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         ftq_tail;
+  logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0][         FTQ_IDX_W-1:0] ftq_read_idx;
+  logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0][$bits(ftq_entry_t)-1:0] ftq_read_data;
+  logic        [ NUM_THREADS-1:0][   RAS_PTR_W-1:0]                         ras_ptr;
+  logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         ras_top;
+
+  // Flush restore
+  ftq_entry_t  [ NUM_THREADS-1:0]                                           flush_entry;
+  logic        [ NUM_THREADS-1:0]                                           flush_match;
+  br_resolve_t [ NUM_THREADS-1:0]                                           flush_resolve;
+  logic        [ NUM_THREADS-1:0]                                           flush_branch;
+  restore_t    [ NUM_THREADS-1:0]                                           restore_q;
+
+  // Training
+  logic        [ NUM_RESOLVE-1:0]                                           train_thread;
+  logic        [ NUM_RESOLVE-1:0][   FTQ_IDX_W-1:0]                         train_idx;
+  ftq_entry_t  [ NUM_RESOLVE-1:0]                                           train_entry;
+  logic        [ NUM_RESOLVE-1:0]                                           pht_push;
+  logic        [ NUM_RESOLVE-1:0][   PHT_ROW_W-1:0]                         pht_push_row;
+  logic        [ NUM_RESOLVE-1:0][PHT_ROW_BITS-1:0]                         pht_push_data;
+  logic        [ NUM_RESOLVE-1:0]                                           btb_train;
+  btb_update_t [ NUM_RESOLVE-1:0]                                           btb_train_update;
+  logic        [    BTB_PUSH-1:0]                                           btb_push;
+  btb_update_t [    BTB_PUSH-1:0]                                           btb_push_update;
+  logic                                                                     btb_alloc;
+
+  // Predictor RAMs
+  logic                                                                     btb_busy;
+  logic                                                                     pht_busy;
+  logic        [    BTB_WAYS-1:0][ BTB_ENTRY_W-1:0]                         btb_rdata;
+
+  // ---------------------------------------------------------------------------
+  // Fetch 1
+
+  // Count requests still on the port, and reserved queue room. A registered
+  // response no longer counts on the port, which frees its slot a cycle early.
+  always_comb begin
+    port_count = req_count_q - REQ_CNT_W'(rsp_valid_q);
+    seq_count  = '0;
+    inflight   = '0;
+    for (int r = 0; r < NUM_REQ; r++) begin
+      if (req_q[r].valid && !req_q[r].restart && !(rsp_valid_q && (REQ_IDX_W'(r) == req_head_q))) begin
+        seq_count = seq_count + 1'b1;
+      end
+      if (req_q[r].valid && !req_q[r].dropped) begin
+        inflight[req_q[r].thread] = inflight[req_q[r].thread]
+                                  + ROOM_W'(FETCH_INSTRS - int'(req_q[r].pc[BLOCK_W-1:2]));
+      end
+    end
+  end
+
+  // Find the threads that can fetch
+  assign active_f1 = !boot_q && !btb_busy && !pht_busy;
+
+  always_comb begin
+    logic [ROOM_W-1:0] need;
+    logic ftq_room;
+    logic slot_free;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      need = ROOM_W'(fq_count[t]) + inflight[t]
+           + ROOM_W'(FETCH_INSTRS - int'(pc_q[t][BLOCK_W-1:2]));
+      ftq_room = ((FTQ_IDX_W + 1)'(ftq_count[t]) + (FTQ_IDX_W + 1)'(valid_f2_q && (thread_f2_q == t[0])))
+               < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
+      slot_free = (port_count < REQ_CNT_W'(NUM_REQ))
+                && (restart_q[t] || (seq_count < REQ_CNT_W'(IFETCH_MAX_SEQUENTIAL)));
+      eligible_f1[t] = active_f1 && thread_runs(cfg_i, t[0]) && !fetch_stop_i[t] && !idle_q[t] &&
+          (need <= ROOM_W'(FQ_DEPTH)) && ftq_room && slot_free;
+    end
+  end
+
+  // Pick a thread: a restart first, then the smaller icount, alternating on a tie
+  always_comb begin
+    tie_f1 = 1'b0;
+    if (eligible_f1[0] && eligible_f1[1]) begin
+      if (restart_q[0] != restart_q[1]) begin
+        thread_f1 = restart_q[1];
+      end else if (icount_q[0] != icount_q[1]) begin
+        thread_f1 = (icount_q[1] < icount_q[0]);
+      end else begin
+        thread_f1 = tie_q;
+        tie_f1 = 1'b1;
+      end
+    end else begin
+      thread_f1 = eligible_f1[1];
+    end
+    valid_f1 = |eligible_f1;
+    pc_f1 = pc_q[thread_f1];
+    restart_f1 = restart_q[thread_f1];
+
+    // A stalled request stays on the port unchanged
+    if (hold_q) begin
+      valid_f1 = 1'b1;
+      thread_f1 = hold_thread_q;
+      pc_f1 = hold_pc_q;
+      restart_f1 = hold_restart_q;
+      tie_f1 = 1'b0;
+    end
+  end
+
+  assign accept_f1 = valid_f1 && ifetch_req_ready_i;
+  assign kill_f1 = (hold_q && hold_dropped_q)
+                 || flush_i[thread_f1].valid
+                 || (redirect_f3 && (thread_f3 == thread_f1))
+                 || (redirect_f2 && (thread_f2_q == thread_f1));
+  assign row_f1 = pht_row(ghist_q[thread_f1], pc_f1);
+
+  assign ifetch_req_valid_o = valid_f1;
+  assign ifetch_req_addr_o = {pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)};
+
+  // Hold a request the port did not take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_thread_q <= 1'b0;
+      hold_pc_q <= '0;
+      hold_restart_q <= 1'b0;
+      hold_dropped_q <= 1'b0;
+    end else if (valid_f1 && !ifetch_req_ready_i) begin
+      hold_q <= 1'b1;
+      hold_thread_q <= thread_f1;
+      hold_pc_q <= pc_f1;
+      hold_restart_q <= restart_f1;
+      hold_dropped_q <= kill_f1;
+    end else begin
+      hold_q <= 1'b0;
+      hold_dropped_q <= 1'b0;
+    end
+  end
+
+  // Predictor RAMs
+  bsm_fetch_btb #(
+      .ENTRY_W (BTB_ENTRY_W),
+      .NUM_PUSH(BTB_PUSH)
+  ) u_btb (
+      .clk_i,
+      .rst_ni,
+      .busy_o       (btb_busy),
+      .read_i       (valid_f1),
+      .read_set_i   (pc_f1[BLOCK_W+:BTB_SET_W]),
+      .read_data_o  (btb_rdata),
+      .update_i     (btb_push),
+      .update_set_i ({btb_push_update[1].set, btb_push_update[0].set}),
+      .update_way_i ({btb_push_update[1].way, btb_push_update[0].way}),
+      .update_data_i({btb_push_update[1].entry, btb_push_update[0].entry})
+  );
+
+  bsm_fetch_gshare #(
+      .NUM_PUSH(NUM_RESOLVE)
+  ) u_gshare (
+      .clk_i,
+      .rst_ni,
+      .busy_o       (pht_busy),
+      .read_i       (valid_f1),
+      .read_row_i   (row_f1),
+      .read_data_o  (pht_f2),
+      .update_i     (pht_push),
+      .update_row_i (pht_push_row),
+      .update_data_i(pht_push_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fetch 2
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_f2_q <= 1'b0;
+      req_f2_q <= '0;
+      thread_f2_q <= 1'b0;
+      pc_f2_q <= '0;
+      row_f2_q <= '0;
+    end else begin
+      valid_f2_q <= accept_f1 && !kill_f1;
+      if (accept_f1) begin
+        req_f2_q <= req_tail_q;
+        thread_f2_q <= thread_f1;
+        pc_f2_q <= pc_f1;
+        row_f2_q <= row_f1;
+      end
+    end
+  end
+
+  assign live_f2 = valid_f2_q && !req_q[req_f2_q].dropped && !flush_i[thread_f2_q].valid
+                 && !(redirect_f3 && (thread_f3 == thread_f2_q));
+
+  // Match both ways, take the first entry at or after the fetch slot that is
+  // predicted taken, so a not-taken branch does not hide a later transfer
+  always_comb begin
+    logic [XLEN-1:0] way_pc;
+    logic way_taken;
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      btb_f2[w] = btb_entry_t'(btb_rdata[w]);
+      way_valid_f2[w] = btb_f2[w].valid;
+      match_f2[w] = btb_f2[w].valid && (btb_f2[w].tag == btb_tag(pc_f2_q));
+      way_slot_f2[w] = btb_f2[w].slot;
+      usable_f2[w] = match_f2[w] && (btb_f2[w].slot >= pc_f2_q[BLOCK_W-1:2]);
+      way_pc = {pc_f2_q[XLEN-1:BLOCK_W], btb_f2[w].slot, 2'b00};
+      way_taken = pht_f2[2*pht_col(ghist_q[thread_f2_q], way_pc)+1];
+      branch_f2[w] = usable_f2[w] && (btb_f2[w].kind == CTRL_BRANCH);
+      fire_f2[w] = usable_f2[w] && ((btb_f2[w].kind != CTRL_BRANCH) || way_taken);
+    end
+    taken_f2 = |fire_f2;
+    way_f2   = !fire_f2[0] || (fire_f2[1] && (btb_f2[1].slot < btb_f2[0].slot));
+    entry_f2 = btb_f2[way_f2];
+  end
+
+  // Predict the block
+  always_comb begin
+    slot_pc_f2 = {pc_f2_q[XLEN-1:BLOCK_W], entry_f2.slot, 2'b00};
+    target_f2  = btb_target(pc_f2_q, entry_f2);
+    if (entry_f2.kind == CTRL_RETURN) target_f2 = ras_top[thread_f2_q];
+    redirect_f2 = live_f2 && taken_f2;
+
+    // Shift one history bit per block that holds a predicted branch
+    ghist_shift_f2 = 1'b0;
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      if (branch_f2[w] && (!taken_f2 || (btb_f2[w].slot <= entry_f2.slot)))
+        ghist_shift_f2 = live_f2;
+    end
+    ghist_bit_f2 = taken_f2 && (entry_f2.kind == CTRL_BRANCH);
+    push_f2 = redirect_f2 && (entry_f2.kind == CTRL_CALL);
+    pop_f2 = redirect_f2 && (entry_f2.kind == CTRL_RETURN);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fetch 3
+
+  // Register the response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_data_q  <= '0;
+      rsp_error_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= ifetch_rsp_valid_i;
+      if (ifetch_rsp_valid_i) begin
+        rsp_data_q  <= ifetch_rsp_data_i;
+        rsp_error_q <= ifetch_rsp_error_i;
+      end
+    end
+  end
+
+  assign req_f3 = req_q[req_head_q];
+  assign thread_f3 = req_f3.thread;
+  assign live_f3 = rsp_valid_q && !req_f3.dropped && !flush_i[thread_f3].valid;
+
+  // Predecode the block and correct its prediction
+  bsm_fetch_block u_block (
+      .data_i       (rsp_data_q),
+      .error_i      (rsp_error_q),
+      .request_i    (req_f3),
+      .victim_i     (victim_q),
+      .fix_o        (fix_f3),
+      .target_o     (target_f3),
+      .call_o       (call_f3),
+      .return_addr_o(return_addr_f3),
+      .count_o      (write_count_f3),
+      .entry_o      (write_entry_f3),
+      .btb_update_o (btb_update_f3)
+  );
+
+  assign redirect_f3 = live_f3 && fix_f3;
+
+  // ---------------------------------------------------------------------------
+  // Request table
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+      req_head_q <= '0;
+      req_tail_q <= '0;
+      req_count_q <= '0;
+    end else begin
+      // Drop requests older than a redirect of their thread
+      for (int r = 0; r < NUM_REQ; r++) begin
+        if (req_q[r].valid && (flush_i[req_q[r].thread].valid
+            || (redirect_f3 && (thread_f3 == req_q[r].thread) && (REQ_IDX_W'(r) != req_head_q)))) begin
+          req_q[r].dropped <= 1'b1;
+        end
+      end
+
+      // Record the prediction
+      if (live_f2) begin
+        req_q[req_f2_q].pred_taken <= taken_f2;
+        req_q[req_f2_q].pred_slot <= entry_f2.slot;
+        req_q[req_f2_q].pred_kind <= entry_f2.kind;
+        req_q[req_f2_q].pred_target <= target_f2;
+        req_q[req_f2_q].ftq_idx <= ftq_tail[thread_f2_q];
+        req_q[req_f2_q].ghist <= ghist_q[thread_f2_q];
+        req_q[req_f2_q].ras_ptr <= ras_ptr[thread_f2_q];
+        req_q[req_f2_q].ras_top <= ras_top[thread_f2_q];
+        req_q[req_f2_q].btb_match <= match_f2;
+        req_q[req_f2_q].btb_valid <= way_valid_f2;
+        req_q[req_f2_q].btb_slot <= way_slot_f2;
+        req_q[req_f2_q].pred_way <= way_f2;
+      end
+
+      // Retire the response
+      if (rsp_valid_q) begin
+        req_q[req_head_q].valid <= 1'b0;
+        req_head_q <= req_head_q + 1'b1;
+      end
+
+      // Enter the accepted request
+      if (accept_f1) begin
+        req_q[req_tail_q] <= '0;
+        req_q[req_tail_q].valid <= 1'b1;
+        req_q[req_tail_q].thread <= thread_f1;
+        req_q[req_tail_q].pc <= pc_f1;
+        req_q[req_tail_q].dropped <= kill_f1;
+        req_q[req_tail_q].restart <= restart_f1;
+        req_tail_q <= req_tail_q + 1'b1;
+      end
+      req_count_q <= req_count_q + REQ_CNT_W'(accept_f1) - REQ_CNT_W'(rsp_valid_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flush restore
+
+  // Find the mispredicted transfer behind each branch kill, and read its block
+  // in the next cycle
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_entry[t]   = ftq_entry_t'(ftq_read_data[t][FTQ_READ_FLUSH]);
+      flush_branch[t]  = flush_i[t].valid && (flush_i[t].kind == FLUSH_BRANCH);
+      flush_match[t]   = 1'b0;
+      flush_resolve[t] = '0;
+      for (int k = NUM_RESOLVE - 1; k >= 0; k--) begin
+        if (resolve_i[k].valid && resolve_i[k].mispredict && (resolve_i[k].thread == t[0])
+            && resolve_i[k].ckpt_valid && (resolve_i[k].ckpt_id == flush_i[t].ckpt_id)) begin
+          flush_match[t]   = 1'b1;
+          flush_resolve[t] = resolve_i[k];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-thread state
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    logic                 retire_valid;
+    logic [FTQ_IDX_W-1:0] retire_idx;
+    logic                 own_f2;
+    logic                 own_f3;
+    logic                 ras_restore;
+    logic [RAS_PTR_W-1:0] ras_restore_ptr;
+    logic [     XLEN-1:0] ras_restore_top;
+    logic                 ras_push;
+    logic [     XLEN-1:0] ras_push_addr;
+    logic                 ras_pop;
+    logic                 ftq_cut;
+    logic [FTQ_IDX_W-1:0] ftq_cut_idx;
+
+    assign own_f2 = (thread_f2_q == t[0]);
+    assign own_f3 = redirect_f3 && (thread_f3 == t[0]);
+
+    // Free blocks behind the youngest retiring instruction
+    always_comb begin
+      retire_valid = 1'b0;
+      retire_idx   = '0;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (retire_i[t][k].valid) begin
+          retire_valid = 1'b1;
+          retire_idx   = retire_i[t][k].ftq_idx;
+        end
+      end
+    end
+
+    // Restore the return stack after a kill, else follow the prediction
+    always_comb begin
+      ras_restore = 1'b0;
+      ras_restore_ptr = flush_entry[t].ras_ptr;
+      ras_restore_top = flush_entry[t].ras_top;
+      ras_push = 1'b0;
+      ras_push_addr = restore_q[t].pc + XLEN'(4);
+      ras_pop = 1'b0;
+      if (restore_q[t].valid && restore_q[t].branch) begin
+        ras_restore = 1'b1;
+        ras_push = restore_q[t].push;
+        ras_pop = restore_q[t].pop;
+      end else if (own_f3) begin
+        ras_restore = 1'b1;
+        ras_restore_ptr = req_f3.ras_ptr;
+        ras_restore_top = req_f3.ras_top;
+        ras_push = call_f3;
+        ras_push_addr = return_addr_f3;
+      end else if (own_f2) begin
+        ras_push = push_f2;
+        ras_push_addr = slot_pc_f2 + XLEN'(4);
+        ras_pop = pop_f2;
+      end
+    end
+
+    bsm_fetch_ras u_ras (
+        .clk_i,
+        .rst_ni,
+        .clear_i      (restore_q[t].valid && !restore_q[t].branch),
+        .restore_i    (ras_restore),
+        .restore_ptr_i(ras_restore_ptr),
+        .restore_top_i(ras_restore_top),
+        .push_i       (ras_push),
+        .push_addr_i  (ras_push_addr),
+        .pop_i        (ras_pop),
+        .ptr_o        (ras_ptr[t]),
+        .top_o        (ras_top[t])
+    );
+
+    // Cut the target queue behind a kill or a predecode redirect
+    assign ftq_cut = flush_branch[t] || own_f3;
+    assign ftq_cut_idx = flush_branch[t] ? flush_i[t].ftq_idx : req_f3.ftq_idx;
+
+    always_comb begin
+      for (int k = 0; k < NUM_RESOLVE; k++) ftq_read_idx[t][k] = train_idx[k];
+      ftq_read_idx[t][FTQ_READ_FLUSH] = restore_q[t].ftq_idx;
+    end
+
+    bsm_fetch_ftq #(
+        .WIDTH   ($bits(ftq_entry_t)),
+        .NUM_READ(FTQ_READS)
+    ) u_ftq (
+        .clk_i,
+        .rst_ni,
+        .clear_i(flush_i[t].valid && !flush_branch[t]),
+        .cut_valid_i(ftq_cut),
+        .cut_idx_i(ftq_cut_idx),
+        .alloc_valid_i(live_f2 && own_f2),
+        .alloc_data_i({
+          ghist_q[t], row_f2_q, pht_f2, ras_ptr[t], ras_top[t], match_f2, way_valid_f2, way_slot_f2
+        }),
+        .alloc_idx_o(ftq_tail[t]),
+        .retire_valid_i(retire_valid),
+        .retire_idx_i(retire_idx),
+        .count_o(ftq_count[t]),
+        .read_idx_i(ftq_read_idx[t]),
+        .read_data_o(ftq_read_data[t])
+    );
+
+    // Fetch queue
+    bsm_fetch_queue u_queue (
+        .clk_i,
+        .rst_ni,
+        .clear_i      (flush_i[t].valid),
+        .write_valid_i(live_f3 && (thread_f3 == t[0])),
+        .write_count_i(write_count_f3),
+        .write_entry_i(write_entry_f3),
+        .pop_i        (fq_pop_i[t]),
+        .head_o       (fq_head_o[t]),
+        .count_o      (fq_count[t])
+    );
+
+    // Register the history and return-stack restore of a flush. The kill arrives
+    // late in the cycle, and the restarted block needs neither before its _f2.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        restore_q[t] <= '0;
+      end else begin
+        restore_q[t].valid <= flush_i[t].valid;
+        if (flush_i[t].valid) begin
+          restore_q[t].branch <= flush_branch[t];
+          restore_q[t].ftq_idx <= flush_i[t].ftq_idx;
+          restore_q[t].taken <= flush_i[t].taken;
+          restore_q[t].shift <= !flush_match[t] || (flush_resolve[t].ctrl == CTRL_BRANCH);
+          restore_q[t].push <= flush_match[t] && (flush_resolve[t].ctrl == CTRL_CALL);
+          restore_q[t].pop <= flush_match[t] && (flush_resolve[t].ctrl == CTRL_RETURN);
+          restore_q[t].pc <= flush_resolve[t].pc;
+        end
+      end
+    end
+
+    // Global history
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ghist_q[t] <= '0;
+      end else if (restore_q[t].valid) begin
+        if (!restore_q[t].branch) begin
+          ghist_q[t] <= '0;
+        end else if (restore_q[t].shift) begin
+          ghist_q[t] <= {flush_entry[t].ghist[GHIST_W-2:0], restore_q[t].taken};
+        end else begin
+          ghist_q[t] <= flush_entry[t].ghist;
+        end
+      end else if (own_f3) begin
+        ghist_q[t] <= req_f3.ghist;
+      end else if (ghist_shift_f2 && own_f2) begin
+        ghist_q[t] <= {ghist_q[t][GHIST_W-2:0], ghist_bit_f2};
+      end
+    end
+
+    // PC and restart state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pc_q[t] <= '0;
+        restart_q[t] <= 1'b0;
+        idle_q[t] <= 1'b0;
+      end else if (boot_q) begin
+        pc_q[t] <= boot_addr_i[t];
+      end else if (flush_i[t].valid) begin
+        // Keep the spare port slot for the restart after a thread or recovery
+        // flush. A branch kill refetches as usual, because responses return in
+        // order and its block would come back no sooner.
+        if (flush_i[t].redirect) pc_q[t] <= flush_i[t].target;
+        restart_q[t] <= flush_i[t].redirect && !flush_branch[t];
+        idle_q[t] <= !flush_i[t].redirect;
+      end else begin
+        if (own_f3) begin
+          pc_q[t] <= target_f3;
+        end else if (redirect_f2 && own_f2) begin
+          pc_q[t] <= target_f2;
+        end else if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
+          pc_q[t] <= {pc_f1[XLEN-1:BLOCK_W] + 1'b1, BLOCK_W'(0)};
+        end
+        if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) restart_q[t] <= 1'b0;
+      end
+    end
+  end
+
+  assign fq_count_o = fq_count;
+
+  // Load the boot addresses once after reset, alternate ties. The counts of
+  // thread select are sums over its stages, so they are taken a cycle late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q <= 1'b1;
+      tie_q <= 1'b0;
+      icount_q <= '0;
+    end else begin
+      boot_q   <= 1'b0;
+      icount_q <= icount_i;
+      if (accept_f1 && tie_f1) tie_q <= !tie_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Training
+
+  bsm_fetch_train u_train (
+      .clk_i,
+      .rst_ni,
+      .resolve_i,
+      .flush_i,
+      .read_thread_o(train_thread),
+      .read_idx_o   (train_idx),
+      .read_entry_i (train_entry),
+      .victim_i     (victim_q),
+      .pht_push_o   (pht_push),
+      .pht_row_o    (pht_push_row),
+      .pht_data_o   (pht_push_data),
+      .btb_push_o   (btb_train),
+      .btb_update_o (btb_train_update)
+  );
+
+  for (genvar k = 0; k < NUM_RESOLVE; k++) begin : g_train_read
+    assign train_entry[k] = ftq_entry_t'(ftq_read_data[train_thread[k]][k]);
+  end
+
+  // Send at most two BTB updates a cycle, predecode first
+  always_comb begin
+    btb_push = '0;
+    btb_push_update = '0;
+    if (redirect_f3) begin
+      btb_push[0] = 1'b1;
+      btb_push_update[0] = btb_update_f3;
+      btb_push[1] = btb_train[0] || btb_train[1];
+      btb_push_update[1] = btb_train[0] ? btb_train_update[0] : btb_train_update[1];
+    end else begin
+      btb_push = btb_train;
+      btb_push_update = btb_train_update;
+    end
+  end
+
+  // Turn the victim way after every BTB update
+  assign btb_alloc = |btb_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q <= 1'b0;
+    end else if (btb_alloc) begin
+      victim_q <= !victim_q;
+    end
+  end
+
+endmodule

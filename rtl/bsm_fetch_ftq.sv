@@ -1,0 +1,85 @@
+// Fetch target queue of one thread
+
+module bsm_fetch_ftq
+  import bsm_pkg::*;
+#(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned NUM_READ = 3
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
+    input  logic                                cut_valid_i,
+    input  logic [FTQ_IDX_W-1:0]                cut_idx_i,
+    input  logic                                alloc_valid_i,
+    input  logic [    WIDTH-1:0]                alloc_data_i,
+    output logic [FTQ_IDX_W-1:0]                alloc_idx_o,
+    input  logic                                retire_valid_i,
+    input  logic [FTQ_IDX_W-1:0]                retire_idx_i,
+    output logic [  FTQ_IDX_W:0]                count_o,
+    input  logic [ NUM_READ-1:0][FTQ_IDX_W-1:0] read_idx_i,
+    output logic [ NUM_READ-1:0][    WIDTH-1:0] read_data_o
+);
+
+  // Pointers carry one wrap bit above the index
+  logic [FTQ_IDX_W:0] head_q;
+  logic [FTQ_IDX_W:0] tail_q;
+  logic [FTQ_IDX_W:0] head_d;
+  logic [FTQ_IDX_W:0] tail_d;
+  logic [FTQ_DEPTH-1:0][WIDTH-1:0] entry_q;
+
+  // Move the pointers by index distances from the head
+  logic [FTQ_IDX_W-1:0] retire_distance;
+  logic [FTQ_IDX_W-1:0] cut_distance;
+
+  assign retire_distance = retire_idx_i - head_q[FTQ_IDX_W-1:0];
+  assign cut_distance = cut_idx_i - head_q[FTQ_IDX_W-1:0];
+
+  always_comb begin
+    head_d = head_q;
+    tail_d = tail_q;
+    if (retire_valid_i) begin
+      head_d = head_q + {1'b0, retire_distance};
+    end
+    if (cut_valid_i) begin
+      tail_d = head_q + {1'b0, cut_distance} + 1'b1;
+    end else if (alloc_valid_i) begin
+      tail_d = tail_q + 1'b1;
+    end
+    if (clear_i) begin
+      head_d = '0;
+      tail_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  // Write the new block at the tail
+  for (genvar i = 0; i < FTQ_DEPTH; i++) begin : g_entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q[i] <= '0;
+      end else if (alloc_valid_i && !cut_valid_i && !clear_i
+                   && (tail_q[FTQ_IDX_W-1:0] == FTQ_IDX_W'(i))) begin
+        entry_q[i] <= alloc_data_i;
+      end
+    end
+  end
+
+  // Read ports
+  for (genvar r = 0; r < NUM_READ; r++) begin : g_read
+    assign read_data_o[r] = entry_q[read_idx_i[r]];
+  end
+
+  assign alloc_idx_o = tail_q[FTQ_IDX_W-1:0];
+  assign count_o = tail_q - head_q;
+
+endmodule

@@ -1,0 +1,101 @@
+// Fetch unit types
+
+package bsm_fetch_pkg;
+  import bsm_pkg::*;
+
+  localparam int unsigned BLOCK_W = $clog2(FETCH_BYTES);
+  localparam int unsigned BLOCK_CNT_W = $clog2(FETCH_INSTRS + 1);
+  localparam int unsigned PHT_COL_W = $clog2(PHT_COUNTERS_PER_ROW);
+  localparam int unsigned BTB_WAY_W = $clog2(BTB_WAYS);
+  localparam int unsigned BTB_ENTRY_W = 64;
+  localparam int unsigned BTB_TAG_W = 16;
+  localparam int unsigned BTB_TARGET_W = BTB_ENTRY_W - 1 - $bits(
+      ctrl_kind_e
+  ) - FETCH_SLOT_W - BTB_TAG_W;
+  localparam int unsigned NUM_RESOLVE = 2;
+
+  // BTB row of one way
+  typedef struct packed {
+    logic                    valid;
+    ctrl_kind_e              kind;
+    logic [FETCH_SLOT_W-1:0] slot;
+    logic [BTB_TAG_W-1:0]    tag;
+    logic [BTB_TARGET_W-1:0] target;
+  } btb_entry_t;
+
+  // Outstanding fetch request with its prediction
+  typedef struct packed {
+    logic                                  valid;
+    logic                                  thread;
+    logic [XLEN-1:0]                       pc;
+    logic                                  dropped;
+    logic                                  restart;
+    logic                                  pred_taken;
+    logic [FETCH_SLOT_W-1:0]               pred_slot;
+    ctrl_kind_e                            pred_kind;
+    logic [XLEN-1:0]                       pred_target;
+    logic [FTQ_IDX_W-1:0]                  ftq_idx;
+    logic [GHIST_W-1:0]                    ghist;
+    logic [RAS_PTR_W-1:0]                  ras_ptr;
+    logic [XLEN-1:0]                       ras_top;
+    logic [BTB_WAYS-1:0]                   btb_match;
+    logic [BTB_WAYS-1:0]                   btb_valid;
+    logic [BTB_WAYS-1:0][FETCH_SLOT_W-1:0] btb_slot;
+    logic [BTB_WAY_W-1:0]                  pred_way;
+  } request_t;
+
+  // Prediction state of one fetch block
+  typedef struct packed {
+    logic [GHIST_W-1:0]                    ghist;
+    logic [PHT_ROW_W-1:0]                  row_addr;
+    logic [PHT_ROW_BITS-1:0]               row;
+    logic [RAS_PTR_W-1:0]                  ras_ptr;
+    logic [XLEN-1:0]                       ras_top;
+    logic [BTB_WAYS-1:0]                   btb_match;
+    logic [BTB_WAYS-1:0]                   btb_valid;
+    logic [BTB_WAYS-1:0][FETCH_SLOT_W-1:0] btb_slot;
+  } ftq_entry_t;
+
+  // BTB write of one way
+  typedef struct packed {
+    logic [BTB_SET_W-1:0] set;
+    logic [BTB_WAY_W-1:0] way;
+    btb_entry_t           entry;
+  } btb_update_t;
+
+  // Gshare row and counter of an instruction. The helpers below read a few
+  // bits of wide arguments.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PHT_ROW_W-1:0] pht_row(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc);
+    return ghist[PHT_COL_W+:PHT_ROW_W] ^ pc[2+PHT_COL_W+:PHT_ROW_W];
+  endfunction
+
+  function automatic logic [PHT_COL_W-1:0] pht_col(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc);
+    return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
+  endfunction
+
+  // BTB tag and target, the target's upper bits come from the block
+  function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc);
+    return pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W];
+  endfunction
+
+  function automatic logic [XLEN-1:0] btb_target(logic [XLEN-1:0] pc, btb_entry_t entry);
+    return {pc[XLEN-1:BTB_TARGET_W+2], entry.target, 2'b00};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Way for a transfer: its own entry, else a free way, else the victim. A block
+  // can hold one entry in each way, so two taken transfers of a block both fit.
+  function automatic logic [BTB_WAY_W-1:0] btb_way(
+      logic [BTB_WAYS-1:0] match, logic [BTB_WAYS-1:0] valid,
+      logic [BTB_WAYS-1:0][FETCH_SLOT_W-1:0] slots, logic [FETCH_SLOT_W-1:0] slot, logic victim);
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      if (match[w] && (slots[w] == slot)) return BTB_WAY_W'(w);
+    end
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      if (!valid[w]) return BTB_WAY_W'(w);
+    end
+    return victim;
+  endfunction
+
+endpackage
