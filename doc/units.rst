@@ -64,8 +64,11 @@ select therefore checks every resource before it chooses a group. Each owner
 reports a registered free count per thread (reorder buffer, load queue, store
 queue, free list, checkpoints) or an occupancy (issue queues), and thread
 select subtracts what the groups in ``_rn1``, ``_rn2`` and ``_ds`` will still
-take. Free counts may lag a release by a cycle, which only delays a group. A
-group needs, per thread:
+take. Rename takes physical registers and checkpoints in ``_rn1``, and the
+reorder buffer, the load and store queues and the issue queues take their
+entries in ``_ds``. Each owner's count shows a take from the next clock edge.
+Free counts may lag a release by a cycle, which only delays a group. A group
+needs, per thread:
 
 - one reorder-buffer entry per micro-op,
 - one load-queue entry per load, one store-queue entry per store, and one
