@@ -159,38 +159,50 @@ Class               Raised for
 ``STORE_ERROR``     An error response to a retired store
 ==================  ==========================================================
 
-When two events meet in one cycle, the pulse carries the later class in the
-table and both are counted in the counter registers.
+The pulse comes one cycle after the detection. When two events meet in one
+cycle, the pulse carries the later class in the table and both are counted
+in the counter registers. When several errors are reported in one cycle,
+``ERR_SYNDROME`` keeps the most severe (fatal, then recovery, then store
+error, then corrected).
 
 APB registers
 -------------
 
 The APB slave has no wait states: ``pready_o`` is high in every access phase.
-``pslverr_o`` is raised with ``pready_o`` for an unmapped address, a write to
-a read-only register and a refused write. A refused write changes nothing.
-``pstrb_i`` selects the bytes written. ``pprot_i`` is ignored.
+``pslverr_o`` is raised with ``pready_o`` for an address that is not exactly
+one of the words below (an unaligned address included), a write to a
+read-only register and a refused write. A refused or failed access changes
+nothing, and a failed read returns 0. ``pstrb_i`` selects the bytes written,
+and ``pprot_i`` is ignored. When an error report and a write that clears its
+``ERR_STATUS`` bit meet in one cycle, the bit stays set. The counters hold at
+their largest value.
 
 =======  ==================  ======  ===============  ====================================
 Offset   Name                Access  Reset            Content
 =======  ==================  ======  ===============  ====================================
 0x000    ``ID``              RO      0x4253_4D01      Block identification
-0x004    ``MODE``            RW      0x2              Requested configuration: bit 0
-                                                      redundant, bit 1 thread 1 runs
-0x008    ``STATUS``          RO      \-               Bit 0 redundant, bit 1 thread 1
+0x004    ``MODE``            RW      0x2              Configuration: bit 0 redundant,
+                                                      bit 1 thread 1 runs
+0x008    ``STATUS``          RO      0x2              Bit 0 redundant, bit 1 thread 1
                                                       runs, bit 2 switch in progress,
                                                       bit 3 fatal, bit 4 rebuild busy
-0x00C    ``ERR_STATUS``      W1C     0                One sticky bit per ``err_kind_e``
-0x010    ``ERR_SYNDROME``    RO      0                Last error: bits 3:0 kind, bit 4
-                                                      thread, bits 31:16 syndrome
-0x014    ``FATAL_CAUSE``     RO      0                ``err_kind_e`` of the fatal fault
-0x018    ``FATAL_PC_LO``     RO      0                PC of the fatal fault, bits 31:0
-0x01C    ``FATAL_PC_HI``     RO      0                PC of the fatal fault, bits 63:32
+0x00C    ``ERR_STATUS``      W1C     0                Bit k set when an error of
+                                                      ``err_kind_e`` k was reported
+0x010    ``ERR_SYNDROME``    RO      0                Most severe error of the last
+                                                      report: bits 15:0 syndrome, bits
+                                                      19:16 kind, bit 20 thread, bit 31
+                                                      valid
+0x014    ``FATAL_CAUSE``     RO      0                Bits 3:0 kind, bit 4 thread, bit
+                                                      5 set for the replay limit
+0x018    ``FATAL_PC_LO``     RO      0                Architectural PC of the thread at
+                                                      the fatal stop, bits 31:0
+0x01C    ``FATAL_PC_HI``     RO      0                The same, bits 63:32
 0x020    ``CNT_CORRECTED``   RO      0                Corrected map entries, saturating
 0x024    ``CNT_RECOVERY``    RO      0                Recovery flushes, saturating
 0x028    ``CNT_REPLAY``      RO      0                Replays after divergence,
                                                       saturating
-0x02C    ``WATCHDOG``        RW      16384            Retirement watchdog limit in
-                                                      cycles, 0 disables it
+0x02C    ``WATCHDOG``        RW      16384            Bits 19:0 retirement watchdog
+                                                      limit in cycles, 0 disables it
 0x030    ``DEV_BASE_LO``     RW      0x1000_0000      Device region base, bits 31:0
 0x034    ``DEV_BASE_HI``     RW      0                Device region base, bits 63:32
 0x038    ``DEV_MASK_LO``     RW      0xFFFF_F000      Device region mask, bits 31:0

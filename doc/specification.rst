@@ -245,11 +245,24 @@ The replay sequencer puts the first fetch request of the restart on the fetch
 port within 24 cycles of the detection. A recovery flush is not started while
 an AMO, SC or device access waits for its response, because that access has
 been performed and its response must still be written. The bound then counts
-from the response. The sequencer keeps the PC of the last recovery. A
-recovery at the same PC with no retirement in between is a failed replay, and
-at the third detection at one instruction it stops both threads, retires
-nothing more, latches the fatal outputs and records the PC and cause. Any
-retirement clears the count. Every recovery flush, trap and mode switch, and
+from the response. The recovery flush is issued in the cycle after
+the detection, with retirement stopped in that cycle, so that the restart PC
+includes every retirement. Error reports that arrive from the recovery flush
+until the rebuild ends come from state that the flush removed. They are
+recorded in the error registers but start no further recovery.
+
+The sequencer keeps, per thread, the PC of the last recovery that the thread
+caused. A recovery at the same PC of the same thread with no retirement of
+that thread in between is a failed replay. At the third detection at one
+instruction it stops both threads, retires nothing more, latches the fatal
+outputs and records the PC and cause. A retirement of the thread clears its
+count. The count is kept per thread because in split mode a fault that
+repeats on one thread must still end fatal while the other thread retires.
+In redundant mode both threads retire together, so the pair behaves as one.
+The watchdog counts, per thread, the cycles in which the thread has work,
+retires nothing and is not waiting in ``wfi``. At the limit a recovery
+follows in the next cycle. Its count clears at a retirement, when the thread
+has no work and at every recovery. Every recovery flush, trap and mode switch, and
 every thread flush other than the refetch after a serializing instruction,
 clears the LR reservation, so an SC after a replay fails and software
 retries.

@@ -1,0 +1,111 @@
+// Redundancy controller checker
+
+module bsm_redundancy_checker
+  import bsm_pkg::*;
+(
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic      [NUM_THREADS-1:0][       XLEN-1:0] arch_pc_i,
+    input logic      [NUM_THREADS-1:0]                  performed_pending_i,
+    input flush_t    [NUM_THREADS-1:0]                  flush_o,
+    input br_clear_t [            1:0]                  br_clear_o,
+    input retire_t   [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
+    input logic                                         rebuild_start_o,
+    input logic      [NUM_THREADS-1:0]                  fetch_stop_o,
+    input logic      [NUM_THREADS-1:0]                  dispatch_stop_o,
+    input logic      [NUM_THREADS-1:0]                  retire_stop_o,
+    input logic                                         fault_fatal_o,
+    input logic                                         fault_fatal_n_o,
+    input logic                                         psel_i,
+    input logic                                         penable_i,
+    input logic      [ APB_DATA_W-1:0]                  prdata_o,
+    input logic                                         pready_o,
+    input logic                                         pslverr_o,
+    input logic                                         recovery_pending
+);
+
+  logic retiring;
+
+  always_comb begin
+    retiring = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) retiring |= retire_i[t][k].valid;
+    end
+  end
+
+  // Fatal outputs are complementary and latched
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_fatal_o != fault_fatal_n_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_fatal_o |=> fault_fatal_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fault_fatal_o |-> (&fetch_stop_o) && (&dispatch_stop_o) && (&retire_stop_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fault_fatal_o |-> !flush_o[0].valid && !flush_o[1].valid);
+
+  // A recovery restarts both threads from a quiet retirement stage
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rebuild_start_o |-> (performed_pending_i == '0) && !retiring
+                                       && (&retire_stop_o) && (&dispatch_stop_o));
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rebuild_start_o |-> flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
+                                         && (!flush_o[t].redirect
+                                             || (flush_o[t].target == arch_pc_i[t])));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
+                     |-> rebuild_start_o || !flush_o[t].redirect);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     flush_o[t].valid && (flush_o[t].kind == FLUSH_THREAD) |-> flush_o[t].redirect);
+  end
+
+  // A released checkpoint is never the one being killed
+  for (genvar j = 0; j < 2; j++) begin : g_clear
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     br_clear_o[j].valid && flush_o[br_clear_o[j].thread].valid
+                     |-> (flush_o[br_clear_o[j].thread].kind == FLUSH_BRANCH)
+                         && (flush_o[br_clear_o[j].thread].ckpt_id != br_clear_o[j].ckpt_id));
+  end
+
+  // A pending recovery leaves as soon as no access is performed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   recovery_pending && (performed_pending_i == '0) && !fault_fatal_o
+                   |-> flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
+
+  // APB answers only in the access phase and never in reset
+  assert property (@(posedge clk_i) pready_o |-> rst_ni && psel_i && penable_i);
+  assert property (@(posedge clk_i) pslverr_o |-> pready_o);
+  assert property (@(posedge clk_i) (prdata_o != '0) |-> pready_o);
+
+  // Cover the meeting points
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  flush_o[0].valid && flush_o[1].valid && (flush_o[0].kind == FLUSH_BRANCH)
+                  && (flush_o[1].kind == FLUSH_BRANCH));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  recovery_pending && (performed_pending_i != '0));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  br_clear_o[0].valid && flush_o[br_clear_o[0].thread].valid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(fault_fatal_o));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o);
+
+endmodule
+
+bind bsm_redundancy bsm_redundancy_checker u_checker (
+    .clk_i,
+    .rst_ni,
+    .arch_pc_i,
+    .performed_pending_i,
+    .flush_o,
+    .br_clear_o,
+    .retire_i,
+    .rebuild_start_o,
+    .fetch_stop_o,
+    .dispatch_stop_o,
+    .retire_stop_o,
+    .fault_fatal_o,
+    .fault_fatal_n_o,
+    .psel_i,
+    .penable_i,
+    .prdata_o,
+    .pready_o,
+    .pslverr_o,
+    .recovery_pending(u_replay.pending_q)
+);

@@ -1,0 +1,921 @@
+// Redundancy controller unit test
+
+module tb_redundancy;
+  import bsm_pkg::*;
+
+  localparam time PERIOD = 10ns;
+
+  logic clk;
+  logic rst_n;
+  config_e cfg;
+  logic mode_redundant;
+  br_resolve_t [1:0] resolve;
+  tflush_req_t [NUM_THREADS-1:0] tflush_req;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc;
+  logic [NUM_THREADS-1:0] performed_pending;
+  flush_t [NUM_THREADS-1:0] flush;
+  br_clear_t [1:0] br_clear;
+  err_t rename_err;
+  err_t rob_err;
+  err_t [NUM_IQS-1:0] iq_err;
+  err_t lsu_err;
+  logic [XLEN-1:0] store_err_addr;
+  retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
+  logic [NUM_THREADS-1:0] wfi_wait;
+  logic [NUM_THREADS-1:0] has_work;
+  logic [NUM_THREADS-1:0] lsu_idle;
+  logic rename_busy;
+  logic rebuild_start;
+  logic [NUM_THREADS-1:0] fetch_stop;
+  logic [NUM_THREADS-1:0] dispatch_stop;
+  logic [NUM_THREADS-1:0] retire_stop;
+  logic [NUM_THREADS-1:0] irq_block;
+  logic [NUM_THREADS-1:0] store_release_allow;
+  logic [XLEN-1:0] dev_base;
+  logic [XLEN-1:0] dev_mask;
+  logic fault_fatal;
+  logic fault_fatal_n;
+  logic fault_event_valid;
+  event_class_e fault_event_class;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  int passed;
+  int failed;
+
+  import "DPI-C" function int bsm_header_register_count();
+  import "DPI-C" function int bsm_header_offset(input int index);
+  import "DPI-C" function int bsm_header_field(input int index);
+
+  bsm_redundancy u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_o                (cfg),
+      .mode_redundant_o     (mode_redundant),
+      .resolve_i            (resolve),
+      .tflush_req_i         (tflush_req),
+      .arch_pc_i            (arch_pc),
+      .performed_pending_i  (performed_pending),
+      .flush_o              (flush),
+      .br_clear_o           (br_clear),
+      .rename_err_i         (rename_err),
+      .rob_err_i            (rob_err),
+      .iq_err_i             (iq_err),
+      .lsu_err_i            (lsu_err),
+      .store_err_addr_i     (store_err_addr),
+      .retire_i             (retire),
+      .wfi_wait_i           (wfi_wait),
+      .has_work_i           (has_work),
+      .lsu_idle_i           (lsu_idle),
+      .rename_busy_i        (rename_busy),
+      .rebuild_start_o      (rebuild_start),
+      .fetch_stop_o         (fetch_stop),
+      .dispatch_stop_o      (dispatch_stop),
+      .retire_stop_o        (retire_stop),
+      .irq_block_o          (irq_block),
+      .store_release_allow_o(store_release_allow),
+      .dev_base_o           (dev_base),
+      .dev_mask_o           (dev_mask),
+      .fault_fatal_o        (fault_fatal),
+      .fault_fatal_n_o      (fault_fatal_n),
+      .fault_event_valid_o  (fault_event_valid),
+      .fault_event_class_o  (fault_event_class),
+      .psel_i               (psel),
+      .penable_i            (penable),
+      .pwrite_i             (pwrite),
+      .paddr_i              (paddr),
+      .pwdata_i             (pwdata),
+      .pstrb_i              (pstrb),
+      .pprot_i              (pprot),
+      .prdata_o             (prdata),
+      .pready_o             (pready),
+      .pslverr_o            (pslverr)
+  );
+
+  initial clk = 1'b0;
+  always #(PERIOD / 2) clk = !clk;
+
+  // Count a check
+  task automatic check(input logic condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic idle_inputs();
+    resolve = '0;
+    tflush_req = '0;
+    rename_err = '0;
+    rob_err = '0;
+    iq_err = '0;
+    lsu_err = '0;
+    retire = '0;
+    wfi_wait = '0;
+    has_work = '0;
+    performed_pending = '0;
+    rename_busy = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    lsu_idle = '1;
+    arch_pc[0] = 64'h8000_0100;
+    arch_pc[1] = 64'h8000_2200;
+    store_err_addr = '0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Drive one APB transfer and check its response
+  task automatic apb(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                     input logic [APB_DATA_W-1:0] data, input logic [3:0] strobe,
+                     input logic expect_error, output logic [APB_DATA_W-1:0] read_data);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strobe : 4'h0;
+    #1;
+    check(!pready && !pslverr, $sformatf("no answer in the setup phase at %h", addr));
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready, $sformatf("pready in the access phase at %h", addr));
+    check(pslverr == expect_error, $sformatf("pslverr %b at %h", pslverr, addr));
+    read_data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           input logic [3:0] strobe = 4'hf, input logic expect_error = 1'b0);
+    logic [APB_DATA_W-1:0] unused;
+    apb(1'b1, addr, data, strobe, expect_error, unused);
+  endtask
+
+  task automatic apb_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
+                            input string what);
+    logic [APB_DATA_W-1:0] data;
+    apb(1'b0, addr, '0, '0, 1'b0, data);
+    check(data == value, $sformatf("%s reads %h, expected %h", what, data, value));
+  endtask
+
+  function automatic br_resolve_t branch(input logic thread, input logic mispredict,
+                                         input logic [CKPT_ID_W-1:0] ckpt, input br_mask_t mask,
+                                         input logic taken, input logic [XLEN-1:0] pc);
+    br_resolve_t resolution;
+    resolution = '0;
+    resolution.valid = 1'b1;
+    resolution.thread = thread;
+    resolution.pc = pc;
+    resolution.ctrl = CTRL_BRANCH;
+    resolution.taken = taken;
+    resolution.target = pc + 64'h40;
+    resolution.mispredict = mispredict;
+    resolution.ftq_idx = FTQ_IDX_W'(ckpt + 1);
+    resolution.ckpt_valid = 1'b1;
+    resolution.ckpt_id = ckpt;
+    resolution.br_mask = mask;
+    return resolution;
+  endfunction
+
+  function automatic err_t error(input err_kind_e kind, input logic thread,
+                                 input logic [SYNDROME_W-1:0] syndrome);
+    err_t report;
+    report.valid = 1'b1;
+    report.kind = kind;
+    report.thread = thread;
+    report.syndrome = syndrome;
+    return report;
+  endfunction
+
+  // Raise one error report for a cycle
+  task automatic report_error(input err_kind_e kind, input logic thread);
+    @(negedge clk);
+    rob_err = error(kind, thread, 16'h00a5);
+    @(negedge clk);
+    rob_err = '0;
+  endtask
+
+  // Wait for a recovery flush and check it
+  task automatic expect_recovery(input int limit, input string what);
+    int waited;
+    waited = 0;
+    #1;
+    while (!(flush[0].valid && flush[0].kind == FLUSH_RECOVERY) && waited < limit) begin
+      check(!rebuild_start, {what, ": no rebuild before the flush"});
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(
+        flush[0].valid && flush[0].kind == FLUSH_RECOVERY && flush[1].valid
+          && flush[1].kind == FLUSH_RECOVERY,
+        {what, ": recovery flush of both threads"});
+    check(
+        flush[0].redirect && flush[0].target == arch_pc[0] && flush[1].redirect
+          && flush[1].target == arch_pc[1],
+        {what, ": restart at the architectural PCs"});
+    check(rebuild_start && retire_stop == '1 && dispatch_stop == '1, {
+          what, ": rebuild started, retirement and dispatch held"});
+    check(fetch_stop == '0, {what, ": fetch runs for the restart"});
+  endtask
+
+  task automatic retire_one(input logic thread);
+    @(negedge clk);
+    retire[thread][0].valid = 1'b1;
+    @(negedge clk);
+    retire = '0;
+  endtask
+
+  // Flush arbitration
+  task automatic test_flush_arbitration();
+    $display("test: flush arbitration");
+    @(negedge clk);
+    idle_inputs();
+
+    resolve[0] = branch(1'b0, 1'b1, 1, '0, 1'b1, 64'h1000);
+    #1;
+    check(
+        flush[0].valid && flush[0].kind == FLUSH_BRANCH && flush[0].ckpt_id == 1
+          && flush[0].target == 64'h1040 && flush[0].redirect && flush[0].taken
+          && flush[0].ftq_idx == 2 && !flush[1].valid,
+        "taken mispredict kills its thread");
+    check(!br_clear[0].valid && !br_clear[1].valid, "no release for a mispredict");
+
+    resolve[0] = branch(1'b1, 1'b1, 0, '0, 1'b0, 64'h2000);
+    #1;
+    check(flush[1].valid && flush[1].target == 64'h2004 && !flush[1].taken && !flush[0].valid,
+          "not-taken mispredict restarts after the branch");
+
+    // ALU 1 older: ALU 0's mask has ALU 1's checkpoint
+    resolve[0] = branch(1'b0, 1'b1, 1, br_mask_t'(1), 1'b1, 64'h3000);
+    resolve[1] = branch(1'b0, 1'b1, 0, '0, 1'b0, 64'h2f00);
+    #1;
+    check(flush[0].valid && flush[0].ckpt_id == 0 && flush[0].target == 64'h2f04,
+          "older mispredict on ALU 1 wins");
+    resolve[0] = branch(1'b0, 1'b1, 0, '0, 1'b1, 64'h3000);
+    resolve[1] = branch(1'b0, 1'b1, 1, br_mask_t'(1), 1'b1, 64'h3100);
+    #1;
+    check(flush[0].valid && flush[0].ckpt_id == 0 && flush[0].target == 64'h3040,
+          "older mispredict on ALU 0 wins");
+
+    resolve[0] = branch(1'b0, 1'b1, 0, '0, 1'b1, 64'h3000);
+    resolve[1] = branch(1'b1, 1'b1, 1, '0, 1'b1, 64'h5000);
+    #1;
+    check(flush[0].valid && flush[0].ckpt_id == 0 && flush[1].valid && flush[1].ckpt_id == 1,
+          "mispredicts of both threads both kill");
+
+    // Correct branches release their checkpoints
+    resolve[0] = branch(1'b0, 1'b0, 1, '0, 1'b1, 64'h3000);
+    resolve[1] = branch(1'b1, 1'b0, 0, '0, 1'b0, 64'h5000);
+    #1;
+    check(
+        br_clear[0].valid && br_clear[0].ckpt_id == 1 && !br_clear[0].thread
+          && br_clear[1].valid && br_clear[1].thread && br_clear[1].ckpt_id == 0
+          && !flush[0].valid && !flush[1].valid,
+        "correct branches release checkpoints");
+
+    resolve[0] = branch(1'b0, 1'b0, 1, br_mask_t'(1), 1'b1, 64'h3000);
+    resolve[1] = branch(1'b0, 1'b1, 0, '0, 1'b1, 64'h2000);
+    #1;
+    check(!br_clear[0].valid && flush[0].valid && flush[0].ckpt_id == 0,
+          "no release for a branch killed by an older mispredict");
+    resolve[0] = branch(1'b0, 1'b0, 0, '0, 1'b1, 64'h3000);
+    resolve[1] = branch(1'b0, 1'b1, 1, br_mask_t'(1), 1'b1, 64'h3100);
+    #1;
+    check(br_clear[0].valid && br_clear[0].ckpt_id == 0 && flush[0].valid && flush[0].ckpt_id == 1,
+          "older correct branch releases beside a younger kill");
+
+    resolve[0] = branch(1'b0, 1'b0, 1, '0, 1'b1, 64'h3000);
+    resolve[1] = branch(1'b0, 1'b0, 1, '0, 1'b0, 64'h3000);
+    resolve[1].ckpt_valid = 1'b0;
+    #1;
+    check(br_clear[0].valid && !br_clear[1].valid, "no release without a checkpoint");
+
+    // Thread flush beats a branch kill and drops its redirect
+    resolve[0] = branch(1'b0, 1'b1, 1, '0, 1'b1, 64'h3000);
+    resolve[1] = branch(1'b0, 1'b0, 0, '0, 1'b1, 64'h3100);
+    tflush_req[0].valid = 1'b1;
+    tflush_req[0].reason = TFLUSH_TRAP;
+    tflush_req[0].target = 64'h8000_0400;
+    #1;
+    check(
+        flush[0].valid && flush[0].kind == FLUSH_THREAD && flush[0].target == 64'h8000_0400
+          && flush[0].redirect,
+        "thread flush beats a branch kill");
+    check(!br_clear[1].valid, "no release in a thread flushed this cycle");
+    resolve[1] = branch(1'b1, 1'b1, 1, '0, 1'b1, 64'h6000);
+    #1;
+    check(flush[1].valid && flush[1].kind == FLUSH_BRANCH && flush[1].target == 64'h6040,
+          "the other thread's kill stays");
+
+    // Recovery beats everything
+    rob_err = error(ERR_ROB_PARITY, 1'b0, 16'h1234);
+    @(negedge clk);
+    rob_err = '0;
+    #1;
+    check(
+        flush[0].kind == FLUSH_RECOVERY && flush[1].kind == FLUSH_RECOVERY
+          && flush[0].target == arch_pc[0] && flush[1].target == arch_pc[1],
+        "recovery beats thread flush and branch kill");
+    check(!br_clear[0].valid && !br_clear[1].valid, "no release during a recovery");
+    check(rebuild_start, "rebuild starts with the recovery");
+    idle_inputs();
+    rename_busy = 1'b1;
+    @(negedge clk);
+    #1;
+    check(!flush[0].valid && !flush[1].valid && !rebuild_start, "recovery is one cycle");
+    check(dispatch_stop == '1, "dispatch waits for the rebuild");
+    repeat (3) @(negedge clk);
+    #1;
+    check(dispatch_stop == '1, "dispatch waits while rename is busy");
+    rename_busy = 1'b0;
+    #1;
+    check(dispatch_stop == '1, "dispatch stop is registered");
+    @(negedge clk);
+    #1;
+    check(dispatch_stop == '0, "dispatch resumes after the rebuild");
+  endtask
+
+  // Random resolutions and thread flushes against a model
+  task automatic test_random_arbitration(input int cycles);
+    logic older_one;
+    int winner;
+    logic [XLEN-1:0] expected_target;
+    logic expect_clear;
+    $display("test: random flush arbitration, %0d cycles", cycles);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      idle_inputs();
+      older_one = 1'($urandom);
+      for (int j = 0; j < 2; j++) begin
+        resolve[j] = branch(
+            1'($urandom),
+            $urandom_range(
+                0, 2
+            ) == 0,
+            CKPT_ID_W'($urandom_range(
+                0, NUM_CKPTS - 1
+            )),
+            br_mask_t'($urandom),
+            1'($urandom),
+            {$urandom, $urandom} & ~64'h3
+        );
+        resolve[j].valid = $urandom_range(0, 3) != 0;
+        resolve[j].ckpt_valid = resolve[j].mispredict || ($urandom_range(0, 3) != 0);
+      end
+      // Same thread: distinct checkpoints, the younger's mask holds the older's bit
+      if (resolve[0].thread == resolve[1].thread) begin
+        resolve[1].ckpt_id = CKPT_ID_W'((int'(resolve[0].ckpt_id) + 1) % NUM_CKPTS);
+        resolve[older_one?0 : 1].br_mask[resolve[older_one].ckpt_id] = 1'b1;
+        resolve[older_one].br_mask[resolve[older_one?0 : 1].ckpt_id] = 1'b0;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tflush_req[t].valid  = $urandom_range(0, 7) == 0;
+        tflush_req[t].target = {$urandom, $urandom};
+      end
+      #1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        winner = -1;
+        for (int j = 0; j < 2; j++) begin
+          if (resolve[j].valid && resolve[j].mispredict && resolve[j].thread == t[0]) begin
+            if (winner < 0 || (resolve[0].thread == resolve[1].thread && j == int'(older_one))) begin
+              winner = j;
+            end
+          end
+        end
+        if (tflush_req[t].valid) begin
+          check(
+              flush[t].valid && flush[t].kind == FLUSH_THREAD && flush[t].redirect
+                && flush[t].target == tflush_req[t].target,
+              "random: thread flush");
+        end else if (winner >= 0) begin
+          expected_target = resolve[winner].taken ? resolve[winner].target
+                                                  : resolve[winner].pc + 64'd4;
+          check(
+              flush[t].valid && flush[t].kind == FLUSH_BRANCH && flush[t].redirect
+                && flush[t].ckpt_id == resolve[winner].ckpt_id
+                && flush[t].ftq_idx == resolve[winner].ftq_idx
+                && flush[t].taken == resolve[winner].taken && flush[t].target == expected_target,
+              "random: branch kill of the oldest mispredict");
+        end else begin
+          check(!flush[t].valid, "random: no flush");
+        end
+      end
+      for (int j = 0; j < 2; j++) begin
+        expect_clear = resolve[j].valid && !resolve[j].mispredict && resolve[j].ckpt_valid
+                     && !tflush_req[resolve[j].thread].valid
+                     && !(resolve[1-j].valid && resolve[1-j].mispredict
+                          && resolve[0].thread == resolve[1].thread && older_one != j[0]);
+        check(br_clear[j].valid == expect_clear, "random: checkpoint release");
+        if (expect_clear) begin
+          check(
+              br_clear[j].thread == resolve[j].thread && br_clear[j].ckpt_id == resolve[j].ckpt_id,
+              "random: release fields");
+        end
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  // Recovery held off by a performed access
+  task automatic test_performed_pending();
+    $display("test: recovery waits for performed accesses");
+    @(negedge clk);
+    idle_inputs();
+    performed_pending[1] = 1'b1;
+    report_error(ERR_IQ_PARITY, 1'b1);
+    repeat (6) begin
+      #1;
+      check(!flush[0].valid && !flush[1].valid && !rebuild_start,
+            "no recovery while an access is performed");
+      check(retire_stop == '0, "the performed access may still retire");
+      @(negedge clk);
+    end
+    performed_pending[1] = 1'b0;
+    expect_recovery(0, "performed access done");
+    @(negedge clk);
+    #1;
+    check(!flush[0].valid, "a single recovery");
+    check(fault_event_valid && fault_event_class == EVENT_RECOVERY, "recovery event");
+    @(negedge clk);
+    #1;
+    check(!fault_event_valid, "event is one cycle");
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Reports from the flushed state while the rebuild runs
+  task automatic test_rebuild_window();
+    $display("test: reports during the rebuild");
+    do_reset();
+    report_error(ERR_FREELIST, 1'b0);
+    expect_recovery(2, "free-list error");
+    @(negedge clk);
+    rename_busy = 1'b1;
+    report_error(ERR_IQ_PARITY, 1'b1);
+    repeat (4) begin
+      #1;
+      check(!rebuild_start, "no second recovery while the rebuild runs");
+      @(negedge clk);
+    end
+    rename_busy = 1'b0;
+    repeat (2) @(negedge clk);
+    #1;
+    check(dispatch_stop == '0, "dispatch resumes");
+    report_error(ERR_IQ_PARITY, 1'b1);
+    expect_recovery(2, "a report after the rebuild");
+    apb_expect(REG_ERR_STATUS, (32'd1 << ERR_FREELIST) | (32'd1 << ERR_IQ_PARITY),
+               "dropped report still sets its status bit");
+    apb_expect(REG_CNT_RECOVERY, 32'd2, "two recoveries");
+  endtask
+
+  // Replay counting to the fatal stop
+  task automatic test_replay_counting();
+    logic [APB_DATA_W-1:0] count_before;
+    logic [APB_DATA_W-1:0] count_after;
+    $display("test: replay counting");
+    do_reset();
+    apb(1'b0, REG_CNT_RECOVERY, '0, '0, 1'b0, count_before);
+
+    // Two detections, a retirement, then two more, no fatal
+    report_error(ERR_MAP_SPECULATIVE, 1'b0);
+    expect_recovery(2, "first detection");
+    repeat (3) @(negedge clk);
+    report_error(ERR_MAP_SPECULATIVE, 1'b0);
+    expect_recovery(2, "second detection");
+    repeat (3) @(negedge clk);
+    retire_one(1'b0);
+    report_error(ERR_MAP_SPECULATIVE, 1'b0);
+    expect_recovery(2, "after retirement");
+    repeat (3) @(negedge clk);
+    report_error(ERR_MAP_SPECULATIVE, 1'b0);
+    expect_recovery(2, "second after retirement");
+    repeat (3) @(negedge clk);
+    check(!fault_fatal && fault_fatal_n, "retirement cleared the count");
+
+    // A retirement of the other thread does not clear it
+    retire_one(1'b1);
+    report_error(ERR_MAP_SPECULATIVE, 1'b0);
+    repeat (2) @(negedge clk);
+    #1;
+    check(!rebuild_start, "third detection gives no recovery");
+    check(fault_fatal && !fault_fatal_n, "third detection at one place is fatal");
+    check(fetch_stop == '1 && dispatch_stop == '1 && retire_stop == '1 && irq_block == '1,
+          "fatal stops both threads");
+    check(store_release_allow == '1, "committed stores may still leave");
+    apb(1'b0, REG_CNT_RECOVERY, '0, '0, 1'b0, count_after);
+    check(count_after == count_before + 4, "four recoveries counted");
+    apb_expect(REG_FATAL_PC_LO, arch_pc[0][31:0], "FATAL_PC_LO");
+    apb_expect(REG_FATAL_PC_HI, arch_pc[0][63:32], "FATAL_PC_HI");
+    apb_expect(REG_FATAL_CAUSE, 32'h0000_0020 | 32'(ERR_MAP_SPECULATIVE), "FATAL_CAUSE");
+    apb_expect(REG_STATUS, 32'h0000_000a, "STATUS after fatal");
+
+    // Nothing moves count_after the stop
+    report_error(ERR_ROB_PARITY, 1'b1);
+    resolve[0] = branch(1'b0, 1'b1, 1, '0, 1'b1, 64'h1000);
+    tflush_req[1].valid = 1'b1;
+    #1;
+    check(!flush[0].valid && !flush[1].valid, "no flush after the stop");
+    resolve = '0;
+    tflush_req = '0;
+    repeat (5) @(negedge clk);
+    check(fault_fatal && !fault_fatal_n, "fatal is latched");
+
+    // Reset clears it
+    do_reset();
+    #1;
+    check(!fault_fatal && fault_fatal_n && fetch_stop == '0, "reset clears the fatal stop");
+
+    // Committed map error is fatal at once
+    @(negedge clk);
+    rename_err = error(ERR_MAP_COMMITTED, 1'b1, 16'h0042);
+    @(negedge clk);
+    rename_err = '0;
+    #1;
+    check(flush[0].valid && flush[1].valid && !flush[0].redirect && !rebuild_start,
+          "fatal flush without a restart");
+    @(negedge clk);
+    #1;
+    check(fault_fatal && !fault_fatal_n, "committed map error is fatal");
+    apb_expect(REG_FATAL_CAUSE, 32'h0000_0010 | 32'(ERR_MAP_COMMITTED), "FATAL_CAUSE direct");
+    apb_expect(REG_FATAL_PC_LO, arch_pc[1][31:0], "FATAL_PC_LO direct");
+    do_reset();
+  endtask
+
+  // Watchdog with and without WFI
+  task automatic test_watchdog();
+    int cycles;
+    $display("test: watchdog");
+    do_reset();
+    apb_write(REG_WATCHDOG, 32'd20);
+    @(negedge clk);
+    has_work = 2'b10;
+    cycles   = 0;
+    #1;
+    while (!rebuild_start && cycles < 40) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    // Expiry in the twentieth stalled cycle, then the flush one cycle later
+    check(cycles == 20, $sformatf("watchdog recovery after %0d cycles", cycles));
+    apb_expect(REG_ERR_SYNDROME, 32'h8000_0000 | (32'(ERR_WATCHDOG) << 16) | (32'd1 << 20),
+               "watchdog syndrome");
+    has_work = '0;
+
+    // Cycles in WFI are not counted
+    repeat (3) @(negedge clk);
+    has_work = 2'b01;
+    repeat (15) @(negedge clk);
+    wfi_wait[0] = 1'b1;
+    repeat (100) begin
+      @(negedge clk);
+      #1;
+      check(!rebuild_start, "no recovery while waiting in WFI");
+    end
+    wfi_wait[0] = 1'b0;
+    cycles = 0;
+    #1;
+    while (!rebuild_start && cycles < 40) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    check(cycles == 5, $sformatf("count resumes after WFI, fired after %0d", cycles));
+
+    // Retirement restarts the count
+    repeat (3) @(negedge clk);
+    repeat (15) @(negedge clk);
+    retire_one(1'b0);
+    repeat (15) begin
+      @(negedge clk);
+      #1;
+      check(!rebuild_start, "retirement restarted the count");
+    end
+
+    // Zero disables
+    apb_write(REG_WATCHDOG, 32'd0);
+    repeat (60) begin
+      @(negedge clk);
+      #1;
+      check(!rebuild_start, "zero limit disables the watchdog");
+    end
+    has_work = '0;
+  endtask
+
+  // Events and error registers
+  task automatic test_events();
+    $display("test: events and syndromes");
+    do_reset();
+    @(negedge clk);
+    rename_err = error(ERR_MAP_CORRECTED, 1'b0, 16'h0011);
+    lsu_err = error(ERR_STORE_RESPONSE, 1'b1, 16'h0022);
+    store_err_addr = 64'h1234_5678_9abc_def0;
+    @(negedge clk);
+    rename_err = '0;
+    lsu_err = '0;
+    #1;
+    check(fault_event_valid && fault_event_class == EVENT_STORE_ERROR,
+          "store error outranks a corrected error");
+    @(negedge clk);
+    rename_err = error(ERR_MAP_CORRECTED, 1'b1, 16'h0033);
+    @(negedge clk);
+    rename_err = '0;
+    #1;
+    check(fault_event_valid && fault_event_class == EVENT_CORRECTED, "corrected event");
+    apb_expect(REG_CNT_CORRECTED, 32'd2, "CNT_CORRECTED");
+    apb_expect(REG_STORE_ERR_LO, 32'h9abc_def0, "STORE_ERR_LO");
+    apb_expect(REG_STORE_ERR_HI, 32'h1234_5678, "STORE_ERR_HI");
+    apb_expect(REG_ERR_SYNDROME,
+               32'h8000_0000 | (32'(ERR_MAP_CORRECTED) << 16) | (32'd1 << 20) | 32'h33,
+               "ERR_SYNDROME");
+    apb_expect(REG_ERR_STATUS, (32'd1 << ERR_MAP_CORRECTED) | (32'd1 << ERR_STORE_RESPONSE),
+               "ERR_STATUS sticky bits");
+    apb_write(REG_ERR_STATUS, 32'd1 << ERR_MAP_CORRECTED, 4'h1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_STORE_RESPONSE, "ERR_STATUS after clear");
+    apb_write(REG_ERR_STATUS, 32'hffff_ffff, 4'hd);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_STORE_RESPONSE, "clear obeys pstrb");
+    apb_write(REG_ERR_STATUS, 32'hffff_ffff, 4'h2);
+    apb_expect(REG_ERR_STATUS, 32'd0, "ERR_STATUS cleared");
+
+    // A recovery and a corrected error in one cycle
+    @(negedge clk);
+    rename_err   = error(ERR_MAP_CORRECTED, 1'b0, 16'h0044);
+    iq_err[IQ_M] = error(ERR_IQ_PARITY, 1'b0, 16'h0055);
+    @(negedge clk);
+    idle_inputs();
+    apb_expect(REG_CNT_CORRECTED, 32'd3, "corrected counted beside a recovery");
+    apb_expect(REG_CNT_RECOVERY, 32'd1, "recovery counted");
+    apb_expect(REG_ERR_SYNDROME, 32'h8000_0000 | (32'(ERR_IQ_PARITY) << 16) | 32'h55,
+               "syndrome keeps the more severe error");
+    apb_expect(REG_CNT_REPLAY, 32'd0, "no replay without a divergence");
+
+    // A divergence recovery is a replay
+    repeat (8) @(negedge clk);
+    report_error(ERR_DIVERGENCE, 1'b1);
+    #1;
+    check(rebuild_start, "divergence recovers");
+    @(negedge clk);
+    #1;
+    check(fault_event_valid && fault_event_class == EVENT_REPLAY, "replay event");
+    apb_expect(REG_CNT_REPLAY, 32'd1, "CNT_REPLAY");
+    apb_expect(REG_CNT_RECOVERY, 32'd1, "a replay is not counted as a recovery");
+
+    // A store released against the gate stops the core
+    @(negedge clk);
+    lsu_err = error(ERR_STORE_RELEASE, 1'b0, 16'h0066);
+    @(negedge clk);
+    lsu_err = '0;
+    @(negedge clk);
+    #1;
+    check(fault_fatal && !fault_fatal_n, "store release error is fatal");
+    apb_expect(REG_FATAL_CAUSE, 32'(ERR_STORE_RELEASE), "FATAL_CAUSE of a release error");
+  endtask
+
+  // Every register from reset
+  task automatic test_registers();
+    logic [APB_DATA_W-1:0] data;
+    $display("test: registers");
+    do_reset();
+    @(negedge clk);
+    #1;
+    check(cfg == CFG_SPLIT_BOTH && !mode_redundant, "split mode after reset");
+    check(dev_base == DEV_BASE_RESET && dev_mask == DEV_MASK_RESET, "device region reset");
+    apb_expect(REG_ID, BSM_ID_VALUE, "ID");
+    apb_expect(REG_MODE, 32'h0000_0002, "MODE");
+    apb_expect(REG_STATUS, 32'h0000_0002, "STATUS");
+    apb_expect(REG_ERR_STATUS, 32'd0, "ERR_STATUS");
+    apb_expect(REG_ERR_SYNDROME, 32'd0, "ERR_SYNDROME");
+    apb_expect(REG_FATAL_CAUSE, 32'd0, "FATAL_CAUSE");
+    apb_expect(REG_FATAL_PC_LO, 32'd0, "FATAL_PC_LO");
+    apb_expect(REG_FATAL_PC_HI, 32'd0, "FATAL_PC_HI");
+    apb_expect(REG_CNT_CORRECTED, 32'd0, "CNT_CORRECTED");
+    apb_expect(REG_CNT_RECOVERY, 32'd0, "CNT_RECOVERY");
+    apb_expect(REG_CNT_REPLAY, 32'd0, "CNT_REPLAY");
+    apb_expect(REG_WATCHDOG, 32'(WATCHDOG_RESET_LIMIT), "WATCHDOG");
+    apb_expect(REG_DEV_BASE_LO, DEV_BASE_RESET[31:0], "DEV_BASE_LO");
+    apb_expect(REG_DEV_BASE_HI, DEV_BASE_RESET[63:32], "DEV_BASE_HI");
+    apb_expect(REG_DEV_MASK_LO, DEV_MASK_RESET[31:0], "DEV_MASK_LO");
+    apb_expect(REG_DEV_MASK_HI, DEV_MASK_RESET[63:32], "DEV_MASK_HI");
+    apb_expect(REG_T1_VECTOR_LO, T1_VECTOR_RESET[31:0], "T1_VECTOR_LO");
+    apb_expect(REG_T1_VECTOR_HI, T1_VECTOR_RESET[63:32], "T1_VECTOR_HI");
+    apb_expect(REG_STORE_ERR_LO, 32'd0, "STORE_ERR_LO");
+    apb_expect(REG_STORE_ERR_HI, 32'd0, "STORE_ERR_HI");
+
+    // Read-write registers with byte strobes
+    apb_write(REG_DEV_BASE_LO, 32'h1122_3344, 4'b0101);
+    apb_expect(REG_DEV_BASE_LO, {DEV_BASE_RESET[31:24], 8'h22, DEV_BASE_RESET[15:8], 8'h44},
+               "DEV_BASE_LO strobed");
+    apb_write(REG_DEV_BASE_HI, 32'h5566_7788, 4'b1111);
+    apb_expect(REG_DEV_BASE_HI, 32'h5566_7788, "DEV_BASE_HI");
+    #1;
+    check(dev_base[63:32] == 32'h5566_7788, "dev_base_o follows the register");
+    apb_write(REG_DEV_MASK_LO, 32'hfff0_0000, 4'b1100);
+    apb_expect(REG_DEV_MASK_LO, {16'hfff0, DEV_MASK_RESET[15:0]}, "DEV_MASK_LO strobed");
+    apb_write(REG_DEV_MASK_HI, 32'h0000_ffff, 4'b0011);
+    apb_expect(REG_DEV_MASK_HI, {DEV_MASK_RESET[63:48], 16'hffff}, "DEV_MASK_HI strobed");
+    #1;
+    check(dev_mask == {DEV_MASK_RESET[63:48], 16'hffff, 16'hfff0, DEV_MASK_RESET[15:0]},
+          "dev_mask_o follows the register");
+    apb_write(REG_T1_VECTOR_LO, 32'hdead_beef, 4'b1000);
+    apb_expect(REG_T1_VECTOR_LO, {8'hde, T1_VECTOR_RESET[23:0]}, "T1_VECTOR_LO strobed");
+    apb_write(REG_T1_VECTOR_HI, 32'h0000_0001, 4'b0000);
+    apb_expect(REG_T1_VECTOR_HI, T1_VECTOR_RESET[63:32], "T1_VECTOR_HI with no strobe");
+    apb_write(REG_T1_VECTOR_HI, 32'h0000_0001);
+    apb_expect(REG_T1_VECTOR_HI, 32'h0000_0001, "T1_VECTOR_HI");
+    apb_write(REG_WATCHDOG, 32'hffff_ffff, 4'b0100);
+    apb_expect(REG_WATCHDOG, 32'h000f_0000 | 32'(WATCHDOG_RESET_LIMIT), "WATCHDOG strobed");
+
+    // Read-only and refused writes
+    apb_write(REG_ID, 32'h0, 4'hf, 1'b1);
+    apb_expect(REG_ID, BSM_ID_VALUE, "ID after a write");
+    apb_write(REG_MODE, 32'h1, 4'hf, 1'b1);
+    apb_expect(REG_MODE, 32'h0000_0002, "MODE write refused");
+    #1;
+    check(!mode_redundant, "no mode change");
+    apb_write(REG_STATUS, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_ERR_SYNDROME, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_FATAL_CAUSE, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_FATAL_PC_LO, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_FATAL_PC_HI, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_CNT_CORRECTED, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_CNT_RECOVERY, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_CNT_REPLAY, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_STORE_ERR_LO, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_write(REG_STORE_ERR_HI, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_expect(REG_CNT_RECOVERY, 32'd0, "CNT_RECOVERY after a write");
+    apb_expect(REG_FATAL_PC_LO, 32'd0, "FATAL_PC_LO after a write");
+
+    // Unmapped and unaligned addresses
+    apb(1'b0, 12'h050, '0, '0, 1'b1, data);
+    check(data == '0, "unmapped read returns zero");
+    apb(1'b0, 12'hffc, '0, '0, 1'b1, data);
+    apb(1'b0, REG_ID + 12'h1, '0, '0, 1'b1, data);
+    apb_write(12'h800, 32'h1, 4'hf, 1'b1);
+    apb_write(REG_WATCHDOG + 12'h2, 32'h1, 4'hf, 1'b1);
+    apb_expect(REG_WATCHDOG, 32'h000f_0000 | 32'(WATCHDOG_RESET_LIMIT), "unaligned write ignored");
+  endtask
+
+  // Reset in the middle of an access, and an access right count_after
+  task automatic test_apb_reset();
+    logic [APB_DATA_W-1:0] data;
+    $display("test: APB across reset");
+    apb_write(REG_DEV_BASE_LO, 32'hcafe_0000);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = REG_DEV_BASE_HI;
+    pwdata = 32'h7777_7777;
+    pstrb  = 4'hf;
+    @(negedge clk);
+    penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(!pready && !pslverr && prdata == '0, "no answer while in reset");
+    @(negedge clk);
+    @(negedge clk);
+    #1;
+    check(!pready && !pslverr && prdata == '0, "still no answer in reset");
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    @(posedge clk);
+    rst_n = 1'b1;
+    // Setup phase in the first cycle count_after reset
+    @(negedge clk);
+    psel  = 1'b1;
+    paddr = REG_DEV_BASE_LO;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready && !pslverr && prdata == DEV_BASE_RESET[31:0],
+          "first access after reset reads the reset value");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    apb_expect(REG_DEV_BASE_HI, DEV_BASE_RESET[63:32], "aborted write had no effect");
+
+    // Access phase in the first cycle count_after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = REG_ID;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(!pready, "held master gets no answer in reset");
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    #1;
+    check(pready && prdata == BSM_ID_VALUE, "held access answered in the first cycle out of reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    apb(1'b0, REG_ID, '0, '0, 1'b0, data);
+    check(data == BSM_ID_VALUE, "back-to-back access after reset");
+  endtask
+
+  // Software header against the package
+  task automatic test_header();
+    logic [APB_ADDR_W-1:0] offsets[20];
+    logic [31:0] fields[14];
+    $display("test: register header");
+    offsets = '{
+        REG_ID,
+        REG_MODE,
+        REG_STATUS,
+        REG_ERR_STATUS,
+        REG_ERR_SYNDROME,
+        REG_FATAL_CAUSE,
+        REG_FATAL_PC_LO,
+        REG_FATAL_PC_HI,
+        REG_CNT_CORRECTED,
+        REG_CNT_RECOVERY,
+        REG_CNT_REPLAY,
+        REG_WATCHDOG,
+        REG_DEV_BASE_LO,
+        REG_DEV_BASE_HI,
+        REG_DEV_MASK_LO,
+        REG_DEV_MASK_HI,
+        REG_T1_VECTOR_LO,
+        REG_T1_VECTOR_HI,
+        REG_STORE_ERR_LO,
+        REG_STORE_ERR_HI
+    };
+    fields = '{
+        BSM_ID_VALUE,
+        32'd1 << MODE_REDUNDANT_BIT,
+        32'd1 << MODE_T1_RUN_BIT,
+        32'd1 << STATUS_SWITCHING_BIT,
+        32'd1 << STATUS_FATAL_BIT,
+        32'd1 << STATUS_REBUILD_BIT,
+        32'd1 << ERR_STORE_RELEASE,
+        32'h000f_0000,
+        32'd1 << 20,
+        32'd1 << 5,
+        32'(WATCHDOG_RESET_LIMIT),
+        DEV_MASK_RESET[63:32],
+        T1_VECTOR_RESET[31:0],
+        DEV_BASE_RESET[31:0]
+    };
+    check(bsm_header_register_count() == 20, "header lists every register");
+    for (int i = 0; i < 20; i++) begin
+      check(bsm_header_offset(i) == int'(offsets[i]), $sformatf("header offset %0d", i));
+    end
+    for (int i = 0; i < 14; i++) begin
+      check(bsm_header_field(i) == int'(fields[i]), $sformatf("header field %0d", i));
+    end
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    rst_n  = 1'b0;
+    do_reset();
+    test_header();
+    test_registers();
+    test_apb_reset();
+    do_reset();
+    test_flush_arbitration();
+    test_random_arbitration(5000);
+    test_performed_pending();
+    test_rebuild_window();
+    test_replay_counting();
+    test_watchdog();
+    test_events();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("redundancy unit test failed");
+    $finish;
+  end
+
+endmodule

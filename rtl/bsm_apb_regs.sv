@@ -1,0 +1,253 @@
+// Redundancy controller registers
+
+module bsm_apb_regs
+  import bsm_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   psel_i,
+    input  logic                                   penable_i,
+    input  logic                                   pwrite_i,
+    input  logic      [            APB_ADDR_W-1:0] paddr_i,
+    input  logic      [            APB_DATA_W-1:0] pwdata_i,
+    input  logic      [                       3:0] pstrb_i,
+    output logic      [            APB_DATA_W-1:0] prdata_o,
+    output logic                                   pready_o,
+    output logic                                   pslverr_o,
+    input  config_e                                mode_i,
+    input  logic                                   switching_i,
+    input  logic                                   fatal_i,
+    input  logic                                   rebuild_busy_i,
+    input  logic      [(1<<$bits(err_kind_e))-1:0] err_seen_i,
+    input  logic                                   syndrome_valid_i,
+    input  err_t                                   syndrome_i,
+    input  err_kind_e                              fatal_kind_i,
+    input  logic                                   fatal_thread_i,
+    input  logic                                   fatal_replay_i,
+    input  logic      [                  XLEN-1:0] fatal_pc_i,
+    input  logic      [                       3:0] corrected_inc_i,
+    input  logic                                   recovery_inc_i,
+    input  logic                                   replay_inc_i,
+    input  logic                                   store_err_valid_i,
+    input  logic      [                  XLEN-1:0] store_err_addr_i,
+    output logic      [            WATCHDOG_W-1:0] watchdog_limit_o,
+    output logic      [                  XLEN-1:0] dev_base_o,
+    output logic      [                  XLEN-1:0] dev_mask_o,
+    output logic      [                  XLEN-1:0] t1_vector_o
+);
+
+  localparam int unsigned NUM_ERR_KINDS = 1 << $bits(err_kind_e);
+  localparam int unsigned HALF = APB_DATA_W;
+  localparam int unsigned BYTES = APB_DATA_W / 8;
+  localparam int unsigned KIND_W = $bits(err_kind_e);
+
+  // ERR_SYNDROME and FATAL_CAUSE fields
+  localparam int unsigned SYNDROME_KIND_LSB = 16;
+  localparam int unsigned SYNDROME_THREAD_BIT = 20;
+  localparam int unsigned SYNDROME_VALID_BIT = 31;
+  localparam int unsigned FATAL_THREAD_BIT = 4;
+  localparam int unsigned FATAL_REPLAY_BIT = 5;
+
+  // Merge a write under its byte strobes
+  function automatic logic [APB_DATA_W-1:0] merge(
+      logic [APB_DATA_W-1:0] old_value, logic [APB_DATA_W-1:0] new_value, logic [BYTES-1:0] strobe);
+    logic [APB_DATA_W-1:0] result;
+    for (int b = 0; b < BYTES; b++) begin
+      result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] add_saturating(logic [APB_DATA_W-1:0] count,
+                                                           logic [3:0] increment);
+    logic [APB_DATA_W:0] sum;
+    sum = {1'b0, count} + (APB_DATA_W + 1)'(increment);
+    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
+  endfunction
+
+  logic [WATCHDOG_W-1:0] watchdog_q;
+  logic [XLEN-1:0] dev_base_q;
+  logic [XLEN-1:0] dev_mask_q;
+  logic [XLEN-1:0] t1_vector_q;
+  logic [NUM_ERR_KINDS-1:0] err_status_q;
+  err_t syndrome_q;
+  logic [APB_DATA_W-1:0] cnt_corrected_q;
+  logic [APB_DATA_W-1:0] cnt_recovery_q;
+  logic [APB_DATA_W-1:0] cnt_replay_q;
+  logic [XLEN-1:0] store_err_q;
+
+  logic access;
+  logic write;
+  logic mapped;
+  logic writable;
+  logic refused;
+  logic [APB_DATA_W-1:0] read_data;
+  logic [APB_DATA_W-1:0] mode_bits;
+  logic [APB_DATA_W-1:0] status_bits;
+
+  // Qualify the access phase
+  assign access = rst_ni && psel_i && penable_i;
+
+  always_comb begin
+    mode_bits = '0;
+    mode_bits[MODE_REDUNDANT_BIT] = (mode_i == CFG_REDUNDANT);
+    mode_bits[MODE_T1_RUN_BIT] = (mode_i != CFG_SPLIT_PARKED);
+    status_bits = '0;
+    status_bits[STATUS_REDUNDANT_BIT] = (mode_i == CFG_REDUNDANT);
+    status_bits[STATUS_T1_RUN_BIT] = (mode_i != CFG_SPLIT_PARKED);
+    status_bits[STATUS_SWITCHING_BIT] = switching_i;
+    status_bits[STATUS_FATAL_BIT] = fatal_i;
+    status_bits[STATUS_REBUILD_BIT] = rebuild_busy_i;
+  end
+
+  // Decode the address
+  always_comb begin
+    mapped = 1'b1;
+    writable = 1'b0;
+    refused = 1'b0;
+    read_data = '0;
+    case (paddr_i)
+      REG_ID: read_data = BSM_ID_VALUE;
+      REG_MODE: begin
+        read_data = mode_bits;
+        refused   = 1'b1;
+      end
+      REG_STATUS: read_data = status_bits;
+      REG_ERR_STATUS: begin
+        read_data = APB_DATA_W'(err_status_q);
+        writable  = 1'b1;
+      end
+      REG_ERR_SYNDROME: begin
+        read_data[SYNDROME_W-1:0] = syndrome_q.syndrome;
+        read_data[SYNDROME_KIND_LSB+:KIND_W] = syndrome_q.kind;
+        read_data[SYNDROME_THREAD_BIT] = syndrome_q.thread;
+        read_data[SYNDROME_VALID_BIT] = syndrome_q.valid;
+      end
+      REG_FATAL_CAUSE: begin
+        read_data[KIND_W-1:0] = fatal_kind_i;
+        read_data[FATAL_THREAD_BIT] = fatal_thread_i;
+        read_data[FATAL_REPLAY_BIT] = fatal_replay_i;
+      end
+      REG_FATAL_PC_LO: read_data = fatal_pc_i[HALF-1:0];
+      REG_FATAL_PC_HI: read_data = fatal_pc_i[XLEN-1:HALF];
+      REG_CNT_CORRECTED: read_data = cnt_corrected_q;
+      REG_CNT_RECOVERY: read_data = cnt_recovery_q;
+      REG_CNT_REPLAY: read_data = cnt_replay_q;
+      REG_WATCHDOG: begin
+        read_data[WATCHDOG_W-1:0] = watchdog_q;
+        writable = 1'b1;
+      end
+      REG_DEV_BASE_LO: begin
+        read_data = dev_base_q[HALF-1:0];
+        writable  = 1'b1;
+      end
+      REG_DEV_BASE_HI: begin
+        read_data = dev_base_q[XLEN-1:HALF];
+        writable  = 1'b1;
+      end
+      REG_DEV_MASK_LO: begin
+        read_data = dev_mask_q[HALF-1:0];
+        writable  = 1'b1;
+      end
+      REG_DEV_MASK_HI: begin
+        read_data = dev_mask_q[XLEN-1:HALF];
+        writable  = 1'b1;
+      end
+      REG_T1_VECTOR_LO: begin
+        read_data = t1_vector_q[HALF-1:0];
+        writable  = 1'b1;
+      end
+      REG_T1_VECTOR_HI: begin
+        read_data = t1_vector_q[XLEN-1:HALF];
+        writable  = 1'b1;
+      end
+      REG_STORE_ERR_LO: read_data = store_err_q[HALF-1:0];
+      REG_STORE_ERR_HI: read_data = store_err_q[XLEN-1:HALF];
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // Answer in the access phase without wait states. Every output is gated
+  // with the reset so that nothing is accepted while the block is in reset.
+  assign write = access && pwrite_i && mapped && writable;
+  assign pready_o = access;
+  assign pslverr_o = access && (!mapped || (pwrite_i && (refused || !writable)));
+  assign prdata_o = (access && !pwrite_i && mapped) ? read_data : '0;
+
+  // Write the software registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_q  <= WATCHDOG_W'(WATCHDOG_RESET_LIMIT);
+      dev_base_q  <= DEV_BASE_RESET;
+      dev_mask_q  <= DEV_MASK_RESET;
+      t1_vector_q <= T1_VECTOR_RESET;
+    end else if (write) begin
+      case (paddr_i)
+        REG_WATCHDOG: begin
+          watchdog_q <= WATCHDOG_W'(merge(APB_DATA_W'(watchdog_q), pwdata_i, pstrb_i));
+        end
+        REG_DEV_BASE_LO: dev_base_q[HALF-1:0] <= merge(dev_base_q[HALF-1:0], pwdata_i, pstrb_i);
+        REG_DEV_BASE_HI: begin
+          dev_base_q[XLEN-1:HALF] <= merge(dev_base_q[XLEN-1:HALF], pwdata_i, pstrb_i);
+        end
+        REG_DEV_MASK_LO: dev_mask_q[HALF-1:0] <= merge(dev_mask_q[HALF-1:0], pwdata_i, pstrb_i);
+        REG_DEV_MASK_HI: begin
+          dev_mask_q[XLEN-1:HALF] <= merge(dev_mask_q[XLEN-1:HALF], pwdata_i, pstrb_i);
+        end
+        REG_T1_VECTOR_LO: begin
+          t1_vector_q[HALF-1:0] <= merge(t1_vector_q[HALF-1:0], pwdata_i, pstrb_i);
+        end
+        REG_T1_VECTOR_HI: begin
+          t1_vector_q[XLEN-1:HALF] <= merge(t1_vector_q[XLEN-1:HALF], pwdata_i, pstrb_i);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Keep sticky error bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_status_q <= '0;
+    end else begin
+      logic [NUM_ERR_KINDS-1:0] clear;
+      clear = '0;
+      if (write && (paddr_i == REG_ERR_STATUS)) begin
+        clear = NUM_ERR_KINDS'(merge('0, pwdata_i, pstrb_i));
+      end
+      clear[ERR_NONE] = 1'b1;
+      err_status_q <= (err_status_q | err_seen_i) & ~clear;
+    end
+  end
+
+  // Record the last syndrome and store error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syndrome_q  <= '0;
+      store_err_q <= '0;
+    end else begin
+      if (syndrome_valid_i) syndrome_q <= syndrome_i;
+      if (store_err_valid_i) store_err_q <= store_err_addr_i;
+    end
+  end
+
+  // Count events, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_corrected_q <= '0;
+      cnt_recovery_q <= '0;
+      cnt_replay_q <= '0;
+    end else begin
+      if (corrected_inc_i != '0)
+        cnt_corrected_q <= add_saturating(cnt_corrected_q, corrected_inc_i);
+      if (recovery_inc_i) cnt_recovery_q <= add_saturating(cnt_recovery_q, 4'd1);
+      if (replay_inc_i) cnt_replay_q <= add_saturating(cnt_replay_q, 4'd1);
+    end
+  end
+
+  assign watchdog_limit_o = watchdog_q;
+  assign dev_base_o = dev_base_q;
+  assign dev_mask_o = dev_mask_q;
+  assign t1_vector_o = t1_vector_q;
+
+endmodule

@@ -1,0 +1,157 @@
+// Recovery and replay sequencer
+
+module bsm_redundancy_replay
+  import bsm_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  recover_valid_i,
+    input  err_kind_e                             recover_kind_i,
+    input  logic                                  recover_thread_i,
+    input  logic                                  fatal_valid_i,
+    input  err_kind_e                             fatal_kind_i,
+    input  logic                                  fatal_thread_i,
+    input  logic      [NUM_THREADS-1:0]           performed_pending_i,
+    input  logic      [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
+    input  logic      [NUM_THREADS-1:0]           retired_i,
+    input  logic                                  rename_busy_i,
+    output logic                                  recovery_o,
+    output logic                                  replay_o,
+    output logic                                  fatal_flush_o,
+    output logic                                  fatal_o,
+    output logic                                  retire_hold_o,
+    output logic                                  rebuild_wait_o,
+    output err_kind_e                             fatal_kind_o,
+    output logic                                  fatal_thread_o,
+    output logic                                  fatal_replay_o,
+    output logic      [       XLEN-1:0]           fatal_pc_o
+);
+
+  localparam int unsigned FAIL_W = $clog2(REPLAY_FAIL_LIMIT + 1);
+
+  logic pending_q;
+  err_kind_e pending_kind_q;
+  logic pending_thread_q;
+  logic last_valid_q;
+  logic last_thread_q;
+  logic [XLEN-1:0] last_pc_q;
+  logic [FAIL_W-1:0] fail_count_q;
+  logic fatal_request_q;
+  err_kind_e fatal_request_kind_q;
+  logic fatal_request_thread_q;
+  logic fatal_q;
+  err_kind_e fatal_kind_q;
+  logic fatal_thread_q;
+  logic fatal_replay_q;
+  logic [XLEN-1:0] fatal_pc_q;
+  logic rebuild_wait_q;
+
+  logic performed_any;
+  logic issue_ready;
+  logic [XLEN-1:0] restart_pc;
+  logic same_place;
+  logic give_up;
+  logic accept;
+
+  // Decide the recovery or the fatal stop
+  always_comb begin
+    performed_any = |performed_pending_i;
+    restart_pc = arch_pc_i[pending_thread_q];
+    issue_ready = pending_q && !performed_any && !fatal_q && !fatal_request_q;
+    same_place = last_valid_q && (last_thread_q == pending_thread_q) && (last_pc_q == restart_pc);
+    give_up = issue_ready && same_place && (fail_count_q == FAIL_W'(REPLAY_FAIL_LIMIT - 1));
+    recovery_o = issue_ready && !give_up;
+    replay_o = recovery_o && (pending_kind_q == ERR_DIVERGENCE);
+    fatal_flush_o = (fatal_request_q || give_up) && !fatal_q;
+    // Hold retirement while the flush waits, so that the restart PC read in the
+    // flush cycle already includes every retirement.
+    retire_hold_o = pending_q && !performed_any;
+    rebuild_wait_o = recovery_o || rebuild_wait_q;
+  end
+
+  // Reports that arrive while the rebuild runs come from state that the flush
+  // has already removed, so they are dropped to avoid counting a false replay.
+  assign accept = recover_valid_i && !pending_q && !rebuild_wait_o && !fatal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pending_kind_q <= ERR_NONE;
+      pending_thread_q <= 1'b0;
+    end else if (recovery_o || give_up) begin
+      pending_q <= 1'b0;
+    end else if (accept) begin
+      pending_q <= 1'b1;
+      pending_kind_q <= recover_kind_i;
+      pending_thread_q <= recover_thread_i;
+    end
+  end
+
+  // Track the place of the last recovery
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_thread_q <= 1'b0;
+      last_pc_q <= '0;
+      fail_count_q <= '0;
+    end else if (recovery_o) begin
+      last_valid_q <= 1'b1;
+      last_thread_q <= pending_thread_q;
+      last_pc_q <= restart_pc;
+      fail_count_q <= same_place ? fail_count_q + FAIL_W'(1) : '0;
+    end else if (retired_i[last_thread_q]) begin
+      last_valid_q <= 1'b0;
+      fail_count_q <= '0;
+    end
+  end
+
+  // Wait for the rebuild to finish
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rebuild_wait_q <= 1'b0;
+    else if (recovery_o) rebuild_wait_q <= 1'b1;
+    else if (!rename_busy_i) rebuild_wait_q <= 1'b0;
+  end
+
+  // Latch the fatal stop and its cause
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_request_q <= 1'b0;
+      fatal_request_kind_q <= ERR_NONE;
+      fatal_request_thread_q <= 1'b0;
+    end else if (fatal_valid_i && !fatal_request_q && !fatal_q) begin
+      fatal_request_q <= 1'b1;
+      fatal_request_kind_q <= fatal_kind_i;
+      fatal_request_thread_q <= fatal_thread_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+      fatal_kind_q <= ERR_NONE;
+      fatal_thread_q <= 1'b0;
+      fatal_replay_q <= 1'b0;
+      fatal_pc_q <= '0;
+    end else if (fatal_flush_o) begin
+      fatal_q <= 1'b1;
+      if (fatal_request_q) begin
+        fatal_kind_q <= fatal_request_kind_q;
+        fatal_thread_q <= fatal_request_thread_q;
+        fatal_replay_q <= 1'b0;
+        fatal_pc_q <= arch_pc_i[fatal_request_thread_q];
+      end else begin
+        fatal_kind_q <= pending_kind_q;
+        fatal_thread_q <= pending_thread_q;
+        fatal_replay_q <= 1'b1;
+        fatal_pc_q <= restart_pc;
+      end
+    end
+  end
+
+  assign fatal_o = fatal_q;
+  assign fatal_kind_o = fatal_kind_q;
+  assign fatal_thread_o = fatal_thread_q;
+  assign fatal_replay_o = fatal_replay_q;
+  assign fatal_pc_o = fatal_pc_q;
+
+endmodule
