@@ -1,0 +1,164 @@
+// Reorder buffer assertions
+
+module bsm_rob_checker
+  import bsm_pkg::*;
+  import bsm_rob_pkg::*;
+(
+    input logic                                                             clk_i,
+    input logic                                                             rst_ni,
+    input config_e                                                          cfg_i,
+    input rob_dispatch_t [ GROUP_WIDTH-1:0]                                 dispatch_i,
+    input logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] alloc_idx_o,
+    input logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                free_count_o,
+    input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                head_idx_o,
+    input complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
+    input store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
+    input retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
+    input trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
+    input tflush_req_t   [ NUM_THREADS-1:0]                                 tflush_req_o,
+    input logic          [ NUM_THREADS-1:0][       XLEN-1:0]                arch_pc_o,
+    input logic          [ NUM_THREADS-1:0]                                 arch_pc_known,
+    input logic          [ ROB_ENTRIES-1:0]                                 entry_valid
+);
+
+  logic [ROB_ENTRIES-1:0] retired_q;
+  logic [ROB_ENTRIES-1:0] retiring;
+  logic [ROB_ENTRIES-1:0] dispatching;
+
+  // Mark entries between retirement and the next dispatch
+  always_comb begin
+    retiring = '0;
+    dispatching = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        if (retire_o[t][j].valid) retiring[retire_o[t][j].rob_idx] = 1'b1;
+      end
+    end
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (dispatch_i[k].valid) dispatching[dispatch_i[k].rob_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) retired_q <= '0;
+    else retired_q <= (retired_q | retiring) & ~dispatching;
+  end
+
+  // Check no entry retires twice
+  for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_entry
+    a_retire_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retiring[e] |-> !retired_q[e])
+    else $error("entry %0d retired twice", e);
+
+    a_retire_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retiring[e] |-> entry_valid[e])
+    else $error("entry %0d retired while not valid", e);
+  end
+
+  // Check per-thread program order
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    a_head_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_o[t][0].valid |-> retire_o[t][0].rob_idx == head_idx_o[t])
+    else $error("thread %0d retired away from its head", t);
+
+    a_arch_pc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_o[t][0].valid && arch_pc_known[t] |-> retire_o[t][0].pc == arch_pc_o[t])
+    else
+      $error("thread %0d retired pc %h, architectural pc %h", t, retire_o[t][0].pc, arch_pc_o[t]);
+
+    a_free_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_o[t] <= rob_share(
+        cfg_i, t[0]
+    ))
+    else $error("thread %0d free count above its share", t);
+
+    a_trap_no_retire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        trap_req_o[t].valid && !trap_req_o[t].is_interrupt |-> !retire_o[t][0].valid)
+    else $error("thread %0d retired a trapping instruction", t);
+
+    a_trap_flush :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        trap_req_o[t].valid |-> tflush_req_o[t].valid && tflush_req_o[t].reason == TFLUSH_TRAP)
+    else $error("thread %0d trap without its flush request", t);
+
+    for (genvar j = 1; j < GROUP_WIDTH; j++) begin : g_slot
+      a_contiguous :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          retire_o[t][j].valid |-> retire_o[t][j-1].valid)
+      else $error("thread %0d slot %0d retired after an empty slot", t, j);
+
+      a_next_index :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          retire_o[t][j].valid |-> retire_o[t][j].rob_idx == rob_wrap_add(
+          retire_o[t][j-1].rob_idx, ROB_CNT_W'(1), rob_base(cfg_i, t[0]), rob_share(cfg_i, t[0])
+      ))
+      else $error("thread %0d slot %0d out of order", t, j);
+
+      a_pc_chain :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          retire_o[t][j].valid |-> retire_o[t][j].pc == retire_o[t][j-1].next_pc)
+      else $error("thread %0d slot %0d pc breaks the chain", t, j);
+    end
+
+    // Check the store that retires is the one the store queue shows
+    for (genvar j = 0; j < GROUP_WIDTH; j++) begin : g_store
+      a_store_view :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          retire_o[t][j].valid && retire_o[t][j].is_store |->
+          store_view_i[t].valid && store_view_i[t].rob_idx == retire_o[t][j].rob_idx)
+      else $error("thread %0d retired a store the store view does not show", t);
+    end
+
+    a_one_store :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        {retire_o[t][0].valid && retire_o[t][0].is_store,
+                    retire_o[t][1].valid && retire_o[t][1].is_store,
+                    retire_o[t][2].valid && retire_o[t][2].is_store}
+    ) <= 1)
+    else $error("thread %0d retired two stores in a cycle", t);
+  end
+
+  // Check one thread retires per cycle in split mode
+  a_split_one_thread :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i != CFG_REDUNDANT |-> !(retire_o[0][0].valid && retire_o[1][0].valid))
+  else $error("both threads retired in one cycle in split mode");
+
+  // Check dispatch takes the reported indices
+  for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_dispatch
+    a_dispatch_index :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dispatch_i[k].valid |-> dispatch_i[k].rob_idx == alloc_idx_o[dispatch_i[k].thread][k])
+    else $error("dispatch slot %0d wrote an index that was not offered", k);
+  end
+
+  // Check completions address live entries
+  for (genvar p = 0; p < NUM_COMPLETE; p++) begin : g_complete
+    a_complete_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        complete_i[p].valid |-> entry_valid[complete_i[p].rob_idx])
+    else $error("completion port %0d hit a free entry %0d", p, complete_i[p].rob_idx);
+  end
+
+endmodule
+
+bind bsm_rob bsm_rob_checker u_rob_checker (
+    .clk_i,
+    .rst_ni,
+    .cfg_i,
+    .dispatch_i,
+    .alloc_idx_o,
+    .free_count_o,
+    .head_idx_o,
+    .complete_i,
+    .store_view_i,
+    .retire_o,
+    .trap_req_o,
+    .tflush_req_o,
+    .arch_pc_o,
+    .arch_pc_known(arch_pc_known_q),
+    .entry_valid  (u_array.valid)
+);

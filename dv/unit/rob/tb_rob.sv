@@ -1,0 +1,1227 @@
+// Reorder buffer unit testbench
+
+module tb_rob;
+  import bsm_pkg::*;
+
+  localparam time CLK_PERIOD = 10ns;
+  localparam logic [XLEN-1:0] VECTOR = 64'h0000_0000_0000_4000;
+  localparam logic [XLEN-1:0] MEPC = 64'h0000_0000_0000_9000;
+  localparam int unsigned TIMEOUT_CYCLES = 4000;
+
+  // Held bursts that fit the partitions of either build
+  localparam int BURST = ((ROB_ENTRIES < 36 ? ROB_ENTRIES : 36) / GROUP_WIDTH) * GROUP_WIDTH;
+  localparam int HELD = ((ROB_ENTRIES / 2 < 24 ? ROB_ENTRIES / 2 : 24) / GROUP_WIDTH) * GROUP_WIDTH;
+  localparam int PARTIAL = ROB_ENTRIES / 2 < 10 ? ROB_ENTRIES / 2 : 10;
+  localparam int OLDER = ROB_ENTRIES / 2 < 12 ? 2 : 4;
+  localparam int KILLED = ROB_ENTRIES / 2 - OLDER - 1 < 7 ? ROB_ENTRIES / 2 - OLDER - 1 : 7;
+
+  // Model of one dispatched instruction
+  typedef struct {
+    int unsigned idx;
+    logic [XLEN-1:0] pc;
+    logic [XLEN-1:0] next_pc;
+    logic [XLEN-1:0] value;
+    fu_e fu;
+    logic [OP_W-1:0] op;
+    bit exc;
+    bit traps;
+    bit marked;
+    int ckpt;
+    exc_cause_e cause;
+    bit is_store;
+    logic [XLEN-1:0] store_addr;
+    logic [XLEN-1:0] store_data;
+    bit redirect;
+    int unsigned born;
+    bit completed;
+    bit auto_complete;
+    br_mask_t mask;
+    logic [AREG_W-1:0] rd;
+  } model_instr_t;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  config_e cfg;
+  rob_dispatch_t [GROUP_WIDTH-1:0] dispatch;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] alloc_idx;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] free_count;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] head_idx;
+  complete_t [NUM_COMPLETE-1:0] complete;
+  complete_t [NUM_COMPLETE-1:0] complete_auto;
+  complete_t [NUM_COMPLETE-1:0] complete_manual;
+  refetch_t refetch;
+  store_view_t [NUM_THREADS-1:0] store_view;
+  flush_t [NUM_THREADS-1:0] flush;
+  br_clear_t [1:0] br_clear;
+  retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
+  commit_trace_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] commit_trace;
+  trap_trace_t [NUM_THREADS-1:0] trap_trace;
+  trap_req_t [NUM_THREADS-1:0] trap_req;
+  logic [NUM_THREADS-1:0][XLEN-1:0] trap_vector;
+  logic [NUM_THREADS-1:0] mret;
+  logic [NUM_THREADS-1:0][XLEN-1:0] mepc;
+  priv_e [NUM_THREADS-1:0] priv;
+  logic [NUM_THREADS-1:0] irq_pending;
+  logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
+  logic [NUM_THREADS-1:0] wfi_wake;
+  logic [NUM_THREADS-1:0] sq_drained;
+  logic [NUM_THREADS-1:0] performed_pending;
+  logic [NUM_THREADS-1:0] retire_stop;
+  logic [NUM_THREADS-1:0] irq_block;
+  tflush_req_t [NUM_THREADS-1:0] tflush_req;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc;
+  logic [NUM_THREADS-1:0] wfi_wait;
+  logic [NUM_THREADS-1:0] has_work;
+  err_t err;
+
+  bsm_rob dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg),
+      .dispatch_i         (dispatch),
+      .alloc_idx_o        (alloc_idx),
+      .free_count_o       (free_count),
+      .head_idx_o         (head_idx),
+      .complete_i         (complete),
+      .refetch_i          (refetch),
+      .store_view_i       (store_view),
+      .flush_i            (flush),
+      .br_clear_i         (br_clear),
+      .retire_o           (retire),
+      .commit_trace_o     (commit_trace),
+      .trap_trace_o       (trap_trace),
+      .trap_req_o         (trap_req),
+      .trap_vector_i      (trap_vector),
+      .mret_o             (mret),
+      .mepc_i             (mepc),
+      .priv_i             (priv),
+      .irq_pending_i      (irq_pending),
+      .irq_cause_i        (irq_cause),
+      .wfi_wake_i         (wfi_wake),
+      .sq_drained_i       (sq_drained),
+      .performed_pending_i(performed_pending),
+      .retire_stop_i      (retire_stop),
+      .irq_block_i        (irq_block),
+      .tflush_req_o       (tflush_req),
+      .arch_pc_o          (arch_pc),
+      .wfi_wait_o         (wfi_wait),
+      .has_work_o         (has_work),
+      .err_o              (err)
+  );
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  // Model state
+  model_instr_t model_q[NUM_THREADS][$];
+  int unsigned model_tail[NUM_THREADS];
+  int unsigned model_count[NUM_THREADS];
+  logic [XLEN-1:0] next_pc_model[NUM_THREADS];
+  int unsigned seed;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycle = 0;
+  bit auto_on = 1'b1;
+  bsm_rob_pkg::rob_entry_t upset_entry;
+
+  // Events seen by the monitor
+  int unsigned retired_total[NUM_THREADS];
+  int unsigned retire_cycles_full[NUM_THREADS];
+  int unsigned first_retire_cycle;
+  int unsigned last_retire_cycle;
+  int unsigned thread_last_retire[NUM_THREADS];
+  int unsigned trap_count[NUM_THREADS];
+  trap_req_t last_trap[NUM_THREADS];
+  tflush_req_t last_tflush[NUM_THREADS];
+  int unsigned tflush_count[NUM_THREADS];
+  int unsigned mret_count[NUM_THREADS];
+  int unsigned err_count;
+  err_t last_err;
+  int unsigned both_retire_cycles;
+  int unsigned store_pairs;
+  int unsigned monitor_errors;
+  bit expect_irq[NUM_THREADS];
+  logic [XLEN-1:0] expect_irq_epc[NUM_THREADS];
+
+  function automatic int unsigned part_base(int t);
+    return int'(rob_base(cfg, t[0]));
+  endfunction
+
+  function automatic int unsigned part_share(int t);
+    return int'(rob_share(cfg, t[0]));
+  endfunction
+
+  function automatic int unsigned wrap(int t, int unsigned idx, int step);
+    int offset;
+    offset = int'(idx) - int'(part_base(t)) + step;
+    while (offset < 0) offset += int'(part_share(t));
+    while (offset >= int'(part_share(t))) offset -= int'(part_share(t));
+    return part_base(t) + offset;
+  endfunction
+
+  // Record a check result
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endtask
+
+  task automatic step(int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Drive idle inputs
+  task automatic idle_inputs();
+    dispatch = '0;
+    flush = '0;
+    br_clear = '0;
+    refetch = '0;
+  endtask
+
+  task automatic clear_model();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      model_q[t].delete();
+      model_tail[t] = part_base(t);
+      model_count[t] = 0;
+      retired_total[t] = 0;
+      retire_cycles_full[t] = 0;
+      trap_count[t] = 0;
+      tflush_count[t] = 0;
+      mret_count[t] = 0;
+      expect_irq[t] = 1'b0;
+    end
+    err_count = 0;
+    both_retire_cycles = 0;
+    store_pairs = 0;
+    first_retire_cycle = 0;
+    last_retire_cycle = 0;
+  endtask
+
+  task automatic do_reset(config_e new_cfg);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    idle_inputs();
+    cfg = new_cfg;
+    step(2);
+    clear_model();
+    rst_ni = 1'b1;
+    step(2);
+    next_pc_model[0] = 64'h1000;
+    next_pc_model[1] = 64'h2_1000;
+  endtask
+
+  // Build one instruction for dispatch
+  function automatic model_instr_t make_instr(int t, fu_e fu, logic [OP_W-1:0] op, bit auto_c);
+    model_instr_t m;
+    m = '{fu: FU_NONE, cause: EXC_ILLEGAL, default: '0};
+    m.pc = next_pc_model[t];
+    m.next_pc = m.pc + 4;
+    m.value = {$urandom(), $urandom()};
+    m.fu = fu;
+    m.op = op;
+    m.auto_complete = auto_c;
+    m.rd = AREG_W'($urandom_range(1, 31));
+    next_pc_model[t] = m.next_pc;
+    return m;
+  endfunction
+
+  // Dispatch a group into one thread, checking the allocation indices
+  task automatic dispatch_group(int t, ref model_instr_t group[$]);
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (int'(free_count[t]) < group.size()) begin
+      step();
+      wait_cycles++;
+      if (wait_cycles > TIMEOUT_CYCLES) begin
+        check(0, "dispatch waited too long for free entries");
+        return;
+      end
+    end
+    check(int'(free_count[t]) == int'(part_share(t)) - int'(model_count[t]), $sformatf(
+          "free count of thread %0d is %0d, model %0d",
+          t,
+          free_count[t],
+          part_share(
+              t
+          ) - model_count[t]
+          ));
+    dispatch = '0;
+    foreach (group[k]) begin
+      group[k].idx = wrap(t, model_tail[t], k);
+      check(alloc_idx[t][k] == ROB_IDX_W'(group[k].idx), $sformatf(
+            "alloc index %0d of thread %0d is %0d, model %0d", k, t, alloc_idx[t][k], group[k].idx
+            ));
+      dispatch[k].valid = 1'b1;
+      dispatch[k].thread = t[0];
+      dispatch[k].rob_idx = alloc_idx[t][k];
+      dispatch[k].pc = group[k].pc;
+      dispatch[k].instr = 32'h0000_0013 | (32'(group[k].rd) << 7);
+      dispatch[k].fu = group[k].fu;
+      dispatch[k].op = group[k].op;
+      dispatch[k].rd_used = 1'b1;
+      dispatch[k].rd = group[k].rd;
+      dispatch[k].prd = PREG_W'(k + 40);
+      dispatch[k].old_prd = PREG_W'(k + 3);
+      dispatch[k].is_store = group[k].is_store;
+      dispatch[k].is_load = group[k].fu == FU_LOAD;
+      dispatch[k].head_only = group[k].fu inside {FU_SYSTEM, FU_CSR, FU_AMO};
+      dispatch[k].complete = group[k].fu == FU_SYSTEM || (group[k].exc && !group[k].auto_complete);
+      dispatch[k].exc_valid = group[k].exc && !group[k].auto_complete;
+      dispatch[k].exc_cause = group[k].cause;
+      dispatch[k].br_mask = group[k].mask;
+      if (dispatch[k].complete) begin
+        group[k].completed = 1'b1;
+        if (group[k].fu == FU_SYSTEM) group[k].value = '0;
+      end
+      group[k].born = cycle;
+      model_q[t].push_back(group[k]);
+    end
+    model_tail[t] = wrap(t, model_tail[t], group.size());
+    model_count[t] += group.size();
+    step();
+    dispatch = '0;
+  endtask
+
+  // Dispatch n plain ALU instructions in groups of three
+  task automatic dispatch_plain(int t, int n, bit auto_c);
+    model_instr_t group[$];
+    while (n > 0) begin
+      group.delete();
+      for (int k = 0; k < GROUP_WIDTH && n > 0; k++) begin
+        group.push_back(make_instr(t, FU_ALU, OP_W'(ALU_ADD), auto_c));
+        n--;
+      end
+      dispatch_group(t, group);
+    end
+  endtask
+
+  task automatic dispatch_one(int t, model_instr_t m);
+    model_instr_t group[$];
+    group.push_back(m);
+    dispatch_group(t, group);
+  endtask
+
+  // Complete waiting entries at random, out of order, leaving the last port to the tests
+  always @(negedge clk) begin
+    if (rst_ni && auto_on) begin
+      int port;
+      complete_auto = '0;
+      port = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int i = 0; i < model_q[t].size(); i++) begin
+          // Complete no earlier than two cycles after dispatch, as execution would
+          if (port < NUM_COMPLETE - 1 && !model_q[t][i].completed && model_q[t][i].auto_complete &&
+              cycle > model_q[t][i].born + 1 && $urandom_range(
+                  0, 2
+              ) == 0) begin
+            complete_auto[port].valid = 1'b1;
+            complete_auto[port].thread = t[0];
+            complete_auto[port].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+            complete_auto[port].value = model_q[t][i].value;
+            complete_auto[port].exc_valid = model_q[t][i].exc;
+            complete_auto[port].exc_cause = model_q[t][i].cause;
+            complete_auto[port].next_pc_valid = model_q[t][i].redirect;
+            complete_auto[port].next_pc = model_q[t][i].next_pc;
+            model_q[t][i].completed = 1'b1;
+            port++;
+          end
+        end
+      end
+    end
+  end
+
+  // Merge directed completions over the random ones
+  always_comb begin
+    for (int p = 0; p < NUM_COMPLETE; p++) begin
+      complete[p] = complete_manual[p].valid ? complete_manual[p] : complete_auto[p];
+    end
+  end
+
+  // Show the oldest store of each thread
+  always_comb begin
+    store_view = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < model_q[t].size(); i++) begin
+        if (model_q[t][i].is_store && !store_view[t].valid) begin
+          store_view[t].valid = 1'b1;
+          store_view[t].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+          store_view[t].addr_valid = 1'b1;
+          store_view[t].addr = model_q[t][i].store_addr;
+          store_view[t].size = SIZE_D;
+          store_view[t].data = model_q[t][i].store_data;
+        end
+      end
+    end
+  end
+
+  // Compare retirement against the model
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      int retiring_threads;
+      cycle++;
+      retiring_threads = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        int count;
+        int stores;
+        count  = 0;
+        stores = 0;
+        for (int j = 0; j < GROUP_WIDTH; j++) begin
+          if (retire[t][j].valid) begin
+            model_instr_t m;
+            count++;
+            if (model_q[t].size() == 0) begin
+              monitor_errors++;
+              $display("FAIL [cycle %0d] thread %0d retired index %0d with nothing expected",
+                       cycle, t, retire[t][j].rob_idx);
+              continue;
+            end
+            m = model_q[t].pop_front();
+            model_count[t]--;
+            if (retire[t][j].rob_idx != ROB_IDX_W'(m.idx) || retire[t][j].pc != m.pc ||
+                retire[t][j].value != m.value || m.traps || !m.completed ||
+                commit_trace[t][j].rd_value != m.value || !commit_trace[t][j].valid ||
+                commit_trace[t][j].pc != m.pc) begin
+              monitor_errors++;
+              $display("FAIL [cycle %0d] thread %0d slot %0d retired idx %0d pc %h value %h",
+                       cycle, t, j, retire[t][j].rob_idx, retire[t][j].pc, retire[t][j].value);
+              $display("  model idx %0d pc %h value %h traps %0d marked %0d done %0d", m.idx, m.pc,
+                       m.value, m.traps, m.marked, m.completed);
+            end
+            if (m.is_store) begin
+              stores++;
+              if (commit_trace[t][j].store_addr != m.store_addr ||
+                  commit_trace[t][j].store_data != m.store_data || !commit_trace[t][j].store) begin
+                monitor_errors++;
+                $display("FAIL [cycle %0d] store trace of thread %0d differs", cycle, t);
+              end
+            end
+            retired_total[t]++;
+            if (first_retire_cycle == 0) first_retire_cycle = cycle;
+            last_retire_cycle = cycle;
+            thread_last_retire[t] = cycle;
+          end else if (commit_trace[t][j].valid) begin
+            monitor_errors++;
+            $display("FAIL [cycle %0d] trace without retirement", cycle);
+          end
+        end
+        if (count > 0 && retire_stop[t]) begin
+          monitor_errors++;
+          $display("FAIL [cycle %0d] thread %0d retired while stopped", cycle, t);
+        end
+        if (stores > 1) store_pairs++;
+        if (count == GROUP_WIDTH) retire_cycles_full[t]++;
+        if (count > 0) retiring_threads++;
+
+        if (trap_req[t].valid) begin
+          trap_count[t]++;
+          last_trap[t] = trap_req[t];
+          if (trap_req[t].is_interrupt) begin
+            if (!expect_irq[t] || trap_req[t].epc != expect_irq_epc[t]) begin
+              monitor_errors++;
+              $display("FAIL [cycle %0d] unexpected interrupt on thread %0d epc %h", cycle, t,
+                       trap_req[t].epc);
+            end
+          end else if (model_q[t].size() == 0 || !model_q[t][0].traps ||
+                       model_q[t][0].pc != trap_req[t].epc) begin
+            monitor_errors++;
+            $display("FAIL [cycle %0d] unexpected trap on thread %0d epc %h", cycle, t,
+                     trap_req[t].epc);
+          end
+          if (!trap_trace[t].valid || trap_trace[t].cause != trap_req[t].cause ||
+              !tflush_req[t].valid || tflush_req[t].reason != TFLUSH_TRAP ||
+              tflush_req[t].target != trap_vector[t]) begin
+            monitor_errors++;
+            $display("FAIL [cycle %0d] trap of thread %0d without its trace or flush", cycle, t);
+          end
+        end
+        if (tflush_req[t].valid) begin
+          tflush_count[t]++;
+          last_tflush[t] = tflush_req[t];
+        end
+        if (mret[t]) mret_count[t]++;
+      end
+      if (retiring_threads > 1) both_retire_cycles++;
+      if (err.valid) begin
+        err_count++;
+        last_err = err;
+      end
+    end
+  end
+
+  // Apply a flush to the model and the unit for one cycle
+  task automatic do_flush(int t, flush_kind_e kind, int ckpt, logic [XLEN-1:0] target);
+    flush = '0;
+    flush[t].valid = 1'b1;
+    flush[t].kind = kind;
+    flush[t].ckpt_id = CKPT_ID_W'(ckpt);
+    flush[t].redirect = kind != FLUSH_BRANCH || target != '0;
+    flush[t].target = target;
+    @(posedge clk);
+    #1;
+    if (kind == FLUSH_BRANCH) begin
+      model_instr_t kept[$];
+      for (int i = 0; i < model_q[t].size(); i++) begin
+        if (!model_q[t][i].mask[ckpt]) kept.push_back(model_q[t][i]);
+      end
+      model_tail[t] = wrap(t, model_tail[t], -(model_q[t].size() - kept.size()));
+      model_count[t] = kept.size();
+      model_q[t] = kept;
+    end else begin
+      model_tail[t] = wrap(t, model_tail[t], -model_q[t].size());
+      model_q[t].delete();
+      model_count[t] = 0;
+    end
+    if (target != '0) next_pc_model[t] = target;
+    @(negedge clk);
+    flush = '0;
+  endtask
+
+  // Act as the flush controller for a requested thread flush
+  task automatic answer_tflush(int t);
+    do_flush(t, FLUSH_THREAD, 0, last_tflush[t].target);
+  endtask
+
+  task automatic wait_drained(int t);
+    int unsigned n;
+    n = 0;
+    while ((model_q[t].size() != 0 || has_work[t]) && n < TIMEOUT_CYCLES) begin
+      step();
+      n++;
+    end
+    check(model_q[t].size() == 0 && !has_work[t], $sformatf(
+          "thread %0d drained (model %0d left)", t, model_q[t].size()));
+  endtask
+
+  task automatic wait_tflush(int t, int unsigned seen);
+    int unsigned n;
+    n = 0;
+    while (tflush_count[t] == seen && n < 200) begin
+      step();
+      n++;
+    end
+  endtask
+
+  // Tests
+  // Complete every held entry, youngest first and both threads interleaved, five per cycle
+  task automatic complete_held();
+    int port;
+    int depth;
+    port  = 0;
+    depth = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (model_q[t].size() > depth) depth = model_q[t].size();
+    end
+    complete_manual = '0;
+    for (int i = depth - 1; i >= 0; i--) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i < model_q[t].size() && !model_q[t][i].completed) begin
+          complete_manual[port].valid = 1'b1;
+          complete_manual[port].thread = t[0];
+          complete_manual[port].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+          complete_manual[port].value = model_q[t][i].value;
+          model_q[t][i].completed = 1'b1;
+          port++;
+          if (port == NUM_COMPLETE) begin
+            step();
+            complete_manual = '0;
+            port = 0;
+          end
+        end
+      end
+    end
+    step();
+    complete_manual = '0;
+  endtask
+
+  task automatic test_in_order();
+    $display("test: in-order retirement with out-of-order completion");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 200, 1'b1);
+    wait_drained(0);
+    check(retired_total[0] == 200, $sformatf("retired %0d of 200", retired_total[0]));
+    check(arch_pc[0] == next_pc_model[0], "architectural PC follows retirement");
+  endtask
+
+  task automatic test_back_to_back();
+    int unsigned span;
+    $display("test: three-wide back-to-back retirement");
+    do_reset(CFG_SPLIT_PARKED);
+    auto_on = 1'b0;
+    dispatch_plain(0, BURST, 1'b0);
+    complete_held();
+    complete_manual = '0;
+    auto_on = 1'b1;
+    wait_drained(0);
+    span = last_retire_cycle - first_retire_cycle + 1;
+    check(retired_total[0] == BURST, "the burst retired once");
+    check(span == BURST / GROUP_WIDTH, $sformatf(
+          "%0d instructions retired in %0d cycles", BURST, span));
+    check(retire_cycles_full[0] == BURST / GROUP_WIDTH, "every retiring cycle was three wide");
+  endtask
+
+  task automatic test_two_threads();
+    $display("test: both threads alternating");
+    do_reset(CFG_SPLIT_BOTH);
+    auto_on = 1'b0;
+    dispatch_plain(0, HELD, 1'b0);
+    dispatch_plain(1, HELD, 1'b0);
+    complete_held();
+    auto_on = 1'b1;
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == HELD && retired_total[1] == HELD, "both threads retired all");
+    check(int'(thread_last_retire[0]) - int'(thread_last_retire[1]) inside {[-1 : 1]},
+          "round robin finishes both threads together");
+    check(both_retire_cycles == 0, "one thread retires per cycle in split mode");
+    check(last_retire_cycle - first_retire_cycle + 1 == 2 * HELD / GROUP_WIDTH, $sformatf(
+          "%0d retired in %0d cycles", 2 * HELD, last_retire_cycle - first_retire_cycle + 1));
+    // Mixed traffic with random completion
+    dispatch_plain(0, 60, 1'b1);
+    dispatch_plain(1, 60, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == HELD + 60 && retired_total[1] == HELD + 60, "mixed traffic retired");
+  endtask
+
+  task automatic test_exception();
+    model_instr_t m;
+    int unsigned  seen;
+    $display("test: exception at the head");
+    do_reset(CFG_SPLIT_BOTH);
+    dispatch_plain(1, 4, 1'b1);
+    m = make_instr(1, FU_LOAD, '0, 1'b1);
+    m.exc = 1'b1;
+    m.traps = 1'b1;
+    m.cause = EXC_LOAD_ACCESS;
+    m.value = 64'hdead_beef_0000_0010;
+    dispatch_one(1, m);
+    dispatch_plain(1, 5, 1'b1);
+    seen = tflush_count[1];
+    wait_tflush(1, seen);
+    check(trap_count[1] == 1, "one trap raised");
+    check(
+        last_trap[1].cause == CAUSE_W'(EXC_LOAD_ACCESS) && last_trap[1].tval == m.value &&
+          last_trap[1].epc == m.pc && !last_trap[1].is_interrupt,
+        "trap cause, epc and tval");
+    check(retired_total[1] == 4, "only the older instructions retired");
+    step(3);
+    check(trap_count[1] == 1, "no second trap while the flush is pending");
+    answer_tflush(1);
+    check(!has_work[1], "partition empty after the thread flush");
+    check(arch_pc[1] == VECTOR, "architectural PC at the trap vector");
+    dispatch_plain(1, 9, 1'b1);
+    wait_drained(1);
+    check(retired_total[1] == 13, "handler code retired");
+  endtask
+
+  task automatic test_system();
+    model_instr_t m;
+    int unsigned  seen;
+    $display("test: system operations at the head");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 2, 1'b1);
+
+    // ECALL in M mode
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_ECALL), 1'b0);
+    m.traps = 1'b1;
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(last_trap[0].cause == CAUSE_W'(EXC_ECALL_M) && last_trap[0].epc == m.pc,
+          "ecall traps with cause 11");
+    answer_tflush(0);
+
+    // ECALL in U mode
+    priv[0] = PRIV_U;
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_ECALL), 1'b0);
+    m.traps = 1'b1;
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(last_trap[0].cause == CAUSE_W'(EXC_ECALL_U), "ecall from U traps with cause 8");
+    answer_tflush(0);
+
+    // MRET in U mode is illegal
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_MRET), 1'b0);
+    m.traps = 1'b1;
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(last_trap[0].cause == CAUSE_W'(EXC_ILLEGAL), "mret in U mode is illegal");
+    answer_tflush(0);
+    priv[0] = PRIV_M;
+
+    // MRET
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_MRET), 1'b0);
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(
+        mret_count[0] == 1 && last_tflush[0].reason == TFLUSH_MRET && last_tflush[0].target == MEPC,
+        "mret retires and flushes to mepc");
+    answer_tflush(0);
+    check(arch_pc[0] == MEPC, "architectural PC at mepc");
+
+    // FENCE waits for the store queue
+    sq_drained[0] = 1'b0;
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_FENCE), 1'b0);
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    step(10);
+    check(tflush_count[0] == seen && has_work[0], "fence waits for drained stores");
+    sq_drained[0] = 1'b1;
+    wait_tflush(0, seen);
+    check(last_tflush[0].reason == TFLUSH_REFETCH && last_tflush[0].target == m.pc + 4,
+          "fence retires with a refetch");
+    answer_tflush(0);
+
+    // CSR instruction retires with a refetch
+    m = make_instr(0, FU_CSR, OP_W'(CSR_RW), 1'b1);
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(
+        last_tflush[0].reason == TFLUSH_REFETCH && last_tflush[0].target == m.pc + 4 &&
+          model_q[0].size() == 0,
+        "csr instruction retires with a refetch");
+    answer_tflush(0);
+
+    // Illegal CSR access completes without mtval, which comes from the entry
+    m = make_instr(0, FU_CSR, OP_W'(CSR_RW), 1'b1);
+    m.exc = 1'b1;
+    m.traps = 1'b1;
+    m.cause = EXC_ILLEGAL;
+    m.value = '0;
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(
+        last_trap[0].cause == CAUSE_W'(EXC_ILLEGAL) &&
+          last_trap[0].tval == XLEN'(32'h0000_0013 | (32'(m.rd) << 7)),
+        "illegal CSR access traps with the instruction word as mtval");
+    answer_tflush(0);
+
+    // WFI waits until woken, then retires
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_WFI), 1'b0);
+    dispatch_one(0, m);
+    dispatch_plain(0, 2, 1'b1);
+    step(20);
+    check(wfi_wait[0] && model_q[0].size() == 3, "wfi waits at the head");
+    wfi_wake[0] = 1'b1;
+    step(3);
+    wfi_wake[0] = 1'b0;
+    wait_drained(0);
+    check(!wfi_wait[0], "wfi retired after wake");
+
+    // Interrupt seen the head instruction
+    auto_on = 1'b0;
+    dispatch_plain(0, 3, 1'b0);
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = arch_pc[0];
+    irq_cause[0] = IRQ_M_TIMER;
+    irq_pending[0] = 1'b1;
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    irq_pending[0] = 1'b0;
+    check(
+        last_trap[0].is_interrupt && last_trap[0].cause == IRQ_M_TIMER &&
+          last_trap[0].epc == expect_irq_epc[0],
+        "interrupt taken at the architectural PC");
+    answer_tflush(0);
+    auto_on = 1'b1;
+
+    // Interrupt behind a completed head retires the head first
+    auto_on = 1'b0;
+    dispatch_plain(0, 3, 1'b0);
+    retire_stop[0] = 1'b1;
+    complete_held();
+    step(3);
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = model_q[0][0].pc + 4;
+    seen = retired_total[0];
+    irq_pending[0] = 1'b1;
+    retire_stop[0] = 1'b0;
+    wait_tflush(0, tflush_count[0]);
+    irq_pending[0] = 1'b0;
+    check(
+        last_trap[0].is_interrupt && last_trap[0].epc == expect_irq_epc[0] &&
+          retired_total[0] == seen + 1,
+        "completed head retires, then the interrupt is taken");
+    answer_tflush(0);
+    auto_on = 1'b1;
+
+    // Interrupt waking a WFI is taken after it
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_WFI), 1'b0);
+    dispatch_one(0, m);
+    step(5);
+    expect_irq_epc[0] = m.pc + 4;
+    irq_pending[0] = 1'b1;
+    wfi_wake[0] = 1'b1;
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    irq_pending[0] = 1'b0;
+    wfi_wake[0] = 1'b0;
+    check(last_trap[0].is_interrupt && last_trap[0].epc == m.pc + 4 && model_q[0].size() == 0,
+          "wfi retired and the interrupt taken after it");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+  endtask
+
+  task automatic test_branch_kill();
+    model_instr_t m;
+    model_instr_t branch;
+    int unsigned  free_before;
+    int unsigned  branch_idx;
+    $display("test: branch kill moves the tail");
+    do_reset(CFG_SPLIT_BOTH);
+    auto_on = 1'b0;
+    dispatch_plain(0, OLDER, 1'b1);
+    branch = make_instr(0, FU_BRANCH, OP_W'(BR_BEQ), 1'b0);
+    dispatch_one(0, branch);
+    branch_idx = model_q[0][$].idx;
+    for (int i = 0; i < KILLED; i++) begin
+      m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+      m.mask = br_mask_t'(1 << 1);
+      dispatch_one(0, m);
+    end
+    free_before = free_count[0];
+    // Resolve the branch as a mispredict and kill in the same cycle
+    complete_manual = '0;
+    complete_manual[0].valid = 1'b1;
+    complete_manual[0].rob_idx = ROB_IDX_W'(branch_idx);
+    complete_manual[0].value = model_q[0][OLDER].value;
+    complete_manual[0].next_pc_valid = 1'b1;
+    complete_manual[0].next_pc = 64'h7000;
+    model_q[0][OLDER].completed = 1'b1;
+    model_q[0][OLDER].next_pc = 64'h7000;
+    flush = '0;
+    do_flush(0, FLUSH_BRANCH, 1, 64'h7000);
+    complete_manual = '0;
+    check(free_count[0] == free_before + KILLED, "killed entries freed");
+    check(alloc_idx[0][0] == ROB_IDX_W'(wrap(0, branch_idx, 1)), "tail back behind the branch");
+    auto_on = 1'b1;
+    dispatch_plain(0, 6, 1'b1);
+    wait_drained(0);
+    check(retired_total[0] == OLDER + 7, "older and redirected instructions retired");
+    check(err_count == 0, "no error after the kill");
+
+    // A released checkpoint is not killed later
+    auto_on = 1'b0;
+    branch  = make_instr(0, FU_BRANCH, OP_W'(BR_BNE), 1'b1);
+    dispatch_one(0, branch);
+    for (int i = 0; i < 4; i++) begin
+      m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+      m.mask = br_mask_t'(1 << 0);
+      dispatch_one(0, m);
+    end
+    br_clear[0].valid = 1'b1;
+    br_clear[0].ckpt_id = CKPT_ID_W'(0);
+    m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+    m.mask = br_mask_t'(1 << 0);
+    dispatch_one(0, m);
+    br_clear = '0;
+    for (int i = 0; i < model_q[0].size(); i++) model_q[0][i].mask = '0;
+    do_flush(0, FLUSH_BRANCH, 0, '0);
+    check(model_q[0].size() == 6 && free_count[0] == part_share(0) - 6,
+          "released entries survive a later kill");
+    auto_on = 1'b1;
+    wait_drained(0);
+    check(err_count == 0, "mask release kept parity");
+  endtask
+
+  task automatic test_thread_flush();
+    $display("test: thread flush empties the partition");
+    do_reset(CFG_SPLIT_BOTH);
+    auto_on = 1'b0;
+    dispatch_plain(0, PARTIAL, 1'b0);
+    dispatch_plain(1, PARTIAL, 1'b0);
+    do_flush(0, FLUSH_THREAD, 0, 64'h8000);
+    check(!has_work[0] && free_count[0] == part_share(0), "thread 0 empty");
+    check(has_work[1] && free_count[1] == part_share(1) - PARTIAL, "thread 1 untouched");
+    check(arch_pc[0] == 64'h8000, "architectural PC from the flush target");
+    for (int i = 0; i < model_q[1].size(); i++) model_q[1][i].auto_complete = 1'b1;
+    auto_on = 1'b1;
+    dispatch_plain(0, 8, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 8 && retired_total[1] == PARTIAL, "both threads continue");
+  endtask
+
+  task automatic test_parity();
+    localparam int unsigned VICTIM = 4;
+    localparam int unsigned SYND_GROUP_LSB = 12;
+    $display("test: parity error injection in every field group");
+    for (int group = 0; group < 3; group++) begin
+      do_reset(CFG_SPLIT_PARKED);
+      auto_on = 1'b0;
+      dispatch_plain(0, 6, 1'b0);
+      check(model_q[0][VICTIM].idx == VICTIM, "victim entry placed after reset");
+
+      // Complete the victim first, so that its result is stored before the upset
+      complete_manual = '0;
+      complete_manual[0].valid = 1'b1;
+      complete_manual[0].rob_idx = ROB_IDX_W'(VICTIM);
+      complete_manual[0].value = model_q[0][VICTIM].value;
+      model_q[0][VICTIM].completed = 1'b1;
+      step();
+      complete_manual = '0;
+
+      // Flip one stored bit by forcing the whole entry for a cycle
+      upset_entry = dut.u_array.g_entry[VICTIM].entry_q;
+      case (group)
+        0: upset_entry.info.instr[9] = ~upset_entry.info.instr[9];
+        1: upset_entry.next_pc[17] = ~upset_entry.next_pc[17];
+        default: upset_entry.result.value[40] = ~upset_entry.result.value[40];
+      endcase
+      force dut.u_array.g_entry[VICTIM].entry_q = upset_entry;
+      step();
+      release dut.u_array.g_entry[VICTIM].entry_q;
+      for (int i = 0; i < model_q[0].size(); i++) model_q[0][i].auto_complete = 1'b1;
+      auto_on = 1'b1;
+      step(40);
+      check(
+          err_count == 1 && last_err.kind == ERR_ROB_PARITY &&
+                last_err.syndrome[ROB_IDX_W-1:0] == ROB_IDX_W'(VICTIM) &&
+                last_err.syndrome[SYND_GROUP_LSB+group],
+          $sformatf("parity error of group %0d reported once with its syndrome", group));
+      check(retired_total[0] == 4, "entries older than the bad one retired, it did not");
+      do_flush(0, FLUSH_RECOVERY, 0, arch_pc[0]);
+      check(!has_work[0], "recovery flush emptied the partition");
+      dispatch_plain(0, 6, 1'b1);
+      wait_drained(0);
+      check(retired_total[0] == 10, "retirement resumes after recovery");
+    end
+  endtask
+
+  task automatic test_wrong_pc();
+    model_instr_t m;
+    $display("test: wrong PC at retirement");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 5, 1'b1);
+    next_pc_model[0] = next_pc_model[0] + 64'h40;
+    m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+    dispatch_one(0, m);
+    dispatch_plain(0, 2, 1'b1);
+    step(40);
+    check(err_count == 1 && last_err.kind == ERR_RETIRE_PC, "wrong PC reported");
+    check(retired_total[0] == 5, "the wrong instruction did not retire");
+    do_flush(0, FLUSH_RECOVERY, 0, arch_pc[0]);
+    next_pc_model[0] = arch_pc[0];
+    dispatch_plain(0, 3, 1'b1);
+    wait_drained(0);
+    check(retired_total[0] == 8, "retirement resumes");
+  endtask
+
+  task automatic test_stores_and_refetch();
+    model_instr_t m;
+    int unsigned  seen;
+    $display("test: one store per cycle and load refetch");
+    do_reset(CFG_SPLIT_PARKED);
+    auto_on = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      m = make_instr(0, FU_STORE, '0, 1'b1);
+      m.is_store = 1'b1;
+      m.store_addr = 64'h100 + 8 * i;
+      m.store_data = {$urandom(), $urandom()};
+      dispatch_one(0, m);
+    end
+    auto_on = 1'b1;
+    wait_drained(0);
+    check(store_pairs == 0 && retired_total[0] == 6, "stores retired one per cycle");
+
+    auto_on = 1'b0;
+    dispatch_plain(0, 2, 1'b1);
+    m = make_instr(0, FU_LOAD, '0, 1'b1);
+    dispatch_one(0, m);
+    dispatch_plain(0, 3, 1'b1);
+    refetch.valid   = 1'b1;
+    refetch.rob_idx = ROB_IDX_W'(model_q[0][2].idx);
+    step();
+    refetch = '0;
+    seen = tflush_count[0];
+    auto_on = 1'b1;
+    wait_tflush(0, seen);
+    check(
+        last_tflush[0].reason == TFLUSH_REFETCH && last_tflush[0].target == m.pc &&
+          retired_total[0] == 8,
+        "marked load refetches at its own PC");
+    answer_tflush(0);
+    check(arch_pc[0] == m.pc, "architectural PC at the load");
+  endtask
+
+
+  // Union of the checkpoints held by unresolved branches of a thread
+  function automatic br_mask_t live_mask(int t);
+    br_mask_t mask;
+    mask = '0;
+    for (int i = 0; i < model_q[t].size(); i++) begin
+      if (model_q[t][i].fu == FU_BRANCH && !model_q[t][i].completed) begin
+        mask[model_q[t][i].ckpt] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Resolve one unresolved branch of a thread, correct or mispredicted
+  task automatic resolve_branch(int t, bit mispredict);
+    int pick[$];
+    int i;
+    br_mask_t clear;
+    for (int n = 0; n < model_q[t].size(); n++) begin
+      if (model_q[t][n].fu == FU_BRANCH && !model_q[t][n].completed) pick.push_back(n);
+    end
+    if (pick.size() == 0) return;
+    i = pick[$urandom_range(0, pick.size()-1)];
+    complete_manual = '0;
+    complete_manual[NUM_COMPLETE-1].valid = 1'b1;
+    complete_manual[NUM_COMPLETE-1].thread = t[0];
+    complete_manual[NUM_COMPLETE-1].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+    complete_manual[NUM_COMPLETE-1].value = model_q[t][i].value;
+    model_q[t][i].completed = 1'b1;
+    if (mispredict) begin
+      logic [XLEN-1:0] target;
+      target = model_q[t][i].pc + 64'h100 * $urandom_range(1, 8);
+      complete_manual[NUM_COMPLETE-1].next_pc_valid = 1'b1;
+      complete_manual[NUM_COMPLETE-1].next_pc = target;
+      model_q[t][i].next_pc = target;
+      do_flush(t, FLUSH_BRANCH, model_q[t][i].ckpt, target);
+      complete_manual = '0;
+    end else begin
+      br_clear[0].valid = 1'b1;
+      br_clear[0].thread = t[0];
+      br_clear[0].ckpt_id = CKPT_ID_W'(model_q[t][i].ckpt);
+      clear = '0;
+      clear[model_q[t][i].ckpt] = 1'b1;
+      for (int n = 0; n < model_q[t].size(); n++) model_q[t][n].mask &= ~clear;
+      step();
+      br_clear = '0;
+      complete_manual = '0;
+    end
+  endtask
+
+  // Dispatch a random group with branches, stores, loads and exceptions
+  task automatic dispatch_random(int t);
+    model_instr_t group[$];
+    br_mask_t mask;
+    int size;
+    size = $urandom_range(1, GROUP_WIDTH);
+    if (int'(free_count[t]) < size) return;
+    mask = live_mask(t);
+    for (int k = 0; k < size; k++) begin
+      model_instr_t m;
+      int kind;
+      kind = $urandom_range(0, 99);
+      m = make_instr(t, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+      m.mask = mask;
+      if (kind < 10 && !(&mask)) begin
+        m.fu = FU_BRANCH;
+        m.auto_complete = 1'b0;
+        for (int c = 0; c < NUM_CKPTS; c++) begin
+          if (!mask[c]) begin
+            m.ckpt = c;
+            break;
+          end
+        end
+        mask[m.ckpt] = 1'b1;
+      end else if (kind < 20) begin
+        m.fu = FU_STORE;
+        m.is_store = 1'b1;
+        m.store_addr = {$urandom(), $urandom()};
+        m.store_data = {$urandom(), $urandom()};
+      end else if (kind < 30) begin
+        m.fu = FU_LOAD;
+      end else if (kind < 32) begin
+        m.exc   = 1'b1;
+        m.traps = 1'b1;
+        m.cause = EXC_LOAD_MISALIGNED;
+      end
+      group.push_back(m);
+    end
+    dispatch_group(t, group);
+  endtask
+
+  // Act as the flush controller for requests not yet answered
+  task automatic answer_requests(ref int unsigned answered[NUM_THREADS]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (tflush_count[t] != answered[t]) begin
+        if (last_tflush[t].reason == TFLUSH_REFETCH) begin
+          check(
+              model_q[t].size() != 0 && model_q[t][0].marked &&
+                last_tflush[t].target == model_q[t][0].pc,
+              "refetch requested by a marked load");
+        end else begin
+          check(last_tflush[t].reason == TFLUSH_TRAP, "random traffic only traps or refetches");
+        end
+        answer_tflush(t);
+        answered[t] = tflush_count[t];
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    int unsigned answered[NUM_THREADS];
+    int unsigned total;
+    $display("test: random traffic with kills, traps, refetches and retire stops");
+    do_reset(CFG_SPLIT_BOTH);
+    answered = '{default: 0};
+    for (int n = 0; n < 3000; n++) begin
+      int t;
+      int action;
+      t = $urandom_range(0, NUM_THREADS - 1);
+      answer_requests(answered);
+      action = $urandom_range(0, 99);
+      if (action < 55) begin
+        dispatch_random(t);
+      end else if (action < 70) begin
+        resolve_branch(t, 1'b0);
+      end else if (action < 78) begin
+        resolve_branch(t, 1'b1);
+      end else if (action < 81) begin
+        int loads[$];
+        bit older_open;
+        // Mark only loads behind an incomplete instruction, as an ordering violation would be
+        older_open = 1'b0;
+        for (int i = 0; i < model_q[t].size(); i++) begin
+          if (model_q[t][i].fu == FU_LOAD && older_open) loads.push_back(i);
+          if (!model_q[t][i].completed) older_open = 1'b1;
+        end
+        if (loads.size() != 0) begin
+          int i;
+          i = loads[$urandom_range(0, loads.size()-1)];
+          refetch.valid = 1'b1;
+          refetch.thread = t[0];
+          refetch.rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+          model_q[t][i].marked = 1'b1;
+          model_q[t][i].traps = 1'b1;
+          step();
+          refetch = '0;
+        end
+      end else if (action < 84) begin
+        retire_stop[t] = 1'b1;
+        step($urandom_range(1, 4));
+        retire_stop[t] = 1'b0;
+      end else begin
+        step();
+      end
+    end
+
+    // Resolve what is left and drain
+    for (int n = 0; n < 400; n++) begin
+      answer_requests(answered);
+      for (int t = 0; t < NUM_THREADS; t++) resolve_branch(t, 1'b0);
+      step();
+    end
+    answer_requests(answered);
+    wait_drained(0);
+    wait_drained(1);
+    total = retired_total[0] + retired_total[1];
+    $display("random traffic: %0d retired, %0d traps, %0d flush requests", total,
+             trap_count[0] + trap_count[1], tflush_count[0] + tflush_count[1]);
+    check(total > 1000 && retired_total[0] > 0 && retired_total[1] > 0,
+          "random traffic retired in both threads");
+    check(err_count == 0, "no error in random traffic");
+  endtask
+
+  task automatic test_config_change();
+    $display("test: configuration change on a drained buffer");
+    do_reset(CFG_SPLIT_BOTH);
+    dispatch_plain(0, 20, 1'b1);
+    dispatch_plain(1, 20, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    cfg = CFG_SPLIT_PARKED;
+    for (int t = 0; t < NUM_THREADS; t++) model_tail[t] = part_base(t);
+    step();
+    check(free_count[0] == ROB_ENTRIES && free_count[1] == 0, "thread 0 owns every entry");
+    check(alloc_idx[0][0] == '0, "allocation restarts at the partition base");
+    auto_on = 1'b0;
+    dispatch_plain(0, ROB_ENTRIES - 3, 1'b0);
+    check(free_count[0] == 3, "thread 0 fills past the old split");
+    complete_held();
+    auto_on = 1'b1;
+    wait_drained(0);
+    cfg = CFG_SPLIT_BOTH;
+    for (int t = 0; t < NUM_THREADS; t++) model_tail[t] = part_base(t);
+    step();
+    check(free_count[0] == ROB_ENTRIES / 2 && free_count[1] == ROB_ENTRIES / 2,
+          "split shares restored");
+    dispatch_plain(0, 12, 1'b1);
+    dispatch_plain(1, 12, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 32 + ROB_ENTRIES - 3 && retired_total[1] == 32,
+          "both threads retire after the changes");
+  endtask
+
+  task automatic test_reset_traffic();
+    $display("test: reset in mid-traffic");
+    do_reset(CFG_SPLIT_BOTH);
+    dispatch_plain(0, 30, 1'b1);
+    dispatch_plain(1, 30, 1'b1);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    step();
+    check(!has_work[0] && !has_work[1] && !retire[0][0].valid, "reset empties both partitions");
+    check(free_count[0] == part_share(0) && free_count[1] == part_share(1), "free counts full");
+    clear_model();
+    rst_ni = 1'b1;
+    // Dispatch in the first cycle after reset
+    dispatch_plain(1, 3, 1'b1);
+    check(arch_pc[1] == model_q[1][0].pc, "boot PC taken from the first dispatch");
+    dispatch_plain(0, 12, 1'b1);
+    dispatch_plain(1, 9, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 12 && retired_total[1] == 12, "traffic after reset");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    monitor_errors = 0;
+    cfg = CFG_SPLIT_PARKED;
+    idle_inputs();
+    complete_manual = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      trap_vector[t] = VECTOR;
+      mepc[t] = MEPC;
+      priv[t] = PRIV_M;
+      irq_pending[t] = 1'b0;
+      irq_cause[t] = '0;
+      wfi_wake[t] = 1'b0;
+      sq_drained[t] = 1'b1;
+      performed_pending[t] = 1'b0;
+      retire_stop[t] = 1'b0;
+      irq_block[t] = 1'b0;
+    end
+    test_in_order();
+    test_back_to_back();
+    test_two_threads();
+    test_exception();
+    test_system();
+    test_branch_kill();
+    test_thread_flush();
+    test_parity();
+    test_wrong_pc();
+    test_stores_and_refetch();
+    test_random();
+    test_config_change();
+    test_reset_traffic();
+    check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("rob unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(CLK_PERIOD * 200000);
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $error("timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,399 @@
+// Reorder buffer and retirement
+
+module bsm_rob
+  import bsm_pkg::*;
+  import bsm_rob_pkg::*;
+(
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  config_e                                                          cfg_i,
+    input  rob_dispatch_t [ GROUP_WIDTH-1:0]                                 dispatch_i,
+    output logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] alloc_idx_o,
+    output logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                free_count_o,
+    output logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                head_idx_o,
+    input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
+    input  refetch_t                                                         refetch_i,
+    input  store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
+    input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
+    input  br_clear_t     [             1:0]                                 br_clear_i,
+    output retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
+    output commit_trace_t [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                commit_trace_o,
+    output trap_trace_t   [ NUM_THREADS-1:0]                                 trap_trace_o,
+    output trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
+    input  logic          [ NUM_THREADS-1:0][       XLEN-1:0]                trap_vector_i,
+    output logic          [ NUM_THREADS-1:0]                                 mret_o,
+    input  logic          [ NUM_THREADS-1:0][       XLEN-1:0]                mepc_i,
+    input  priv_e         [ NUM_THREADS-1:0]                                 priv_i,
+    input  logic          [ NUM_THREADS-1:0]                                 irq_pending_i,
+    input  logic          [ NUM_THREADS-1:0][    CAUSE_W-1:0]                irq_cause_i,
+    input  logic          [ NUM_THREADS-1:0]                                 wfi_wake_i,
+    input  logic          [ NUM_THREADS-1:0]                                 sq_drained_i,
+    input  logic          [ NUM_THREADS-1:0]                                 performed_pending_i,
+    input  logic          [ NUM_THREADS-1:0]                                 retire_stop_i,
+    input  logic          [ NUM_THREADS-1:0]                                 irq_block_i,
+    output tflush_req_t   [ NUM_THREADS-1:0]                                 tflush_req_o,
+    output logic          [ NUM_THREADS-1:0][       XLEN-1:0]                arch_pc_o,
+    output logic          [ NUM_THREADS-1:0]                                 wfi_wait_o,
+    output logic          [ NUM_THREADS-1:0]                                 has_work_o,
+    output err_t                                                             err_o
+);
+
+  // Partition pointers, with the head and the next entries kept in a window
+  localparam int unsigned WINDOW = 2 * GROUP_WIDTH;
+  localparam config_e RESET_CFG = CFG_SPLIT_BOTH;
+  logic [NUM_THREADS-1:0][WINDOW-1:0][ROB_IDX_W-1:0] window_q;
+  logic [NUM_THREADS-1:0][WINDOW-1:0][ROB_IDX_W-1:0] window_d;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH:0][WINDOW-1:0][ROB_IDX_W-1:0] window_step;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_q;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] head_d;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_d;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] base;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] share;
+  config_e cfg_q;
+  logic reinit;
+
+  // Dispatch and flushes
+  rob_dispatch_t [GROUP_WIDTH-1:0] dispatch_write;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] dispatch_count;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] killed_count;
+  logic [NUM_THREADS-1:0] flush_all;
+  logic [NUM_THREADS-1:0] first_dispatch;
+  logic [NUM_THREADS-1:0][XLEN-1:0] first_dispatch_pc;
+
+  // Compare stage
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] read_idx_cm1;
+  rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_cm1;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_cm1;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_cm1;
+
+  // Retire stage
+  logic [NUM_THREADS-1:0] group_valid_cm2_q;
+  rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] slot_cm2_q;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_cm2_q;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_cm2_q;
+  rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] slot_cm2;
+  logic [NUM_THREADS-1:0] irq_take_cm2;
+  logic [NUM_THREADS-1:0] head_system;
+  logic [NUM_THREADS-1:0] atomic_head;
+  logic [NUM_THREADS-1:0] ready_cm2;
+  logic [NUM_THREADS-1:0] select_cm2;
+  logic last_thread_q;
+  logic [NUM_THREADS-1:0][GROUP_CNT_W-1:0] retire_count;
+  logic [NUM_THREADS-1:0] stop;
+  logic [NUM_THREADS-1:0] wfi_sleep;
+  logic [NUM_THREADS-1:0] fence_hold;
+  logic [NUM_THREADS-1:0] arch_pc_we;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_next;
+  err_t [NUM_THREADS-1:0] thread_err;
+  logic [ROB_ENTRIES-1:0] retire_clear;
+
+  // Architectural state
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_q;
+  logic [NUM_THREADS-1:0] arch_pc_known_q;
+  logic [NUM_THREADS-1:0] flush_wait_q;
+  logic [NUM_THREADS-1:0] wfi_wait_q;
+
+  // Indices from a start entry onwards, wrapped inside the partition
+  function automatic logic [WINDOW-1:0][ROB_IDX_W-1:0] window_from(
+      logic [ROB_IDX_W-1:0] start, logic [ROB_CNT_W-1:0] skip, logic [ROB_IDX_W-1:0] first,
+      logic [ROB_CNT_W-1:0] size);
+    logic [WINDOW-1:0][ROB_IDX_W-1:0] window;
+    for (int k = 0; k < WINDOW; k++) begin
+      window[k] = rob_wrap_add(start, skip + ROB_CNT_W'(k), first, size);
+    end
+    return window;
+  endfunction
+
+  // Look up partitions
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      base[t]  = rob_base(cfg_i, t[THREAD_W-1:0]);
+      share[t] = rob_share(cfg_i, t[THREAD_W-1:0]);
+    end
+  end
+
+  // Restart the partitions when the configuration changes, which happens only when drained
+  assign reinit = cfg_i != cfg_q;
+
+  // Report allocation state
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
+      end
+      free_count_o[t] = share[t] - count_q[t];
+      head_idx_o[t]   = window_q[t][0];
+      has_work_o[t]   = count_q[t] != '0;
+      arch_pc_o[t]    = arch_pc_q[t];
+    end
+  end
+
+  // Drop dispatch into a thread that is flushed in the same cycle
+  always_comb begin
+    dispatch_count = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_all[t] = flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH;
+    end
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      dispatch_write[k] = dispatch_i[k];
+      dispatch_write[k].valid = dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid &&
+          !reinit;
+      if (dispatch_write[k].valid) begin
+        dispatch_count[dispatch_i[k].thread] = dispatch_count[dispatch_i[k].thread] + 1'b1;
+      end
+    end
+  end
+
+  // Take the boot PC from the first instruction a thread dispatches after reset
+  always_comb begin
+    first_dispatch = '0;
+    first_dispatch_pc = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = GROUP_WIDTH - 1; k >= 0; k--) begin
+        if (dispatch_write[k].valid && dispatch_write[k].thread == t[0]) begin
+          first_dispatch[t] = 1'b1;
+          first_dispatch_pc[t] = dispatch_write[k].pc;
+        end
+      end
+    end
+  end
+
+  // Entry array
+  bsm_rob_array u_array (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .dispatch_i    (dispatch_write),
+      .complete_i,
+      .refetch_i,
+      .flush_i,
+      .br_clear_i,
+      .retire_clear_i(retire_clear),
+      .read_idx_i    (read_idx_cm1),
+      .read_o        (read_cm1),
+      .killed_count_o(killed_count)
+  );
+
+  // Choose the retiring thread from registered state
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_system[t] = group_valid_cm2_q[t] && slot_cm2_q[t][0].valid &&
+          !parity_error_cm2_q[t][0] && slot_cm2_q[t][0].entry.result.complete &&
+          !slot_cm2_q[t][0].entry.result.exc_valid &&
+          slot_cm2_q[t][0].entry.info.fu == FU_SYSTEM;
+      wfi_sleep[t] = head_system[t] && priv_i[t] == PRIV_M && !wfi_wake_i[t] &&
+          slot_cm2_q[t][0].entry.info.op == OP_W'(SYS_WFI);
+      fence_hold[t] = head_system[t] && !sq_drained_i[t] &&
+          slot_cm2_q[t][0].entry.info.op inside {OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I)};
+      // Hold interrupts behind an incomplete atomic at the head, because its request may be
+      // accepted in this very cycle, one cycle before performed_pending_i shows it
+      atomic_head[t] = slot_cm2_q[t][0].valid && slot_cm2_q[t][0].entry.info.fu == FU_AMO &&
+          !slot_cm2_q[t][0].entry.result.complete;
+      irq_take_cm2[t] = irq_pending_i[t] && !irq_block_i[t] && !performed_pending_i[t] &&
+          !atomic_head[t];
+      ready_cm2[t] = group_valid_cm2_q[t] && slot_cm2_q[t][0].valid && !retire_stop_i[t] &&
+          !flush_wait_q[t] && (irq_take_cm2[t] || parity_error_cm2_q[t][0] ||
+          (slot_cm2_q[t][0].entry.result.complete && !wfi_sleep[t] && !fence_hold[t]));
+    end
+    select_cm2 = '0;
+    if (ready_cm2[0] && ready_cm2[1]) begin
+      select_cm2[!last_thread_q] = 1'b1;
+    end else begin
+      select_cm2 = ready_cm2;
+    end
+  end
+
+  // Read at the look-ahead pointer of a thread that may retire now
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        read_idx_cm1[t][j] = select_cm2[t] ? window_q[t][GROUP_WIDTH+j] : window_q[t][j];
+        refetch_cm1[t][j] = refetch_i.valid && refetch_i.thread == t[0] &&
+            refetch_i.rob_idx == read_idx_cm1[t][j];
+        parity_error_cm1[t][j] = rob_parity_error(read_cm1[t][j].entry);
+      end
+    end
+  end
+
+  // Qualify the registered group
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        slot_cm2[t][j] = slot_cm2_q[t][j];
+        slot_cm2[t][j].valid = slot_cm2_q[t][j].valid && group_valid_cm2_q[t];
+      end
+    end
+  end
+
+  // Retirement decision per thread
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_retire
+    bsm_rob_retire u_retire (
+        .thread_i           (1'(t)),
+        .selected_i         (select_cm2[t]),
+        .slot_i             (slot_cm2[t]),
+        .slot_refetch_i     (refetch_cm2_q[t]),
+        .slot_parity_error_i(parity_error_cm2_q[t]),
+        .arch_pc_i          (arch_pc_q[t]),
+        .arch_pc_known_i    (arch_pc_known_q[t]),
+        .priv_i             (priv_i[t]),
+        .irq_take_i         (irq_take_cm2[t]),
+        .irq_cause_i        (irq_cause_i[t]),
+        .wfi_wake_i         (wfi_wake_i[t]),
+        .sq_drained_i       (sq_drained_i[t]),
+        .trap_vector_i      (trap_vector_i[t]),
+        .mepc_i             (mepc_i[t]),
+        .store_view_i       (store_view_i[t]),
+        .retire_o           (retire_o[t]),
+        .commit_trace_o     (commit_trace_o[t]),
+        .retire_count_o     (retire_count[t]),
+        .trap_req_o         (trap_req_o[t]),
+        .trap_trace_o       (trap_trace_o[t]),
+        .mret_o             (mret_o[t]),
+        .tflush_req_o       (tflush_req_o[t]),
+        .err_o              (thread_err[t]),
+        .stop_o             (stop[t]),
+        .arch_pc_we_o       (arch_pc_we[t]),
+        .arch_pc_o          (arch_pc_next[t])
+    );
+  end
+
+  // Only the selected thread can report, so thread 0 never hides thread 1
+  assign err_o = thread_err[0].valid ? thread_err[0] : thread_err[1];
+
+  // Free the retired entries
+  always_comb begin
+    retire_clear = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        if (retire_o[t][j].valid) retire_clear[retire_o[t][j].rob_idx] = 1'b1;
+      end
+    end
+  end
+
+  // Step the head window for every possible retire count ahead of the decision
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c <= GROUP_WIDTH; c++) begin
+        window_step[t][c] = window_from(window_q[t][0], ROB_CNT_W'(c), base[t], share[t]);
+      end
+      window_d[t] = reinit ? window_from(base[t], '0, base[t], share[t]) :
+          window_step[t][retire_count[t]];
+    end
+  end
+
+  // Move the pointers
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_d[t]  = window_step[t][retire_count[t]][0];
+      tail_d[t]  = tail_q[t];
+      count_d[t] = count_q[t] - ROB_CNT_W'(retire_count[t]);
+      if (reinit) begin
+        head_d[t]  = base[t];
+        tail_d[t]  = base[t];
+        count_d[t] = '0;
+      end else if (flush_all[t]) begin
+        tail_d[t]  = head_d[t];
+        count_d[t] = '0;
+      end else if (flush_i[t].valid) begin
+        tail_d[t]  = rob_wrap_sub(tail_q[t], killed_count[t], base[t], share[t]);
+        count_d[t] = count_d[t] - killed_count[t];
+      end else begin
+        tail_d[t]  = rob_wrap_add(tail_q[t], dispatch_count[t], base[t], share[t]);
+        count_d[t] = count_d[t] + dispatch_count[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tail_q[t] <= rob_base(RESET_CFG, t[THREAD_W-1:0]);
+        window_q[t] <= window_from(
+            rob_base(
+                RESET_CFG, t[THREAD_W-1:0]
+            ),
+            '0,
+            rob_base(
+                RESET_CFG, t[THREAD_W-1:0]
+            ),
+            rob_share(
+                RESET_CFG, t[THREAD_W-1:0])
+        );
+      end
+      count_q <= '0;
+      cfg_q   <= RESET_CFG;
+    end else begin
+      window_q <= window_d;
+      tail_q   <= tail_d;
+      count_q  <= count_d;
+      cfg_q    <= cfg_i;
+    end
+  end
+
+  // Register the compare stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_cm2_q <= '0;
+      refetch_cm2_q     <= '0;
+      last_thread_q     <= 1'b1;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (reinit || flush_i[t].valid) begin
+          group_valid_cm2_q[t] <= 1'b0;
+        end else if (select_cm2[t]) begin
+          group_valid_cm2_q[t] <= retire_count[t] == GROUP_CNT_W'(GROUP_WIDTH) && !stop[t];
+        end else begin
+          group_valid_cm2_q[t] <= 1'b1;
+        end
+        refetch_cm2_q[t] <= refetch_cm1[t];
+      end
+      if (|select_cm2) last_thread_q <= select_cm2[1];
+    end
+  end
+
+  // Entry copies are qualified by group_valid_cm2_q
+  always_ff @(posedge clk_i) begin
+    slot_cm2_q         <= read_cm1;
+    parity_error_cm2_q <= parity_error_cm1;
+  end
+
+  // Track the architectural PC and the wait for a requested flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arch_pc_q       <= '0;
+      arch_pc_known_q <= '0;
+      flush_wait_q    <= '0;
+      wfi_wait_q      <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_all[t] && flush_i[t].redirect) begin
+          arch_pc_q[t]       <= flush_i[t].target;
+          arch_pc_known_q[t] <= 1'b1;
+        end else if (arch_pc_we[t]) begin
+          arch_pc_q[t]       <= arch_pc_next[t];
+          arch_pc_known_q[t] <= 1'b1;
+        end else if (!arch_pc_known_q[t] && first_dispatch[t]) begin
+          arch_pc_q[t]       <= first_dispatch_pc[t];
+          arch_pc_known_q[t] <= 1'b1;
+        end
+
+        if (flush_all[t] || reinit) begin
+          flush_wait_q[t] <= 1'b0;
+        end else if (stop[t]) begin
+          flush_wait_q[t] <= 1'b1;
+        end
+
+        if (flush_all[t] || retire_count[t] != '0 || stop[t]) begin
+          wfi_wait_q[t] <= 1'b0;
+        end else if (wfi_sleep[t]) begin
+          wfi_wait_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wfi_wait_o = wfi_wait_q | wfi_sleep;
+
+endmodule

@@ -1,0 +1,261 @@
+// Reorder buffer entry array
+
+module bsm_rob_array
+  import bsm_pkg::*;
+  import bsm_rob_pkg::*;
+(
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  config_e                                                          cfg_i,
+    input  rob_dispatch_t [ GROUP_WIDTH-1:0]                                 dispatch_i,
+    input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
+    input  refetch_t                                                         refetch_i,
+    input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
+    input  br_clear_t     [             1:0]                                 br_clear_i,
+    input  logic          [ ROB_ENTRIES-1:0]                                 retire_clear_i,
+    input  logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] read_idx_i,
+    output rob_read_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                read_o,
+    output logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                killed_count_o
+);
+
+  localparam int unsigned INSTR_ADVANCE = 4;
+
+  rob_entry_t  [ ROB_ENTRIES-1:0]                       entries;
+  logic        [ ROB_ENTRIES-1:0]                       valid;
+  logic        [ ROB_ENTRIES-1:0]                       owner;
+  logic        [ ROB_ENTRIES-1:0]                       kill;
+  br_mask_t    [ NUM_THREADS-1:0]                       clear_bits;
+  logic        [ NUM_THREADS-1:0][(1 << ROB_IDX_W)-1:0] readable;
+
+  rob_info_t   [ GROUP_WIDTH-1:0]                       dispatch_info;
+  logic        [ GROUP_WIDTH-1:0]                       dispatch_info_parity;
+  logic        [ GROUP_WIDTH-1:0][            XLEN-1:0] dispatch_next_pc;
+  logic        [ GROUP_WIDTH-1:0]                       dispatch_next_pc_parity;
+  rob_result_t [ GROUP_WIDTH-1:0]                       dispatch_result;
+  logic        [ GROUP_WIDTH-1:0]                       dispatch_result_parity;
+  rob_result_t [NUM_COMPLETE-1:0]                       complete_result;
+  logic        [NUM_COMPLETE-1:0]                       complete_result_parity;
+  logic        [NUM_COMPLETE-1:0]                       complete_next_pc_parity;
+
+  // Map entries to threads
+  always_comb begin
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      owner[e] = (cfg_i != CFG_SPLIT_PARKED) && (e >= ROB_ENTRIES / 2);
+    end
+  end
+
+  // Collect checkpoint releases per thread
+  always_comb begin
+    clear_bits = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (br_clear_i[c].valid && br_clear_i[c].thread == t[THREAD_W-1:0]) begin
+          clear_bits[t][br_clear_i[c].ckpt_id] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Form dispatch write data
+  always_comb begin
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      dispatch_info[k].pc          = dispatch_i[k].pc;
+      dispatch_info[k].instr       = dispatch_i[k].instr;
+      dispatch_info[k].fu          = dispatch_i[k].fu;
+      dispatch_info[k].op          = dispatch_i[k].op;
+      dispatch_info[k].rd_used     = dispatch_i[k].rd_used;
+      dispatch_info[k].rd          = dispatch_i[k].rd;
+      dispatch_info[k].prd         = dispatch_i[k].prd;
+      dispatch_info[k].old_prd     = dispatch_i[k].old_prd;
+      dispatch_info[k].is_load     = dispatch_i[k].is_load;
+      dispatch_info[k].is_store    = dispatch_i[k].is_store;
+      dispatch_info[k].lq_idx      = dispatch_i[k].lq_idx;
+      dispatch_info[k].sq_idx      = dispatch_i[k].sq_idx;
+      dispatch_info[k].ftq_idx     = dispatch_i[k].ftq_idx;
+      dispatch_info[k].head_only   = dispatch_i[k].head_only;
+      dispatch_info[k].br_mask     = dispatch_i[k].br_mask & ~clear_bits[dispatch_i[k].thread];
+      dispatch_info_parity[k]      = ^dispatch_info[k];
+
+      dispatch_next_pc[k]          = dispatch_i[k].pc + XLEN'(INSTR_ADVANCE);
+      dispatch_next_pc_parity[k]   = ^dispatch_next_pc[k];
+
+      // Give fetch and decode exceptions their mtval here, because no unit completes them
+      dispatch_result[k].complete  = dispatch_i[k].complete;
+      dispatch_result[k].refetch   = 1'b0;
+      dispatch_result[k].exc_valid = dispatch_i[k].exc_valid;
+      dispatch_result[k].exc_cause = dispatch_i[k].exc_cause;
+      dispatch_result[k].value     = '0;
+      if (dispatch_i[k].exc_valid) begin
+        case (dispatch_i[k].exc_cause)
+          EXC_ILLEGAL: dispatch_result[k].value = XLEN'(dispatch_i[k].instr);
+          EXC_INSTR_ACCESS, EXC_INSTR_MISALIGNED, EXC_BREAKPOINT:
+          dispatch_result[k].value = dispatch_i[k].pc;
+          default: dispatch_result[k].value = '0;
+        endcase
+      end
+      dispatch_result_parity[k] = ^dispatch_result[k];
+    end
+  end
+
+  // Form completion write data
+  always_comb begin
+    for (int p = 0; p < NUM_COMPLETE; p++) begin
+      complete_result[p].complete = 1'b1;
+      complete_result[p].refetch = 1'b0;
+      complete_result[p].exc_valid = complete_i[p].exc_valid;
+      complete_result[p].exc_cause = complete_i[p].exc_cause;
+      complete_result[p].value = complete_i[p].value;
+      complete_result_parity[p] = ^complete_result[p];
+      complete_next_pc_parity[p] = ^complete_i[p].next_pc;
+    end
+  end
+
+  // Update each entry
+  for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_entry
+    logic [GROUP_WIDTH-1:0] dispatch_hit;
+    logic [NUM_COMPLETE-1:0] complete_hit;
+    logic refetch_hit;
+    logic flush_all;
+    logic info_we;
+    logic next_pc_we;
+    logic result_we;
+    rob_entry_t entry_d;
+    rob_entry_t entry_q;
+    logic valid_q;
+
+    always_comb begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        dispatch_hit[k] = dispatch_i[k].valid && dispatch_i[k].rob_idx == ROB_IDX_W'(e);
+      end
+      for (int p = 0; p < NUM_COMPLETE; p++) begin
+        complete_hit[p] = complete_i[p].valid && valid_q && complete_i[p].rob_idx == ROB_IDX_W'(e);
+      end
+      refetch_hit = refetch_i.valid && valid_q && refetch_i.thread == owner[e] &&
+          refetch_i.rob_idx == ROB_IDX_W'(e);
+      flush_all = flush_i[owner[e]].valid && flush_i[owner[e]].kind != FLUSH_BRANCH;
+      kill[e] = valid_q && flush_i[owner[e]].valid && flush_i[owner[e]].kind == FLUSH_BRANCH &&
+          |(entry_q.info.br_mask & (br_mask_t'(1) << flush_i[owner[e]].ckpt_id));
+
+      entry_d = entry_q;
+      info_we = 1'b0;
+      next_pc_we = 1'b0;
+      result_we = 1'b0;
+
+      if (|dispatch_hit) begin
+        info_we = 1'b1;
+        next_pc_we = 1'b1;
+        result_we = 1'b1;
+        for (int k = GROUP_WIDTH - 1; k >= 0; k--) begin
+          if (dispatch_hit[k]) begin
+            entry_d.info = dispatch_info[k];
+            entry_d.info_parity = dispatch_info_parity[k];
+            entry_d.next_pc = dispatch_next_pc[k];
+            entry_d.next_pc_parity = dispatch_next_pc_parity[k];
+            entry_d.result = dispatch_result[k];
+            entry_d.result_parity = dispatch_result_parity[k];
+          end
+        end
+      end else begin
+        // Release checkpoints and keep the parity in step
+        if (|(entry_q.info.br_mask & clear_bits[owner[e]])) begin
+          info_we = 1'b1;
+          entry_d.info.br_mask = entry_q.info.br_mask & ~clear_bits[owner[e]];
+          entry_d.info_parity = entry_q.info_parity ^
+              (^(entry_q.info.br_mask & clear_bits[owner[e]]));
+        end
+
+        // Write completions
+        for (int p = NUM_COMPLETE - 1; p >= 0; p--) begin
+          if (complete_hit[p]) begin
+            result_we = 1'b1;
+            entry_d.result = complete_result[p];
+            entry_d.result_parity = complete_result_parity[p];
+            if (complete_i[p].next_pc_valid) begin
+              next_pc_we = 1'b1;
+              entry_d.next_pc = complete_i[p].next_pc;
+              entry_d.next_pc_parity = complete_next_pc_parity[p];
+            end else begin
+              next_pc_we = 1'b0;
+              entry_d.next_pc = entry_q.next_pc;
+              entry_d.next_pc_parity = entry_q.next_pc_parity;
+            end
+          end
+        end
+
+        // Mark refetch on top of any completion
+        if (|complete_hit) begin
+          entry_d.result.refetch = entry_q.result.refetch | refetch_hit;
+          entry_d.result_parity  = entry_d.result_parity ^ entry_d.result.refetch;
+        end else if (refetch_hit && !entry_q.result.refetch) begin
+          result_we = 1'b1;
+          entry_d.result.refetch = 1'b1;
+          entry_d.result_parity = ~entry_q.result_parity;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+      end else if (flush_all) begin
+        valid_q <= 1'b0;
+      end else if (|dispatch_hit) begin
+        valid_q <= 1'b1;
+      end else if (kill[e] || retire_clear_i[e]) begin
+        valid_q <= 1'b0;
+      end
+    end
+
+    // Entry payload is qualified by valid_q and needs no reset
+    always_ff @(posedge clk_i) begin
+      if (info_we) begin
+        entry_q.info <= entry_d.info;
+        entry_q.info_parity <= entry_d.info_parity;
+      end
+      if (next_pc_we) begin
+        entry_q.next_pc <= entry_d.next_pc;
+        entry_q.next_pc_parity <= entry_d.next_pc_parity;
+      end
+      if (result_we) begin
+        entry_q.result <= entry_d.result;
+        entry_q.result_parity <= entry_d.result_parity;
+      end
+    end
+
+    assign entries[e] = entry_q;
+    assign valid[e]   = valid_q;
+  end
+
+  // Count branch-killed entries per thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [ROB_ENTRIES-1:0] killed;
+      for (int e = 0; e < ROB_ENTRIES; e++) killed[e] = kill[e] && owner[e] == t[0];
+      killed_count_o[t] = ROB_CNT_W'($countones(killed));
+    end
+  end
+
+  // Pad the valid bits to the index range, so that an unused partition reads nothing
+  always_comb begin
+    readable = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        readable[t][e] = valid[e] && owner[e] == t[0];
+      end
+    end
+  end
+
+  // Read the retirement window
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        read_o[t][j].valid = readable[t][read_idx_i[t][j]];
+        read_o[t][j].idx = read_idx_i[t][j];
+        // Keep the mux inside the array, because an unused partition may point past it
+        read_o[t][j].entry = entries[(ROB_CNT_W'(read_idx_i[t][j]) < ROB_CNT_W'(ROB_ENTRIES)) ?
+                                     read_idx_i[t][j] : '0];
+      end
+    end
+  end
+
+endmodule
