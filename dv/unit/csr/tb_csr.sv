@@ -1,0 +1,358 @@
+// CSR unit testbench
+
+module tb_csr;
+  import bsm_pkg::*;
+
+  localparam time CLK_PERIOD = 10ns;
+
+  // Register numbers as software sees them
+  localparam logic [11:0] MSTATUS = 12'h300;
+  localparam logic [11:0] MISA = 12'h301;
+  localparam logic [11:0] MIE = 12'h304;
+  localparam logic [11:0] MTVEC = 12'h305;
+  localparam logic [11:0] MCOUNTEREN = 12'h306;
+  localparam logic [11:0] MCOUNTINHIBIT = 12'h320;
+  localparam logic [11:0] MSCRATCH = 12'h340;
+  localparam logic [11:0] MEPC = 12'h341;
+  localparam logic [11:0] MCAUSE = 12'h342;
+  localparam logic [11:0] MTVAL = 12'h343;
+  localparam logic [11:0] MIP = 12'h344;
+  localparam logic [11:0] MCYCLE = 12'hB00;
+  localparam logic [11:0] MINSTRET = 12'hB02;
+  localparam logic [11:0] CYCLE = 12'hC00;
+  localparam logic [11:0] TIME = 12'hC01;
+  localparam logic [11:0] INSTRET = 12'hC02;
+  localparam logic [11:0] MVENDORID = 12'hF11;
+  localparam logic [11:0] MHARTID = 12'hF14;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  config_e cfg;
+  logic [NUM_THREADS-1:0] irq_timer;
+  logic [NUM_THREADS-1:0] irq_software;
+  logic [NUM_THREADS-1:0] irq_external;
+  csr_access_t access;
+  csr_result_t result;
+  retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
+  flush_t [NUM_THREADS-1:0] flush;
+  trap_req_t [NUM_THREADS-1:0] trap_req;
+  logic [NUM_THREADS-1:0][XLEN-1:0] trap_vector;
+  logic [NUM_THREADS-1:0] mret;
+  logic [NUM_THREADS-1:0][XLEN-1:0] mepc;
+  priv_e [NUM_THREADS-1:0] priv;
+  logic [NUM_THREADS-1:0] irq_pending;
+  logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
+  logic [NUM_THREADS-1:0] wfi_wake;
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  bsm_csr dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .irq_timer_i   (irq_timer),
+      .irq_software_i(irq_software),
+      .irq_external_i(irq_external),
+      .access_i      (access),
+      .result_o      (result),
+      .retire_i      (retire),
+      .flush_i       (flush),
+      .trap_req_i    (trap_req),
+      .trap_vector_o (trap_vector),
+      .mret_i        (mret),
+      .mepc_o        (mepc),
+      .priv_o        (priv),
+      .irq_pending_o (irq_pending),
+      .irq_cause_o   (irq_cause),
+      .wfi_wake_o    (wfi_wake)
+  );
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  task automatic step(int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic do_reset(config_e new_cfg);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    cfg = new_cfg;
+    access = '0;
+    retire = '0;
+    flush = '0;
+    trap_req = '0;
+    mret = '0;
+    irq_timer = '0;
+    irq_software = '0;
+    irq_external = '0;
+    step(2);
+    rst_ni = 1'b1;
+    step();
+  endtask
+
+  // Send an access from execute and sample the answer in the same cycle
+  task automatic csr_access(int t, csr_op_e op, logic [11:0] addr, logic [XLEN-1:0] operand,
+                            bit writes, output logic [XLEN-1:0] rdata, output bit illegal);
+    access.valid = 1'b1;
+    access.thread = t[0];
+    access.op = op;
+    access.addr = addr;
+    access.operand = operand;
+    access.writes = writes;
+    #1;
+    rdata   = result.rdata;
+    illegal = result.illegal;
+    step();
+    access = '0;
+  endtask
+
+  task automatic retire_csr(int t);
+    retire[t][0].valid = 1'b1;
+    retire[t][0].fu = FU_CSR;
+    step();
+    retire = '0;
+  endtask
+
+  task automatic csr_read(int t, logic [11:0] addr, output logic [XLEN-1:0] value,
+                          output bit illegal);
+    csr_access(t, CSR_RS, addr, '0, 1'b0, value, illegal);
+  endtask
+
+  task automatic csr_write(int t, logic [11:0] addr, logic [XLEN-1:0] value);
+    logic [XLEN-1:0] old;
+    bit illegal;
+    csr_access(t, CSR_RW, addr, value, 1'b1, old, illegal);
+    check(!illegal, $sformatf("write to %h legal", addr));
+    retire_csr(t);
+  endtask
+
+  task automatic expect_read(int t, logic [11:0] addr, logic [XLEN-1:0] value, string what);
+    logic [XLEN-1:0] got;
+    bit illegal;
+    csr_read(t, addr, got, illegal);
+    check(!illegal && got === value, $sformatf("%s: read %h, expected %h", what, got, value));
+  endtask
+
+  task automatic expect_illegal(int t, csr_op_e op, logic [11:0] addr, bit writes, string what);
+    logic [XLEN-1:0] got;
+    bit illegal;
+    csr_access(t, op, addr, 64'h1, writes, got, illegal);
+    check(illegal, what);
+  endtask
+
+  task automatic take_trap(int t, bit interrupt, logic [CAUSE_W-1:0] cause, logic [XLEN-1:0] epc,
+                           logic [XLEN-1:0] tval, output logic [XLEN-1:0] vector);
+    trap_req[t].valid = 1'b1;
+    trap_req[t].is_interrupt = interrupt;
+    trap_req[t].cause = cause;
+    trap_req[t].epc = epc;
+    trap_req[t].tval = tval;
+    #1;
+    vector = trap_vector[t];
+    step();
+    trap_req = '0;
+  endtask
+
+  task automatic test_reset_values();
+    $display("test: reset values");
+    do_reset(CFG_SPLIT_BOTH);
+    expect_read(0, MSTATUS, 64'h0000_0002_0000_0000, "mstatus after reset");
+    expect_read(0, MISA, 64'h8000_0000_0010_1101, "misa");
+    expect_read(0, MHARTID, 64'd0, "mhartid of thread 0");
+    expect_read(1, MHARTID, 64'd1, "mhartid of thread 1");
+    expect_read(0, MTVEC, 64'd0, "mtvec after reset");
+    expect_read(1, MVENDORID, 64'd0, "mvendorid");
+    check(priv[0] == PRIV_M && priv[1] == PRIV_M, "both threads start in M mode");
+    do_reset(CFG_REDUNDANT);
+    expect_read(1, MHARTID, 64'd0, "mhartid of thread 1 in a redundant pair");
+  endtask
+
+  task automatic test_write_commit();
+    logic [XLEN-1:0] old;
+    bit illegal;
+    $display("test: writes commit at retirement and drop on a flush");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_access(0, CSR_RW, MSCRATCH, 64'h1234_5678_9abc_def0, 1'b1, old, illegal);
+    check(old == 0 && !illegal, "csrrw returns the old value");
+    expect_read(0, MSCRATCH, 64'd0, "value held until retirement");
+    retire_csr(0);
+    expect_read(0, MSCRATCH, 64'h1234_5678_9abc_def0, "value written at retirement");
+    expect_read(1, MSCRATCH, 64'd0, "other thread untouched");
+
+    csr_access(0, CSR_RW, MSCRATCH, 64'h55, 1'b1, old, illegal);
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_THREAD;
+    step();
+    flush = '0;
+    retire_csr(0);
+    expect_read(0, MSCRATCH, 64'h1234_5678_9abc_def0, "flushed write dropped");
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_RECOVERY;
+    csr_access(0, CSR_RW, MSCRATCH, 64'h66, 1'b1, old, illegal);
+    flush = '0;
+    retire_csr(0);
+    expect_read(0, MSCRATCH, 64'h1234_5678_9abc_def0, "write flushed in its own cycle dropped");
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_BRANCH;
+    csr_access(0, CSR_RW, MSCRATCH, 64'h77, 1'b1, old, illegal);
+    flush = '0;
+    retire_csr(0);
+    expect_read(0, MSCRATCH, 64'h77, "a branch kill leaves the write at the head");
+    csr_write(0, MSCRATCH, 64'h1234_5678_9abc_def0);
+
+    csr_access(0, CSR_RS, MSCRATCH, 64'h0f, 1'b1, old, illegal);
+    retire_csr(0);
+    expect_read(0, MSCRATCH, 64'h1234_5678_9abc_deff, "csrrs sets bits");
+    csr_access(0, CSR_RCI, MSCRATCH, 64'h1f, 1'b1, old, illegal);
+    retire_csr(0);
+    expect_read(0, MSCRATCH, 64'h1234_5678_9abc_dee0, "csrrci clears bits");
+
+    csr_write(0, MEPC, 64'h8000_0007);
+    expect_read(0, MEPC, 64'h8000_0004, "mepc low bits read zero");
+    csr_write(0, MTVEC, 64'h8000_0103);
+    expect_read(0, MTVEC, 64'h8000_0101, "mtvec reserved mode bit reads zero");
+    csr_write(0, MIE, '1);
+    expect_read(0, MIE, 64'h888, "mie keeps the M interrupt bits");
+    csr_write(0, MSTATUS, '1);
+    expect_read(0, MSTATUS, 64'h0000_0002_0000_1888, "mstatus writable fields");
+  endtask
+
+  task automatic test_illegal();
+    $display("test: illegal accesses");
+    do_reset(CFG_SPLIT_BOTH);
+    expect_illegal(0, CSR_RS, TIME, 1'b0, "time is not implemented");
+    expect_illegal(0, CSR_RS, 12'h7c0, 1'b0, "custom register not implemented");
+    expect_illegal(0, CSR_RW, MHARTID, 1'b1, "write to mhartid refused");
+    expect_illegal(0, CSR_RW, CYCLE, 1'b1, "write to cycle refused");
+  endtask
+
+  task automatic test_traps();
+    logic [XLEN-1:0] vector;
+    $display("test: trap entry and mret");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_write(1, MTVEC, 64'h4000);
+    csr_write(1, MSTATUS, 64'h8);
+    take_trap(1, 1'b0, CAUSE_W'(EXC_ILLEGAL), 64'h1234, 64'hbad, vector);
+    check(vector == 64'h4000, "exception goes to the base");
+    expect_read(1, MEPC, 64'h1234, "mepc from the trap");
+    expect_read(1, MCAUSE, 64'd2, "mcause from the trap");
+    expect_read(1, MTVAL, 64'hbad, "mtval from the trap");
+    expect_read(1, MSTATUS, 64'h0000_0002_0000_1880, "MPIE set, MIE cleared, MPP is M");
+
+    // Drop to U mode through mret
+    csr_write(1, MSTATUS, 64'h0000_0000_0000_0080);
+    mret[1] = 1'b1;
+    #1;
+    check(mepc[1] == 64'h1234, "mepc output for mret");
+    step();
+    mret = '0;
+    check(priv[1] == PRIV_U, "mret returns to U mode");
+    expect_illegal(1, CSR_RS, MSTATUS, 1'b0, "U mode cannot read mstatus");
+    expect_illegal(1, CSR_RS, CYCLE, 1'b0, "cycle hidden by mcounteren");
+
+    // Interrupt from U mode, vectored
+    csr_write(0, MIE, 64'h80);
+    take_trap(1, 1'b1, IRQ_M_TIMER, 64'h2000, '0, vector);
+    check(priv[1] == PRIV_M, "trap from U enters M mode");
+    expect_read(1, MCAUSE, 64'h8000_0000_0000_0007, "interrupt bit in mcause");
+    expect_read(1, MSTATUS, 64'h0000_0002_0000_0080, "MPP is U, MPIE from MIE");
+    csr_write(1, MTVEC, 64'h4001);
+    take_trap(1, 1'b1, IRQ_M_TIMER, 64'h2004, '0, vector);
+    check(vector == 64'h4000 + 4 * 7, "vectored interrupt goes to base plus four times cause");
+    take_trap(1, 1'b0, CAUSE_W'(EXC_ECALL_M), 64'h2008, '0, vector);
+    check(vector == 64'h4000, "vectored exceptions go to the base");
+  endtask
+
+  task automatic test_interrupts();
+    $display("test: interrupt pending, priority and wake");
+    do_reset(CFG_SPLIT_BOTH);
+    irq_timer[0] = 1'b1;
+    step();
+    check(!wfi_wake[0] && !irq_pending[0], "disabled interrupt neither wakes nor traps");
+    expect_read(0, MIP, 64'h80, "mip shows the timer line");
+    csr_write(0, MIE, 64'h888);
+    check(wfi_wake[0] && !irq_pending[0], "enabled interrupt wakes WFI with MIE clear");
+    csr_write(0, MSTATUS, 64'h8);
+    check(irq_pending[0] && irq_cause[0] == IRQ_M_TIMER, "timer interrupt pending");
+    irq_software[0] = 1'b1;
+    step();
+    check(irq_cause[0] == IRQ_M_SOFTWARE, "software ranks above timer");
+    irq_external[0] = 1'b1;
+    step();
+    check(irq_cause[0] == IRQ_M_EXTERNAL, "external ranks above software");
+    check(!irq_pending[1], "thread 1 has its own lines");
+    irq_timer = '0;
+    irq_software = '0;
+    irq_external = '0;
+    step();
+    check(!irq_pending[0] && !wfi_wake[0], "level interrupt gone");
+
+    // A redundant pair follows the lines of thread 0
+    do_reset(CFG_REDUNDANT);
+    csr_write(1, MIE, 64'h800);
+    csr_write(1, MSTATUS, 64'h8);
+    irq_external[1] = 1'b1;
+    step();
+    check(!irq_pending[1], "thread 1 lines ignored in a redundant pair");
+    irq_external[0] = 1'b1;
+    step();
+    check(irq_pending[1], "thread 0 lines reach both copies");
+  endtask
+
+  task automatic test_counters();
+    logic [XLEN-1:0] first;
+    logic [XLEN-1:0] second;
+    bit illegal;
+    $display("test: counters");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_read(0, MCYCLE, first, illegal);
+    step(9);
+    csr_read(0, MCYCLE, second, illegal);
+    check(second - first == 10, $sformatf("mcycle counts cycles (%0d)", second - first));
+    csr_write(0, MINSTRET, 64'd100);
+    expect_read(0, MINSTRET, 64'd100, "minstret written, the writing instruction not counted");
+    for (int n = 0; n < 4; n++) begin
+      retire[0][0].valid = 1'b1;
+      retire[0][1].valid = 1'b1;
+      retire[0][2].valid = n < 2;
+      step();
+    end
+    retire = '0;
+    expect_read(0, MINSTRET, 64'd110, "minstret counts every retiring slot");
+    csr_write(0, MCOUNTINHIBIT, 64'h5);
+    csr_read(0, MCYCLE, first, illegal);
+    retire[0][0].valid = 1'b1;
+    step(3);
+    retire = '0;
+    csr_read(0, MCYCLE, second, illegal);
+    check(first == second, "mcountinhibit stops mcycle");
+    expect_read(0, MINSTRET, 64'd111, "mcountinhibit stops minstret after its own write");
+    csr_write(0, MCOUNTEREN, 64'h5);
+    expect_read(0, MCOUNTEREN, 64'h5, "mcounteren keeps CY and IR");
+    expect_read(0, INSTRET, 64'd111, "instret mirrors minstret");
+  endtask
+
+  initial begin
+    access = '0;
+    test_reset_values();
+    test_write_commit();
+    test_illegal();
+    test_traps();
+    test_interrupts();
+    test_counters();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("csr unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,286 @@
+// Machine and user context of one thread
+
+module bsm_csr_context
+  import bsm_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic      [       XLEN-1:0] hartid_i,
+    input  logic                        irq_timer_i,
+    input  logic                        irq_software_i,
+    input  logic                        irq_external_i,
+    input  logic                        access_valid_i,
+    input  csr_op_e                     access_op_i,
+    input  logic      [           11:0] access_addr_i,
+    input  logic      [       XLEN-1:0] access_operand_i,
+    input  logic                        access_writes_i,
+    output logic      [       XLEN-1:0] access_rdata_o,
+    output logic                        access_illegal_o,
+    input  retire_t   [GROUP_WIDTH-1:0] retire_i,
+    input  logic                        flush_i,
+    input  trap_req_t                   trap_req_i,
+    output logic      [       XLEN-1:0] trap_vector_o,
+    input  logic                        mret_i,
+    output logic      [       XLEN-1:0] mepc_o,
+    output priv_e                       priv_o,
+    output logic                        irq_pending_o,
+    output logic      [    CAUSE_W-1:0] irq_cause_o,
+    output logic                        wfi_wake_o
+);
+
+  // CSR addresses
+  localparam logic [11:0] CSR_MSTATUS = 12'h300;
+  localparam logic [11:0] CSR_MISA = 12'h301;
+  localparam logic [11:0] CSR_MIE = 12'h304;
+  localparam logic [11:0] CSR_MTVEC = 12'h305;
+  localparam logic [11:0] CSR_MCOUNTEREN = 12'h306;
+  localparam logic [11:0] CSR_MCOUNTINHIBIT = 12'h320;
+  localparam logic [11:0] CSR_MSCRATCH = 12'h340;
+  localparam logic [11:0] CSR_MEPC = 12'h341;
+  localparam logic [11:0] CSR_MCAUSE = 12'h342;
+  localparam logic [11:0] CSR_MTVAL = 12'h343;
+  localparam logic [11:0] CSR_MIP = 12'h344;
+  localparam logic [11:0] CSR_MCYCLE = 12'hB00;
+  localparam logic [11:0] CSR_MINSTRET = 12'hB02;
+  localparam logic [11:0] CSR_CYCLE = 12'hC00;
+  localparam logic [11:0] CSR_INSTRET = 12'hC02;
+  localparam logic [11:0] CSR_MVENDORID = 12'hF11;
+  localparam logic [11:0] CSR_MARCHID = 12'hF12;
+  localparam logic [11:0] CSR_MIMPID = 12'hF13;
+  localparam logic [11:0] CSR_MHARTID = 12'hF14;
+  localparam logic [11:0] CSR_MCONFIGPTR = 12'hF15;
+
+  // Register fields
+  localparam int unsigned MSTATUS_MIE = 3;
+  localparam int unsigned MSTATUS_MPIE = 7;
+  localparam int unsigned MSTATUS_MPP_LSB = 11;
+  localparam int unsigned MSTATUS_UXL_LSB = 32;
+  localparam logic [1:0] XL_64 = 2'd2;
+  localparam logic [1:0] MPP_M = 2'b11;
+  localparam int unsigned IRQ_SOFTWARE_BIT = 3;
+  localparam int unsigned IRQ_TIMER_BIT = 7;
+  localparam int unsigned IRQ_EXTERNAL_BIT = 11;
+  localparam logic [XLEN-1:0] IRQ_MASK = XLEN'((1 << IRQ_SOFTWARE_BIT) |
+      (1 << IRQ_TIMER_BIT) | (1 << IRQ_EXTERNAL_BIT));
+  localparam int unsigned COUNTER_CY = 0;
+  localparam int unsigned COUNTER_IR = 2;
+  localparam logic [XLEN-1:0] COUNTER_MASK = XLEN'((1 << COUNTER_CY) | (1 << COUNTER_IR));
+  localparam logic [XLEN-1:0] MISA_VALUE = 64'h8000_0000_0010_1101;
+  localparam int unsigned MTVEC_MODE_BIT = 0;
+  localparam int unsigned MTVEC_RESERVED_BIT = 1;
+  localparam int unsigned INSTR_ALIGN_BITS = 2;
+
+  priv_e                   priv_q;
+  logic                    mie_bit_q;
+  logic                    mpie_q;
+  priv_e                   mpp_q;
+  logic  [       XLEN-1:0] mie_q;
+  logic  [       XLEN-1:0] mtvec_q;
+  logic  [       XLEN-1:0] mscratch_q;
+  logic  [       XLEN-1:0] mepc_q;
+  logic  [       XLEN-1:0] mcause_q;
+  logic  [       XLEN-1:0] mtval_q;
+  logic  [       XLEN-1:0] mcounteren_q;
+  logic  [       XLEN-1:0] mcountinhibit_q;
+  logic  [       XLEN-1:0] mcycle_q;
+  logic  [       XLEN-1:0] minstret_q;
+  logic                    pending_valid_q;
+  logic  [           11:0] pending_addr_q;
+  logic  [       XLEN-1:0] pending_data_q;
+
+  logic  [       XLEN-1:0] mstatus;
+  logic  [       XLEN-1:0] mip;
+  logic  [       XLEN-1:0] irq_active;
+  logic  [       XLEN-1:0] read_value;
+  logic                    implemented;
+  logic                    denied;
+  logic  [       XLEN-1:0] write_value;
+  logic                    commit;
+  logic  [GROUP_CNT_W-1:0] retired;
+  logic                    flush_all;
+
+  // Assemble read-only views
+  always_comb begin
+    mstatus = '0;
+    mstatus[MSTATUS_MIE] = mie_bit_q;
+    mstatus[MSTATUS_MPIE] = mpie_q;
+    mstatus[MSTATUS_MPP_LSB+:2] = (mpp_q == PRIV_M) ? MPP_M : 2'b00;
+    mstatus[MSTATUS_UXL_LSB+:2] = XL_64;
+    mip = '0;
+    mip[IRQ_SOFTWARE_BIT] = irq_software_i;
+    mip[IRQ_TIMER_BIT] = irq_timer_i;
+    mip[IRQ_EXTERNAL_BIT] = irq_external_i;
+  end
+
+  // Read and check the addressed register
+  always_comb begin
+    read_value  = '0;
+    implemented = 1'b1;
+    case (access_addr_i)
+      CSR_MSTATUS: read_value = mstatus;
+      CSR_MISA: read_value = MISA_VALUE;
+      CSR_MIE: read_value = mie_q;
+      CSR_MTVEC: read_value = mtvec_q;
+      CSR_MCOUNTEREN: read_value = mcounteren_q;
+      CSR_MCOUNTINHIBIT: read_value = mcountinhibit_q;
+      CSR_MSCRATCH: read_value = mscratch_q;
+      CSR_MEPC: read_value = mepc_q;
+      CSR_MCAUSE: read_value = mcause_q;
+      CSR_MTVAL: read_value = mtval_q;
+      CSR_MIP: read_value = mip;
+      CSR_MCYCLE, CSR_CYCLE: read_value = mcycle_q;
+      CSR_MINSTRET, CSR_INSTRET: read_value = minstret_q;
+      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
+      CSR_MHARTID: read_value = hartid_i;
+      default: implemented = 1'b0;
+    endcase
+
+    // Deny M registers in U mode, counters that mcounteren hides, and read-only writes
+    denied = 1'b0;
+    if (priv_q == PRIV_U) begin
+      if (access_addr_i[9:8] != 2'b00) denied = 1'b1;
+      if (access_addr_i == CSR_CYCLE && !mcounteren_q[COUNTER_CY]) denied = 1'b1;
+      if (access_addr_i == CSR_INSTRET && !mcounteren_q[COUNTER_IR]) denied = 1'b1;
+    end
+    if (access_addr_i[11:10] == 2'b11 && access_writes_i) denied = 1'b1;
+
+    case (access_op_i)
+      CSR_RW, CSR_RWI: write_value = access_operand_i;
+      CSR_RS, CSR_RSI: write_value = read_value | access_operand_i;
+      default: write_value = read_value & ~access_operand_i;
+    endcase
+  end
+
+  assign access_rdata_o   = read_value;
+  assign access_illegal_o = !implemented || denied;
+
+  // Commit the pending write when its instruction retires
+  always_comb begin
+    commit  = 1'b0;
+    retired = '0;
+    for (int j = 0; j < GROUP_WIDTH; j++) begin
+      if (retire_i[j].valid) begin
+        retired = retired + 1'b1;
+        if (retire_i[j].fu == FU_CSR) commit = pending_valid_q;
+      end
+    end
+  end
+
+  assign flush_all = flush_i;
+
+  // Hold the new value until retirement, and drop it with a flush of the thread
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+      pending_addr_q  <= '0;
+      pending_data_q  <= '0;
+    end else if (flush_all) begin
+      pending_valid_q <= 1'b0;
+    end else if (access_valid_i && access_writes_i && !access_illegal_o) begin
+      pending_valid_q <= 1'b1;
+      pending_addr_q  <= access_addr_i;
+      pending_data_q  <= write_value;
+    end else if (commit) begin
+      pending_valid_q <= 1'b0;
+    end
+  end
+
+  // Update privilege and status
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priv_q    <= PRIV_M;
+      mie_bit_q <= 1'b0;
+      mpie_q    <= 1'b0;
+      mpp_q     <= PRIV_U;
+      mepc_q    <= '0;
+      mcause_q  <= '0;
+      mtval_q   <= '0;
+    end else if (trap_req_i.valid) begin
+      priv_q    <= PRIV_M;
+      mie_bit_q <= 1'b0;
+      mpie_q    <= mie_bit_q;
+      mpp_q     <= priv_q;
+      mepc_q    <= {trap_req_i.epc[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
+      mcause_q  <= {trap_req_i.is_interrupt, (XLEN - 1 - CAUSE_W)'(0), trap_req_i.cause};
+      mtval_q   <= trap_req_i.tval;
+    end else if (mret_i) begin
+      priv_q    <= mpp_q;
+      mie_bit_q <= mpie_q;
+      mpie_q    <= 1'b1;
+      mpp_q     <= PRIV_U;
+    end else if (commit) begin
+      case (pending_addr_q)
+        CSR_MSTATUS: begin
+          mie_bit_q <= pending_data_q[MSTATUS_MIE];
+          mpie_q    <= pending_data_q[MSTATUS_MPIE];
+          mpp_q     <= (pending_data_q[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+        end
+        CSR_MEPC: mepc_q <= {pending_data_q[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
+        CSR_MCAUSE: mcause_q <= pending_data_q;
+        CSR_MTVAL: mtval_q <= pending_data_q;
+        default: ;
+      endcase
+    end
+  end
+
+  // Update plain registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mie_q           <= '0;
+      mtvec_q         <= '0;
+      mscratch_q      <= '0;
+      mcounteren_q    <= '0;
+      mcountinhibit_q <= '0;
+    end else if (commit) begin
+      case (pending_addr_q)
+        CSR_MIE: mie_q <= pending_data_q & IRQ_MASK;
+        CSR_MTVEC: mtvec_q <= pending_data_q & ~(XLEN'(1) << MTVEC_RESERVED_BIT);
+        CSR_MSCRATCH: mscratch_q <= pending_data_q;
+        CSR_MCOUNTEREN: mcounteren_q <= pending_data_q & COUNTER_MASK;
+        CSR_MCOUNTINHIBIT: mcountinhibit_q <= pending_data_q & COUNTER_MASK;
+        default: ;
+      endcase
+    end
+  end
+
+  // Count cycles and retirements
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+    end else begin
+      if (commit && pending_addr_q == CSR_MCYCLE) begin
+        mcycle_q <= pending_data_q;
+      end else if (!mcountinhibit_q[COUNTER_CY]) begin
+        mcycle_q <= mcycle_q + 1'b1;
+      end
+      if (commit && pending_addr_q == CSR_MINSTRET) begin
+        minstret_q <= pending_data_q;
+      end else if (!mcountinhibit_q[COUNTER_IR]) begin
+        minstret_q <= minstret_q + XLEN'(retired);
+      end
+    end
+  end
+
+  // Pick the trap vector
+  always_comb begin
+    trap_vector_o = {mtvec_q[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
+    if (mtvec_q[MTVEC_MODE_BIT] && trap_req_i.is_interrupt) begin
+      trap_vector_o = trap_vector_o + (XLEN'(trap_req_i.cause) << INSTR_ALIGN_BITS);
+    end
+  end
+
+  // Rank enabled interrupts, external first, then software, then timer
+  always_comb begin
+    irq_active = mip & mie_q;
+    wfi_wake_o = irq_active != '0;
+    irq_pending_o = wfi_wake_o && (priv_q == PRIV_U || mie_bit_q);
+    if (irq_active[IRQ_EXTERNAL_BIT]) irq_cause_o = IRQ_M_EXTERNAL;
+    else if (irq_active[IRQ_SOFTWARE_BIT]) irq_cause_o = IRQ_M_SOFTWARE;
+    else irq_cause_o = IRQ_M_TIMER;
+  end
+
+  assign mepc_o = mepc_q;
+  assign priv_o = priv_q;
+
+endmodule
