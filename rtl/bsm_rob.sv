@@ -7,6 +7,7 @@ module bsm_rob
     input  logic                                                             clk_i,
     input  logic                                                             rst_ni,
     input  config_e                                                          cfg_i,
+    input  logic          [ NUM_THREADS-1:0][       XLEN-1:0]                boot_addr_i,
     input  rob_dispatch_t [ GROUP_WIDTH-1:0]                                 dispatch_i,
     output logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] alloc_idx_o,
     output logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                free_count_o,
@@ -126,7 +127,7 @@ module bsm_rob
       free_count_o[t] = share[t] - count_q[t];
       head_idx_o[t]   = window_q[t][0];
       has_work_o[t]   = count_q[t] != '0;
-      arch_pc_o[t]    = arch_pc_q[t];
+      arch_pc_o[t]    = arch_pc_known_q[t] ? arch_pc_q[t] : boot_addr_i[t];
     end
   end
 

@@ -43,6 +43,7 @@ module tb_rob;
   logic rst_ni = 1'b0;
 
   config_e cfg;
+  logic [NUM_THREADS-1:0][XLEN-1:0] boot_addr;
   rob_dispatch_t [GROUP_WIDTH-1:0] dispatch;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] alloc_idx;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] free_count;
@@ -79,6 +80,7 @@ module tb_rob;
       .clk_i              (clk),
       .rst_ni             (rst_ni),
       .cfg_i              (cfg),
+      .boot_addr_i        (boot_addr),
       .dispatch_i         (dispatch),
       .alloc_idx_o        (alloc_idx),
       .free_count_o       (free_count),
@@ -202,6 +204,7 @@ module tb_rob;
 
   task automatic do_reset(config_e new_cfg);
     @(negedge clk);
+    boot_addr = {64'h2_1000, 64'h1000};
     rst_ni = 1'b0;
     idle_inputs();
     cfg = new_cfg;
@@ -211,6 +214,8 @@ module tb_rob;
     step(2);
     next_pc_model[0] = 64'h1000;
     next_pc_model[1] = 64'h2_1000;
+    check(arch_pc[0] == boot_addr[0] && arch_pc[1] == boot_addr[1],
+          "architectural PC at the boot address before the first dispatch");
   endtask
 
   // Build one instruction for dispatch
