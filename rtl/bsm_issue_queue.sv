@@ -1,0 +1,467 @@
+// Issue queue
+
+module bsm_issue_queue
+  import bsm_pkg::*;
+#(
+    parameter iq_sel_e QUEUE = IQ_A
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  config_e                                          cfg_i,
+    input  iq_write_t     [  GROUP_WIDTH-1:0]                write_i,
+    output logic          [  NUM_THREADS-1:0][ IQ_CNT_W-1:0] count_o,
+    input  wakeup_t       [   NUM_WAKEUP-1:0]                wakeup_i,
+    input  load_confirm_t                                    load_confirm_i,
+    output wakeup_t       [NUM_IQ_WAKEUP-1:0]                wakeup_o,
+    output issue_t        [              1:0]                issue_o,
+    input  logic                                             port0_ready_i,
+    input  logic                                             mul_ready_i,
+    input  logic                                             div_ready_i,
+    input  flush_t        [  NUM_THREADS-1:0]                flush_i,
+    input  br_clear_t     [              1:0]                br_clear_i,
+    input  logic          [  NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head_i,
+    input  logic          [  NUM_THREADS-1:0]                sq_drained_i,
+    output err_t                                             err_o
+);
+
+  localparam int unsigned NUM_PORTS = (QUEUE == IQ_B) ? 2 : 1;
+  localparam int unsigned NUM_SRCS = 2;
+  localparam bit WAKES_AT_SELECT = (QUEUE == IQ_A) || (QUEUE == IQ_B);
+  localparam int unsigned SYNDROME_PORT_BIT = 8;
+  localparam int unsigned SYNDROME_RF_BIT = 12;
+  localparam int unsigned SYNDROME_QUEUE_LSB = 14;
+
+  // Operand readiness. A speculative ready bit is usable only in the cycle
+  // after the load's wakeup, because a consumer selected later would miss the
+  // load's confirm in register read.
+  typedef struct packed {
+    logic ready;
+    logic spec;
+    logic spec_old;
+  } src_state_t;
+
+  typedef logic [NUM_SRCS-1:0][PREG_W-1:0] src_pregs_t;
+
+  // Entry state
+  logic        [ IQ_ENTRIES-1:0]                 valid_q;
+  logic        [ IQ_ENTRIES-1:0]                 valid_d;
+  iq_payload_t [ IQ_ENTRIES-1:0]                 entry_payload_q;
+  iq_payload_t [ IQ_ENTRIES-1:0]                 entry_payload_d;
+  logic        [ IQ_ENTRIES-1:0]                 entry_parity_q;
+  logic        [ IQ_ENTRIES-1:0]                 entry_parity_d;
+  src_state_t  [ IQ_ENTRIES-1:0][  NUM_SRCS-1:0] src_q;
+  src_state_t  [ IQ_ENTRIES-1:0][  NUM_SRCS-1:0] src_d;
+  logic        [ IQ_ENTRIES-1:0]                 parity_err_q;
+  logic        [ IQ_ENTRIES-1:0]                 parity_err_d;
+  logic        [ IQ_ENTRIES-1:0]                 err_reported_q;
+  logic        [ IQ_ENTRIES-1:0]                 err_reported_d;
+  logic        [ IQ_ENTRIES-1:0]                 entry_written;
+
+  // Per-entry decode
+  logic        [ IQ_ENTRIES-1:0]                 entry_killed;
+  logic        [ IQ_ENTRIES-1:0]                 entry_ready;
+  logic        [ IQ_ENTRIES-1:0]                 entry_spec;
+  logic        [ IQ_ENTRIES-1:0][    PREG_W-1:0] entry_spec_preg;
+  logic        [ IQ_ENTRIES-1:0]                 entry_head_ok;
+  logic        [ IQ_ENTRIES-1:0]                 parity_mismatch;
+
+  // Allocation
+  logic        [GROUP_WIDTH-1:0]                 write_request;
+  logic        [GROUP_WIDTH-1:0][IQ_ENTRIES-1:0] write_grant;
+  iq_payload_t [GROUP_WIDTH-1:0]                 write_payload;
+
+  // Select
+  logic        [  NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_request;
+  logic        [  NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_grant;
+  logic        [  NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_live;
+  logic        [  NUM_PORTS-1:0][  IQ_IDX_W-1:0] select_index;
+
+  // Register read stage
+  logic        [  NUM_PORTS-1:0]                 rf_valid_q;
+  logic        [  NUM_PORTS-1:0][  IQ_IDX_W-1:0] rf_index_q;
+  logic        [  NUM_PORTS-1:0]                 rf_spec_q;
+  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] rf_spec_preg_q;
+  logic        [     PREG_W-1:0]                 rf_prd_q;
+  logic                                          rf_rd_used_q;
+  logic        [  NUM_PORTS-1:0]                 rf_div_q;
+  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_spec_preg;
+  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_prd;
+  logic        [  NUM_PORTS-1:0]                 select_rd_used;
+  logic        [  NUM_PORTS-1:0]                 select_div;
+  iq_payload_t [  NUM_PORTS-1:0]                 rf_payload;
+  logic        [  NUM_PORTS-1:0]                 rf_parity_ok;
+  logic        [  NUM_PORTS-1:0]                 rf_killed;
+  logic        [  NUM_PORTS-1:0]                 rf_confirm_hit;
+
+  logic        [NUM_THREADS-1:0]                 thread_clear;
+  br_mask_t    [NUM_THREADS-1:0]                 clear_mask;
+  logic        [NUM_THREADS-1:0][  IQ_CNT_W-1:0] count_q;
+  logic        [NUM_THREADS-1:0][  IQ_CNT_W-1:0] count_d;
+  err_t                                          err_q;
+  err_t                                          err_d;
+
+  // One-hot mask bit of a checkpoint
+  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
+    br_mask_t bits;
+    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
+    return bits;
+  endfunction
+
+  // Kill test against this cycle's flushes
+  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
+    if (!flush[thread].valid) return 1'b0;
+    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
+    return 1'b1;
+  endfunction
+
+  // Next state of one source from the wakeup buses and the load confirm
+  function automatic src_state_t update_src(src_state_t state, logic [PREG_W-1:0] preg,
+                                            wakeup_t [NUM_WAKEUP-1:0] wakeup,
+                                            load_confirm_t confirm);
+    src_state_t next;
+    logic       wake_firm;
+    logic       wake_spec;
+    logic       confirm_match;
+
+    wake_firm = 1'b0;
+    wake_spec = 1'b0;
+    for (int bus = 0; bus < NUM_WAKEUP; bus++) begin
+      if (wakeup[bus].valid && wakeup[bus].preg == preg) begin
+        if (wakeup[bus].speculative) wake_spec = 1'b1;
+        else wake_firm = 1'b1;
+      end
+    end
+    confirm_match = confirm.valid && confirm.preg == preg;
+
+    next = state;
+    if (state.spec) next.spec_old = 1'b1;
+    if (wake_firm || (confirm_match && confirm.hit)) begin
+      next = '{ready: 1'b1, spec: 1'b0, spec_old: 1'b0};
+    end else if (wake_spec && !(state.ready && !state.spec)) begin
+      next = '{ready: 1'b1, spec: 1'b1, spec_old: 1'b0};
+    end else if (confirm_match) begin
+      next = '0;
+    end
+    return next;
+  endfunction
+
+  // Collect checkpoint releases per thread
+  always_comb begin
+    clear_mask = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (br_clear_i[port].valid) begin
+        clear_mask[br_clear_i[port].thread] = clear_mask[br_clear_i[port].thread] |
+            ckpt_bit(br_clear_i[port].ckpt_id);
+      end
+    end
+    for (int thread = 0; thread < NUM_THREADS; thread++) begin
+      thread_clear[thread] = |clear_mask[thread];
+    end
+  end
+
+  // Decode every entry
+  always_comb begin
+    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+      iq_payload_t payload;
+      logic [NUM_SRCS-1:0] used;
+      logic [NUM_SRCS-1:0] src_ok;
+      logic is_mem;
+
+      payload = entry_payload_q[entry];
+      used = {payload.rs2_used, payload.rs1_used};
+      for (int src = 0; src < NUM_SRCS; src++) begin
+        src_ok[src] = !used[src] || (src_q[entry][src].ready && !src_q[entry][src].spec_old);
+      end
+      entry_ready[entry] = &src_ok;
+      entry_spec[entry] = (used[0] && src_q[entry][0].spec) || (used[1] && src_q[entry][1].spec);
+      entry_spec_preg[entry] = (used[0] && src_q[entry][0].spec) ? payload.prs1 : payload.prs2;
+      entry_killed[entry] = valid_q[entry] && is_killed(flush_i, payload.thread, payload.br_mask);
+      is_mem = payload.fu inside {FU_LOAD, FU_STORE, FU_AMO};
+      entry_head_ok[entry] = !payload.head_only ||
+          (payload.rob_idx == rob_head_i[payload.thread] &&
+           (!is_mem || sq_drained_i[payload.thread]));
+      parity_mismatch[entry] = valid_q[entry] && ((^payload) != entry_parity_q[entry]);
+    end
+  end
+
+  // Build select requests per port
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+        fu_e  fu;
+        logic port_ok;
+        fu = entry_payload_q[entry].fu;
+        if (QUEUE == IQ_B && port == 1) begin
+          port_ok = (fu == FU_MUL && mul_ready_i) || (fu == FU_DIV && div_ready_i && !(|rf_div_q));
+        end else if (QUEUE == IQ_B) begin
+          port_ok = port0_ready_i && !(fu inside {FU_MUL, FU_DIV});
+        end else begin
+          port_ok = port0_ready_i;
+        end
+        select_request[port][entry] = valid_q[entry] &&
+            !parity_err_q[entry] && entry_ready[entry] && entry_head_ok[entry] && port_ok;
+      end
+    end
+  end
+
+  bsm_iq_age #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_age (
+      .clk_i,
+      .rst_ni,
+      .write_i  (write_grant),
+      .request_i(select_request),
+      .grant_o  (select_grant)
+  );
+
+  // Drop grants of killed entries and pick the fields register read needs early
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      select_live[port] = select_grant[port] & ~entry_killed;
+      select_index[port] = '0;
+      select_spec_preg[port] = '0;
+      select_prd[port] = '0;
+      select_rd_used[port] = 1'b0;
+      select_div[port] = 1'b0;
+      for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+        if (select_grant[port][entry]) begin
+          select_index[port] = select_index[port] | IQ_IDX_W'(entry);
+          select_spec_preg[port] = select_spec_preg[port] | entry_spec_preg[entry];
+          select_prd[port] = select_prd[port] | entry_payload_q[entry].prd;
+          select_rd_used[port] = select_rd_used[port] | entry_payload_q[entry].rd_used;
+          select_div[port] = select_div[port] | (entry_payload_q[entry].fu == FU_DIV);
+        end
+      end
+    end
+  end
+
+  // Broadcast single-cycle results at select
+  always_comb begin
+    wakeup_o = '0;
+    if (WAKES_AT_SELECT) begin
+      for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+        if (select_live[0][entry] && !entry_spec[entry] && entry_payload_q[entry].rd_used) begin
+          wakeup_o[0].valid = 1'b1;
+        end
+      end
+    end
+    if (WAKES_AT_SELECT) wakeup_o[0].preg = select_prd[0];
+    if (WAKES_AT_SELECT && rf_valid_q[0] && rf_spec_q[0] && rf_confirm_hit[0] &&
+        rf_parity_ok[0] && !rf_killed[0] && rf_rd_used_q) begin
+      wakeup_o[1].valid = 1'b1;
+      wakeup_o[1].preg  = rf_prd_q;
+    end
+  end
+
+  // Read the selected payload in register read and check it again
+  always_comb begin
+    issue_o = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      iq_payload_t raw;
+      raw = entry_payload_q[rf_index_q[port]];
+      rf_parity_ok[port] = (^raw) == entry_parity_q[rf_index_q[port]];
+      rf_killed[port] = is_killed(flush_i, raw.thread, raw.br_mask);
+      rf_confirm_hit[port] = load_confirm_i.valid && load_confirm_i.hit &&
+          load_confirm_i.preg == rf_spec_preg_q[port];
+      rf_payload[port] = raw;
+      rf_payload[port].br_mask = raw.br_mask & ~clear_mask[raw.thread];
+      issue_o[port].valid = rf_valid_q[port] && !rf_killed[port] && rf_parity_ok[port] &&
+          (!rf_spec_q[port] || rf_confirm_hit[port]);
+      issue_o[port].payload = rf_payload[port];
+    end
+  end
+
+  // Take writes from dispatch unless this cycle's flush removes them
+  always_comb begin
+    for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+      write_payload[slot] = write_i[slot].payload;
+      write_payload[slot].br_mask = write_i[slot].payload.br_mask &
+          ~clear_mask[write_i[slot].payload.thread];
+      write_request[slot] = write_i[slot].valid &&
+          !is_killed(flush_i, write_i[slot].payload.thread, write_i[slot].payload.br_mask);
+    end
+  end
+
+  bsm_iq_alloc u_alloc (
+      .free_i   (~valid_q),
+      .request_i(write_request),
+      .grant_o  (write_grant)
+  );
+
+  // Compute the next state of every entry
+  always_comb begin
+    iq_payload_t payload;
+    br_mask_t cleared;
+    src_state_t ready1;
+    src_state_t ready2;
+    src_state_t [NUM_SRCS-1:0] current_src;
+
+    ready1 = '0;
+    ready2 = '0;
+    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+      payload = entry_payload_q[entry];
+      cleared = payload.br_mask & clear_mask[payload.thread];
+      valid_d[entry] = valid_q[entry];
+      entry_written[entry] = 1'b0;
+      entry_payload_d[entry] = payload;
+      entry_payload_d[entry].br_mask = payload.br_mask & ~cleared;
+      entry_parity_d[entry] = entry_parity_q[entry] ^ (^cleared);
+      current_src = src_q[entry];
+
+      // Free at select. A speculative issue keeps its entry, and its operand,
+      // aged by then, blocks a second select until the load confirm.
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (select_grant[port][entry] && !entry_spec[entry]) valid_d[entry] = 1'b0;
+      end
+
+      // Settle speculative issues in register read. A cancelled entry drops
+      // its speculative operands before this cycle's wakeups are applied, so a
+      // data return in the same cycle is kept.
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rf_valid_q[port] && rf_spec_q[port] && rf_index_q[port] == IQ_IDX_W'(entry)) begin
+          if (rf_confirm_hit[port]) begin
+            valid_d[entry] = 1'b0;
+          end else begin
+            for (int src = 0; src < NUM_SRCS; src++) begin
+              if (current_src[src].spec) current_src[src] = '0;
+            end
+          end
+        end
+      end
+
+      src_d[entry][0] = update_src(current_src[0], payload.prs1, wakeup_i, load_confirm_i);
+      src_d[entry][1] = update_src(current_src[1], payload.prs2, wakeup_i, load_confirm_i);
+
+      if (entry_killed[entry]) valid_d[entry] = 1'b0;
+
+      // Write a new micro-op, seeing this cycle's wakeups
+      for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+        if (write_grant[slot][entry]) begin
+          ready1 = '{ready: write_i[slot].prs1_ready, spec: 1'b0, spec_old: 1'b0};
+          ready2 = '{ready: write_i[slot].prs2_ready, spec: 1'b0, spec_old: 1'b0};
+          entry_written[entry] = 1'b1;
+          valid_d[entry] = 1'b1;
+          entry_payload_d[entry] = write_payload[slot];
+          entry_parity_d[entry] = ^write_payload[slot];
+          src_d[entry][0] = update_src(ready1, write_payload[slot].prs1, wakeup_i, load_confirm_i);
+          src_d[entry][1] = update_src(ready2, write_payload[slot].prs2, wakeup_i, load_confirm_i);
+        end
+      end
+    end
+  end
+
+  // Block an entry from the cycle after its parity error is seen
+  assign parity_err_d   = valid_d & ~entry_written & (parity_err_q | parity_mismatch);
+  assign err_reported_d = parity_err_d & err_reported_q;
+
+  // Count entries per thread. Entries freed in this cycle are still counted,
+  // which keeps select and kills out of the count path. Dispatch only waits a
+  // cycle longer for them.
+  always_comb begin
+    count_d = '0;
+    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+      if (valid_q[entry]) begin
+        count_d[entry_payload_q[entry].thread] = count_d[entry_payload_q[entry].thread] + 1'b1;
+      end
+    end
+    for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+      if (write_request[slot]) begin
+        count_d[write_i[slot].payload.thread] = count_d[write_i[slot].payload.thread] + 1'b1;
+      end
+    end
+  end
+
+  // Report one parity error per cycle, register-read checks first
+  always_comb begin
+    err_d = '0;
+    for (int entry = IQ_ENTRIES - 1; entry >= 0; entry--) begin
+      if (parity_err_q[entry] && !err_reported_q[entry]) begin
+        err_d.valid = 1'b1;
+        err_d.kind = ERR_IQ_PARITY;
+        err_d.thread = entry_payload_q[entry].thread;
+        err_d.syndrome = '0;
+        err_d.syndrome[SYNDROME_QUEUE_LSB+:2] = QUEUE;
+        err_d.syndrome[IQ_IDX_W-1:0] = IQ_IDX_W'(entry);
+      end
+    end
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      if (rf_valid_q[port] && !rf_parity_ok[port] && !rf_killed[port]) begin
+        err_d.valid = 1'b1;
+        err_d.kind = ERR_IQ_PARITY;
+        err_d.thread = rf_payload[port].thread;
+        err_d.syndrome = '0;
+        err_d.syndrome[SYNDROME_QUEUE_LSB+:2] = QUEUE;
+        err_d.syndrome[SYNDROME_RF_BIT] = 1'b1;
+        err_d.syndrome[SYNDROME_PORT_BIT] = port[0];
+        err_d.syndrome[IQ_IDX_W-1:0] = rf_index_q[port];
+      end
+    end
+  end
+
+  // Mark the background error that is reported this cycle
+  logic [IQ_ENTRIES-1:0] report_now;
+  always_comb begin
+    report_now = '0;
+    if (!(|(rf_valid_q & ~rf_parity_ok & ~rf_killed))) begin
+      for (int entry = IQ_ENTRIES - 1; entry >= 0; entry--) begin
+        if (parity_err_q[entry] && !err_reported_q[entry]) report_now = IQ_ENTRIES'(1) << entry;
+      end
+    end
+  end
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      src_q <= '0;
+      parity_err_q <= '0;
+      err_reported_q <= '0;
+      rf_valid_q <= '0;
+      rf_index_q <= '0;
+      rf_spec_q <= '0;
+      rf_spec_preg_q <= '0;
+      rf_prd_q <= '0;
+      rf_rd_used_q <= '0;
+      rf_div_q <= '0;
+      count_q <= '0;
+      err_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      src_q <= src_d;
+      parity_err_q <= parity_err_d;
+      err_reported_q <= err_reported_d | (report_now & parity_err_d);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        rf_valid_q[port] <= |select_live[port];
+        rf_spec_q[port]  <= |(select_grant[port] & entry_spec);
+        rf_div_q[port]   <= |select_live[port] && select_div[port];
+        if (|select_grant[port]) begin
+          rf_spec_preg_q[port] <= select_spec_preg[port];
+        end
+        if (|select_grant[port]) rf_index_q[port] <= select_index[port];
+      end
+      if (|select_grant[0]) begin
+        rf_prd_q <= select_prd[0];
+        rf_rd_used_q <= select_rd_used[0];
+      end
+      count_q <= count_d;
+      err_q   <= err_d;
+    end
+  end
+
+  // Payload storage, written at dispatch and on checkpoint releases
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+      if (entry_written[entry] || (|thread_clear)) begin
+        entry_payload_q[entry] <= entry_payload_d[entry];
+        entry_parity_q[entry]  <= entry_parity_d[entry];
+      end
+    end
+  end
+
+  assign count_o = count_q;
+  assign err_o   = err_q;
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+endmodule
