@@ -1,0 +1,245 @@
+// Integer ALU with branch resolution
+
+module bsm_alu
+  import bsm_pkg::*;
+#(
+    parameter bit CSR_PORT = 1'b0
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  exec_t                         exec_i,
+    input  flush_t      [NUM_THREADS-1:0] flush_i,
+    input  br_clear_t   [            1:0] br_clear_i,
+    output wb_t                           wb_o,
+    output complete_t                     complete_o,
+    output br_resolve_t                   resolve_o,
+    output csr_access_t                   csr_access_o,
+    input  csr_result_t                   csr_result_i
+);
+
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned SHAMT_W = 6;
+  localparam int unsigned ZIMM_LSB = 12;
+  localparam int unsigned ZIMM_W = 5;
+  localparam int unsigned CSR_ADDR_W = 12;
+  localparam logic [XLEN-1:0] INSTR_BYTES = 64'd4;
+
+  // Memory and prediction fields of the payload are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  iq_payload_t            payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   ex_valid;
+  logic        [XLEN-1:0] imm_ext;
+  logic        [XLEN-1:0] operand1;
+  logic        [XLEN-1:0] operand2;
+  logic        [XLEN-1:0] alu_result;
+  logic        [XLEN-1:0] link_pc;
+  logic        [XLEN-1:0] branch_target;
+  logic        [XLEN-1:0] next_pc;
+  logic        [XLEN-1:0] pred_next_pc;
+  logic                   taken;
+  logic                   misaligned;
+  logic                   is_branch;
+  logic                   is_csr;
+  logic                   csr_illegal;
+  logic        [XLEN-1:0] result;
+  br_mask_t               mask_ex;
+
+  // Registered writeback stage
+  logic                   wb_valid_q;
+  logic                   wb_thread_q;
+  br_mask_t               wb_mask_q;
+  wb_t                    wb_q;
+  complete_t              complete_q;
+  br_resolve_t            resolve_q;
+
+  // One-hot mask bit of a checkpoint
+  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
+    br_mask_t bits;
+    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
+    return bits;
+  endfunction
+
+  // Kill test against this cycle's flushes
+  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
+    if (!flush[thread].valid) return 1'b0;
+    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
+    return 1'b1;
+  endfunction
+
+  function automatic logic [XLEN-1:0] sext_word(logic [WORD_W-1:0] value);
+    return {{(XLEN - WORD_W) {value[WORD_W-1]}}, value};
+  endfunction
+
+  // Select operands
+  assign payload = exec_i.payload;
+  assign imm_ext = {{(XLEN - 32) {payload.imm[31]}}, payload.imm};
+  assign operand1 = payload.src1_pc ? payload.pc : exec_i.src1;
+  assign operand2 = payload.src2_imm ? imm_ext : exec_i.src2;
+  assign is_branch = payload.fu == FU_BRANCH;
+  assign is_csr = CSR_PORT && payload.fu == FU_CSR;
+  assign ex_valid = exec_i.valid && !is_killed(
+      flush_i, payload.thread, payload.br_mask
+  ) && (payload.fu inside {FU_ALU, FU_BRANCH} || is_csr);
+
+  // Compute the arithmetic result
+  always_comb begin
+    logic [XLEN-1:0] sum;
+    logic [XLEN-1:0] difference;
+    logic [SHAMT_W-1:0] shamt;
+    logic [WORD_W-1:0] low;
+
+    sum = operand1 + operand2;
+    difference = operand1 - operand2;
+    shamt = payload.word ? {1'b0, operand2[SHAMT_W-2:0]} : operand2[SHAMT_W-1:0];
+    low = operand1[WORD_W-1:0];
+    unique case (alu_op_e'(payload.op))
+      ALU_ADD:  alu_result = payload.word ? sext_word(sum[WORD_W-1:0]) : sum;
+      ALU_SUB:  alu_result = payload.word ? sext_word(difference[WORD_W-1:0]) : difference;
+      ALU_SLL: begin
+        alu_result = operand1 << shamt;
+        if (payload.word) alu_result = sext_word(alu_result[WORD_W-1:0]);
+      end
+      ALU_SLT:  alu_result = XLEN'($signed(operand1) < $signed(operand2));
+      ALU_SLTU: alu_result = XLEN'(operand1 < operand2);
+      ALU_XOR:  alu_result = operand1 ^ operand2;
+      ALU_SRL:  alu_result = payload.word ? sext_word(low >> shamt) : operand1 >> shamt;
+      ALU_SRA: begin
+        alu_result = payload.word ? sext_word($unsigned($signed(low) >>> shamt)) :
+            $unsigned($signed(operand1) >>> shamt);
+      end
+      ALU_OR:   alu_result = operand1 | operand2;
+      ALU_AND:  alu_result = operand1 & operand2;
+      ALU_LUI:  alu_result = imm_ext;
+      default:  alu_result = '0;
+    endcase
+  end
+
+  // Resolve branches and jumps
+  always_comb begin
+    logic equal;
+    logic less;
+    logic less_unsigned;
+
+    equal = exec_i.src1 == exec_i.src2;
+    less = $signed(exec_i.src1) < $signed(exec_i.src2);
+    less_unsigned = exec_i.src1 < exec_i.src2;
+    unique case (br_op_e'(payload.op))
+      BR_BEQ: taken = equal;
+      BR_BNE: taken = !equal;
+      BR_BLT: taken = less;
+      BR_BGE: taken = !less;
+      BR_BLTU: taken = less_unsigned;
+      BR_BGEU: taken = !less_unsigned;
+      BR_JAL, BR_JALR: taken = 1'b1;
+      default: taken = 1'b0;
+    endcase
+    link_pc = payload.pc + INSTR_BYTES;
+    if (br_op_e'(payload.op) == BR_JALR) begin
+      branch_target = (exec_i.src1 + imm_ext) & ~XLEN'(1);
+    end else begin
+      branch_target = payload.pc + imm_ext;
+    end
+    next_pc = taken ? branch_target : link_pc;
+    pred_next_pc = payload.pred_taken ? payload.pred_target : link_pc;
+    misaligned = taken && branch_target[1:0] != 2'b00;
+  end
+
+  // Send CSR instructions to the CSR unit
+  always_comb begin
+    csr_access_o = '0;
+    if (CSR_PORT) begin
+      logic immediate;
+      logic [XLEN-1:0] zimm;
+      immediate = csr_op_e'(payload.op) inside {CSR_RWI, CSR_RSI, CSR_RCI};
+      zimm = XLEN'(payload.imm[ZIMM_LSB+:ZIMM_W]);
+      csr_access_o.valid = ex_valid && is_csr;
+      csr_access_o.thread = payload.thread;
+      csr_access_o.op = csr_op_e'(payload.op);
+      csr_access_o.addr = payload.imm[CSR_ADDR_W-1:0];
+      csr_access_o.operand = immediate ? zimm : exec_i.src1;
+      unique case (csr_op_e'(payload.op))
+        CSR_RS, CSR_RC: csr_access_o.writes = payload.rs1_used;
+        CSR_RSI, CSR_RCI: csr_access_o.writes = zimm != '0;
+        default: csr_access_o.writes = 1'b1;
+      endcase
+    end
+  end
+
+  assign csr_illegal = is_csr && csr_result_i.illegal;
+
+  // Pick the result
+  always_comb begin
+    if (is_branch) result = link_pc;
+    else if (is_csr) result = csr_result_i.rdata;
+    else result = alu_result;
+  end
+
+  // Release checkpoints in what moves to writeback
+  always_comb begin
+    mask_ex = payload.br_mask;
+    for (int clear = 0; clear < 2; clear++) begin
+      if (br_clear_i[clear].valid && br_clear_i[clear].thread == payload.thread) begin
+        mask_ex = mask_ex & ~ckpt_bit(br_clear_i[clear].ckpt_id);
+      end
+    end
+  end
+
+  // Writeback control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= ex_valid;
+    end
+  end
+
+  // Writeback data
+  always_ff @(posedge clk_i) begin
+    if (ex_valid) begin
+      wb_thread_q <= payload.thread;
+      wb_mask_q <= mask_ex;
+
+      wb_q.valid <= payload.rd_used && !(is_branch && misaligned) && !csr_illegal;
+      wb_q.prd <= payload.prd;
+      wb_q.value <= result;
+
+      complete_q.valid <= 1'b1;
+      complete_q.thread <= payload.thread;
+      complete_q.rob_idx <= payload.rob_idx;
+      complete_q.value <= (is_branch && misaligned) ? branch_target : (csr_illegal ? '0 : result);
+      complete_q.next_pc_valid <= is_branch;
+      complete_q.next_pc <= next_pc;
+      complete_q.exc_valid <= (is_branch && misaligned) || csr_illegal;
+      complete_q.exc_cause <= csr_illegal ? EXC_ILLEGAL : EXC_INSTR_MISALIGNED;
+
+      resolve_q.valid <= is_branch;
+      resolve_q.thread <= payload.thread;
+      resolve_q.rob_idx <= payload.rob_idx;
+      resolve_q.pc <= payload.pc;
+      resolve_q.ctrl <= payload.ctrl;
+      resolve_q.taken <= taken;
+      resolve_q.target <= next_pc;
+      resolve_q.mispredict <= is_branch && br_op_e'(payload.op) != BR_JAL && !misaligned &&
+          next_pc != pred_next_pc;
+      resolve_q.ftq_idx <= payload.ftq_idx;
+      resolve_q.ckpt_valid <= payload.ckpt_valid;
+      resolve_q.ckpt_id <= payload.ckpt_id;
+      resolve_q.br_mask <= mask_ex;
+    end
+  end
+
+  // Drop results of micro-ops killed while in writeback. Resolutions are not
+  // gated here, because the flush is formed from them in the same cycle.
+  always_comb begin
+    logic live;
+    live = wb_valid_q && !is_killed(flush_i, wb_thread_q, wb_mask_q);
+    wb_o = wb_q;
+    wb_o.valid = live && wb_q.valid;
+    complete_o = complete_q;
+    complete_o.valid = live && complete_q.valid;
+    resolve_o = resolve_q;
+    resolve_o.valid = wb_valid_q && resolve_q.valid;
+  end
+
+endmodule
