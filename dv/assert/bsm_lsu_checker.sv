@@ -1,0 +1,149 @@
+// Load/store unit checker
+
+module bsm_lsu_checker
+  import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
+(
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input config_e                                       cfg_i,
+    input flush_t        [NUM_THREADS-1:0]               flush_i,
+    input wakeup_t                                       wakeup_o,
+    input load_confirm_t                                 load_confirm_o,
+    input wb_t                                           wb_o,
+    input err_t                                          err_o,
+    input logic                                          dmem_req_valid_o,
+    input logic                                          dmem_req_ready_i,
+    input logic          [  DMEM_ID_W-1:0]               dmem_req_id_o,
+    input dmem_op_e                                      dmem_req_op_o,
+    input logic                                          dmem_req_hart_o,
+    input logic                                          dmem_req_device_o,
+    input logic                                          dmem_rsp_valid_i,
+    input logic          [  DMEM_ID_W-1:0]               dmem_rsp_id_i,
+    input logic                                          sq_release_accept,
+    input logic                                          sq_release_thread,
+    input logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head,
+    input sq_entry_t     [ SQ_ENTRIES-1:0]               sq_entry,
+    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_committed,
+    input lq_entry_t     [ LQ_ENTRIES-1:0]               lq_entry
+);
+
+  logic [DMEM_IDS-1:0] outstanding_q;
+  logic any_flush;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
+
+  assign any_flush = flush_i[0].valid || flush_i[1].valid;
+
+  // Track ids between request and response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      if (dmem_rsp_valid_i) outstanding_q[dmem_rsp_id_i] <= 1'b0;
+      if (dmem_req_valid_o && dmem_req_ready_i) outstanding_q[dmem_req_id_o] <= 1'b1;
+    end
+  end
+
+  // Count committed stores per thread
+  always_comb begin
+    committed_seen = '0;
+    for (int s = 0; s < SQ_ENTRIES; s++) begin
+      if (sq_entry[s].valid && sq_entry[s].committed) begin
+        committed_seen[sq_entry[s].thread] = committed_seen[sq_entry[s].thread] + 1'b1;
+      end
+    end
+  end
+
+  // Data port handshake
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !dmem_req_valid_o);
+
+  a_id_not_reused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dmem_req_valid_o && dmem_req_ready_i |-> !outstanding_q[dmem_req_id_o]);
+
+  a_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dmem_rsp_valid_i |-> outstanding_q[dmem_rsp_id_i]);
+
+  // In redundant mode only thread 0 writes memory or reaches a device
+  a_redundant_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dmem_req_valid_o && cfg_i == CFG_REDUNDANT &&
+                   (dmem_req_op_o != DOP_LOAD || dmem_req_device_o) |-> !dmem_req_hart_o);
+
+  // Committed stores leave from the head of their partition, in order
+  a_release_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sq_release_accept |->
+                   sq_entry[sq_head[sq_release_thread]].valid &&
+                   sq_entry[sq_head[sq_release_thread]].committed &&
+                   dmem_req_op_o == DOP_STORE && !dmem_req_device_o &&
+                   dmem_req_hart_o == sq_release_thread);
+
+  a_committed_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_seen == sq_committed);
+
+  // Wakeup, confirm and writeback timing
+  a_confirm_follows_spec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wakeup_o.valid && wakeup_o.speculative ##1 !any_flush ##1 !any_flush |->
+                   load_confirm_o.valid && load_confirm_o.preg == $past(
+      wakeup_o.preg, 2
+  ));
+
+  a_write_follows_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_confirm_o.valid && load_confirm_o.hit ##1 !any_flush |->
+                   wb_o.valid && wb_o.prd == $past(
+      load_confirm_o.preg
+  ));
+
+  a_write_follows_wakeup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wakeup_o.valid && !wakeup_o.speculative ##1 !any_flush |->
+                   wb_o.valid && wb_o.prd == $past(
+      wakeup_o.preg
+  ));
+
+  a_error_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   err_o.valid |-> err_o.kind == ERR_STORE_RESPONSE);
+
+  // Loads wait only for stores that are older than themselves
+  always_comb begin
+    if (rst_ni) begin
+      for (int e = 0; e < LQ_ENTRIES; e++) begin
+        if (lq_entry[e].valid && lq_entry[e].state == LQ_HOLD) begin
+          assert (((lq_entry[e].wait_free | lq_entry[e].wait_addr) & ~lq_entry[e].older) == '0);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind bsm_lsu bsm_lsu_checker u_checker (
+    .clk_i,
+    .rst_ni,
+    .cfg_i,
+    .flush_i,
+    .wakeup_o,
+    .load_confirm_o,
+    .wb_o,
+    .err_o,
+    .dmem_req_valid_o,
+    .dmem_req_ready_i,
+    .dmem_req_id_o,
+    .dmem_req_op_o,
+    .dmem_req_hart_o,
+    .dmem_req_device_o,
+    .dmem_rsp_valid_i,
+    .dmem_rsp_id_i,
+    .sq_release_accept,
+    .sq_release_thread,
+    .sq_head,
+    .sq_entry,
+    .sq_committed(u_sq.committed_q),
+    .lq_entry
+);

@@ -1,0 +1,1615 @@
+// Load/store unit testbench
+
+module tb_lsu;
+  import bsm_pkg::*;
+
+  localparam int unsigned ROB_SLOTS = ROB_ENTRIES / 2;
+  localparam logic [XLEN-1:0] REGION_BASE = 64'h0000_0000_8000_0000;
+  localparam logic [XLEN-1:0] REGION_STRIDE = 64'h1000;
+  localparam logic [XLEN-1:0] ERROR_OFFSET = 64'h800;
+  localparam logic [XLEN-1:0] DEVICE_BASE = DEV_BASE_RESET;
+  localparam logic [XLEN-1:0] DEVICE_MASK = DEV_MASK_RESET;
+  localparam int unsigned WINDOW = 64;
+
+  typedef enum int {
+    OP_LOAD,
+    OP_STORE,
+    OP_BRANCH,
+    OP_AMO,
+    OP_LR,
+    OP_SC
+  } op_kind_e;
+
+  typedef struct {
+    op_kind_e        kind;
+    logic [XLEN-1:0] addr;
+    mem_size_e       size;
+    logic            is_unsigned;
+    logic [XLEN-1:0] data;
+    amo_op_e         amo;
+    logic            mispredict;
+  } op_t;
+
+  typedef struct {
+    logic                valid;
+    int                  pidx;
+    op_t                 op;
+    logic [LQ_IDX_W-1:0] lq_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic [PREG_W-1:0]   prd;
+    logic                rd_used;
+    br_mask_t            br_mask;
+    int                  ckpt;
+    logic                issued;
+    logic                completed;
+    logic [XLEN-1:0]     value;
+    logic                exc_valid;
+    exc_cause_e          exc_cause;
+    logic                refetch;
+    logic                sc_success;
+    longint              ready_cycle;
+    int                  flush_epoch;
+  } rob_entry_t;
+
+  // Test controls
+  typedef struct {
+    string name;
+    int    cycles;
+    int    miss_pct;
+    int    ready_pct;
+    int    error_pct;
+    int    device_pct;
+    int    mispredict_pct;
+    int    atomic_pct;
+    int    misaligned_pct;
+    int    store_pct;
+    int    release_pct;
+    logic  check_timing;
+    logic  reset_midway;
+    logic  parked;
+    logic  need_forwarding;
+    logic  need_exceptions;
+    logic  redundant;
+  } phase_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  config_e cfg_i;
+  lsu_dispatch_t [GROUP_WIDTH-1:0] dispatch_i;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][LQ_IDX_W-1:0] lq_alloc_idx_o;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] sq_alloc_idx_o;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_free_o;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_o;
+  exec_t exec_i;
+  logic ready_o;
+  wakeup_t wakeup_o;
+  load_confirm_t load_confirm_o;
+  wb_t wb_o;
+  complete_t [1:0] complete_o;
+  refetch_t refetch_o;
+  retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head_i;
+  flush_t [NUM_THREADS-1:0] flush_i;
+  br_clear_t [1:0] br_clear_i;
+  logic [NUM_THREADS-1:0] store_release_allow_i;
+  logic [XLEN-1:0] dev_base_i;
+  logic [XLEN-1:0] dev_mask_i;
+  logic [NUM_THREADS-1:0] sq_drained_o;
+  logic [NUM_THREADS-1:0] idle_o;
+  logic [NUM_THREADS-1:0] performed_pending_o;
+  pending_preg_t [NUM_THREADS-1:0] pending_preg_o;
+  store_view_t [NUM_THREADS-1:0] store_view_o;
+  logic [XLEN-1:0] store_err_addr_o;
+  err_t err_o;
+  logic dmem_req_valid_o;
+  logic dmem_req_ready_i;
+  logic [DMEM_ID_W-1:0] dmem_req_id_o;
+  dmem_op_e dmem_req_op_o;
+  amo_op_e dmem_req_amo_o;
+  logic dmem_req_hart_o;
+  logic dmem_req_device_o;
+  logic [XLEN-1:0] dmem_req_addr_o;
+  mem_size_e dmem_req_size_o;
+  logic [XLEN-1:0] dmem_req_wdata_o;
+  logic [DMEM_STRB_W-1:0] dmem_req_strb_o;
+  logic dmem_rsp_valid_i;
+  logic [DMEM_ID_W-1:0] dmem_rsp_id_i;
+  logic [XLEN-1:0] dmem_rsp_rdata_i;
+  logic dmem_rsp_error_i;
+
+  bsm_lsu dut (.*);
+
+  // Memory model state
+  logic [7:0] mem[logic [XLEN-1:0]];
+  logic [XLEN-1:0] device_count[logic [XLEN-1:0]];
+  logic [XLEN-1:0] device_writes;
+  logic [NUM_THREADS-1:0] mem_resv_valid;
+  logic [NUM_THREADS-1:0][XLEN-4:0] mem_resv_dword;
+  logic [DMEM_IDS-1:0] rsp_pending;
+  longint rsp_due[DMEM_IDS];
+  logic [XLEN-1:0] rsp_data[DMEM_IDS];
+  logic rsp_error[DMEM_IDS];
+  logic rsp_hit[DMEM_IDS];
+  logic rsp_store[DMEM_IDS];
+
+  // Reference state
+  logic [7:0] arch_mem[logic [XLEN-1:0]];
+  logic [XLEN-1:0] arch_device_count[logic [XLEN-1:0]];
+  logic [XLEN-1:0] arch_device_writes;
+  logic [NUM_THREADS-1:0] arch_resv_valid;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_resv_addr;
+  int flush_epoch[NUM_THREADS];
+  int lr_epoch[NUM_THREADS];
+  logic [NUM_THREADS-1:0] flushed_now;
+  int dispatch_gap[NUM_THREADS];
+  logic [NUM_THREADS-1:0] resv_at_start;
+
+  // Core model state
+  op_t prog[NUM_THREADS][$];
+  int next_pidx[NUM_THREADS];
+  rob_entry_t rob[NUM_THREADS][ROB_SLOTS];
+  int rob_head[NUM_THREADS];
+  int rob_count[NUM_THREADS];
+  logic [NUM_CKPTS-1:0] ckpt_busy[NUM_THREADS];
+  logic [NUM_CKPTS-1:0] ckpt_recent[NUM_THREADS];
+  int preg_next;
+  logic [XLEN-1:0] preg_value[NUM_PREGS];
+  logic preg_written[NUM_PREGS];
+  logic [NUM_PREGS-1:0] preg_busy;
+  typedef struct {
+    logic valid;
+    logic doomed;
+    int thread;
+    int slot;
+    rob_entry_t entry;
+  } select_t;
+  select_t select_pipe[2];
+  typedef struct {
+    logic [XLEN-1:0] addr;
+    logic [DMEM_STRB_W-1:0] strb;
+    logic [XLEN-1:0] wdata;
+  } release_t;
+  release_t release_queue[NUM_THREADS][$];
+
+  // Timing bookkeeping
+  logic [PREG_W-1:0] spec_preg_at[longint];
+  logic [PREG_W-1:0] hit_preg_at[longint];
+  logic [PREG_W-1:0] nonspec_preg_at[longint];
+
+  phase_t phase;
+  logic dispatch_enable;
+  int drain_pidx;
+  longint last_flush_cycle;
+  logic [NUM_THREADS-1:0][XLEN-1:0] last_lr_addr;
+  longint cycle;
+  logic [XLEN-1:0] trace_dword;
+  int seed;
+  int checks;
+  int errors;
+  int retired_loads;
+  int retired_stores;
+  int retired_atomics;
+  int forwarded_seen;
+  int partial_holds;
+  int predicted_holds;
+  int cancels;
+  int exceptions_seen;
+  int refetches;
+  int interrupts;
+  int kills;
+  int store_errors_expected;
+  int store_errors_seen;
+  int timing_checked;
+  int max_outstanding;
+  int tests_passed;
+  int tests_failed;
+  logic [XLEN-1:0] last_err_addr;
+
+  always #5 clk_i = ~clk_i;
+
+  // Report a failed check
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s: %s", cycle, phase.name, message);
+  endtask
+
+  task automatic check(logic condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic logic chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  // Memory helpers
+  function automatic logic [7:0] init_byte(logic [XLEN-1:0] addr);
+    return addr[7:0] ^ addr[15:8] ^ 8'h5a;
+  endfunction
+
+  function automatic logic [7:0] mem_byte(logic [XLEN-1:0] addr);
+    if (mem.exists(addr)) return mem[addr];
+    return init_byte(addr);
+  endfunction
+
+  function automatic logic [7:0] arch_byte(logic [XLEN-1:0] addr);
+    if (arch_mem.exists(addr)) return arch_mem[addr];
+    return init_byte(addr);
+  endfunction
+
+  function automatic int size_bytes(mem_size_e size);
+    return 1 << int'(size);
+  endfunction
+
+  function automatic logic [XLEN-1:0] extend(logic [XLEN-1:0] raw, mem_size_e size,
+                                             logic is_unsigned);
+    case (size)
+      SIZE_B:  return is_unsigned ? {56'b0, raw[7:0]} : {{56{raw[7]}}, raw[7:0]};
+      SIZE_H:  return is_unsigned ? {48'b0, raw[15:0]} : {{48{raw[15]}}, raw[15:0]};
+      SIZE_W:  return is_unsigned ? {32'b0, raw[31:0]} : {{32{raw[31]}}, raw[31:0]};
+      default: return raw;
+    endcase
+  endfunction
+
+  function automatic logic [XLEN-1:0] arch_read(logic [XLEN-1:0] addr, mem_size_e size);
+    logic [XLEN-1:0] raw;
+    raw = '0;
+    for (int b = 0; b < size_bytes(size); b++) raw[8*b+:8] = arch_byte(addr + XLEN'(b));
+    return raw;
+  endfunction
+
+  function automatic void arch_write(logic [XLEN-1:0] addr, mem_size_e size, logic [XLEN-1:0] data);
+    for (int b = 0; b < size_bytes(size); b++) arch_mem[addr+XLEN'(b)] = data[8*b+:8];
+  endfunction
+
+  function automatic logic is_device(logic [XLEN-1:0] addr);
+    return (addr & DEVICE_MASK) == (DEVICE_BASE & DEVICE_MASK);
+  endfunction
+
+  function automatic logic is_error(logic [XLEN-1:0] addr);
+    return addr[11:0] >= ERROR_OFFSET[11:0] && addr[11:0] < ERROR_OFFSET[11:0] + 12'(2 * WINDOW) &&
+        !is_device(addr);
+  endfunction
+
+  function automatic logic is_misaligned(logic [XLEN-1:0] addr, mem_size_e size);
+    return (addr & XLEN'(size_bytes(size) - 1)) != '0;
+  endfunction
+
+  function automatic logic [XLEN-1:0] amo_result(amo_op_e amo, logic [XLEN-1:0] old_value,
+                                                 logic [XLEN-1:0] operand, mem_size_e size);
+    logic [XLEN-1:0] a;
+    logic [XLEN-1:0] b;
+    a = extend(old_value, size, 1'b0);
+    b = extend(operand, size, 1'b0);
+    case (amo)
+      AMO_SWAP: return b;
+      AMO_ADD:  return a + b;
+      AMO_XOR:  return a ^ b;
+      AMO_OR:   return a | b;
+      AMO_AND:  return a & b;
+      AMO_MIN:  return $signed(a) < $signed(b) ? a : b;
+      AMO_MAX:  return $signed(a) > $signed(b) ? a : b;
+      AMO_MINU: return (size == SIZE_W ? {32'b0, a[31:0]} < {32'b0, b[31:0]} : a < b) ? a : b;
+      AMO_MAXU: return (size == SIZE_W ? {32'b0, a[31:0]} > {32'b0, b[31:0]} : a > b) ? a : b;
+      default:  return b;
+    endcase
+  endfunction
+
+  // Generate the next operation of a thread's program
+  function automatic op_t make_op(int thread);
+    op_t op;
+    int roll;
+    logic [XLEN-1:0] base;
+    base = REGION_BASE + XLEN'(thread) * REGION_STRIDE;
+    op.kind = OP_LOAD;
+    op.size = mem_size_e'(rand_range(0, 3));
+    op.is_unsigned = chance(50);
+    op.data = {$urandom, $urandom};
+    op.amo = AMO_ADD;
+    op.mispredict = chance(phase.mispredict_pct);
+    roll = rand_range(0, 99);
+    if (roll < 10) begin
+      op.kind = OP_BRANCH;
+    end else if (roll < 10 + phase.atomic_pct) begin
+      int which;
+      which = rand_range(0, 2);
+      op.kind = which == 0 ? OP_AMO : which == 1 ? OP_LR : OP_SC;
+      op.size = chance(50) ? SIZE_W : SIZE_D;
+      op.is_unsigned = 1'b0;
+      case (rand_range(
+          0, 8
+      ))
+        0: op.amo = AMO_ADD;
+        1: op.amo = AMO_SWAP;
+        2: op.amo = AMO_XOR;
+        3: op.amo = AMO_OR;
+        4: op.amo = AMO_AND;
+        5: op.amo = AMO_MIN;
+        6: op.amo = AMO_MAX;
+        7: op.amo = AMO_MINU;
+        default: op.amo = AMO_MAXU;
+      endcase
+      if (op.kind == OP_LR) op.amo = AMO_LR;
+      if (op.kind == OP_SC) op.amo = AMO_SC;
+    end else if (roll < 10 + phase.atomic_pct + phase.store_pct) begin
+      op.kind = OP_STORE;
+    end
+    op.addr = base + XLEN'(rand_range(0, WINDOW - 1));
+    op.addr = op.addr & ~XLEN'(size_bytes(op.size) - 1);
+    if (op.kind == OP_SC && chance(70)) op.addr = last_lr_addr[thread];
+    // Stores fault in a window of their own, so that no load forwards from them
+    if (op.kind != OP_SC && chance(phase.error_pct)) begin
+      op.addr = op.addr + ERROR_OFFSET + (op.kind == OP_STORE ? XLEN'(WINDOW) : '0);
+    end
+    if (op.kind == OP_LR && !is_error(op.addr)) last_lr_addr[thread] = op.addr;
+    if (op.kind inside {OP_LOAD, OP_STORE} && chance(phase.device_pct)) begin
+      op.addr = DEVICE_BASE + XLEN'(8 * rand_range(0, 3));
+      op.size = SIZE_D;
+    end
+    if (op.kind != OP_BRANCH && op.size != SIZE_B && chance(phase.misaligned_pct)) begin
+      op.addr = op.addr | 64'h1;
+    end
+    return op;
+  endfunction
+
+  function automatic op_t program_op(int thread, int pidx);
+    if (phase.redundant && thread == 1) return program_op(0, pidx);
+    while (prog[thread].size() <= pidx) prog[thread].push_back(make_op(thread));
+    return prog[thread][pidx];
+  endfunction
+
+  function automatic rob_entry_t empty_entry();
+    rob_entry_t entry;
+    entry.valid = 1'b0;
+    entry.pidx = 0;
+    entry.op.kind = OP_LOAD;
+    entry.op.addr = '0;
+    entry.op.size = SIZE_B;
+    entry.op.is_unsigned = 1'b0;
+    entry.op.data = '0;
+    entry.op.amo = AMO_ADD;
+    entry.op.mispredict = 1'b0;
+    entry.lq_idx = '0;
+    entry.sq_idx = '0;
+    entry.prd = '0;
+    entry.rd_used = 1'b0;
+    entry.br_mask = '0;
+    entry.ckpt = -1;
+    entry.issued = 1'b0;
+    entry.completed = 1'b0;
+    entry.value = '0;
+    entry.exc_valid = 1'b0;
+    entry.exc_cause = EXC_INSTR_MISALIGNED;
+    entry.refetch = 1'b0;
+    entry.sc_success = 1'b0;
+    entry.ready_cycle = 0;
+    entry.flush_epoch = 0;
+    return entry;
+  endfunction
+
+  function automatic logic [ROB_IDX_W-1:0] rob_idx_of(int thread, int slot);
+    return ROB_IDX_W'(thread * ROB_SLOTS + slot);
+  endfunction
+
+  function automatic int slot_of(int thread, int offset);
+    return (rob_head[thread] + offset) % ROB_SLOTS;
+  endfunction
+
+  // Remove entries of a thread from a given offset on
+  task automatic squash(int thread, int from_offset, int restart, logic keep_resv = 1'b0);
+    for (int o = from_offset; o < rob_count[thread]; o++) begin
+      int slot;
+      slot = slot_of(thread, o);
+      if (select_pipe[1].valid && select_pipe[1].thread == thread && select_pipe[1].slot == slot) begin
+        select_pipe[1].doomed = 1'b1;
+        select_pipe[1].entry  = rob[thread][slot];
+      end
+      if (rob[thread][slot].op.kind == OP_BRANCH && rob[thread][slot].ckpt >= 0) begin
+        ckpt_busy[thread][rob[thread][slot].ckpt] = 1'b0;
+      end
+      rob[thread][slot].valid = 1'b0;
+      preg_busy[rob[thread][slot].prd] = 1'b0;
+    end
+    rob_count[thread] = from_offset;
+    next_pidx[thread] = restart;
+    if (select_pipe[0].valid && select_pipe[0].thread == thread &&
+        !rob[thread][select_pipe[0].slot].valid) begin
+      select_pipe[0].valid = 1'b0;
+    end
+    // Only a thread flush ends a reservation, and not the one an atomic retires with
+    if (from_offset == 0 && !keep_resv) begin
+      flush_epoch[thread]++;
+      arch_resv_valid[thread] = 1'b0;
+    end
+  endtask
+
+  // Retire both copies of redundant mode together, each copy trapping on its own
+  task automatic retire_pairs(ref logic [NUM_THREADS-1:0] flushed);
+    int   slot_count;
+    logic store_done;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!flushed[t] && rob_count[t] > 0) begin
+        rob_entry_t entry;
+        entry = rob[t][rob_head[t]];
+        if (entry.completed && (entry.exc_valid || (entry.refetch && !performed_pending_o[t]))) begin
+          check_retire(t, entry, 1'b0, 1'b0);
+          flush_i[t].valid = 1'b1;
+          flush_i[t].kind  = FLUSH_THREAD;
+          if (entry.refetch) refetches++;
+          squash(t, 0, entry.refetch ? entry.pidx : entry.pidx + 1);
+          flushed[t] = 1'b1;
+        end
+      end
+    end
+    slot_count = 0;
+    store_done = 1'b0;
+    while (flushed == '0 && rob_count[0] > 0 && rob_count[1] > 0 && slot_count < GROUP_WIDTH) begin
+      rob_entry_t pair[NUM_THREADS];
+      for (int t = 0; t < NUM_THREADS; t++) pair[t] = rob[t][rob_head[t]];
+      if (!pair[0].completed || !pair[1].completed || pair[0].pidx != pair[1].pidx) break;
+      if (pair[0].exc_valid || pair[0].refetch || pair[1].exc_valid || pair[1].refetch) break;
+      if (pair[0].op.kind == OP_STORE && store_done) break;
+      check_retire(1, pair[1], 1'b1, 1'b0);
+      check_retire(0, pair[0], 1'b1, 1'b1);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        rob_entry_t entry;
+        entry = pair[t];
+        retire_i[t][slot_count].valid = 1'b1;
+        retire_i[t][slot_count].rob_idx = rob_idx_of(t, rob_head[t]);
+        retire_i[t][slot_count].is_load = entry.op.kind == OP_LOAD;
+        retire_i[t][slot_count].is_store = entry.op.kind == OP_STORE;
+        retire_i[t][slot_count].lq_idx = entry.lq_idx;
+        retire_i[t][slot_count].sq_idx = entry.sq_idx;
+        retire_i[t][slot_count].fu = entry.op.kind == OP_LOAD ? FU_LOAD :
+            entry.op.kind == OP_STORE ? FU_STORE : entry.op.kind == OP_BRANCH ? FU_BRANCH : FU_AMO;
+        if (entry.op.kind == OP_STORE && t == 0 && !is_device(entry.op.addr)) begin
+          release_t expected;
+          expected.addr  = entry.op.addr;
+          expected.strb  = DMEM_STRB_W'((1 << size_bytes(entry.op.size)) - 1) << entry.op.addr[2:0];
+          expected.wdata = entry.op.data << {entry.op.addr[2:0], 3'b000};
+          release_queue[0].push_back(expected);
+        end
+        rob[t][rob_head[t]].valid = 1'b0;
+        preg_busy[entry.prd] = 1'b0;
+        rob_head[t] = (rob_head[t] + 1) % ROB_SLOTS;
+        rob_count[t]--;
+      end
+      if (pair[0].op.kind == OP_STORE) store_done = 1'b1;
+      slot_count++;
+      if (pair[0].op.kind inside {OP_AMO, OP_LR, OP_SC}) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          flush_i[t].valid = 1'b1;
+          flush_i[t].kind  = FLUSH_THREAD;
+          squash(t, 0, pair[t].pidx + 1, 1'b1);
+          flushed[t] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // Drive this cycle's inputs
+  task automatic drive_inputs();
+    int dispatch_thread;
+    int lq_need;
+    int sq_need;
+    int group;
+    logic [NUM_THREADS-1:0] flushed;
+
+    dispatch_i = '0;
+    exec_i = '0;
+    retire_i = '0;
+    flush_i = '0;
+    br_clear_i = '0;
+    flushed = '0;
+    resv_at_start = arch_resv_valid;
+    for (int t = 0; t < NUM_THREADS; t++) ckpt_recent[t] = '0;
+    dmem_req_ready_i = chance(phase.ready_pct);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      store_release_allow_i[t] = chance(phase.release_pct);
+      rob_head_i[t] = rob_idx_of(t, rob_head[t]);
+    end
+
+    // Respond: a hit at exactly its due cycle, else the oldest overdue miss
+    dmem_rsp_valid_i = 1'b0;
+    dmem_rsp_id_i = '0;
+    dmem_rsp_rdata_i = '0;
+    dmem_rsp_error_i = 1'b0;
+    begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < DMEM_IDS; i++) begin
+        if (rsp_pending[i] && rsp_hit[i] && rsp_due[i] == cycle) pick = i;
+      end
+      if (pick < 0) begin
+        for (int i = 0; i < DMEM_IDS; i++) begin
+          if (rsp_pending[i] && !rsp_hit[i] && rsp_due[i] <= cycle &&
+              (pick < 0 || rsp_due[i] < rsp_due[pick])) begin
+            pick = i;
+          end
+        end
+      end
+      if (pick >= 0) begin
+        if (rsp_store[pick] && rsp_error[pick]) store_errors_expected++;
+        dmem_rsp_valid_i = 1'b1;
+        dmem_rsp_id_i = DMEM_ID_W'(pick);
+        dmem_rsp_rdata_i = rsp_data[pick];
+        dmem_rsp_error_i = rsp_error[pick];
+      end
+    end
+
+    // Resolve one branch per thread, never while an access is performed
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int o = 0; o < rob_count[t]; o++) begin
+        int slot;
+        slot = slot_of(t, o);
+        if (!flushed[t] && rob[t][slot].op.kind == OP_BRANCH && !rob[t][slot].completed &&
+            rob[t][slot].ready_cycle <= cycle && !performed_pending_o[t]) begin
+          rob[t][slot].completed = 1'b1;
+          if (rob[t][slot].op.mispredict) begin
+            flush_i[t].valid = 1'b1;
+            flush_i[t].kind = FLUSH_BRANCH;
+            flush_i[t].ckpt_id = CKPT_ID_W'(rob[t][slot].ckpt);
+            kills++;
+            squash(t, o + 1, rob[t][slot].pidx + 1);
+            flushed[t] = 1'b1;
+          end else begin
+            br_clear_i[t].valid   = 1'b1;
+            br_clear_i[t].thread  = t[0];
+            br_clear_i[t].ckpt_id = CKPT_ID_W'(rob[t][slot].ckpt);
+          end
+          for (int y = o + 1; y < rob_count[t]; y++) begin
+            rob[t][slot_of(t, y)].br_mask[rob[t][slot].ckpt] = 1'b0;
+          end
+          ckpt_busy[t][rob[t][slot].ckpt] = 1'b0;
+          ckpt_recent[t][rob[t][slot].ckpt] = 1'b1;
+          rob[t][slot].ckpt = -1;
+          break;
+        end
+      end
+    end
+
+    // Take an interrupt now and then, never while an access is performed. It flushes
+    // the thread at its head, and the handler returns to the same instruction.
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!flushed[t] && phase.atomic_pct > 0 && !phase.redundant && rob_count[t] > 0 &&
+          !performed_pending_o[t] && chance(
+              2
+          )) begin
+        flush_i[t].valid = 1'b1;
+        flush_i[t].kind  = FLUSH_THREAD;
+        squash(t, 0, rob[t][rob_head[t]].pidx);
+        flushed[t] = 1'b1;
+        interrupts++;
+      end
+    end
+
+    // Retire in order, trap or refetch at the head
+    if (phase.redundant) retire_pairs(flushed);
+    for (int t = 0; t < NUM_THREADS && !phase.redundant; t++) begin
+      int   slot_count;
+      logic store_done;
+      slot_count = 0;
+      store_done = 1'b0;
+      while (!flushed[t] && rob_count[t] > 0 && slot_count < GROUP_WIDTH) begin
+        rob_entry_t entry;
+        entry = rob[t][rob_head[t]];
+        if (!entry.completed) break;
+        if (entry.op.kind == OP_STORE && store_done) break;
+        // A performed access that faults traps at once, and nothing else flushes its thread
+        if (entry.exc_valid || (entry.refetch && !performed_pending_o[t])) begin
+          check_retire(t, entry, 1'b0);
+          flush_i[t].valid = 1'b1;
+          flush_i[t].kind  = FLUSH_THREAD;
+          if (entry.refetch) refetches++;
+          squash(t, 0, entry.refetch ? entry.pidx : entry.pidx + 1);
+          flushed[t] = 1'b1;
+          break;
+        end
+        if (entry.exc_valid || entry.refetch) break;
+        check_retire(t, entry, 1'b1);
+        retire_i[t][slot_count].valid = 1'b1;
+        retire_i[t][slot_count].rob_idx = rob_idx_of(t, rob_head[t]);
+        retire_i[t][slot_count].is_load = entry.op.kind == OP_LOAD;
+        retire_i[t][slot_count].is_store = entry.op.kind == OP_STORE;
+        retire_i[t][slot_count].lq_idx = entry.lq_idx;
+        retire_i[t][slot_count].sq_idx = entry.sq_idx;
+        retire_i[t][slot_count].fu = entry.op.kind == OP_LOAD ? FU_LOAD :
+            entry.op.kind == OP_STORE ? FU_STORE : entry.op.kind == OP_BRANCH ? FU_BRANCH : FU_AMO;
+        if (entry.op.kind == OP_STORE) begin
+          store_done = 1'b1;
+          if (!is_device(entry.op.addr) && (cfg_i != CFG_REDUNDANT || t == 0)) begin
+            release_t expected;
+            expected.addr = entry.op.addr;
+            expected.strb = DMEM_STRB_W'((1 << size_bytes(entry.op.size)) - 1) <<
+                entry.op.addr[2:0];
+            expected.wdata = entry.op.data << {entry.op.addr[2:0], 3'b000};
+            release_queue[t].push_back(expected);
+          end
+        end
+        rob[t][rob_head[t]].valid = 1'b0;
+        preg_busy[entry.prd] = 1'b0;
+        rob_head[t] = (rob_head[t] + 1) % ROB_SLOTS;
+        rob_count[t]--;
+        slot_count++;
+
+        // An atomic retires with a thread flush that refetches the next instruction
+        if (entry.op.kind inside {OP_AMO, OP_LR, OP_SC}) begin
+          flush_i[t].valid = 1'b1;
+          flush_i[t].kind  = FLUSH_THREAD;
+          squash(t, 0, entry.pidx + 1, 1'b1);
+          flushed[t] = 1'b1;
+          break;
+        end
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flushed_now[t] = flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH;
+    end
+
+    // A flush empties the front end of its thread, so its next group comes three cycles later
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (flushed[t]) dispatch_gap[t] = 3;
+      else if (dispatch_gap[t] > 0) dispatch_gap[t]--;
+    end
+
+    // Issue the micro-op selected two cycles ago
+    if (select_pipe[1].valid) begin
+      int t;
+      int s;
+      rob_entry_t entry;
+      logic [31:0] imm;
+      t = select_pipe[1].thread;
+      s = select_pipe[1].slot;
+      entry = select_pipe[1].doomed ? select_pipe[1].entry : rob[t][s];
+      imm = 32'($signed(rand_range(-64, 64)));
+      exec_i.valid = 1'b1;
+      exec_i.payload.thread = t[0];
+      exec_i.payload.rob_idx = rob_idx_of(t, s);
+      exec_i.payload.fu = entry.op.kind == OP_LOAD ? FU_LOAD :
+          entry.op.kind == OP_STORE ? FU_STORE : FU_AMO;
+      exec_i.payload.op = entry.op.amo;
+      exec_i.payload.prd = entry.prd;
+      exec_i.payload.rd_used = entry.rd_used;
+      exec_i.payload.imm = imm;
+      exec_i.payload.pc = 64'h1000 + XLEN'(entry.pidx * 4);
+      exec_i.payload.br_mask = entry.br_mask;
+      exec_i.payload.lq_idx = entry.lq_idx;
+      exec_i.payload.sq_idx = entry.sq_idx;
+      exec_i.payload.mem_size = entry.op.size;
+      exec_i.payload.mem_unsigned = entry.op.is_unsigned;
+      exec_i.payload.head_only = entry.op.kind inside {OP_AMO, OP_LR, OP_SC};
+      exec_i.src1 = entry.op.addr - {{32{imm[31]}}, imm};
+      exec_i.src2 = entry.op.data;
+      if (trace_dword != 0 && entry.op.addr[XLEN-1:3] == trace_dword[XLEN-1:3])
+        $display(
+            "TRACE %0d exec t%0d pidx %0d rob %0d kind %0d addr %h doomed %0d",
+            cycle,
+            t,
+            entry.pidx,
+            rob_idx_of(
+                t, s
+            ),
+            entry.op.kind,
+            entry.op.addr,
+            select_pipe[1].doomed
+        );
+      // A micro-op removed in this cycle still reaches execute, and the unit must drop it
+      if (!select_pipe[1].doomed) begin
+        // An SC decides against the reservation as it stood when it entered execute
+        rob[t][s].sc_success = resv_at_start[t] &&
+            arch_resv_addr[t][XLEN-1:3] == entry.op.addr[XLEN-1:3];
+        rob[t][s].issued = 1'b1;
+        rob[t][s].flush_epoch = flush_epoch[t];
+      end
+    end
+
+    // Dispatch a group of one thread
+    dispatch_thread = int'($urandom % NUM_THREADS);
+    if (phase.parked) dispatch_thread = 0;
+    lq_need = 0;
+    sq_need = 0;
+    group   = 0;
+    if (!flushed[dispatch_thread] && dispatch_gap[dispatch_thread] == 0) begin
+      int t;
+      t = dispatch_thread;
+      while (group < GROUP_WIDTH && rob_count[t] < ROB_SLOTS - 1 &&
+             (dispatch_enable || next_pidx[t] < drain_pidx)) begin
+        op_t op;
+        int  slot;
+        int  free_ckpt;
+        op = program_op(t, next_pidx[t]);
+        if (op.kind == OP_STORE && sq_need >= int'(sq_free_o[t])) break;
+        if (op.kind inside {OP_LOAD, OP_AMO, OP_LR, OP_SC} && lq_need >= int'(lq_free_o[t])) break;
+        free_ckpt = -1;
+        if (op.kind == OP_BRANCH) begin
+          // A checkpoint released in this cycle is reused from the next one on
+          for (int c = NUM_CKPTS - 1; c >= 0; c--) begin
+            if (!ckpt_busy[t][c] && !ckpt_recent[t][c]) free_ckpt = c;
+          end
+          if (free_ckpt < 0) break;
+        end
+        slot = slot_of(t, rob_count[t]);
+        rob[t][slot] = empty_entry();
+        rob[t][slot].valid = 1'b1;
+        rob[t][slot].pidx = next_pidx[t];
+        rob[t][slot].op = op;
+        rob[t][slot].ckpt = -1;
+        rob[t][slot].ready_cycle = cycle + longint'(rand_range(1, 10));
+        rob[t][slot].br_mask = '0;
+        for (int c = 0; c < NUM_CKPTS; c++) rob[t][slot].br_mask[c] = ckpt_busy[t][c];
+        rob[t][slot].rd_used = op.kind != OP_STORE && op.kind != OP_BRANCH && chance(95);
+        while (preg_busy[preg_next]) preg_next = (preg_next + 1) % NUM_PREGS;
+        rob[t][slot].prd = PREG_W'(preg_next);
+        preg_written[preg_next] = 1'b0;
+        preg_busy[preg_next] = 1'b1;
+        preg_next = (preg_next + 1) % NUM_PREGS;
+        if (op.kind == OP_BRANCH) begin
+          ckpt_busy[t][free_ckpt] = 1'b1;
+          rob[t][slot].ckpt = free_ckpt;
+        end
+        if (op.kind != OP_BRANCH) begin
+          dispatch_i[group].valid = 1'b1;
+          dispatch_i[group].thread = t[0];
+          dispatch_i[group].rob_idx = rob_idx_of(t, slot);
+          dispatch_i[group].is_load = op.kind == OP_LOAD;
+          dispatch_i[group].is_store = op.kind == OP_STORE;
+          dispatch_i[group].is_amo = op.kind inside {OP_AMO, OP_LR, OP_SC};
+          dispatch_i[group].mem_size = op.size;
+          dispatch_i[group].br_mask = rob[t][slot].br_mask;
+          if (op.kind == OP_STORE) begin
+            dispatch_i[group].sq_idx = sq_alloc_idx_o[t][sq_need];
+            rob[t][slot].sq_idx = sq_alloc_idx_o[t][sq_need];
+            sq_need++;
+          end else begin
+            dispatch_i[group].lq_idx = lq_alloc_idx_o[t][lq_need];
+            rob[t][slot].lq_idx = lq_alloc_idx_o[t][lq_need];
+            lq_need++;
+          end
+        end
+        rob_count[t]++;
+        next_pidx[t]++;
+        group++;
+      end
+    end
+
+    // Select a ready micro-op for the load/store port
+    select_pipe[1] = select_pipe[0];
+    select_pipe[0] = '{default: '0};
+    if (ready_o) begin
+      int candidates[$];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int o = 0; o < rob_count[t]; o++) begin
+          int slot;
+          rob_entry_t entry;
+          slot  = slot_of(t, o);
+          entry = rob[t][slot];
+          if (entry.op.kind == OP_BRANCH || entry.issued || entry.ready_cycle > cycle) continue;
+          if (select_pipe[1].valid && select_pipe[1].thread == t && select_pipe[1].slot == slot)
+            continue;
+          if (entry.op.kind inside {OP_AMO, OP_LR, OP_SC} && (rob_idx_of(
+                  t, slot
+              ) != rob_head_i[t] || !sq_drained_o[t])) begin
+            continue;
+          end
+          candidates.push_back(t * ROB_SLOTS + slot);
+        end
+      end
+      if (candidates.size() > 0) begin
+        int pick;
+        pick = candidates[$urandom%candidates.size()];
+        select_pipe[0].valid = 1'b1;
+        select_pipe[0].thread = pick / ROB_SLOTS;
+        select_pipe[0].slot = pick % ROB_SLOTS;
+        rob[pick/ROB_SLOTS][pick%ROB_SLOTS].issued = 1'b1;
+      end
+    end
+  endtask
+
+  // Compare a retiring or trapping entry with the reference
+  task automatic check_retire(int thread, rob_entry_t entry, logic retiring, logic update = 1'b1);
+    logic expect_exc;
+    exc_cause_e expect_cause;
+    op_t op;
+    op = entry.op;
+    if (trace_dword != 0 && op.addr[XLEN-1:3] == trace_dword[XLEN-1:3])
+      $display(
+          "TRACE %0d retire t%0d pidx %0d rob %0d kind %0d addr %h value %h retiring %0d refetch %0d exec %0d",
+          cycle,
+          thread,
+          entry.pidx,
+          rob_idx_of(
+              thread, rob_head[thread]
+          ),
+          op.kind,
+          op.addr,
+          entry.value,
+          retiring,
+          entry.refetch,
+          entry.flush_epoch
+      );
+    expect_exc   = 1'b0;
+    expect_cause = EXC_LOAD_ACCESS;
+    if (op.kind == OP_BRANCH) return;
+    if (is_misaligned(op.addr, op.size)) begin
+      expect_exc   = 1'b1;
+      expect_cause = op.kind inside {OP_LOAD, OP_LR} ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
+    end else if (is_error(op.addr) && op.kind != OP_STORE) begin
+      expect_exc   = 1'b1;
+      expect_cause = op.kind inside {OP_LOAD, OP_LR} ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+    end
+    if (entry.refetch && !retiring) return;
+    check(entry.exc_valid == expect_exc, $sformatf(
+          "t%0d pidx %0d kind %0d addr %h exception %0d expected %0d",
+          thread,
+          entry.pidx,
+          op.kind,
+          op.addr,
+          entry.exc_valid,
+          expect_exc
+          ));
+    if (expect_exc) begin
+      exceptions_seen++;
+      check(entry.exc_cause == expect_cause && entry.value == op.addr, $sformatf(
+            "t%0d pidx %0d cause %0d mtval %h", thread, entry.pidx, entry.exc_cause, entry.value));
+      return;
+    end
+    case (op.kind)
+      OP_LOAD: begin
+        logic [XLEN-1:0] expected;
+        if (is_device(op.addr)) begin
+          expected = arch_device_count.exists(op.addr) ? arch_device_count[op.addr] : '0;
+          if (update) arch_device_count[op.addr] = expected + 1;
+        end else begin
+          expected = extend(arch_read(op.addr, op.size), op.size, op.is_unsigned);
+        end
+        check(entry.value == expected, $sformatf(
+              "t%0d pidx %0d load %h size %0d got %h expected %h",
+              thread,
+              entry.pidx,
+              op.addr,
+              op.size,
+              entry.value,
+              expected
+              ));
+        if (entry.rd_used) begin
+          check(preg_written[entry.prd] && preg_value[entry.prd] == entry.value, $sformatf(
+                "t%0d pidx %0d register p%0d not written", thread, entry.pidx, entry.prd));
+        end
+        retired_loads++;
+      end
+      OP_STORE: begin
+        check(store_view_o[thread].valid && store_view_o[thread].rob_idx == rob_idx_of(
+              thread, rob_head[thread]
+              ) && store_view_o[thread].addr == op.addr && store_view_o[thread].size == op.size &&
+                  store_view_o[thread].data == extend(
+              op.data, op.size, 1'b1), $sformatf(
+              "t%0d pidx %0d store view: valid %0d rob %0d/%0d addr %h/%h data %h/%h",
+              thread,
+              entry.pidx,
+              store_view_o[thread].valid,
+              store_view_o[thread].rob_idx,
+              rob_idx_of(
+                  thread, rob_head[thread]
+              ),
+              store_view_o[thread].addr,
+              op.addr,
+              store_view_o[thread].data,
+              extend(
+                  op.data, op.size, 1'b1
+              )
+              ));
+        if (!update) begin
+          // The copy in thread 1 changes no state of its own
+        end else if (is_device(op.addr)) begin
+          arch_device_writes++;
+        end else if (!is_error(op.addr)) begin
+          arch_write(op.addr, op.size, op.data);
+          for (int o = 0; o < NUM_THREADS; o++) begin
+            if (o != thread && arch_resv_addr[o][XLEN-1:3] == op.addr[XLEN-1:3]) begin
+              arch_resv_valid[o] = 1'b0;
+            end
+          end
+        end
+        retired_stores++;
+      end
+      OP_AMO: begin
+        logic [XLEN-1:0] old_value;
+        old_value = arch_read(op.addr, op.size);
+        check(entry.value == extend(old_value, op.size, 1'b0), $sformatf(
+              "t%0d pidx %0d amo got %h expected %h",
+              thread,
+              entry.pidx,
+              entry.value,
+              extend(
+                  old_value, op.size, 1'b0
+              )
+              ));
+        if (update) arch_write(op.addr, op.size, amo_result(op.amo, old_value, op.data, op.size));
+        retired_atomics++;
+      end
+      OP_LR: begin
+        logic [XLEN-1:0] expected;
+        expected = extend(arch_read(op.addr, op.size), op.size, 1'b0);
+        check(entry.value == expected, $sformatf(
+              "t%0d pidx %0d lr got %h expected %h", thread, entry.pidx, entry.value, expected));
+        arch_resv_valid[thread] = lr_epoch[thread] == flush_epoch[thread];
+        arch_resv_addr[thread]  = op.addr;
+        retired_atomics++;
+      end
+      OP_SC: begin
+        logic success;
+        success = entry.sc_success;
+        check(entry.value == (success ? '0 : XLEN'(1)), $sformatf(
+              "t%0d pidx %0d sc got %0d expected %0d", thread, entry.pidx, entry.value, !success));
+        if (success && update) arch_write(op.addr, op.size, op.data);
+        arch_resv_valid[thread] = 1'b0;
+        retired_atomics++;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Take the unit's outputs of this cycle
+  task automatic sample_outputs();
+    int outstanding;
+
+    // Requests
+    if (!rst_ni) check(!dmem_req_valid_o, "request valid in reset");
+    if (trace_dword != 0 && dmem_req_valid_o && dmem_req_ready_i && dmem_req_addr_o[XLEN-1:3] == trace_dword[XLEN-1:3])
+      $display(
+          "TRACE %0d req op %0d hart %0d addr %h strb %b wdata %h id %0d",
+          cycle,
+          dmem_req_op_o,
+          dmem_req_hart_o,
+          dmem_req_addr_o,
+          dmem_req_strb_o,
+          dmem_req_wdata_o,
+          dmem_req_id_o
+      );
+    if (trace_dword != 0 && (flush_i[0].valid || flush_i[1].valid)) begin
+      $display("TRACE %0d flush %b kinds %0d %0d", cycle, {flush_i[1].valid, flush_i[0].valid},
+               flush_i[0].kind, flush_i[1].kind);
+    end
+    if (trace_dword != 0 && refetch_o.valid)
+      $display("TRACE %0d refetch t%0d rob %0d", cycle, refetch_o.thread, refetch_o.rob_idx);
+    if (dmem_req_valid_o && dmem_req_ready_i) begin
+      int id;
+      logic [XLEN-1:0] dword;
+      logic [XLEN-1:0] lane;
+      id = int'(dmem_req_id_o);
+      check(!rsp_pending[id], $sformatf("id %0d reused while outstanding", id));
+      dword = {dmem_req_addr_o[XLEN-1:3], 3'b000};
+      lane  = '0;
+      for (int b = 0; b < 8; b++) lane[8*b+:8] = mem_byte(dword + XLEN'(b));
+      rsp_pending[id] = 1'b1;
+      rsp_store[id] = 1'b0;
+      rsp_hit[id] = !chance(phase.miss_pct) || dmem_req_device_o;
+      rsp_due[id] = cycle + DMEM_HIT_LATENCY + (rsp_hit[id] ? 0 : rand_range(3, 30));
+      rsp_error[id] = is_error(dmem_req_addr_o);
+      rsp_data[id] = lane;
+      check(dmem_req_device_o == is_device(dmem_req_addr_o), "device attribute");
+      if (dmem_req_device_o) begin
+        if (dmem_req_op_o == DOP_LOAD) begin
+          logic [XLEN-1:0] count;
+          count = device_count.exists(dmem_req_addr_o) ? device_count[dmem_req_addr_o] : '0;
+          rsp_data[id] = count;
+          device_count[dmem_req_addr_o] = count + 1;
+        end else if (dmem_req_op_o == DOP_STORE) begin
+          device_writes++;
+        end else begin
+          fail("atomic to the device region");
+        end
+        check(
+            rob_count[dmem_req_hart_o] > 0 &&
+              rob[dmem_req_hart_o][rob_head[dmem_req_hart_o]].op.addr == dmem_req_addr_o,
+            "device access not at the head");
+      end else if (!rsp_error[id]) begin
+        logic success;
+        case (dmem_req_op_o)
+          DOP_STORE, DOP_SC, DOP_AMO: begin
+            success = 1'b1;
+            if (dmem_req_op_o == DOP_SC) begin
+              success = mem_resv_valid[dmem_req_hart_o] &&
+                  mem_resv_dword[dmem_req_hart_o] == dmem_req_addr_o[XLEN-1:3];
+              // A pair SC of redundant mode takes the outcome of the memory for both copies
+              if (cfg_i == CFG_REDUNDANT) begin
+                for (int t = 0; t < NUM_THREADS; t++) begin
+                  if (rob_count[t] > 0 && rob[t][rob_head[t]].op.kind == OP_SC) begin
+                    rob[t][rob_head[t]].sc_success = success;
+                  end
+                end
+              end
+              rsp_data[id] = success ? '0 : XLEN'(1);
+              mem_resv_valid[dmem_req_hart_o] = 1'b0;
+            end
+            if (dmem_req_op_o == DOP_AMO) begin
+              logic [XLEN-1:0] old_value;
+              logic [XLEN-1:0] shifted;
+              old_value = lane >> {dmem_req_addr_o[2:0], 3'b000};
+              shifted = amo_result(
+                  dmem_req_amo_o,
+                  old_value,
+                  dmem_req_wdata_o >> {dmem_req_addr_o[2:0], 3'b000},
+                  dmem_req_size_o
+              ) << {dmem_req_addr_o[2:0], 3'b000};
+              for (int b = 0; b < 8; b++) begin
+                if (dmem_req_strb_o[b]) mem[dword+XLEN'(b)] = shifted[8*b+:8];
+              end
+            end else if (success) begin
+              for (int b = 0; b < 8; b++) begin
+                if (dmem_req_strb_o[b]) mem[dword+XLEN'(b)] = dmem_req_wdata_o[8*b+:8];
+              end
+            end
+            for (int h = 0; h < NUM_THREADS; h++) begin
+              if (h != int'(dmem_req_hart_o) && mem_resv_dword[h] == dmem_req_addr_o[XLEN-1:3]) begin
+                mem_resv_valid[h] = 1'b0;
+              end
+            end
+          end
+          DOP_LR: begin
+            // A flush in the cycle of the request clears the reservation at once
+            for (int t = 0; t < NUM_THREADS; t++) begin
+              if (t == int'(dmem_req_hart_o) || cfg_i == CFG_REDUNDANT) begin
+                lr_epoch[t] = flushed_now[t] ? -1 : flush_epoch[t];
+              end
+            end
+            mem_resv_valid[dmem_req_hart_o] = 1'b1;
+            mem_resv_dword[dmem_req_hart_o] = dmem_req_addr_o[XLEN-1:3];
+          end
+          default: ;
+        endcase
+      end
+      if (dmem_req_op_o == DOP_STORE && !dmem_req_device_o) begin
+        rsp_store[id] = 1'b1;
+        if (release_queue[dmem_req_hart_o].size() == 0) begin
+          fail("store released that never retired");
+        end else begin
+          release_t expected;
+          expected = release_queue[dmem_req_hart_o].pop_front();
+          check(
+              expected.addr == dmem_req_addr_o && expected.strb == dmem_req_strb_o &&
+                (expected.wdata & strb_bits(
+              expected.strb)) == (dmem_req_wdata_o & strb_bits(expected.strb)), $sformatf(
+              "store release out of order: %h expected %h", dmem_req_addr_o, expected.addr));
+        end
+      end
+    end
+    outstanding = $countones(rsp_pending);
+    if (outstanding > max_outstanding) max_outstanding = outstanding;
+
+    // Response leaves
+    if (dmem_rsp_valid_i) rsp_pending[dmem_rsp_id_i] = 1'b0;
+
+    // Wakeups, confirms and register writes
+    if (wakeup_o.valid && wakeup_o.speculative) spec_preg_at[cycle] = wakeup_o.preg;
+    if (wakeup_o.valid && !wakeup_o.speculative) nonspec_preg_at[cycle] = wakeup_o.preg;
+    if (load_confirm_o.valid && load_confirm_o.hit) hit_preg_at[cycle] = load_confirm_o.preg;
+    if (load_confirm_o.valid) begin
+      check(spec_preg_at.exists(cycle - 2) && spec_preg_at[cycle-2] == load_confirm_o.preg,
+            "confirm without a speculative wakeup two cycles before");
+    end
+    if (wb_o.valid) begin
+      logic announced;
+      announced = (hit_preg_at.exists(cycle - 1) && hit_preg_at[cycle-1] == wb_o.prd) ||
+          (nonspec_preg_at.exists(cycle - 1) && nonspec_preg_at[cycle-1] == wb_o.prd);
+      check(announced, $sformatf("write of p%0d without a wakeup the cycle before", wb_o.prd));
+      preg_value[wb_o.prd]   = wb_o.value;
+      preg_written[wb_o.prd] = 1'b1;
+    end
+
+    // Completions
+    for (int port = 0; port < 2; port++) begin
+      if (complete_o[port].valid) begin
+        int t;
+        int s;
+        t = int'(complete_o[port].thread);
+        s = int'(complete_o[port].rob_idx) - t * ROB_SLOTS;
+        if (s < 0 || s >= ROB_SLOTS || !rob[t][s].valid || !rob[t][s].issued ||
+            rob[t][s].completed) begin
+          fail($sformatf(
+               "completion of t%0d rob %0d that is not in flight", t, complete_o[port].rob_idx));
+        end else begin
+          rob[t][s].completed = 1'b1;
+          rob[t][s].value = complete_o[port].value;
+          rob[t][s].exc_valid = complete_o[port].exc_valid;
+          rob[t][s].exc_cause = complete_o[port].exc_cause;
+        end
+      end
+    end
+
+    // Refetch marks
+    if (refetch_o.valid) begin
+      int t;
+      int s;
+      t = int'(refetch_o.thread);
+      s = int'(refetch_o.rob_idx) - t * ROB_SLOTS;
+      if (s >= 0 && s < ROB_SLOTS && rob[t][s].valid) rob[t][s].refetch = 1'b1;
+      else fail("refetch mark of an entry that is not in flight");
+    end
+
+    // Store errors
+    if (err_o.valid) begin
+      check(err_o.kind == ERR_STORE_RESPONSE && is_error(store_err_addr_o), "error report");
+      store_errors_seen++;
+    end
+  endtask
+
+  function automatic logic [XLEN-1:0] strb_bits(logic [DMEM_STRB_W-1:0] strb);
+    logic [XLEN-1:0] bits;
+    for (int b = 0; b < 8; b++) bits[8*b+:8] = {8{strb[b]}};
+    return bits;
+  endfunction
+
+
+  // Reset every model
+  task automatic reset_models(logic keep_memory);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      prog[t].delete();
+      next_pidx[t] = 0;
+      rob_head[t]  = 0;
+      rob_count[t] = 0;
+      ckpt_busy[t] = '0;
+      release_queue[t].delete();
+      for (int s = 0; s < ROB_SLOTS; s++) rob[t][s] = empty_entry();
+      flush_epoch[t]  = 0;
+      dispatch_gap[t] = 0;
+    end
+    arch_resv_valid = '0;
+    arch_resv_addr = '0;
+    preg_busy = '0;
+    mem_resv_valid = '0;
+    rsp_pending = '0;
+    select_pipe[0] = '{default: '0};
+    select_pipe[1] = '{default: '0};
+    arch_mem.delete();
+    foreach (mem[a]) arch_mem[a] = mem[a];
+    arch_device_count.delete();
+    foreach (device_count[a]) arch_device_count[a] = device_count[a];
+    arch_device_writes = device_writes;
+    if (!keep_memory) begin
+      mem.delete();
+      device_count.delete();
+    end
+  endtask
+
+  // Show what is stuck
+  task automatic dump_state();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      $display("  thread %0d: rob count %0d idle %0d drained %0d", t, rob_count[t], idle_o[t],
+               sq_drained_o[t]);
+      for (int o = 0; o < rob_count[t] && o < 4; o++) begin
+        rob_entry_t entry;
+        entry = rob[t][slot_of(t, o)];
+        $display("    rob %0d kind %0d addr %h issued %0d completed %0d lq %0d sq %0d", o,
+                 entry.op.kind, entry.op.addr, entry.issued, entry.completed, entry.lq_idx,
+                 entry.sq_idx);
+      end
+    end
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      if (dut.lq_entry[e].valid) begin
+        $display("  lq %0d state %0d rob %0d older %h wait %h %h", e, dut.lq_entry[e].state,
+                 dut.lq_entry[e].rob_idx, dut.lq_entry[e].older, dut.lq_entry[e].wait_free,
+                 dut.lq_entry[e].wait_addr);
+      end
+    end
+    for (int s = 0; s < SQ_ENTRIES; s++) begin
+      if (dut.sq_entry[s].valid) begin
+        $display("  sq %0d rob %0d committed %0d addr %h", s, dut.sq_entry[s].rob_idx,
+                 dut.sq_entry[s].committed, dut.sq_entry[s].addr);
+      end
+    end
+    $display("  pending responses %b", rsp_pending);
+  endtask
+
+  function automatic config_e phase_config(phase_t p);
+    if (p.redundant) return CFG_REDUNDANT;
+    return p.parked ? CFG_SPLIT_PARKED : CFG_SPLIT_BOTH;
+  endfunction
+
+  // Run one phase
+  task automatic run_phase(phase_t p);
+    int errors_before;
+    int loads_before;
+    int stores_before;
+    int atomics_before;
+    int drain_wait;
+    int idle_cycles;
+    int forwarded_before;
+    int partial_before;
+    int predicted_before;
+    int refetches_before;
+    int exceptions_before;
+    forwarded_before = forwarded_seen;
+    partial_before = partial_holds;
+    predicted_before = predicted_holds;
+    refetches_before = refetches;
+    exceptions_before = exceptions_seen;
+    errors_before = errors;
+    loads_before = retired_loads;
+    stores_before = retired_stores;
+    atomics_before = retired_atomics;
+    phase = p;
+    if (cfg_i != phase_config(p)) arch_resv_valid = '0;
+    cfg_i = phase_config(p);
+    // Drop operations made for an earlier phase and never retired
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      while (prog[t].size() > next_pidx[t]) void'(prog[t].pop_back());
+    end
+    if (p.redundant) next_pidx[1] = next_pidx[0];
+    store_errors_expected = 0;
+    store_errors_seen = 0;
+    max_outstanding = 0;
+    timing_checked = 0;
+    $display("[%0d] phase %s: start", cycle, p.name);
+    for (int c = 0; c < p.cycles; c++) begin
+      if (p.reset_midway && c == p.cycles / 2) begin
+        @(negedge clk_i);
+        // Take the error report of the last cycle before reset clears it
+        if (err_o.valid) store_errors_seen++;
+        rst_ni = 1'b0;
+        dmem_rsp_valid_i = 1'b0;
+        dispatch_i = '0;
+        exec_i = '0;
+        retire_i = '0;
+        flush_i = '0;
+        br_clear_i = '0;
+        #1;
+        check(!dmem_req_valid_o, "request valid in reset");
+        reset_models(1'b1);
+        repeat (3) @(negedge clk_i);
+        rst_ni = 1'b1;
+        $display("[%0d] phase %s: reset in mid-traffic", cycle, p.name);
+      end
+      step(1'b1);
+    end
+
+    // Stop dispatch and let everything drain. Refetched micro-ops up to the last
+    // one dispatched may come again, so that both copies of redundant mode can pair.
+    drain_pidx  = next_pidx[0] > next_pidx[1] ? next_pidx[0] : next_pidx[1];
+    drain_wait  = 0;
+    idle_cycles = 0;
+    while (drain_wait < 3000 && idle_cycles < 4) begin
+      step(1'b0);
+      drain_wait++;
+      if (rob_count[0] == 0 && rob_count[1] == 0 && &idle_o && rsp_pending == '0) idle_cycles++;
+      else idle_cycles = 0;
+    end
+    check(rob_count[0] == 0 && rob_count[1] == 0 && &idle_o, "unit did not drain");
+    if (rob_count[0] != 0 || rob_count[1] != 0 || !(&idle_o)) dump_state();
+    check(store_errors_seen == store_errors_expected, $sformatf(
+          "store errors %0d reported, %0d expected", store_errors_seen, store_errors_expected));
+    check(device_writes == arch_device_writes, $sformatf(
+          "device writes %0d, %0d retired", device_writes, arch_device_writes));
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      check(release_queue[t].size() == 0, "store not released");
+    end
+    foreach (arch_mem[a]) check(mem_byte(a) == arch_mem[a], $sformatf("memory at %h", a));
+    if (p.check_timing) check(timing_checked > 0, "no load reached the hit timing");
+    if (p.need_forwarding) begin
+      check(forwarded_seen > forwarded_before, "no load was forwarded");
+      check(partial_holds > partial_before, "no load was held on a partial overlap");
+      check(predicted_holds > predicted_before, "no load was held by the load-wait predictor");
+      check(refetches > refetches_before, "no ordering violation was marked");
+    end
+    if (p.need_exceptions) check(exceptions_seen > exceptions_before, "no exception was taken");
+    if (p.atomic_pct > 0) check(retired_atomics > atomics_before, "no atomic retired");
+    if (p.miss_pct >= 40)
+      check(max_outstanding == DMEM_IDS, "the port never had every id outstanding");
+    if (errors == errors_before) tests_passed++;
+    else tests_failed++;
+    $display("[%0d] phase %s: %s, %0d loads, %0d stores, %0d atomics retired", cycle, p.name,
+             errors == errors_before ? "pass" : "FAIL", retired_loads - loads_before,
+             retired_stores - stores_before, retired_atomics - atomics_before);
+    $display(
+        "[%0d] phase %s: %0d forwarded, %0d partial holds, %0d predicted holds, %0d refetches, %0d exceptions, %0d outstanding at most, %0d timed loads",
+        cycle, p.name, forwarded_seen - forwarded_before, partial_holds - partial_before,
+        predicted_holds - predicted_before, refetches - refetches_before,
+        exceptions_seen - exceptions_before, max_outstanding, timing_checked);
+  endtask
+
+  // Exact load-to-use timing of a pipeline load that hits
+  logic [PREG_W-1:0] timed_preg[longint];
+  task automatic check_hit_timing();
+    if (exec_i.valid && exec_i.payload.fu == FU_LOAD && dmem_req_valid_o && dmem_req_ready_i &&
+        dmem_req_op_o == DOP_LOAD && exec_i.payload.rd_used && !dmem_req_device_o) begin
+      timed_preg[cycle] = exec_i.payload.prd;
+    end
+    if (flush_i[0].valid || flush_i[1].valid) last_flush_cycle = cycle;
+    if (timed_preg.exists(cycle - 1) && phase.check_timing && last_flush_cycle < cycle - 1) begin
+      check(wakeup_o.valid && wakeup_o.speculative && wakeup_o.preg == timed_preg[cycle-1],
+            "no speculative wakeup one cycle after the request");
+    end
+    if (timed_preg.exists(cycle - 4) && phase.check_timing && last_flush_cycle < cycle - 4) begin
+      check(wb_o.valid && wb_o.prd == timed_preg[cycle-4] && complete_o[0].valid,
+            "no register write four cycles after the request");
+      timing_checked++;
+    end
+  endtask
+
+  // Count the cases a phase must reach; the values are never used as expected results
+  task automatic count_coverage();
+    if (dut.token_l3.valid && dut.token_l3.search && dut.l3_forward_q && !dut.l3_hold_q) begin
+      forwarded_seen++;
+    end
+    if (dut.l2_hold && dut.fwd_partial) partial_holds++;
+    if (dut.l2_hold && !dut.fwd_partial) predicted_holds++;
+    if (load_confirm_o.valid && !load_confirm_o.hit) cancels++;
+  endtask
+
+  task automatic step(logic dispatching);
+    @(negedge clk_i);
+    dispatch_enable = dispatching;
+    drive_inputs();
+    #1;
+    sample_outputs();
+    check_hit_timing();
+    count_coverage();
+    cycle++;
+  endtask
+
+  initial begin
+    phase_t p;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TRACE=%h", trace_dword)) trace_dword = '0;
+    void'($urandom(seed));
+    $display("tb_lsu: seed %0d", seed);
+    cycle = 0;
+    last_flush_cycle = -1;
+    last_lr_addr = '0;
+    dispatch_enable = 1'b0;
+    preg_next = 1;
+    device_writes = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    dev_base_i = DEVICE_BASE;
+    dev_mask_i = DEVICE_MASK;
+    cfg_i = CFG_SPLIT_BOTH;
+    dispatch_i = '0;
+    exec_i = '0;
+    retire_i = '0;
+    flush_i = '0;
+    br_clear_i = '0;
+    store_release_allow_i = '1;
+    dmem_req_ready_i = 1'b1;
+    dmem_rsp_valid_i = 1'b0;
+    dmem_rsp_id_i = '0;
+    dmem_rsp_rdata_i = '0;
+    dmem_rsp_error_i = 1'b0;
+    phase = '{name: "reset", default: 0};
+    reset_models(1'b0);
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    p = '{
+        name: "hit timing",
+        cycles: 400,
+        miss_pct: 0,
+        ready_pct: 100,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 0,
+        atomic_pct: 0,
+        misaligned_pct: 0,
+        store_pct: 0,
+        release_pct: 100,
+        check_timing: 1,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "forwarding",
+        cycles: 2000,
+        miss_pct: 0,
+        ready_pct: 100,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 0,
+        atomic_pct: 0,
+        misaligned_pct: 0,
+        store_pct: 45,
+        release_pct: 30,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 1,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "misses out of order",
+        cycles: 3000,
+        miss_pct: 40,
+        ready_pct: 80,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 0,
+        atomic_pct: 0,
+        misaligned_pct: 0,
+        store_pct: 30,
+        release_pct: 80,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "flushes",
+        cycles: 3000,
+        miss_pct: 20,
+        ready_pct: 70,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 40,
+        atomic_pct: 0,
+        misaligned_pct: 0,
+        store_pct: 35,
+        release_pct: 60,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "backpressure",
+        cycles: 3000,
+        miss_pct: 10,
+        ready_pct: 30,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 10,
+        atomic_pct: 0,
+        misaligned_pct: 0,
+        store_pct: 40,
+        release_pct: 50,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "atomics",
+        cycles: 3000,
+        miss_pct: 20,
+        ready_pct: 70,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 10,
+        atomic_pct: 20,
+        misaligned_pct: 0,
+        store_pct: 30,
+        release_pct: 70,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "device and errors",
+        cycles: 3000,
+        miss_pct: 20,
+        ready_pct: 70,
+        error_pct: 5,
+        device_pct: 8,
+        mispredict_pct: 10,
+        atomic_pct: 5,
+        misaligned_pct: 4,
+        store_pct: 30,
+        release_pct: 70,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 1,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "parked thread",
+        cycles: 2000,
+        miss_pct: 10,
+        ready_pct: 80,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 10,
+        atomic_pct: 5,
+        misaligned_pct: 0,
+        store_pct: 35,
+        release_pct: 80,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 1,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+    p = '{
+        name: "redundant stores",
+        cycles: 3000,
+        miss_pct: 15,
+        ready_pct: 70,
+        error_pct: 0,
+        device_pct: 0,
+        mispredict_pct: 15,
+        atomic_pct: 0,
+        misaligned_pct: 0,
+        store_pct: 40,
+        release_pct: 70,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 1,
+        need_exceptions: 0,
+        redundant: 1
+    };
+    run_phase(p);
+    p = '{
+        name: "redundant pairs",
+        cycles: 3000,
+        miss_pct: 15,
+        ready_pct: 70,
+        error_pct: 0,
+        device_pct: 6,
+        mispredict_pct: 15,
+        atomic_pct: 15,
+        misaligned_pct: 0,
+        store_pct: 30,
+        release_pct: 70,
+        check_timing: 0,
+        reset_midway: 0,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 1
+    };
+    run_phase(p);
+    p = '{
+        name: "reset in traffic",
+        cycles: 3000,
+        miss_pct: 20,
+        ready_pct: 70,
+        error_pct: 2,
+        device_pct: 3,
+        mispredict_pct: 20,
+        atomic_pct: 5,
+        misaligned_pct: 2,
+        store_pct: 35,
+        release_pct: 60,
+        check_timing: 0,
+        reset_midway: 1,
+        parked: 0,
+        need_forwarding: 0,
+        need_exceptions: 0,
+        redundant: 0
+    };
+    run_phase(p);
+
+    $display("tb_lsu: %0d checks, %0d errors", checks, errors);
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $error("tb_lsu failed");
+    $finish;
+  end
+
+endmodule

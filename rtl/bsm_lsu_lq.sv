@@ -1,0 +1,290 @@
+// Load queue
+
+module bsm_lsu_lq
+  import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
+(
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  config_e                                                        cfg_i,
+    input  logic                                                           cfg_change_i,
+    input  lsu_dispatch_t [GROUP_WIDTH-1:0]                                dispatch_i,
+    output logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0][LQ_IDX_W-1:0] alloc_idx_o,
+    output logic          [NUM_THREADS-1:0][   LQ_CNT_W-1:0]               free_o,
+    input  sq_entry_t     [ SQ_ENTRIES-1:0]                                sq_entry_i,
+    input  logic          [ SQ_ENTRIES-1:0]                                sq_freed_i,
+    input  logic                                                           exec_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                exec_idx_i,
+    input  lq_entry_t                                                      exec_entry_i,
+    input  logic                                                           send_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                send_idx_i,
+    input  lq_state_e                                                      send_state_i,
+    input  logic                                                           twin_send_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                twin_send_idx_i,
+    input  logic                                                           update_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                update_idx_i,
+    input  lq_state_e                                                      update_state_i,
+    input  logic                                                           update_executed_i,
+    input  logic          [ SQ_ENTRIES-1:0]                                update_wait_free_i,
+    input  logic          [ SQ_ENTRIES-1:0]                                update_wait_addr_i,
+    input  logic                                                           rsp_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                rsp_idx_i,
+    input  lq_state_e                                                      rsp_state_i,
+    input  logic          [       XLEN-1:0]                                rsp_data_i,
+    input  logic                                                           rsp_error_i,
+    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]               retire_i,
+    input  flush_t        [NUM_THREADS-1:0]                                flush_i,
+    input  br_clear_t     [            1:0]                                br_clear_i,
+    input  logic          [NUM_THREADS-1:0][  ROB_IDX_W-1:0]               rob_head_i,
+    output lq_entry_t     [ LQ_ENTRIES-1:0]                                entry_o,
+    output logic          [NUM_THREADS-1:0][   LQ_IDX_W-1:0]               head_o,
+    output logic                                                           resend_valid_o,
+    output logic          [   LQ_IDX_W-1:0]                                resend_idx_o,
+    output logic          [NUM_THREADS-1:0]                                head_valid_o,
+    output logic          [NUM_THREADS-1:0][   LQ_IDX_W-1:0]               head_idx_o
+);
+
+  lq_entry_t [LQ_ENTRIES-1:0] entry_q, entry_d;
+  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] head_q, head_d;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] count_q, count_d;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] free_q, free_d;
+  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] tail;
+  logic [NUM_THREADS-1:0] dispatch_kill;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] alloc_count;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] kill_count;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] retire_count;
+  logic [NUM_THREADS-1:0][LQ_ENTRIES-1:0] killed, killed_q;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] retire_count_q;
+  logic [LQ_ENTRIES-1:0] retiring;
+  logic [SQ_ENTRIES-1:0] sq_addr_known;
+  logic [NUM_THREADS-1:0] head_found, head_found_q;
+  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] head_found_idx, head_found_idx_q;
+
+  function automatic logic [LQ_IDX_W-1:0] wrap(logic [LQ_IDX_W:0] index, config_e cfg,
+                                               logic thread);
+    logic [LQ_IDX_W:0] limit;
+    limit = (LQ_IDX_W + 1)'(lq_base(cfg, thread)) + (LQ_IDX_W + 1)'(lq_share(cfg, thread));
+    if (index >= limit) return LQ_IDX_W'(index - (LQ_IDX_W + 1)'(lq_share(cfg, thread)));
+    return LQ_IDX_W'(index);
+  endfunction
+
+  // Compute allocation indices
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      tail[t] = wrap((LQ_IDX_W + 1)'(head_q[t]) + (LQ_IDX_W + 1)'(count_q[t]), cfg_i, t[0]);
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        alloc_idx_o[t][k] = wrap((LQ_IDX_W + 1)'(tail[t]) + (LQ_IDX_W + 1)'(k), cfg_i, t[0]);
+      end
+    end
+  end
+
+  // Pick a load to send again and the access waiting at each head
+  always_comb begin
+    resend_valid_o = 1'b0;
+    resend_idx_o   = '0;
+    for (int e = LQ_ENTRIES - 1; e >= 0; e--) begin
+      if (entry_q[e].valid && entry_q[e].state == LQ_RESEND) begin
+        resend_valid_o = 1'b1;
+        resend_idx_o   = LQ_IDX_W'(e);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_found[t] = 1'b0;
+      head_found_idx[t] = '0;
+      for (int e = 0; e < LQ_ENTRIES; e++) begin
+        if (entry_q[e].valid && entry_q[e].state == LQ_HEAD && entry_q[e].thread == t[0] &&
+            entry_q[e].rob_idx == rob_head_i[t]) begin
+          head_found[t] = 1'b1;
+          head_found_idx[t] = LQ_IDX_W'(e);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SQ_ENTRIES; s++) sq_addr_known[s] = sq_entry_i[s].addr_valid;
+  end
+
+  // Update entries
+  always_comb begin
+    lq_entry_t written;
+    lq_entry_t fresh;
+    logic [SQ_ENTRIES-1:0] older_now;
+    written = '0;
+    fresh = '0;
+    older_now = '0;
+    entry_d = entry_q;
+    head_d = head_q;
+    count_d = count_q;
+    free_d = free_q;
+    alloc_count = '0;
+    kill_count = '0;
+    killed = '0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      for (int t = 0; t < NUM_THREADS; t++) kill_count[t] = kill_count[t] + killed_q[t][e];
+    end
+    retire_count = '0;
+    retiring = '0;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      dispatch_kill[t] = flush_i[t].valid;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (retire_i[t][k].valid && (retire_i[t][k].is_load || retire_i[t][k].fu == FU_AMO)) begin
+          retiring[retire_i[t][k].lq_idx] = 1'b1;
+          retire_count[t] = retire_count[t] + 1'b1;
+        end
+      end
+      head_d[t] =
+          wrap((LQ_IDX_W + 1)'(head_q[t]) + (LQ_IDX_W + 1)'(retire_count_q[t]), cfg_i, t[0]);
+    end
+
+    // Write the address stage result
+    if (exec_valid_i && entry_q[exec_idx_i].valid) begin
+      written = exec_entry_i;
+      written.valid = 1'b1;
+      written.thread = entry_q[exec_idx_i].thread;
+      written.rob_idx = entry_q[exec_idx_i].rob_idx;
+      written.br_mask = entry_q[exec_idx_i].br_mask;
+      written.is_amo = entry_q[exec_idx_i].is_amo;
+      written.older = entry_q[exec_idx_i].older;
+      entry_d[exec_idx_i] = written;
+    end
+
+    // Record a request sent by the unit itself
+    if (twin_send_valid_i) entry_d[twin_send_idx_i].state = LQ_MISS;
+    if (send_valid_i) begin
+      entry_d[send_idx_i].state = send_state_i;
+      entry_d[send_idx_i].executed = 1'b1;
+    end
+
+    // Take the search result of the load pipeline
+    if (update_valid_i) begin
+      entry_d[update_idx_i].state = update_state_i;
+      entry_d[update_idx_i].executed = update_executed_i;
+      entry_d[update_idx_i].wait_free = update_wait_free_i;
+      entry_d[update_idx_i].wait_addr = update_wait_addr_i;
+    end
+
+    // Finish a load, or keep late data until the writeback slot is free
+    if (rsp_valid_i) begin
+      entry_d[rsp_idx_i].state = rsp_state_i;
+      if (rsp_state_i == LQ_DATA) begin
+        entry_d[rsp_idx_i].wdata = rsp_data_i;
+        entry_d[rsp_idx_i].rsp_error = rsp_error_i;
+      end
+    end
+
+    // Release held loads and drop freed stores from the age masks
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      older_now = entry_d[e].older & ~sq_freed_i;
+      entry_d[e].older = older_now;
+      entry_d[e].wait_free = entry_d[e].wait_free & older_now;
+      entry_d[e].wait_addr = entry_d[e].wait_addr & older_now & ~sq_addr_known;
+      if (entry_q[e].valid && entry_q[e].state == LQ_HOLD && entry_d[e].state == LQ_HOLD &&
+          entry_d[e].wait_free == '0 && entry_d[e].wait_addr == '0) begin
+        entry_d[e].state = LQ_RESEND;
+      end
+    end
+
+    // Retire, kill and clear resolved branch bits
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      if (entry_q[e].valid && retiring[e]) begin
+        entry_d[e].valid = 1'b0;
+      end else if (entry_q[e].valid && killed_by(
+              flush_i, entry_q[e].thread, entry_q[e].br_mask
+          )) begin
+        entry_d[e].valid = 1'b0;
+        killed[entry_q[e].thread][e] = 1'b1;
+      end
+      entry_d[e].br_mask = mask_cleared(br_clear_i, entry_q[e].thread, entry_d[e].br_mask);
+    end
+
+    // Allocate, with every valid store of the thread older than the load
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (dispatch_i[k].valid && (dispatch_i[k].is_load || dispatch_i[k].is_amo) &&
+          !dispatch_kill[dispatch_i[k].thread]) begin
+        fresh = '0;
+        fresh.valid = 1'b1;
+        fresh.thread = dispatch_i[k].thread;
+        fresh.rob_idx = dispatch_i[k].rob_idx;
+        fresh.br_mask = mask_cleared(br_clear_i, dispatch_i[k].thread, dispatch_i[k].br_mask);
+        fresh.state = LQ_WAIT_EXEC;
+        fresh.is_amo = dispatch_i[k].is_amo;
+        fresh.size = dispatch_i[k].mem_size;
+        for (int s = 0; s < SQ_ENTRIES; s++) begin
+          fresh.older[s] = sq_entry_i[s].valid && sq_entry_i[s].thread == dispatch_i[k].thread &&
+              !sq_freed_i[s];
+        end
+        for (int j = 0; j < k; j++) begin
+          if (dispatch_i[j].valid && dispatch_i[j].is_store && !dispatch_i[j].is_amo) begin
+            fresh.older[dispatch_i[j].sq_idx] = 1'b1;
+          end
+        end
+        entry_d[dispatch_i[k].lq_idx] = fresh;
+        alloc_count[dispatch_i[k].thread] = alloc_count[dispatch_i[k].thread] + 1'b1;
+      end
+    end
+
+    // Count killed and retired entries a cycle late to keep them off the timing path.
+    // The free count then lags, and a flushed thread dispatches nothing in the next cycle.
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      count_d[t] = count_q[t] + alloc_count[t] - kill_count[t] - retire_count_q[t];
+      free_d[t]  = lq_share(cfg_i, t[0]) - count_q[t] - alloc_count[t];
+    end
+
+    // Restart the partitions on a configuration change
+    if (cfg_change_i) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_d[t]  = lq_base(cfg_i, t[0]);
+        count_d[t] = '0;
+        free_d[t]  = lq_share(cfg_i, t[0]);
+      end
+      for (int e = 0; e < LQ_ENTRIES; e++) entry_d[e].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_q[t] <= lq_base(CFG_SPLIT_BOTH, t[0]);
+        free_q[t] <= lq_share(CFG_SPLIT_BOTH, t[0]);
+      end
+      count_q <= '0;
+      killed_q <= '0;
+      retire_count_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+      head_q <= head_d;
+      count_q <= count_d;
+      free_q <= free_d;
+      killed_q <= cfg_change_i ? '0 : killed;
+      retire_count_q <= cfg_change_i ? '0 : retire_count;
+    end
+  end
+
+  // Find the access at each head a cycle ahead, which keeps the head
+  // pointer off the port path. An access stays at the head until it is done.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_found_q <= '0;
+      head_found_idx_q <= '0;
+    end else begin
+      head_found_q <= head_found;
+      head_found_idx_q <= head_found_idx;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_idx_o[t] = head_found_idx_q[t];
+      head_valid_o[t] = head_found_q[t] && entry_q[head_found_idx_q[t]].valid &&
+          entry_q[head_found_idx_q[t]].state == LQ_HEAD;
+    end
+  end
+
+  assign entry_o = entry_q;
+  assign head_o  = head_q;
+  assign free_o  = free_q;
+
+endmodule

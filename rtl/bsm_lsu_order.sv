@@ -1,0 +1,197 @@
+// Memory ordering marks
+
+module bsm_lsu_order
+  import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
+(
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  flush_t    [    NUM_THREADS-1:0]               flush_i,
+    input  lq_entry_t [     LQ_ENTRIES-1:0]               lq_entry_i,
+    input  logic      [    NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_head_i,
+    input  logic                                          store_valid_i,
+    input  logic                                          store_thread_i,
+    input  logic      [       SQ_IDX_W-1:0]               store_sq_idx_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [           XLEN-1:0]               store_addr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [    DMEM_STRB_W-1:0]               store_strb_i,
+    input  logic                                          load_valid_i,
+    input  logic                                          load_thread_i,
+    input  logic      [       LQ_IDX_W-1:0]               load_lq_idx_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [           XLEN-1:0]               load_addr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [    DMEM_STRB_W-1:0]               load_strb_i,
+    input  logic                                          atomic_valid_i,
+    input  logic                                          atomic_thread_i,
+    input  logic      [       LQ_IDX_W-1:0]               atomic_lq_idx_i,
+    input  logic      [           XLEN-1:0]               atomic_addr_i,
+    input  logic      [    DMEM_STRB_W-1:0]               atomic_strb_i,
+    input  logic                                          atomic_pair_i,
+    input  logic      [       LQ_IDX_W-1:0]               atomic_twin_lq_idx_i,
+    output refetch_t                                      refetch_o,
+    output logic                                          train_o,
+    output logic      [LOAD_WAIT_IDX_W-1:0]               train_idx_o
+);
+
+  typedef struct packed {
+    logic                valid;
+    logic                urgent;
+    logic [LQ_IDX_W-1:0] lq_idx;
+  } mark_t;
+
+  mark_t [NUM_THREADS-1:0] mark_q, mark_d;
+  struct packed {
+    logic                   valid;
+    logic                   thread;
+    logic [LQ_IDX_W-1:0]    lq_idx;
+    logic [XLEN-1:0]        addr;
+    logic [DMEM_STRB_W-1:0] strb;
+    logic                   pair;
+    logic [LQ_IDX_W-1:0]    twin_lq_idx;
+  } atomic_q;
+
+  // Oldest entry of a load-queue vector, entries at or above the head first
+  function automatic logic [LQ_IDX_W:0] oldest_of(logic [LQ_ENTRIES-1:0] vec,
+                                                  logic [LQ_IDX_W-1:0] head);
+    logic found;
+    logic [LQ_IDX_W-1:0] index;
+    found = 1'b0;
+    index = '0;
+    for (int e = LQ_ENTRIES - 1; e >= 0; e--) begin
+      if (vec[e] && LQ_IDX_W'(e) < head) begin
+        found = 1'b1;
+        index = LQ_IDX_W'(e);
+      end
+    end
+    for (int e = LQ_ENTRIES - 1; e >= 0; e--) begin
+      if (vec[e] && LQ_IDX_W'(e) >= head) begin
+        found = 1'b1;
+        index = LQ_IDX_W'(e);
+      end
+    end
+    return {found, index};
+  endfunction
+
+  function automatic logic lq_older(logic [LQ_IDX_W-1:0] a, logic [LQ_IDX_W-1:0] b,
+                                    logic [LQ_IDX_W-1:0] head);
+    if ((a >= head) != (b >= head)) return a >= head;
+    return a < b;
+  endfunction
+
+  // Mark loads that ran ahead of an older store or an older load
+  always_comb begin
+    logic [LQ_ENTRIES-1:0] store_hits;
+    logic [LQ_ENTRIES-1:0] load_hits;
+    logic [LQ_IDX_W:0] store_oldest;
+    logic [LQ_IDX_W:0] load_oldest;
+    logic [LQ_ENTRIES-1:0] atomic_hits;
+    logic [LQ_IDX_W:0] atomic_oldest;
+    logic [LQ_ENTRIES-1:0] twin_hits;
+    logic [LQ_IDX_W:0] twin_oldest;
+    mark_t candidate;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      logic same_bytes_store;
+      logic same_bytes_load;
+      logic same_bytes_atomic;
+      same_bytes_atomic = lq_entry_i[e].addr[XLEN-1:LANE_OFS_W] == atomic_q.addr[XLEN-1:LANE_OFS_W] &&
+          (lq_entry_i[e].strb & atomic_q.strb) != '0;
+      atomic_hits[e] = atomic_q.valid && lq_entry_i[e].valid && lq_entry_i[e].thread == atomic_q.thread &&
+          lq_entry_i[e].executed && LQ_IDX_W'(e) != atomic_q.lq_idx && same_bytes_atomic;
+      twin_hits[e] = atomic_q.valid && atomic_q.pair && lq_entry_i[e].valid &&
+          lq_entry_i[e].thread && lq_entry_i[e].executed && LQ_IDX_W'(e) != atomic_q.twin_lq_idx &&
+          same_bytes_atomic;
+      same_bytes_store = lq_entry_i[e].addr[XLEN-1:LANE_OFS_W] == store_addr_i[XLEN-1:LANE_OFS_W] &&
+          (lq_entry_i[e].strb & store_strb_i) != '0;
+      same_bytes_load = lq_entry_i[e].addr[XLEN-1:LANE_OFS_W] == load_addr_i[XLEN-1:LANE_OFS_W] &&
+          (lq_entry_i[e].strb & load_strb_i) != '0;
+      store_hits[e] = store_valid_i &&
+          lq_entry_i[e].valid && lq_entry_i[e].thread == store_thread_i && lq_entry_i[e].executed &&
+          lq_entry_i[e].older[store_sq_idx_i] && same_bytes_store;
+      load_hits[e] = load_valid_i && lq_entry_i[e].valid &&
+          lq_entry_i[e].thread == load_thread_i && lq_entry_i[e].executed &&
+          LQ_IDX_W'(e) != load_lq_idx_i &&
+          lq_older(load_lq_idx_i, LQ_IDX_W'(e), lq_head_i[load_thread_i]) && same_bytes_load;
+    end
+    store_oldest = oldest_of(store_hits, lq_head_i[store_thread_i]);
+    load_oldest = oldest_of(load_hits, lq_head_i[load_thread_i]);
+    atomic_oldest = oldest_of(atomic_hits, lq_head_i[atomic_q.thread]);
+    twin_oldest = oldest_of(twin_hits, lq_head_i[1]);
+    train_o = store_oldest[LQ_IDX_W];
+    train_idx_o = lq_entry_i[store_oldest[LQ_IDX_W-1:0]].pc_idx;
+
+    mark_d = mark_q;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (mark_q[t].valid && !lq_entry_i[mark_q[t].lq_idx].valid) mark_d[t].valid = 1'b0;
+    end
+    if (refetch_o.valid) mark_d[refetch_o.thread].valid = 1'b0;
+
+    // Keep only the oldest mark of a thread, since its refetch also covers younger loads
+    for (int source = 0; source < 4; source++) begin
+      logic thread;
+      candidate = '0;
+      if (source == 3) begin
+        candidate.valid = twin_oldest[LQ_IDX_W];
+        candidate.urgent = 1'b1;
+        candidate.lq_idx = twin_oldest[LQ_IDX_W-1:0];
+        thread = 1'b1;
+      end else if (source == 2) begin
+        candidate.valid = atomic_oldest[LQ_IDX_W];
+        candidate.urgent = 1'b1;
+        candidate.lq_idx = atomic_oldest[LQ_IDX_W-1:0];
+        thread = atomic_q.thread;
+      end else if (source == 0) begin
+        candidate.valid = store_oldest[LQ_IDX_W];
+        candidate.urgent = 1'b1;
+        candidate.lq_idx = store_oldest[LQ_IDX_W-1:0];
+        thread = store_thread_i;
+      end else begin
+        candidate.valid = load_oldest[LQ_IDX_W];
+        candidate.lq_idx = load_oldest[LQ_IDX_W-1:0];
+        thread = load_thread_i;
+      end
+      if (candidate.valid) begin
+        if (!mark_d[thread].valid || lq_older(
+                candidate.lq_idx, mark_d[thread].lq_idx, lq_head_i[thread]
+            )) begin
+          candidate.urgent = candidate.urgent || (mark_d[thread].valid && mark_d[thread].urgent);
+          mark_d[thread]   = candidate;
+        end else begin
+          mark_d[thread].urgent = mark_d[thread].urgent || candidate.urgent;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic pick;
+    pick = 1'b0;
+    if (mark_q[1].valid && (!mark_q[0].valid || (mark_q[1].urgent && !mark_q[0].urgent))) begin
+      pick = 1'b1;
+    end
+    refetch_o = '0;
+    refetch_o.valid = mark_q[pick].valid && lq_entry_i[mark_q[pick].lq_idx].valid &&
+        !killed_by(flush_i, pick, lq_entry_i[mark_q[pick].lq_idx].br_mask);
+    refetch_o.thread = pick;
+    refetch_o.rob_idx = lq_entry_i[mark_q[pick].lq_idx].rob_idx;
+  end
+
+  // Remember a performed atomic, whose younger loads may have read the old value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q   <= '0;
+      atomic_q <= '0;
+    end else begin
+      mark_q <= mark_d;
+      atomic_q.valid <= atomic_valid_i;
+      atomic_q.thread <= atomic_thread_i;
+      atomic_q.lq_idx <= atomic_lq_idx_i;
+      atomic_q.addr <= atomic_addr_i;
+      atomic_q.strb <= atomic_strb_i;
+      atomic_q.pair <= atomic_pair_i;
+      atomic_q.twin_lq_idx <= atomic_twin_lq_idx_i;
+    end
+  end
+
+endmodule

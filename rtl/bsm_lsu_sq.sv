@@ -1,0 +1,284 @@
+// Store queue
+
+module bsm_lsu_sq
+  import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
+(
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  config_e                                                        cfg_i,
+    input  logic                                                           cfg_change_i,
+    input  lsu_dispatch_t [GROUP_WIDTH-1:0]                                dispatch_i,
+    output logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] alloc_idx_o,
+    output logic          [NUM_THREADS-1:0][   SQ_CNT_W-1:0]               free_o,
+    input  logic                                                           exec_valid_i,
+    input  logic          [   SQ_IDX_W-1:0]                                exec_idx_i,
+    input  logic          [       XLEN-1:0]                                exec_addr_i,
+    input  mem_size_e                                                      exec_size_i,
+    input  logic          [       XLEN-1:0]                                exec_data_i,
+    input  logic          [DMEM_STRB_W-1:0]                                exec_strb_i,
+    input  logic                                                           exec_device_i,
+    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]               retire_i,
+    input  flush_t        [NUM_THREADS-1:0]                                flush_i,
+    input  br_clear_t     [            1:0]                                br_clear_i,
+    input  logic          [NUM_THREADS-1:0][  ROB_IDX_W-1:0]               rob_head_i,
+    input  logic                                                           release_accept_i,
+    input  logic                                                           release_thread_i,
+    input  logic                                                           device_accept_i,
+    input  logic          [   SQ_IDX_W-1:0]                                device_idx_i,
+    input  logic                                                           twin_accept_i,
+    input  logic          [   SQ_IDX_W-1:0]                                twin_idx_i,
+    output sq_entry_t     [ SQ_ENTRIES-1:0]                                entry_o,
+    output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               head_o,
+    output logic          [ SQ_ENTRIES-1:0]                                freed_o,
+    output logic          [NUM_THREADS-1:0]                                release_valid_o,
+    output logic          [NUM_THREADS-1:0]                                device_valid_o,
+    output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               device_idx_o,
+    output logic          [NUM_THREADS-1:0]                                committed_any_o,
+    output store_view_t   [NUM_THREADS-1:0]                                store_view_o
+);
+
+  sq_entry_t [SQ_ENTRIES-1:0] entry_q, entry_d;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] head_q, head_d;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] count_q, count_d;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_q, committed_d;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] free_q, free_d;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] tail;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_idx;
+  logic [NUM_THREADS-1:0] device_found, device_found_q;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] device_found_idx, device_found_idx_q;
+  logic [NUM_THREADS-1:0] dispatch_kill;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] alloc_count;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] kill_count;
+  logic [NUM_THREADS-1:0][SQ_ENTRIES-1:0] killed, killed_q;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] free_count;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] commit_count;
+  logic [NUM_THREADS-1:0] retire_commit;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] retire_idx;
+
+  // Wrap an index inside the partition of a thread
+  function automatic logic [SQ_IDX_W-1:0] wrap(logic [SQ_IDX_W:0] index, config_e cfg,
+                                               logic thread);
+    logic [SQ_IDX_W:0] limit;
+    limit = (SQ_IDX_W + 1)'(sq_base(cfg, thread)) + (SQ_IDX_W + 1)'(sq_share(cfg, thread));
+    if (index >= limit) return SQ_IDX_W'(index - (SQ_IDX_W + 1)'(sq_share(cfg, thread)));
+    return SQ_IDX_W'(index);
+  endfunction
+
+  // Compute allocation indices
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      tail[t] = wrap((SQ_IDX_W + 1)'(head_q[t]) + (SQ_IDX_W + 1)'(count_q[t]), cfg_i, t[0]);
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        alloc_idx_o[t][k] = wrap((SQ_IDX_W + 1)'(tail[t]) + (SQ_IDX_W + 1)'(k), cfg_i, t[0]);
+      end
+      view_idx[t] = wrap((SQ_IDX_W + 1)'(head_q[t]) + (SQ_IDX_W + 1)'(committed_q[t]), cfg_i, t[0]);
+    end
+  end
+
+  // Find committed stores and device stores ready to leave
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      release_valid_o[t] = entry_q[head_q[t]].valid && entry_q[head_q[t]].committed &&
+          !entry_q[head_q[t]].performed && committed_q[t] != '0;
+      if (cfg_i == CFG_REDUNDANT && t == 1) release_valid_o[t] = 1'b0;
+      committed_any_o[t] = committed_q[t] != '0;
+      device_found[t] = 1'b0;
+      device_found_idx[t] = '0;
+      for (int s = 0; s < SQ_ENTRIES; s++) begin
+        if (entry_q[s].valid && entry_q[s].dev_wait && entry_q[s].thread == t[0] &&
+            entry_q[s].rob_idx == rob_head_i[t]) begin
+          device_found[t] = 1'b1;
+          device_found_idx[t] = SQ_IDX_W'(s);
+        end
+      end
+      device_idx_o[t] = device_found_idx_q[t];
+      device_valid_o[t] = device_found_q[t] && entry_q[device_found_idx_q[t]].valid &&
+          entry_q[device_found_idx_q[t]].dev_wait;
+    end
+  end
+
+  // Describe the oldest uncommitted store
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      sq_entry_t view;
+      // verilator lint_on UNUSEDSIGNAL
+      view = entry_q[view_idx[t]];
+      store_view_o[t].valid = view.valid && !view.committed && count_q[t] != committed_q[t];
+      store_view_o[t].rob_idx = view.rob_idx;
+      store_view_o[t].addr_valid = view.addr_valid;
+      store_view_o[t].addr = view.addr;
+      store_view_o[t].size = view.size;
+      store_view_o[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+    end
+  end
+
+  // Update entries
+  always_comb begin
+    sq_entry_t fresh;
+    fresh = '0;
+    entry_d = entry_q;
+    head_d = head_q;
+    count_d = count_q;
+    committed_d = committed_q;
+    free_d = free_q;
+    freed_o = '0;
+    alloc_count = '0;
+    kill_count = '0;
+    killed = '0;
+    for (int s = 0; s < SQ_ENTRIES; s++) begin
+      for (int t = 0; t < NUM_THREADS; t++) kill_count[t] = kill_count[t] + killed_q[t][s];
+    end
+    free_count = '0;
+    commit_count = '0;
+    retire_commit = '0;
+    retire_idx = '0;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      dispatch_kill[t] = flush_i[t].valid;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (retire_i[t][k].valid && retire_i[t][k].is_store && retire_i[t][k].fu != FU_AMO) begin
+          retire_commit[t] = 1'b1;
+          retire_idx[t] = retire_i[t][k].sq_idx;
+        end
+      end
+    end
+
+    // Commit retired stores, free performed device stores at once
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (retire_commit[t]) begin
+        if (entry_q[retire_idx[t]].performed) begin
+          entry_d[retire_idx[t]].valid = 1'b0;
+          freed_o[retire_idx[t]] = 1'b1;
+          free_count[t] = free_count[t] + 1'b1;
+          head_d[t] = wrap((SQ_IDX_W + 1)'(head_d[t]) + 1'b1, cfg_i, t[0]);
+        end else begin
+          entry_d[retire_idx[t]].committed = 1'b1;
+          commit_count[t] = commit_count[t] + 1'b1;
+        end
+      end
+    end
+
+    // Free the released store and, in redundant mode, its twin
+    if (release_accept_i) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (release_thread_i == t[0] || (cfg_i == CFG_REDUNDANT && t == 1 &&
+                                          entry_q[head_q[t]].valid &&
+                                          entry_q[head_q[t]].committed)) begin
+          entry_d[head_q[t]].valid = 1'b0;
+          freed_o[head_q[t]] = 1'b1;
+          free_count[t] = free_count[t] + 1'b1;
+          head_d[t] = wrap((SQ_IDX_W + 1)'(head_q[t]) + 1'b1, cfg_i, t[0]);
+        end
+      end
+    end
+
+    // Mark a device store as performed
+    if (twin_accept_i) begin
+      entry_d[twin_idx_i].dev_wait  = 1'b0;
+      entry_d[twin_idx_i].performed = 1'b1;
+    end
+    if (device_accept_i) begin
+      entry_d[device_idx_i].dev_wait  = 1'b0;
+      entry_d[device_idx_i].performed = 1'b1;
+    end
+
+    // Write address and data
+    if (exec_valid_i && entry_q[exec_idx_i].valid) begin
+      entry_d[exec_idx_i].addr_valid = 1'b1;
+      entry_d[exec_idx_i].addr = exec_addr_i;
+      entry_d[exec_idx_i].size = exec_size_i;
+      entry_d[exec_idx_i].data = exec_data_i;
+      entry_d[exec_idx_i].strb = exec_strb_i;
+      entry_d[exec_idx_i].dev_wait = exec_device_i;
+    end
+
+    // Kill uncommitted stores and clear resolved branch bits
+    for (int s = 0; s < SQ_ENTRIES; s++) begin
+      logic retiring;
+      retiring = retire_commit[entry_q[s].thread] && retire_idx[entry_q[s].thread] == SQ_IDX_W'(s);
+      if (entry_q[s].valid && !entry_q[s].committed && !retiring && killed_by(
+              flush_i, entry_q[s].thread, entry_q[s].br_mask
+          )) begin
+        entry_d[s].valid = 1'b0;
+        freed_o[s] = 1'b1;
+        killed[entry_q[s].thread][s] = 1'b1;
+      end
+      entry_d[s].br_mask = mask_cleared(br_clear_i, entry_q[s].thread, entry_d[s].br_mask);
+    end
+
+    // Allocate
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (dispatch_i[k].valid && dispatch_i[k].is_store && !dispatch_i[k].is_amo &&
+          !dispatch_kill[dispatch_i[k].thread]) begin
+        fresh = '0;
+        fresh.valid = 1'b1;
+        fresh.thread = dispatch_i[k].thread;
+        fresh.rob_idx = dispatch_i[k].rob_idx;
+        fresh.br_mask = mask_cleared(br_clear_i, dispatch_i[k].thread, dispatch_i[k].br_mask);
+        fresh.size = dispatch_i[k].mem_size;
+        entry_d[dispatch_i[k].sq_idx] = fresh;
+        alloc_count[dispatch_i[k].thread] = alloc_count[dispatch_i[k].thread] + 1'b1;
+      end
+    end
+
+    // Count removed entries a cycle late to keep the kill off the timing path.
+    // The free count then lags, and a flushed thread dispatches nothing in the next cycle.
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      count_d[t] = count_q[t] + alloc_count[t] - kill_count[t] - free_count[t];
+      committed_d[t] = committed_q[t] + commit_count[t] -
+          ((release_accept_i && (release_thread_i == t[0] ||
+                                 (cfg_i == CFG_REDUNDANT && t == 1 && committed_q[t] != '0)))
+           ? SQ_CNT_W'(1) : SQ_CNT_W'(0));
+      free_d[t] = sq_share(cfg_i, t[0]) - count_q[t] - alloc_count[t];
+    end
+
+    // Restart the partitions on a configuration change
+    if (cfg_change_i) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_d[t] = sq_base(cfg_i, t[0]);
+        count_d[t] = '0;
+        committed_d[t] = '0;
+        free_d[t] = sq_share(cfg_i, t[0]);
+      end
+      for (int s = 0; s < SQ_ENTRIES; s++) entry_d[s].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_q[t] <= sq_base(CFG_SPLIT_BOTH, t[0]);
+        free_q[t] <= sq_share(CFG_SPLIT_BOTH, t[0]);
+      end
+      count_q <= '0;
+      committed_q <= '0;
+      killed_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+      head_q <= head_d;
+      count_q <= count_d;
+      committed_q <= committed_d;
+      free_q <= free_d;
+      killed_q <= cfg_change_i ? '0 : killed;
+    end
+  end
+
+  // Find the device store at each head a cycle ahead, off the port path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_found_q <= '0;
+      device_found_idx_q <= '0;
+    end else begin
+      device_found_q <= device_found;
+      device_found_idx_q <= device_found_idx;
+    end
+  end
+
+  assign entry_o = entry_q;
+  assign head_o  = head_q;
+  assign free_o  = free_q;
+
+endmodule
