@@ -1,0 +1,10 @@
+rtl/bsm_pkg.sv
+rtl/bsm_secded_enc.sv
+rtl/bsm_secded_dec.sv
+rtl/bsm_rename_lookup.sv
+rtl/bsm_rename_freelist.sv
+rtl/bsm_rename_regstate.sv
+rtl/bsm_rename_rebuild.sv
+rtl/bsm_rename.sv
+dv/assert/bsm_rename_checker.sv
+dv/unit/rename/tb_rename.sv

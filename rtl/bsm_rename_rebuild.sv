@@ -1,0 +1,224 @@
+// Rename rebuild engine
+
+module bsm_rename_rebuild
+  import bsm_pkg::*;
+(
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  config_e                                                        cfg_i,
+    input  logic                                                           start_i,
+    input  logic          [NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_a_i,
+    input  logic          [NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_b_i,
+    input  logic          [  NUM_PREGS-1:0]                                alloc_i,
+    input  pending_preg_t [NUM_THREADS-1:0]                                pending_preg_i,
+    output logic                                                           busy_o,
+    output logic                                                           map_we_o,
+    output logic                                                           map_thread_o,
+    output logic          [     AREG_W-1:0]                                map_areg_o,
+    output logic          [ MAP_CODE_W-1:0]                                map_code_o,
+    output logic          [            1:0]                                set_valid_o,
+    output logic          [            1:0][   PREG_W-1:0]                 set_preg_o,
+    output logic          [            1:0]                                set_ready_o,
+    output logic          [NUM_THREADS-1:0]                                fill_o,
+    output logic          [     PREG_W-1:0]                                fill_preg_o,
+    output err_t                                                           err_o
+);
+
+  localparam int unsigned ARCH_REGS = NUM_AREGS - 1;
+  localparam int unsigned LOOKUP_W = 2;
+  localparam int unsigned SYN_AREG = 0;
+  localparam int unsigned SYN_FLAGS = 5;
+  localparam int unsigned SYN_DOUBLE_MAP = 10;
+  localparam int unsigned SYN_LOOKUP = 13;
+  localparam logic [LOOKUP_W-1:0] SYN_LOOKUP_SCRUB = 2'd3;
+
+  typedef enum logic [1:0] {
+    REBUILD_IDLE  = 2'd0,
+    REBUILD_SCRUB = 2'd1,
+    REBUILD_WALK  = 2'd2
+  } rebuild_state_e;
+
+  rebuild_state_e                                   state_q;
+  logic           [     PREG_W-1:0]                 index_q;
+  logic                                             thread_q;
+  logic           [NUM_THREADS-1:0]                 map_live_q;
+  logic           [NUM_THREADS-1:0][      AREG_W:0] assign_index_q;
+  logic           [NUM_THREADS-1:0][PREG_CNT_W-1:0] fill_count_q;
+  logic           [NUM_THREADS-1:0][PREG_CNT_W-1:0] quota;
+  logic           [NUM_THREADS-1:0]                 assign_need;
+  logic           [NUM_THREADS-1:0]                 assign_now;
+  logic           [     AREG_W-1:0]                 scrub_areg;
+  logic           [ MAP_CODE_W-1:0]                 scrub_code_a;
+  logic           [ MAP_CODE_W-1:0]                 scrub_code_b;
+  logic                                             scrub;
+  logic           [     PREG_W-1:0]                 scrub_value;
+  logic                                             scrub_fix;
+  logic                                             scrub_bad;
+  logic                                             scrub_double;
+  logic           [            4:0]                 scrub_flags;
+  logic           [ MAP_CODE_W-1:0]                 scrub_code;
+  logic           [ MAP_CODE_W-1:0]                 walk_code;
+  logic                                             walk_free;
+  logic                                             walk_last;
+
+  assign busy_o = state_q != REBUILD_IDLE;
+
+  // Shares of the configuration
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      quota[t] = '0;
+      if (thread_runs(cfg_i, t[0])) quota[t] = preg_share(cfg_i, t[0]) - PREG_CNT_W'(ARCH_REGS);
+      assign_need[t] = !map_live_q[t] && thread_runs(cfg_i, t[0]) &&
+          assign_index_q[t] <= (AREG_W + 1)'(ARCH_REGS);
+    end
+  end
+
+  // Scrub one committed entry per cycle, thread 0 first
+  assign scrub_areg = index_q[AREG_W-1:0];
+  assign scrub = state_q == REBUILD_SCRUB && map_live_q[thread_q] && thread_runs(
+      cfg_i, thread_q
+  ) && scrub_areg != '0;
+  assign scrub_code_a = scrub_areg != '0 ? comm_a_i[thread_q][scrub_areg] : '0;
+  assign scrub_code_b = scrub_areg != '0 ? comm_b_i[thread_q][scrub_areg] : '0;
+
+  bsm_rename_lookup u_lookup (
+      .code_a_i         (scrub_code_a),
+      .code_b_i         (scrub_code_b),
+      .value_o          (scrub_value),
+      .corrected_o      (scrub_fix),
+      .bad_o            (scrub_bad),
+      .a_corrected_o    (scrub_flags[0]),
+      .b_corrected_o    (scrub_flags[1]),
+      .a_uncorrectable_o(scrub_flags[2]),
+      .b_uncorrectable_o(scrub_flags[3]),
+      .disagree_o       (scrub_flags[4])
+  );
+
+  bsm_secded_enc u_scrub_enc (
+      .data_i(scrub_value),
+      .code_o(scrub_code)
+  );
+
+  // Flag a register mapped twice or out of range
+  assign scrub_double = 32'(scrub_value) >= NUM_PREGS || alloc_i[scrub_value];
+
+  // Hand each unmapped register to an architectural register, then to a free list
+  assign walk_free = state_q == REBUILD_WALK && !alloc_i[index_q];
+  assign walk_last = 32'(index_q) == NUM_PREGS - 1;
+
+  bsm_secded_enc u_walk_enc (
+      .data_i(index_q),
+      .code_o(walk_code)
+  );
+
+  always_comb begin
+    logic taken;
+    taken      = !walk_free;
+    assign_now = '0;
+    fill_o     = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!taken && assign_need[t]) begin
+        assign_now[t] = 1'b1;
+        taken = 1'b1;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!taken && fill_count_q[t] < quota[t]) begin
+        fill_o[t] = 1'b1;
+        taken = 1'b1;
+      end
+    end
+  end
+
+  assign fill_preg_o = index_q;
+
+  // Write both map copies of one thread
+  always_comb begin
+    map_we_o     = scrub;
+    map_thread_o = thread_q;
+    map_areg_o   = scrub_areg;
+    map_code_o   = scrub_code;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (assign_now[t]) begin
+        map_we_o     = 1'b1;
+        map_thread_o = t[0];
+        map_areg_o   = assign_index_q[t][AREG_W-1:0];
+        map_code_o   = walk_code;
+      end
+    end
+  end
+
+  // Mark mapped registers allocated and ready, except a pending destination
+  always_comb begin
+    set_valid_o[0] = scrub && 32'(scrub_value) < NUM_PREGS;
+    set_preg_o[0]  = scrub_value;
+    set_ready_o[0] = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pending_preg_i[t].valid && pending_preg_i[t].preg == scrub_value) set_ready_o[0] = 1'b0;
+    end
+    set_valid_o[1] = |assign_now;
+    set_preg_o[1]  = index_q;
+    set_ready_o[1] = 1'b1;
+  end
+
+  // Report scrub results
+  always_comb begin
+    err_o = '0;
+    err_o.thread = thread_q;
+    err_o.syndrome[SYN_AREG+:AREG_W] = scrub_areg;
+    err_o.syndrome[SYN_FLAGS+:5] = scrub_flags;
+    err_o.syndrome[SYN_DOUBLE_MAP] = scrub_double;
+    err_o.syndrome[SYN_LOOKUP+:LOOKUP_W] = SYN_LOOKUP_SCRUB;
+    if (scrub && (scrub_bad || scrub_double)) begin
+      err_o.valid = 1'b1;
+      err_o.kind  = ERR_MAP_COMMITTED;
+    end else if (scrub && scrub_fix) begin
+      err_o.valid = 1'b1;
+      err_o.kind  = ERR_MAP_CORRECTED;
+    end
+  end
+
+  // Sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= REBUILD_SCRUB;
+      index_q        <= PREG_W'(1);
+      thread_q       <= 1'b0;
+      map_live_q     <= '0;
+      assign_index_q <= '0;
+      fill_count_q   <= '0;
+    end else if (start_i) begin
+      state_q      <= REBUILD_SCRUB;
+      index_q      <= PREG_W'(1);
+      thread_q     <= 1'b0;
+      fill_count_q <= '0;
+    end else begin
+      case (state_q)
+        REBUILD_SCRUB: begin
+          index_q <= index_q + 1'b1;
+          if (32'(index_q) == ARCH_REGS && !thread_q) begin
+            thread_q <= 1'b1;
+            index_q  <= PREG_W'(1);
+          end else if (32'(index_q) == ARCH_REGS) begin
+            state_q <= REBUILD_WALK;
+            index_q <= '0;
+            for (int t = 0; t < NUM_THREADS; t++) assign_index_q[t] <= (AREG_W + 1)'(1);
+          end
+        end
+        REBUILD_WALK: begin
+          index_q <= index_q + 1'b1;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (assign_now[t]) assign_index_q[t] <= assign_index_q[t] + 1'b1;
+            if (fill_o[t]) fill_count_q[t] <= fill_count_q[t] + 1'b1;
+          end
+          if (walk_last) begin
+            state_q <= REBUILD_IDLE;
+            for (int t = 0; t < NUM_THREADS; t++) map_live_q[t] <= thread_runs(cfg_i, t[0]);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
