@@ -238,6 +238,10 @@ module bsm_alu
     wb_o.valid = live && wb_q.valid;
     complete_o = complete_q;
     complete_o.valid = live && complete_q.valid;
+  end
+
+  // Resolve from flops alone, so that the flush formed from it does not loop back
+  always_comb begin
     resolve_o = resolve_q;
     resolve_o.valid = wb_valid_q && resolve_q.valid;
   end
