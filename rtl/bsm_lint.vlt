@@ -1,3 +1,10 @@
 `verilator_config
 // The package defines every shared size and type, and each build uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/bsm_pkg.sv"
+// The commit and trap traces are read only by the bound commit monitor of the testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*commit_trace*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*trap_trace*"
+// ALU 0 has no CSR port, so its CSR request is left open
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*alu0_csr_access*"
+// Queue M issues only memory operations, whose wakeups come from the load/store unit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*iq_wakeup*"
