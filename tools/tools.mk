@@ -9,7 +9,7 @@ SIM_DEFINE     ?= -D
 # Lint
 VERILATOR      ?= verilator
 LINT_VERILATOR ?= $(VERILATOR) --lint-only -Wall -Wno-MULTITOP
-LINT_SLANG     ?= slang --strict-driver-checking
+LINT_SLANG     ?= slang -Werror
 
 # Elaboration check for latches, loops and bad drivers
 ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
