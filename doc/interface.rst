@@ -70,9 +70,10 @@ Instruction fetch
 -----------------
 
 A request is transferred in a cycle in which ``ifetch_req_valid_o`` and
-``ifetch_req_ready_i`` are both high. The core holds the address stable while
-valid is high and ready is low, but it may withdraw a request that has not
-been accepted when a redirect makes it useless. Responses return in request
+``ifetch_req_ready_i`` are both high. The core holds the request and its
+address stable until it is accepted. A response may come one cycle after
+acceptance at the earliest. Responses still outstanding at reset are
+dropped, so the fetch memory must be reset with the core. Responses return in request
 order, one per accepted request, with ``ifetch_rsp_valid_i`` for one cycle.
 The core accepts a response in every cycle. The core keeps at most four
 requests outstanding, and at most three of them for sequential fetch, so
@@ -84,7 +85,9 @@ Data port
 ---------
 
 A request is transferred in a cycle in which ``dmem_req_valid_o`` and
-``dmem_req_ready_i`` are both high, and its fields are held while it waits.
+``dmem_req_ready_i`` are both high. A request that has not been accepted may
+change or be withdrawn in the next cycle, so the memory system must sample
+the fields only in the cycle of acceptance.
 Every request gets exactly one response, identified by ``dmem_rsp_id_i``, in
 any order. The core accepts a response in every cycle and never reuses an
 identifier until its response has arrived, so at most eight requests are
@@ -124,7 +127,9 @@ Requests to the device region (``DEV_BASE`` and ``DEV_MASK``) carry
 once per access, and in program order with the other accesses of their
 thread. An AMO, SC or device access is sent only when it is the oldest
 instruction of its thread and every older store of the thread has been
-accepted. Stores leave after retirement, in program order per thread.
+accepted. Stores leave after retirement, in program order per thread. An
+AMO, LR or SC to the device region is sent with ``dmem_req_device_o``, and
+the device is expected to answer it with an error.
 
 An error response to a load, LR, AMO or SC gives a precise access fault on
 that instruction. A store's error response arrives after the store has

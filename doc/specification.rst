@@ -267,6 +267,46 @@ every thread flush other than the refetch after a serializing instruction,
 clears the LR reservation, so an SC after a replay fails and software
 retries.
 
+Error syndromes
+---------------
+
+The syndrome of an error report, as ``ERR_SYNDROME`` shows it in bits 15:0,
+depends on the unit that found it.
+
+==========================  ========  ==========================================
+Error kinds                 Bits      Content
+==========================  ========  ==========================================
+Map-table errors            4:0       Architectural register
+                            5, 6      Copy A, copy B corrected
+                            7, 8      Copy A, copy B uncorrectable
+                            9         Copies decode to different values
+                            10        Register mapped twice or out of range
+                                      (rebuild)
+                            12:11     Slot in the rename group
+                            14:13     Lookup: rs1, rs2, old mapping of rd, or
+                                      rebuild scrub
+Free-list and allocation    6:0       Physical register
+                            7, 8      Entry parity, pointer parity
+                            9         Allocated bit wrong, duplicate or out of
+                                      range
+                            10        Found when freed at retirement
+                            12:11     Slot in the rename group
+Reorder-buffer parity and   6:0       Entry
+wrong PC                    11:10     Slot in the retire group
+                            12 to 14  Parity failed in the dispatch fields,
+                                      the next PC or the result (all 0 for a
+                                      wrong PC)
+Issue-queue parity          3:0       Entry
+                            8         Issue port
+                            12        Found in register read
+                            15:14     Queue (A, B, M)
+Store error response        15:0      Bits 15:0 of the store address
+==========================  ========  ==========================================
+
+The rebuild takes 190 cycles at full size: 62 to scrub both committed maps,
+one entry per cycle, and 128 to walk the physical registers and refill the
+free lists. Fetch restarts while it runs, and rename waits for it.
+
 Mode switches
 -------------
 

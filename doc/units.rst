@@ -260,3 +260,48 @@ Errors
 Each unit reports at most one error per cycle on ``err_t`` to the redundancy
 controller, with the syndrome given in the specification. The controller
 counts, reports and recovers as the specification's error table says.
+
+Timing decisions
+----------------
+
+The rules below were settled while the units were built. Verification relies
+on them.
+
+- Free counts and occupancies come from flops. The issue queues count last
+  cycle's entries plus last cycle's writes, so they never lag a write and
+  lag a release by one cycle. The load and store queues lag kills and
+  retirements by one cycle.
+- The outputs of rename in ``_ds`` come from flops, so thread select applies
+  a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
+  include the wakeups and hit confirms of that cycle.
+- A speculative ready bit can be used only in the cycle after the load's
+  wakeup. The load/store unit confirms or cancels every speculative wakeup
+  exactly two cycles later, unless a flush intervenes, and sends no other
+  wakeup of that register in between. A load whose request is not accepted in
+  its address stage gets no speculative wakeup. It is sent again and woken
+  when its data arrives, in the cycle after the response, with the register
+  write one cycle later.
+- Only port 0 of queues A and B drives the delayed wakeup bus.
+- The divider has a fixed latency: its result is on the writeback bus 66
+  cycles after its execute stage (34 for the W forms), and its wakeup comes
+  three cycles before. The multiplier is held back only in the cycle whose
+  result would collide with the divider's.
+- The execute stage registers come from flops in the bypass. A flush or
+  release that arrives while a micro-op is in execute is applied by the
+  execution unit. The ALU resolution is not gated by a flush of the same
+  cycle, because the flush is formed from it, and the redundancy controller
+  ignores the resolution of a branch that an older branch kills in the same
+  cycle.
+- ``performed_pending`` is set from the cycle after the request of an AMO,
+  SC or device access is accepted until the access retires. The reorder
+  buffer takes no interrupt while an incomplete AMO is at its head.
+- ``fence``, ``fence.i``, every CSR instruction and every AMO, LR and SC
+  retire with a refetch of the next instruction, whether or not ``aq`` is set.
+- The reorder buffer retires a head-only instruction alone in slot 0 of its
+  group. After a flush request or an error, a thread retires nothing until
+  the flush arrives.
+- The redundancy controller issues a recovery flush in the cycle after the
+  detection and stops retirement in that cycle. Its fault event pulse is
+  registered and comes one cycle after its cause.
+- Error reports are registered in each unit, so they arrive one cycle after
+  the detection.
