@@ -10,7 +10,7 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants model synth clean
 
 all: ci
 
@@ -35,7 +35,7 @@ elab:
 	@$(ELAB_FINDINGS) $(BUILD)/elab/elab.log || echo "elab: no findings"
 
 # Unit tests, top-level tests and the mutants of units whose tests pass
-test: unit-tests spike-check test-top test-upsets mutants
+test: unit-tests spike-check test-top throughput test-upsets mutants
 
 unit-tests:
 	@bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
@@ -59,6 +59,10 @@ spike-check:
 	  && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; \
 	echo "spike: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Split-mode throughput from the two-kernel runs of test-top
+throughput:
+	@bash dv/scripts/throughput.sh $(BUILD)/top/run
 
 # Protocol models, outside CI
 model:
