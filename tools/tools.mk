@@ -24,3 +24,6 @@ ELAB_FINDINGS  ?= grep -E "^(Warning|ERROR)"
 
 # Synthesis of one build: top, file list, constraints, output folder
 SYNTH_RUN      ?= $(SYNTH) tools/synth.tcl
+
+# Random start state of one module's flops: seed, module
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
