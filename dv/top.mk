@@ -28,13 +28,16 @@ TOP_RANDOM := $(addprefix random_,$(TOP_SEEDS))
 
 # Runs, each a program with its own settings
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 \
-             store_amo_stall sort_stall reset_sort reset_random apb_isa $(TOP_RANDOM)
+             store_amo_stall sort_stall reset_sort reset_random apb_isa initstate_isa \
+             initstate_sort $(TOP_RANDOM)
 
 TOP_PROGRAM_store_amo_stall := store_amo
 TOP_PROGRAM_sort_stall := sort
 TOP_PROGRAM_reset_sort := sort
 TOP_PROGRAM_reset_random := random_1
 TOP_PROGRAM_apb_isa := isa
+TOP_PROGRAM_initstate_isa := isa
+TOP_PROGRAM_initstate_sort := sort
 
 TOP_ARGS_exceptions := +ACCESS_FAULTS +EXPECT_STORE_ERROR
 TOP_ARGS_interrupts := +MAX_CYCLES=400000
@@ -47,6 +50,10 @@ TOP_ARGS_sort_stall := +IBACKPRESSURE=300 +IMISS=100 +DBACKPRESSURE=300 +DMISS=2
 TOP_ARGS_reset_sort := +RESET_AT=3000
 TOP_ARGS_reset_random := +RESET_AT=5000
 TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
+
+# Every flop of the core starts from a random value before reset
+TOP_SIMOPTS_initstate_isa := $(call SIM_RANDOM_STATE,7,bsm_core)
+TOP_SIMOPTS_initstate_sort := $(call SIM_RANDOM_STATE,11,bsm_core)
 
 top_program = $(if $(TOP_PROGRAM_$(1)),$(TOP_PROGRAM_$(1)),$(1))
 top_seed = $(if $(filter random_%,$(1)),$(patsubst random_%,%,$(1)),1)
@@ -116,7 +123,7 @@ top-programs: $(addprefix $(TOP_BUILD)/prog/, $(addsuffix .hex,$(TOP_KERNELS) $(
 $(TOP_BUILD)/run/%.result: | top-programs
 	@mkdir -p $(dir $@)
 	@echo "run: $* (program $(call top_program,$*))"
-	@$(SIM) $(TOP_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(call top_seed,$*) \
+	@$(SIM) $(TOP_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
 	  $(TOP_ARGS_$*) > $(TOP_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
@@ -139,7 +146,7 @@ test-top:
 	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "logs in $(TOP_BUILD)/run"; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 # One program, for a quick look at a build
