@@ -920,6 +920,169 @@ module tb_rob;
     check(retired_total[0] == 8, "retirement resumes");
   endtask
 
+  // Errors in slot 0 of the retire group, where the head itself is checked
+  task automatic test_head_errors();
+    localparam int unsigned SYND_GROUP_LSB = 12;
+    localparam int unsigned SYND_SLOT_LSB = 10;
+    localparam int unsigned HEAD = 0;
+    model_instr_t m;
+    int unsigned victim;
+    logic [XLEN-1:0] victim_pc;
+    $display("test: parity error alone at the head");
+    for (int group = 0; group < 3; group++) begin
+      do_reset(CFG_SPLIT_PARKED);
+      auto_on = 1'b0;
+      retire_stop[0] = 1'b1;
+      dispatch_plain(0, GROUP_WIDTH, 1'b0);
+      victim = model_q[0][0].idx;
+      victim_pc = model_q[0][0].pc;
+      check(victim == HEAD, "head entry placed after reset");
+
+      // Complete the head while retirement is stopped, so that it is still there for the upset
+      complete_manual = '0;
+      complete_manual[0].valid = 1'b1;
+      complete_manual[0].rob_idx = ROB_IDX_W'(victim);
+      complete_manual[0].value = model_q[0][0].value;
+      model_q[0][0].completed = 1'b1;
+      step();
+      complete_manual = '0;
+
+      // Flip one bit of the head entry
+      upset_entry = dut.u_array.g_entry[HEAD].entry_q;
+      case (group)
+        0: upset_entry.info.rd[0] = ~upset_entry.info.rd[0];
+        1: upset_entry.next_pc[5] = ~upset_entry.next_pc[5];
+        default: upset_entry.result.value[3] = ~upset_entry.result.value[3];
+      endcase
+      force dut.u_array.g_entry[HEAD].entry_q = upset_entry;
+      step();
+      release dut.u_array.g_entry[HEAD].entry_q;
+
+      // Let the group complete and retire
+      for (int i = 0; i < model_q[0].size(); i++) model_q[0][i].auto_complete = 1'b1;
+      auto_on = 1'b1;
+      retire_stop[0] = 1'b0;
+      step(40);
+      check(
+          err_count == 1 && last_err.kind == ERR_ROB_PARITY &&
+                last_err.syndrome[ROB_IDX_W-1:0] == ROB_IDX_W'(victim) &&
+                last_err.syndrome[SYND_SLOT_LSB+:2] == 2'd0 &&
+                last_err.syndrome[SYND_GROUP_LSB+group],
+          $sformatf("parity error of group %0d at the head reported with its syndrome", group));
+      check(
+          retired_total[0] == 0 && trap_count[0] == 0 && tflush_count[0] == 0 &&
+                arch_pc[0] == victim_pc && model_q[0].size() == GROUP_WIDTH,
+          "head with a parity error had no effect");
+
+      do_flush(0, FLUSH_RECOVERY, 0, arch_pc[0]);
+      dispatch_plain(0, GROUP_WIDTH, 1'b1);
+      wait_drained(0);
+      check(retired_total[0] == GROUP_WIDTH, "retirement resumes after the head parity error");
+    end
+
+    $display("test: wrong PC alone at the head");
+    for (int kind = 0; kind < 2; kind++) begin
+      do_reset(CFG_SPLIT_PARKED);
+      dispatch_plain(0, GROUP_WIDTH, 1'b1);
+      wait_drained(0);
+
+      // Start from a known PC after a redirect, then dispatch away from it
+      do_flush(0, FLUSH_THREAD, 0, 64'h8000);
+      next_pc_model[0] = 64'h8040;
+      m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+      if (kind == 1) begin
+        // An exception on the entry must not turn into a trap
+        m.fu = FU_LOAD;
+        m.exc = 1'b1;
+        m.cause = EXC_LOAD_ACCESS;
+      end
+      dispatch_one(0, m);
+      victim = model_q[0][0].idx;
+      dispatch_plain(0, 2, 1'b1);
+      step(40);
+      check(
+          err_count == 1 && last_err.kind == ERR_RETIRE_PC &&
+                last_err.syndrome[ROB_IDX_W-1:0] == ROB_IDX_W'(victim) &&
+                last_err.syndrome[SYND_SLOT_LSB+:2] == 2'd0,
+          $sformatf("wrong PC of kind %0d at the head reported", kind));
+      check(
+          retired_total[0] == GROUP_WIDTH && trap_count[0] == 0 && tflush_count[0] == 0 &&
+                arch_pc[0] == 64'h8000 && model_q[0].size() == 3,
+          "head with a wrong PC had no effect");
+
+      do_flush(0, FLUSH_RECOVERY, 0, arch_pc[0]);
+      dispatch_plain(0, 3, 1'b1);
+      wait_drained(0);
+      check(retired_total[0] == GROUP_WIDTH + 3, "retirement resumes after the wrong PC");
+    end
+  endtask
+
+  // Interrupt pending while an incomplete AMO waits at the head
+  task automatic test_amo_interrupt();
+    model_instr_t amo;
+    int unsigned  n;
+    int unsigned  seen;
+    $display("test: interrupt held behind an incomplete AMO");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 2, 1'b1);
+    amo = make_instr(0, FU_AMO, OP_W'(AMO_ADD), 1'b0);
+    dispatch_one(0, amo);
+    dispatch_plain(0, 2, 1'b1);
+
+    // Wait for the AMO to reach the head
+    n = 0;
+    while (retired_total[0] < 2 && n < 200) begin
+      step();
+      n++;
+    end
+    step(2);
+    check(retired_total[0] == 2 && model_q[0][0].fu == FU_AMO, "AMO at the head");
+
+    // Raise the interrupt before the request is accepted and in its acceptance cycle
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = amo.pc + 4;
+    irq_cause[0] = IRQ_M_EXTERNAL;
+    irq_pending[0] = 1'b1;
+    performed_pending[0] = 1'b0;
+    step($urandom_range(1, 6));
+    check(trap_count[0] == 0 && tflush_count[0] == 0, "no interrupt before the AMO is performed");
+
+    // Wait for the response with the access performed
+    performed_pending[0] = 1'b1;
+    step($urandom_range(1, 8));
+    check(trap_count[0] == 0 && tflush_count[0] == 0, "no interrupt while the AMO waits");
+    seen = tflush_count[0];
+    complete_manual = '0;
+    complete_manual[NUM_COMPLETE-1].valid = 1'b1;
+    complete_manual[NUM_COMPLETE-1].rob_idx = ROB_IDX_W'(model_q[0][0].idx);
+    complete_manual[NUM_COMPLETE-1].value = model_q[0][0].value;
+    model_q[0][0].completed = 1'b1;
+    step();
+    complete_manual = '0;
+    wait_tflush(0, seen);
+    performed_pending[0] = 1'b0;
+    check(
+        retired_total[0] == 3 && trap_count[0] == 0 && last_tflush[0].reason == TFLUSH_REFETCH &&
+          last_tflush[0].target == amo.pc + 4,
+        "AMO retires with a refetch ahead of the interrupt");
+    answer_tflush(0);
+
+    // Take the interrupt at the instruction after the AMO
+    seen = tflush_count[0];
+    dispatch_plain(0, 1, 1'b0);
+    wait_tflush(0, seen);
+    irq_pending[0] = 1'b0;
+    check(
+        trap_count[0] == 1 && last_trap[0].is_interrupt && last_trap[0].cause == IRQ_M_EXTERNAL &&
+          last_trap[0].epc == amo.pc + 4,
+        "interrupt taken after the AMO");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+    dispatch_plain(0, 3, 1'b1);
+    wait_drained(0);
+    check(retired_total[0] == 6, "traffic after the interrupt retired");
+  endtask
+
   task automatic test_stores_and_refetch();
     model_instr_t m;
     int unsigned  seen;
@@ -1211,6 +1374,8 @@ module tb_rob;
     test_thread_flush();
     test_parity();
     test_wrong_pc();
+    test_head_errors();
+    test_amo_interrupt();
     test_stores_and_refetch();
     test_random();
     test_config_change();
