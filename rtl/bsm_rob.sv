@@ -127,7 +127,7 @@ module bsm_rob
       free_count_o[t] = share[t] - count_q[t];
       head_idx_o[t]   = window_q[t][0];
       has_work_o[t]   = count_q[t] != '0;
-      arch_pc_o[t]    = arch_pc_known_q[t] ? arch_pc_q[t] : boot_addr_i[t];
+      arch_pc_o[t]    = arch_pc_q[t];
     end
   end
 
@@ -378,6 +378,8 @@ module bsm_rob
         end else if (!arch_pc_known_q[t] && first_dispatch[t]) begin
           arch_pc_q[t]       <= first_dispatch_pc[t];
           arch_pc_known_q[t] <= 1'b1;
+        end else if (!arch_pc_known_q[t]) begin
+          arch_pc_q[t] <= boot_addr_i[t];
         end
 
         if (flush_all[t] || reinit) begin
