@@ -255,8 +255,9 @@ The sequencer keeps, per thread, the PC of the last recovery that the thread
 caused. A recovery at the same PC of the same thread with no retirement of
 that thread in between is a failed replay. At the third detection at one
 instruction it stops both threads, retires nothing more, latches the fatal
-outputs and records the PC and cause. A retirement of the thread clears its
-count. The count is kept per thread because in split mode a fault that
+outputs and records the PC and cause. A retirement of the thread, or a thread
+flush of it (a trap, ``mret`` or refetch, which also moves its PC), clears
+its count. The count is kept per thread because in split mode a fault that
 repeats on one thread must still end fatal while the other thread retires.
 In redundant mode both threads retire together, so the pair behaves as one.
 The watchdog counts, per thread, the cycles in which the thread has work,

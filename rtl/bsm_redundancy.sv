@@ -87,6 +87,7 @@ module bsm_redundancy
   config_e cfg;
   err_t [NUM_SOURCES-1:0] source;
   logic [NUM_THREADS-1:0] retired;
+  logic [NUM_THREADS-1:0] thread_flush;
   logic [NUM_THREADS-1:0] watchdog_expire;
   logic [WATCHDOG_W-1:0] watchdog_limit;
   logic [XLEN-1:0] t1_vector;
@@ -127,6 +128,7 @@ module bsm_redundancy
     for (int t = 0; t < NUM_THREADS; t++) begin
       retired[t] = 1'b0;
       for (int k = 0; k < GROUP_WIDTH; k++) retired[t] |= retire_i[t][k].valid;
+      thread_flush[t] = tflush_req_i[t].valid;
     end
   end
 
@@ -209,6 +211,7 @@ module bsm_redundancy
       .performed_pending_i,
       .arch_pc_i,
       .retired_i       (retired),
+      .thread_flush_i  (thread_flush),
       .rename_busy_i,
       .recovery_o      (recovery),
       .replay_o        (replay),

@@ -14,6 +14,7 @@ module bsm_redundancy_replay
     input  logic      [NUM_THREADS-1:0]           performed_pending_i,
     input  logic      [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
     input  logic      [NUM_THREADS-1:0]           retired_i,
+    input  logic      [NUM_THREADS-1:0]           thread_flush_i,
     input  logic                                  rename_busy_i,
     output logic                                  recovery_o,
     output logic                                  replay_o,
@@ -45,6 +46,7 @@ module bsm_redundancy_replay
   logic fatal_replay_q;
   logic [XLEN-1:0] fatal_pc_q;
   logic rebuild_wait_q;
+  logic [NUM_THREADS-1:0] pc_match_q;
 
   logic performed_any;
   logic issue_ready;
@@ -58,7 +60,7 @@ module bsm_redundancy_replay
     performed_any = |performed_pending_i;
     restart_pc = arch_pc_i[pending_thread_q];
     issue_ready = pending_q && !performed_any && !fatal_q && !fatal_request_q;
-    same_place = last_valid_q && (last_thread_q == pending_thread_q) && (last_pc_q == restart_pc);
+    same_place = last_valid_q && (last_thread_q == pending_thread_q) && pc_match_q[pending_thread_q];
     give_up = issue_ready && same_place && (fail_count_q == FAIL_W'(REPLAY_FAIL_LIMIT - 1));
     recovery_o = issue_ready && !give_up;
     replay_o = recovery_o && (pending_kind_q == ERR_DIVERGENCE);
@@ -87,6 +89,19 @@ module bsm_redundancy_replay
     end
   end
 
+  // Compare each thread's PC with the last recovery a cycle early
+  //
+  // The registered result is used in the flush cycle, so that the flush
+  // broadcast does not wait for a 64-bit compare. It is stale only after the
+  // thread retired or flushed, and either also clears the last recovery.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_match_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) pc_match_q[t] <= last_pc_q == arch_pc_i[t];
+    end
+  end
+
   // Track the place of the last recovery
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,7 +114,7 @@ module bsm_redundancy_replay
       last_thread_q <= pending_thread_q;
       last_pc_q <= restart_pc;
       fail_count_q <= same_place ? fail_count_q + FAIL_W'(1) : '0;
-    end else if (retired_i[last_thread_q]) begin
+    end else if (retired_i[last_thread_q] || thread_flush_i[last_thread_q]) begin
       last_valid_q <= 1'b0;
       fail_count_q <= '0;
     end
