@@ -25,23 +25,25 @@ on the known-issues list of the README.
      - High
      - The compare stage reads at a look-ahead pointer that assumes full
        retirement and rereads with one bubble otherwise.
-     - ``dv/unit/rob`` three-wide retirement, top-level back-to-back
-       retirement program, ownership assertion in the rename checker
+     - ``dv/unit/rob`` (36 instructions retire in 12 cycles), top-level
+       ``wide`` program, ownership assertion in the rename checker. The
+       redundant-mode half is not yet covered.
    * - OP-2
      - A pair asleep in ``wfi`` retired nothing, the watchdog fired three
        times at one PC and the core stopped with a fatal fault.
      - High
      - The watchdog does not count cycles in which the oldest instruction is
        a waiting ``wfi``.
-     - ``dv/unit/redundancy`` watchdog with WFI, top-level long WFI program
+     - ``dv/unit/redundancy`` watchdog with WFI, top-level ``interrupts``
+       program (a ``wfi`` longer than the watchdog limit). Redundant mode is
+       not yet covered.
    * - OP-3
      - ``sw`` then ``amoadd`` to one address: the AMO reached memory while the
        retired store still sat in the store queue and read the old value.
      - High
      - Head-only memory operations wait until every committed store of their
        thread has been accepted.
-     - Top-level store-then-AMO, LR and fence programs with the data port
-       stalling
+     - Top-level ``store_amo`` and ``store_amo_stall`` programs
    * - OP-4
      - Both copies of an AMO sit in queue M, which issues one operation per
        cycle, so requiring both in one cycle deadlocked the first atomic in
@@ -65,7 +67,8 @@ on the known-issues list of the README.
      - An accepted AMO, SC or device access cannot be flushed, no interrupt
        is taken while its response is outstanding, and it retires with its
        response.
-     - Top-level interrupt during an AMO miss, memory checked for one update
+     - Top-level ``irq_amo`` program, ``dv/unit/rob`` interrupt behind an
+       incomplete AMO
    * - ER-2
      - A flipped speculative free-list pointer handed out a register holding
        a committed value, the pair agreed on the corrupted state and every
@@ -73,7 +76,8 @@ on the known-issues list of the README.
      - High
      - Parity on free-list entries, pointers and their checkpoint copies, and
        an allocated bit per register checked at every pop and free.
-     - ``dv/unit/rename`` pointer and entry upsets, ownership assertion
+     - ``dv/unit/rename`` pointer and entry upsets, ownership assertion in
+       the rename checker, ``make upsets``. The formal proof is not built.
    * - ER-3
      - A corrected map entry was written back a cycle after rename had
        written a newer mapping to it, which undid the newer mapping.
@@ -88,7 +92,8 @@ on the known-issues list of the README.
      - High
      - A device region whose accesses execute at the head, are never
        speculative and are sent once.
-     - Top-level read-to-clear register program
+     - Top-level ``device`` program. A device read across a replay is not
+       yet covered.
    * - ER-5
      - Finishing a mode switch after a replay re-ran the divergent pair on
        one thread unchecked, and waiting for the drain broke the replay bound.
@@ -118,8 +123,8 @@ on the known-issues list of the README.
      - Medium
      - The parity error is registered per entry and the issued payload is
        checked again in register read.
-     - ``dv/unit/issue_queue`` parity blocking, synthesis timing of the queue
-       not yet run
+     - ``dv/unit/issue_queue`` parity blocking, ``make synth`` (the core
+       does not meet its clock yet, see the README)
    * - BU-4
      - With four sequential fetch requests outstanding and a 30-cycle miss,
        a restart request could not leave within the replay bound.
@@ -127,13 +132,15 @@ on the known-issues list of the README.
      - At most three sequential requests are outstanding, so a redirect
        always has a slot, and the bound counts the restart request being
        valid on the port.
-     - ``dv/unit/fetch`` outstanding limit, top-level recovery bound check
+     - ``dv/unit/fetch`` outstanding limit, recovery bound in
+       ``make test-upsets`` with every fetch missing
    * - BU-5
      - Two thousand separate upset runs would take most of an hour.
      - Medium
      - Many upsets per long simulation, checked at retirement boundaries and
        sharded across cores.
-     - Not yet covered (the upset campaign is not built)
+     - ``make upsets``: 2,020 upsets in 20 runs of about three minutes on
+       eight cores, split mode only
    * - R2-1
      - A device load retired when its request was accepted. A younger
        instruction freed its register, which was reallocated and then
@@ -142,7 +149,7 @@ on the known-issues list of the README.
      - High
      - An accepted AMO, SC or device access completes and retires with its
        response, and nothing younger of its thread retires before it.
-     - Top-level device read with a long response, and device error response
+     - ``dv/unit/lsu`` device phase, top-level ``device`` program
    * - R2-2
      - A transient made one copy of a branch taken. The pair agreed on every
        compared field and retired with two different next PCs, so both
@@ -158,7 +165,8 @@ on the known-issues list of the README.
      - ``fence``, ``fence.i``, AMOs and LR with acquire retire with a
        refetch of the next instruction, and a load that executes after a
        younger load to overlapping bytes marks the younger one for refetch.
-     - Top-level message-passing program across the two harts
+     - Not yet covered. The refetch and load-load rules are built, but no
+       test shares memory between the two harts.
    * - R2-4
      - A mode-switch drain waited for a thread asleep in ``wfi`` and for
        redundant entries without partners, so it never ended.
@@ -181,4 +189,6 @@ on the known-issues list of the README.
      - High
      - LR and SC are operations of the data port, and the memory system
        decides the SC result.
-     - ``dv/unit/lsu`` LR and SC, top-level reservation program
+     - ``dv/unit/lsu`` atomics phase, top-level ``atomics`` program. A write
+       by another master between LR and SC is not yet tested at the top
+       level.
