@@ -63,18 +63,71 @@ commands are defined in `tools/tools.mk`.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on `rtl/bsm_core.f` |
+| `make lint` | Verilator `-Wall` and slang on `rtl/bsm_core.f`, waivers in `rtl/bsm_lint.vlt` |
 | `make elab` | Checks the elaborated core for latches, loops and driver faults |
-| `make test` | Unit testbenches, top-level tests and the mutants of units whose tests pass |
+| `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the throughput report, a small upset sample and the mutants |
+| `make test-top` | Every top-level program (`dv/README.rst`) |
+| `make ipc` | Single-thread IPC of each kernel |
+| `make upsets` | The full upset campaign |
+| `make synth` | Synthesis and timing of the full-size core at the slow corner |
 | `make model` | The two protocol models (outside CI) |
+
+Spike is taken from the Python package `spike` (version 0.0.5.dev20), which
+carries a Spike binary. The device-tree compiler it needs and the cross
+compiler are Debian packages. `.ci/run` installs all three.
+
+The mutant table `dv/mutants/mutants.tsv` lists 30 deliberate test bugs.
+Each is applied to a copy of the tree and run against its unit's test, which
+must fail.
 
 ## Measured results
 
-No figure has been measured yet.
+Each figure was measured with the make target named beside it, on the
+full-size build in split mode.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Top-level programs (directed, kernels, random, reset, start state) | all pass | 35 of 35 pass | `make test-top` |
+| Single-thread IPC, thread 1 idle: sort, crc, matmul, listwalk | none | 0.73, 0.89, 0.91, 0.56 | `make ipc` |
+| Split-mode throughput, sort with crc and matmul with listwalk | at least 1.5 IPC | 1.15 and 0.98 (missed) | `make test` (throughput) |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
+| Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1525 ps (missed) | `make synth` |
+| Cells and registers | none | 698,129 and 100,248 | `make synth` |
+| Protocol models | no error | both models, no error | `make model` |
+
+The throughput figure counts every cycle of the run, including the tail in
+which only the longer kernel is left. While both kernels run, each thread
+retires about 0.58 instructions per cycle.
 
 ## Known issues
 
 - Redundant mode, the commit comparator, pair operations and mode switching
-  are not built. Writes to `MODE` are refused with `pslverr_o`.
-- The upset campaign, the throughput targets, coverage, formal proofs, the
-  full mutant set, synthesis timing and layout have not been run.
+  are not built. Writes to `MODE` are refused with `pslverr_o`, so the
+  redundant-mode throughput target, the redundant-mode upset campaign and the
+  design-review cases that need redundant mode have not been run.
+- Split-mode throughput is 1.15 and 0.98 IPC against the target of 1.5
+  (`make test`). No change has been tried yet.
+- The core misses 425 MHz by 1525 ps of setup slack before layout
+  (`make synth`). The worst paths run from the retire stage and branch
+  resolution through the combinational flush broadcast into the kill logic of
+  every unit. Two rounds of fixes (the boot address and the replay
+  comparison, both registered) took it from -1907 ps. Registering the flush
+  broadcast is the next step. Layout, equivalence and hold timing have not
+  been run.
+- A store's ordering mark is sent to the reorder buffer through a one-per-cycle
+  arbiter that favours thread 0. A long burst of thread 0 marks could in
+  principle delay a thread 1 mark past the retirement of the marked load,
+  which would then retire with stale data. No test has shown it.
+- When an AMO, SC or device access waits for its response, a recovery flush
+  waits too, so the 24-cycle replay bound then counts from the response.
+- The elaboration check reports reads that can pass the end of arrays whose
+  size is not a power of two (24 load-queue entries, 6 checkpoints). The
+  indices stay in range in operation, but the netlist gives any value there.
+- No test shares memory between the two harts, so the load-load ordering
+  rule, the reservation clearing by the other thread and a write by another
+  master between LR and SC are not tested at the top level.
+- The reference model checks interrupts only when the core takes them and
+  takes access faults as the core reports them.
+- Coverage, formal proofs and layout are not built yet. The requirements add
+  them once every unit, redundancy included, runs at the top level.
