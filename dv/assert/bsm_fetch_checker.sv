@@ -28,6 +28,8 @@ module bsm_fetch_checker
 );
 
   logic [REQ_CNT_W-1:0] outstanding_q;
+  logic                 tie_pick_q;
+  logic                 tie_cycle;
 
   // Count requests on the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -36,6 +38,18 @@ module bsm_fetch_checker
     end else begin
       outstanding_q <= outstanding_q + REQ_CNT_W'(ifetch_req_valid_o && ifetch_req_ready_i)
                      - REQ_CNT_W'(ifetch_rsp_valid_i);
+    end
+  end
+
+  // Alternate the winner of equal threads
+  assign tie_cycle = !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1])
+                && (icount_q[0] == icount_q[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_pick_q <= 1'b0;
+    end else if (tie_cycle && ifetch_req_valid_o && ifetch_req_ready_i) begin
+      tie_pick_q <= !tie_pick_q;
     end
   end
 
@@ -85,6 +99,9 @@ module bsm_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && (icount_q[0] != icount_q[1])
     |-> (thread_f1 == (icount_q[1] < icount_q[0])));
+
+  a_tie_alternates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tie_cycle |-> (thread_f1 == tie_pick_q));
 
   // Queue invariants of each thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread

@@ -77,6 +77,7 @@ module tb_fetch;
   bit error_block[logic [XLEN-1:0]];
   behaviour_e behaviour[logic [XLEN-1:0]];
   logic [XLEN-1:0] indirect_target[logic [XLEN-1:0]];
+  logic [XLEN-1:0] other_target[logic [XLEN-1:0]];
   int exec_count[NUM_THREADS][logic [XLEN-1:0]];
   logic [XLEN-1:0] call_stack[NUM_THREADS][$];
   logic [XLEN-1:0] arch_pc[NUM_THREADS];
@@ -107,6 +108,7 @@ module tb_fetch;
   bit release_stops;
   bit port_stalled;
   bit parked_check;
+  bit swap_targets;
 
   // Drain and flush requests
   bit drain[NUM_THREADS];
@@ -281,24 +283,27 @@ module tb_fetch;
     emit(enc_b(funct3, 8, 9, longint'(target - emit_at)));
   endfunction
 
-  // Main loop with a call, an indirect call, nested calls, loops and jumps. At most
-  // two transfers share a fetch block, which is what the two BTB ways can hold.
+  // Main loop with a call, an indirect call with a spare target, nested calls, loops and
+  // jumps. At most two transfers share a fetch block, which is what the two BTB ways can hold.
   function automatic void build_program(int t, logic [XLEN-1:0] base);
     logic [XLEN-1:0] loop_head;
     logic [XLEN-1:0] func1;
     logic [XLEN-1:0] func2;
     logic [XLEN-1:0] func3;
+    logic [XLEN-1:0] func4;
     logic [XLEN-1:0] indirect;
     logic [XLEN-1:0] inner;
     int skip;
     func1 = base + 'h400 + 64'($urandom_range(0, 3) * 4);
     func2 = base + 'h500 + 64'($urandom_range(0, 3) * 4);
     func3 = base + 'h600 + 64'($urandom_range(0, 3) * 4);
+    func4 = base + 'h700;
     indirect = base + 'h300 + 64'($urandom_range(0, 3) * 4);
     for (logic [XLEN-1:0] a = base; a < base + 'h800; a += 4) begin
       mem.delete(a);
       behaviour.delete(a);
       indirect_target.delete(a);
+      other_target.delete(a);
     end
     program_base[t] = base;
 
@@ -311,6 +316,7 @@ module tb_fetch;
     emit(enc_jal(1, longint'(func1 - emit_at)));
     emit_fill($urandom_range(2, 3));
     indirect_target[emit_at] = func2;
+    other_target[emit_at] = func4;
     emit(enc_jalr(1, 6, 0));
     emit_fill($urandom_range(2, 3));
     emit_branch(4, loop_head, BEH_LOOP6);
@@ -343,6 +349,10 @@ module tb_fetch;
     emit_at = func3;
     emit_fill($urandom_range(0, 2));
     emit(enc_jalr(0, 5, 0));
+
+    emit_at = func4;
+    emit_fill(1);
+    emit(enc_jalr(0, 1, 0));
   endfunction
 
   // -------------------------------------------------------------------------
@@ -376,6 +386,12 @@ module tb_fetch;
           end
         end else begin
           next = indirect_target.exists(pc) ? indirect_target[pc] : program_base[t];
+
+          // Swap the target of the indirect call after every use
+          if (swap_targets && other_target.exists(pc)) begin
+            indirect_target[pc] = other_target[pc];
+            other_target[pc] = next;
+          end
           if (rd == 1 || rd == 5) call_stack[t].push_back(pc + 4);
         end
       end
@@ -964,6 +980,7 @@ module tb_fetch;
     rsp_error = 1'b0;
     check_restart = 0;
     parked_check = 0;
+    swap_targets = 0;
     parked_requests = 0;
     program_base[0] = 64'h0000_0000_8000_0000;
     program_base[1] = 64'h0000_0000_9000_0800;
@@ -1090,6 +1107,27 @@ module tb_fetch;
       run_cycles(800);
     end
     end_phase("stale predictions", 1);
+
+    // Indirect call that changes its target every time. Every call is mispredicted,
+    // and the branch kill must push its return address, so no return misses.
+    begin_phase("moving call target");
+    set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    swap_targets = 1;
+    run_cycles(1500);
+    clear_stats();
+    run_cycles(2500);
+    swap_targets = 0;
+    $display("  resolved %0d calls and %0d returns, mispredicted %0d calls and %0d returns",
+             kind_count(count_resolved, CTRL_CALL), kind_count(count_resolved, CTRL_RETURN),
+             kind_count(count_mispredict, CTRL_CALL), kind_count(count_mispredict, CTRL_RETURN));
+    ok = kind_count(count_mispredict, CTRL_CALL) > 10;
+`ifndef BSM_SMALL
+    if (kind_count(count_mispredict, CTRL_RETURN) != 0) begin
+      report_error("return after a mispredicted call mispredicted");
+      ok = 0;
+    end
+`endif
+    end_phase("moving call target", ok);
 
     // Reset in mid-traffic
     begin_phase("reset");
