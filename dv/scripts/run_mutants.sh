@@ -41,6 +41,14 @@ PY
     echo "mutant $id ($file:$line): does not build, which is no kill" | tee "$out/$id.result"
   elif [ "$status" -ne 0 ]; then
     echo "mutant $id ($file:$line): killed by $test" | tee "$out/$id.result"
+  elif [ -x "dv/mutants/equivalent/$id/run.sh" ]; then
+    # A survivor with a proof counts only if the proof passes now
+    if bash "dv/mutants/equivalent/$id/run.sh" "$out/$id.proof" >"$out/$id.proof.log" 2>&1 \
+      && grep -qx "$id: equivalent" "$out/$id.proof.log"; then
+      echo "mutant $id ($file:$line): survived, proved equivalent" | tee "$out/$id.result"
+    else
+      echo "mutant $id ($file:$line): SURVIVED $test, its equivalence proof failed" | tee "$out/$id.result"
+    fi
   elif [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     echo "mutant $id ($file:$line): survived, waived: $(grep "^$id	" "$waivers" | cut -f2)" | tee "$out/$id.result"
   else
@@ -62,7 +70,12 @@ grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit c
   grep -qx "$unit" "$units_file" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
 done | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _
 
-killed=$(cat "$out"/*.result 2>/dev/null | grep -c "killed by\|waived")
-survived=$(cat "$out"/*.result 2>/dev/null | grep -vc "killed by\|waived")
+killed=$(cat "$out"/*.result 2>/dev/null | grep -c "killed by\|waived\|proved equivalent")
+survived=$(cat "$out"/*.result 2>/dev/null | grep -vc "killed by\|waived\|proved equivalent")
+waived=$(cat "$out"/*.result 2>/dev/null | grep -c "waived")
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived waived, more than the two allowed"
+  survived=$((survived + waived - 2))
+fi
 echo "mutants: $killed passed, $survived failed"
 [ "$survived" -eq 0 ]
