@@ -25,12 +25,30 @@ module bsm_lsu_checker
     input logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head,
     input sq_entry_t     [ SQ_ENTRIES-1:0]               sq_entry,
     input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_committed,
-    input lq_entry_t     [ LQ_ENTRIES-1:0]               lq_entry
+    input lq_entry_t     [ LQ_ENTRIES-1:0]               lq_entry,
+    input logic                                          fwd_forward,
+    input logic                                          fwd_partial,
+    // verilator lint_off UNUSEDSIGNAL
+    input refetch_t                                      refetch_o,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                          store_train,
+    input logic                                          store_thread,
+    input logic                                          atomic_valid,
+    input logic                                          atomic_thread,
+    input logic                                          atomic_pair,
+    input logic          [NUM_THREADS-1:0][LQ_IDX_W+1:0] order_mark
 );
+
+  localparam int MarkValid = LQ_IDX_W + 1;
+  localparam int MarkUrgent = LQ_IDX_W;
 
   logic [DMEM_IDS-1:0] outstanding_q;
   logic any_flush;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
+
+  logic [NUM_THREADS-1:0] urgent_cause;
+  logic [NUM_THREADS-1:0] mark_alive;
+  logic [NUM_THREADS-1:0] urgent_allowed_q;
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
@@ -110,15 +128,47 @@ module bsm_lsu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    err_o.valid |-> err_o.kind == ERR_STORE_RESPONSE);
 
-  // Loads wait only for stores that are older than themselves
+  // Forward or hold a searched load, never both
+  a_forward_or_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fwd_forward && fwd_partial));
+
+  // Find what may make an ordering mark urgent
   always_comb begin
-    if (rst_ni) begin
-      for (int e = 0; e < LQ_ENTRIES; e++) begin
-        if (lq_entry[e].valid && lq_entry[e].state == LQ_HOLD) begin
-          assert (((lq_entry[e].wait_free | lq_entry[e].wait_addr) & ~lq_entry[e].older) == '0);
-        end
-      end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      urgent_cause[t] = (store_train && store_thread == t[0]) ||
+          (atomic_valid && (atomic_thread == t[0] || (atomic_pair && t == 1)));
+      mark_alive[t] = order_mark[t][MarkValid] &&
+          lq_entry[order_mark[t][LQ_IDX_W-1:0]].valid &&
+          !(refetch_o.valid && refetch_o.thread == t[0]);
     end
+  end
+
+  // Carry the cause while the mark lives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_allowed_q <= '0;
+    end else begin
+      urgent_allowed_q <= (mark_alive & urgent_allowed_q) | urgent_cause;
+    end
+  end
+
+  // Let only a store or atomic make a mark urgent. A consumed mark leaves its
+  // urgent bit behind, and a later load-after-load mark must not take it over.
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_mark
+    a_urgent_has_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     order_mark[t][MarkValid] && order_mark[t][MarkUrgent] |->
+                     urgent_allowed_q[t]);
+  end
+
+  // Loads wait only for stores that are older than themselves
+  //
+  // This is sampled on the clock rather than checked immediately, because the
+  // entries hold any value before the first reset when the flops start random.
+  for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_hold
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lq_entry[e].valid && lq_entry[e].state == LQ_HOLD
+                     |-> ((lq_entry[e].wait_free | lq_entry[e].wait_addr) & ~lq_entry[e].older) == '0);
   end
 
 endmodule
@@ -145,5 +195,14 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .sq_head,
     .sq_entry,
     .sq_committed(u_sq.committed_q),
-    .lq_entry
+    .lq_entry,
+    .fwd_forward,
+    .fwd_partial,
+    .refetch_o,
+    .store_train(lwp_train),
+    .store_thread(store_s1_q.thread),
+    .atomic_valid(u_order.atomic_q.valid),
+    .atomic_thread(u_order.atomic_q.thread),
+    .atomic_pair(u_order.atomic_q.pair),
+    .order_mark(u_order.mark_q)
 );

@@ -391,6 +391,10 @@ module tb_lsu;
     return entry;
   endfunction
 
+  function automatic select_t empty_select();
+    return '{valid: 1'b0, doomed: 1'b0, thread: 0, slot: 0, entry: empty_entry()};
+  endfunction
+
   function automatic logic [ROB_IDX_W-1:0] rob_idx_of(int thread, int slot);
     return ROB_IDX_W'(thread * ROB_SLOTS + slot);
   endfunction
@@ -779,7 +783,7 @@ module tb_lsu;
 
     // Select a ready micro-op for the load/store port
     select_pipe[1] = select_pipe[0];
-    select_pipe[0] = '{default: '0};
+    select_pipe[0] = empty_select();
     if (ready_o) begin
       int candidates[$];
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -1164,8 +1168,8 @@ module tb_lsu;
     preg_busy = '0;
     mem_resv_valid = '0;
     rsp_pending = '0;
-    select_pipe[0] = '{default: '0};
-    select_pipe[1] = '{default: '0};
+    select_pipe[0] = empty_select();
+    select_pipe[1] = empty_select();
     arch_mem.delete();
     foreach (mem[a]) arch_mem[a] = mem[a];
     arch_device_count.delete();
