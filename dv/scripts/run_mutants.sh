@@ -41,6 +41,8 @@ PY
     echo "mutant $id ($file:$line): does not build, which is no kill" | tee "$out/$id.result"
   elif [ "$status" -ne 0 ]; then
     echo "mutant $id ($file:$line): killed by $test" | tee "$out/$id.result"
+  elif [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+    echo "mutant $id ($file:$line): survived, waived: $(grep "^$id	" "$waivers" | cut -f2)" | tee "$out/$id.result"
   elif [ -x "dv/mutants/equivalent/$id/run.sh" ]; then
     # A survivor with a proof counts only if the proof passes now
     if bash "dv/mutants/equivalent/$id/run.sh" "$out/$id.proof" >"$out/$id.proof.log" 2>&1 \
@@ -49,8 +51,6 @@ PY
     else
       echo "mutant $id ($file:$line): SURVIVED $test, its equivalence proof failed" | tee "$out/$id.result"
     fi
-  elif [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
-    echo "mutant $id ($file:$line): survived, waived: $(grep "^$id	" "$waivers" | cut -f2)" | tee "$out/$id.result"
   else
     echo "mutant $id ($file:$line): SURVIVED $test" | tee "$out/$id.result"
   fi
