@@ -107,7 +107,17 @@ retires about 0.58 instructions per cycle.
   redundant-mode throughput target, the redundant-mode upset campaign and the
   design-review cases that need redundant mode have not been run.
 - Split-mode throughput is 1.15 and 0.98 IPC against the target of 1.5
-  (`make test`). No change has been tried yet.
+  (`make test`). Counted over the cycles in which both kernels run, decode
+  finds nothing to send in 40% to 46% of cycles, almost always because both
+  fetch queues are empty. Fetch responses return in request order, so a
+  fetch miss of one thread stalls both, and 16% of fetch requests are killed
+  by a taken-branch redirect in the cycle they are sent. The counter table
+  takes its updates only in cycles without a fetch read and drops them when
+  its queue is full, so a busy fetch loses most branch training. Two changes
+  were tried and not taken: holding fetch to drain the update queue (better
+  without fetch misses, worse with them) and suppressing the killed request
+  (1.20 and 1.01, but it puts the redirect logic in front of the fetch
+  port's valid output).
 - The core misses 425 MHz by 1525 ps of setup slack before layout
   (`make synth`). The worst paths run from the retire stage and branch
   resolution through the combinational flush broadcast into the kill logic of
