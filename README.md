@@ -94,6 +94,7 @@ full-size build in split mode.
 | Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1525 ps (missed) | `make synth` |
 | Cells and registers | none | 698,129 and 100,248 | `make synth` |
+| Mutants killed or proved equivalent | all but at most two waived | 29 of 30, one waived | `make test` (mutants) |
 | Protocol models | no error | both models, no error | `make model` |
 
 The throughput figure counts every cycle of the run, including the tail in
@@ -139,5 +140,9 @@ retires about 0.58 instructions per cycle.
   master between LR and SC are not tested at the top level.
 - The reference model checks interrupts only when the core takes them and
   takes access faults as the core reports them.
+- Mutant M20 is waived: no output can tell it apart, but its equivalence
+  proof has not completed a run. M12 and M14 are proved equivalent with
+  Yosys's equivalence passes rather than eqy, which ran out of memory on the
+  whole fetch unit.
 - Coverage, formal proofs and layout are not built yet. The requirements add
   them once every unit, redundancy included, runs at the top level.
