@@ -220,8 +220,9 @@ Offset   Name                Access  Reset            Content
 
 An address is in the device region when ``(addr & DEV_MASK) == (DEV_BASE &
 DEV_MASK)``. A write to ``DEV_BASE`` or ``DEV_MASK`` takes effect for accesses
-that generate their address from the next cycle on, so software must execute
-``fence`` around a change.
+that generate their address from the next cycle on. An access already in the
+load or store queue keeps the attribute it was given, so you should change
+the region only while the core runs no code that accesses it.
 
 A write to ``MODE`` starts a switch to the requested configuration. Mode
 switching is not built in this release, so every write to ``MODE`` is refused
