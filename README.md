@@ -131,7 +131,10 @@ retires about 0.58 instructions per cycle.
   principle delay a thread 1 mark past the retirement of the marked load,
   which would then retire with stale data. No test has shown it.
 - When an AMO, SC or device access waits for its response, a recovery flush
-  waits too, so the 24-cycle replay bound then counts from the response.
+  waits too, so the 24-cycle replay bound then counts from the response. The
+  bound holds for the first restart request. The second thread's restart
+  request has come up to 30 cycles after the detection (`make upsets`),
+  because a restart waits behind a fetch miss of the other thread.
 - The elaboration check reports reads that can pass the end of arrays whose
   size is not a power of two (24 load-queue entries, 6 checkpoints). The
   indices stay in range in operation, but the netlist gives any value there.
