@@ -264,8 +264,8 @@ The watchdog counts, per thread, the cycles in which the thread has work,
 retires nothing and is not waiting in ``wfi``. At the limit a recovery
 follows in the next cycle. Its count clears at a retirement, when the thread
 has no work and at every recovery. Every recovery flush, trap and mode switch, and
-every thread flush other than the refetch after a serializing instruction,
-clears the LR reservation, so an SC after a replay fails and software
+every thread flush other than the refetch with which an AMO, LR or SC
+retires, clears the LR reservation, so an SC after a replay fails and software
 retries.
 
 Error syndromes

@@ -200,10 +200,10 @@ that cycle:
 - a thread flush or recovery flush of thread ``t``: remove every micro-op of
   ``t`` that has not retired. Committed stores stay.
 
-A thread flush that only refetches the next instruction after a serializing
-instruction has ``refetch`` set. It keeps the LR reservation, which every
-other thread flush, every recovery flush and every mode switch clears, so
-that an SC can follow its LR.
+The thread flush with which an AMO, LR or SC retires keeps the LR
+reservation, which every other thread flush, every recovery flush and every
+mode switch clears, so that an SC can follow its LR. The load/store unit
+recognises it by the atomic retiring in the same cycle.
 
 Flush priority is fatal, recovery flush, thread flush, branch kill, per thread.
 A flush carries ``redirect`` and ``target`` when fetch must restart. A recovery

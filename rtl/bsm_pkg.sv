@@ -478,7 +478,6 @@ package bsm_pkg;
     logic [CKPT_ID_W-1:0] ckpt_id;
     logic [XLEN-1:0] target;
     logic        redirect;
-    logic        refetch;
     logic [FTQ_IDX_W-1:0] ftq_idx;
     logic        taken;
   } flush_t;

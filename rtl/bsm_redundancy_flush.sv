@@ -58,7 +58,6 @@ module bsm_redundancy_flush
         flush_o[t].valid = 1'b1;
         flush_o[t].kind = FLUSH_THREAD;
         flush_o[t].redirect = 1'b1;
-        flush_o[t].refetch = tflush_req_i[t].reason == TFLUSH_REFETCH;
         flush_o[t].target = tflush_req_i[t].target;
       end else begin
         for (int i = 0; i < 2; i++) begin
