@@ -261,6 +261,38 @@ Each unit reports at most one error per cycle on ``err_t`` to the redundancy
 controller, with the syndrome given in the specification. The controller
 counts, reports and recovers as the specification's error table says.
 
+Redundant mode and mode switches
+--------------------------------
+
+The buses below connect the units for redundant mode and mode switches.
+
+==========================  ======================  ===================  ========================================
+Signal                      From                    To                   Meaning
+==========================  ======================  ===================  ========================================
+``cfg``                     ``bsm_redundancy``      every unit           Configuration in effect, from a flop
+``mode_switch``             ``bsm_redundancy``      rename, CSR          One-cycle ``switch_t`` in the first
+                                                                         cycle of a new configuration, with the
+                                                                         state that thread 1 takes
+                                                                         (``t1_init_e``)
+``flush[t].clear_predictor`` ``bsm_redundancy``     fetch                Restart of a thread after a switch:
+                                                                         clear its global history and return
+                                                                         stack
+``rf_copy``                 ``bsm_rename``          ``bsm_rf_copy``      Up to ``NUM_WB_PORTS`` register copies
+                                                                         per cycle while the rebuild runs
+``mark_pending``            ``bsm_lsu``             ``bsm_rob``          An ordering mark of the thread waits
+                                                                         in the load/store unit
+``arch_pc``                 ``bsm_rob``             ``bsm_lsu``          Architectural PC, checked before a
+                                                                         performed access leaves
+``csr_err``                 ``bsm_csr``             ``bsm_redundancy``   Operands of a paired CSR access differ
+``sq_drained``              ``bsm_lsu``             ``bsm_redundancy``   No committed store of the thread waits
+==========================  ======================  ===================  ========================================
+
+``bsm_rf_copy`` borrows read port ``k`` and write port ``k`` of the register
+file for ``rf_copy[k]``. It reads ``src`` in the cycle of the request and
+writes ``dst`` (the value, or zero when ``zero`` is set) one cycle later.
+Copies are sent only while the rebuild runs after a switch, when no micro-op
+is in flight, so they never meet a result on a write port.
+
 Timing decisions
 ----------------
 

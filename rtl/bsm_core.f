@@ -39,6 +39,7 @@ rtl/bsm_redundancy_flush.sv
 rtl/bsm_redundancy_replay.sv
 rtl/bsm_redundancy_watchdog.sv
 rtl/bsm_regfile.sv
+rtl/bsm_rf_copy.sv
 rtl/bsm_rename.sv
 rtl/bsm_rename_freelist.sv
 rtl/bsm_rename_lookup.sv

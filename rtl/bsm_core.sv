@@ -9,7 +9,9 @@ module bsm_core
     output logic                                      ifetch_req_valid_o,
     input  logic                                      ifetch_req_ready_i,
     output logic         [        XLEN-1:0]           ifetch_req_addr_o,
+    output logic         [ IFETCH_ID_W-1:0]           ifetch_req_id_o,
     input  logic                                      ifetch_rsp_valid_i,
+    input  logic         [ IFETCH_ID_W-1:0]           ifetch_rsp_id_i,
     input  logic         [FETCH_DATA_W-1:0]           ifetch_rsp_data_i,
     input  logic                                      ifetch_rsp_error_i,
     // Data port
@@ -64,6 +66,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   irq_block;
   logic          [    NUM_THREADS-1:0]                                   store_release_allow;
   logic                                                                  rebuild_start;
+  switch_t                                                               mode_switch;
   logic                                                                  rename_busy;
   logic          [           XLEN-1:0]                                   dev_base;
   logic          [           XLEN-1:0]                                   dev_mask;
@@ -109,6 +112,9 @@ module bsm_core
   exec_t         [NUM_ISSUE_PORTS-1:0]                                   exec;
   logic          [    NUM_RF_READ-1:0][       PREG_W-1:0]                rf_raddr;
   logic          [    NUM_RF_READ-1:0][         XLEN-1:0]                rf_rdata;
+  logic          [    NUM_RF_READ-1:0][       PREG_W-1:0]                bypass_raddr;
+  rf_copy_t      [   NUM_WB_PORTS-1:0]                                   rf_copy;
+  wb_t           [   NUM_WB_PORTS-1:0]                                   rf_write;
   wb_t           [   NUM_WB_PORTS-1:0]                                   wb;
   complete_t     [   NUM_COMPLETE-1:0]                                   complete;
   br_resolve_t   [                1:0]                                   resolve;
@@ -141,6 +147,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   sq_drained;
   logic          [    NUM_THREADS-1:0]                                   lsu_idle;
   logic          [    NUM_THREADS-1:0]                                   performed_pending;
+  logic          [    NUM_THREADS-1:0]                                   mark_pending;
   pending_preg_t [    NUM_THREADS-1:0]                                   pending_preg;
   store_view_t   [    NUM_THREADS-1:0]                                   store_view;
   logic          [           XLEN-1:0]                                   store_err_addr;
@@ -150,6 +157,7 @@ module bsm_core
   err_t                                                                  rob_err;
   err_t          [        NUM_IQS-1:0]                                   iq_err;
   err_t                                                                  lsu_err;
+  err_t                                                                  csr_err;
 
   // Synchronized interrupt wires
   logic          [    NUM_THREADS-1:0]                                   irq_timer_sync;
@@ -180,7 +188,9 @@ module bsm_core
       .ifetch_req_valid_o,
       .ifetch_req_ready_i,
       .ifetch_req_addr_o,
+      .ifetch_req_id_o,
       .ifetch_rsp_valid_i,
+      .ifetch_rsp_id_i,
       .ifetch_rsp_data_i,
       .ifetch_rsp_error_i,
       .fq_head_o   (fq_head),
@@ -254,6 +264,8 @@ module bsm_core
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
       .rebuild_start_i (rebuild_start),
+      .switch_i        (mode_switch),
+      .rf_copy_o       (rf_copy),
       .busy_o          (rename_busy),
       .err_o           (rename_err)
   );
@@ -270,6 +282,7 @@ module bsm_core
       .head_idx_o         (rob_head),
       .complete_i         (complete),
       .refetch_i          (lsu_refetch),
+      .mark_pending_i     (mark_pending),
       .store_view_i       (store_view),
       .flush_i            (flush),
       .br_clear_i         (br_clear),
@@ -314,7 +327,9 @@ module bsm_core
       .priv_o        (priv),
       .irq_pending_o (irq_pending),
       .irq_cause_o   (irq_cause),
-      .wfi_wake_o    (wfi_wake)
+      .wfi_wake_o    (wfi_wake),
+      .switch_i      (mode_switch),
+      .err_o         (csr_err)
   );
 
   // Issue queues
@@ -395,14 +410,26 @@ module bsm_core
       .clk_i,
       .raddr_i(rf_raddr),
       .rdata_o(rf_rdata),
-      .write_i(wb)
+      .write_i(rf_write)
+  );
+
+  // Register copies of a mode switch share the register file ports
+  bsm_rf_copy u_rf_copy (
+      .clk_i,
+      .rst_ni,
+      .copy_i        (rf_copy),
+      .bypass_raddr_i(bypass_raddr),
+      .rf_rdata_i    (rf_rdata),
+      .wb_i          (wb),
+      .rf_raddr_o    (rf_raddr),
+      .rf_write_o    (rf_write)
   );
 
   bsm_bypass u_bypass (
       .clk_i,
       .rst_ni,
       .issue_rf_i(issue_rf),
-      .rf_raddr_o(rf_raddr),
+      .rf_raddr_o(bypass_raddr),
       .rf_rdata_i(rf_rdata),
       .wb_i      (wb),
       .flush_i   (flush),
@@ -473,6 +500,8 @@ module bsm_core
       .refetch_o            (lsu_refetch),
       .retire_i             (retire),
       .rob_head_i           (rob_head),
+      .arch_pc_i            (arch_pc),
+      .mark_pending_o       (mark_pending),
       .flush_i              (flush),
       .br_clear_i           (br_clear),
       .store_release_allow_i(store_release_allow),
@@ -523,6 +552,9 @@ module bsm_core
       .wfi_wait_i           (wfi_wait),
       .has_work_i           (has_work),
       .lsu_idle_i           (lsu_idle),
+      .sq_drained_i         (sq_drained),
+      .csr_err_i            (csr_err),
+      .switch_o             (mode_switch),
       .rename_busy_i        (rename_busy),
       .rebuild_start_o      (rebuild_start),
       .fetch_stop_o         (fetch_stop),

@@ -20,7 +20,9 @@ module bsm_csr
     output priv_e       [NUM_THREADS-1:0]                  priv_o,
     output logic        [NUM_THREADS-1:0]                  irq_pending_o,
     output logic        [NUM_THREADS-1:0][    CAUSE_W-1:0] irq_cause_o,
-    output logic        [NUM_THREADS-1:0]                  wfi_wake_o
+    output logic        [NUM_THREADS-1:0]                  wfi_wake_o,
+    input  switch_t                                        switch_i,
+    output err_t                                           err_o
 );
 
   logic [NUM_THREADS-1:0][XLEN-1:0] hartid;
@@ -82,5 +84,10 @@ module bsm_csr
   // Return the accessed thread's old value
   assign result_o.rdata   = access_rdata[access_i.thread];
   assign result_o.illegal = access_illegal[access_i.thread];
+
+  // Pair operations and mode switches are not handled yet
+  logic switch_unused;
+  assign switch_unused = ^switch_i;
+  assign err_o = '0;
 
 endmodule

@@ -16,8 +16,10 @@ module bsm_fetch
     output logic                                            ifetch_req_valid_o,
     input  logic                                            ifetch_req_ready_i,
     output logic        [        XLEN-1:0]                  ifetch_req_addr_o,
+    output logic        [ IFETCH_ID_W-1:0]                  ifetch_req_id_o,
     input  logic                                            ifetch_rsp_valid_i,
     input  logic        [FETCH_DATA_W-1:0]                  ifetch_rsp_data_i,
+    input  logic        [ IFETCH_ID_W-1:0]                  ifetch_rsp_id_i,
     input  logic                                            ifetch_rsp_error_i,
     output fq_entry_t   [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] fq_head_o,
     output logic        [ NUM_THREADS-1:0][   FQ_CNT_W-1:0] fq_count_o,
@@ -236,6 +238,9 @@ module bsm_fetch
 
   assign ifetch_req_valid_o = valid_f1;
   assign ifetch_req_addr_o = {pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)};
+
+  // Responses still return in request order, so the identifier only names the thread
+  assign ifetch_req_id_o = {thread_f1, IFETCH_SLOT_W'(0)};
 
   // Hold a request the port did not take
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -709,5 +714,8 @@ module bsm_fetch
       victim_q <= !victim_q;
     end
   end
+
+  logic rsp_id_unused;
+  assign rsp_id_unused = ^ifetch_rsp_id_i;
 
 endmodule

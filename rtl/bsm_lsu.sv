@@ -21,6 +21,8 @@ module bsm_lsu
     output refetch_t                                                       refetch_o,
     input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]               retire_i,
     input  logic          [NUM_THREADS-1:0][  ROB_IDX_W-1:0]               rob_head_i,
+    input  logic          [NUM_THREADS-1:0][       XLEN-1:0]               arch_pc_i,
+    output logic          [NUM_THREADS-1:0]                                mark_pending_o,
     input  flush_t        [NUM_THREADS-1:0]                                flush_i,
     input  br_clear_t     [            1:0]                                br_clear_i,
     input  logic          [NUM_THREADS-1:0]                                store_release_allow_i,
@@ -964,5 +966,10 @@ module bsm_lsu
       resv_q <= resv_d;
     end
   end
+
+  // The PC check of performed accesses and the mark gate are not built yet
+  logic arch_pc_unused;
+  assign arch_pc_unused = ^arch_pc_i;
+  assign mark_pending_o = '0;
 
 endmodule

@@ -20,6 +20,13 @@ package bsm_pkg;
   localparam int unsigned IFETCH_MAX_OUTSTANDING = 4;
   localparam int unsigned IFETCH_MAX_SEQUENTIAL = 3;
 
+  // Fetch request identifier: thread in the top bit, then the slot. Slots 0
+  // and 1 carry sequential fetch, slot 2 only the first request after a flush.
+  localparam int unsigned IFETCH_SLOTS = 3;
+  localparam int unsigned IFETCH_SLOT_W = 2;
+  localparam int unsigned IFETCH_RESTART_SLOT = 2;
+  localparam int unsigned IFETCH_ID_W = THREAD_W + IFETCH_SLOT_W;
+
   localparam int unsigned GROUP_WIDTH = 3;
   localparam int unsigned GROUP_CNT_W = 2;
 
@@ -151,6 +158,20 @@ package bsm_pkg;
   function automatic logic thread_runs(config_e cfg, logic thread);
     return !(cfg == CFG_SPLIT_PARKED && thread);
   endfunction
+
+  // State thread 1 takes when a new configuration takes effect
+  typedef enum logic [1:0] {
+    T1_KEEP  = 2'd0,
+    T1_COPY  = 2'd1,
+    T1_RESET = 2'd2,
+    T1_PARK  = 2'd3
+  } t1_init_e;
+
+  // Configuration change, one cycle, in the first cycle of the new cfg
+  typedef struct packed {
+    logic     valid;
+    t1_init_e t1_init;
+  } switch_t;
 
   // Exception causes (mcause codes)
   localparam int unsigned CAUSE_W = 6;
@@ -430,6 +451,15 @@ package bsm_pkg;
     logic [XLEN-1:0] value;
   } wb_t;
 
+  // Register copy of a mode switch, from the rebuild engine: dst takes the
+  // value of src, or zero
+  typedef struct packed {
+    logic        valid;
+    logic        zero;
+    logic [PREG_W-1:0] src;
+    logic [PREG_W-1:0] dst;
+  } rf_copy_t;
+
   // Reorder-buffer completion
   typedef struct packed {
     logic        valid;
@@ -471,7 +501,9 @@ package bsm_pkg;
     FLUSH_RECOVERY = 2'd2
   } flush_kind_e;
 
-  // Flush of one thread, as broadcast to every unit
+  // Flush of one thread, as broadcast to every unit. A mode switch restarts
+  // a thread with clear_predictor set, which clears its global history and
+  // return stack.
   typedef struct packed {
     logic        valid;
     flush_kind_e kind;
@@ -480,6 +512,7 @@ package bsm_pkg;
     logic        redirect;
     logic [FTQ_IDX_W-1:0] ftq_idx;
     logic        taken;
+    logic        clear_predictor;
   } flush_t;
 
   // Thread flush request from retirement

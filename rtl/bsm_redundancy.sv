@@ -22,6 +22,9 @@ module bsm_redundancy
     input  logic         [NUM_THREADS-1:0]                  wfi_wait_i,
     input  logic         [NUM_THREADS-1:0]                  has_work_i,
     input  logic         [NUM_THREADS-1:0]                  lsu_idle_i,
+    input  logic         [NUM_THREADS-1:0]                  sq_drained_i,
+    input  err_t                                            csr_err_i,
+    output switch_t                                         switch_o,
     input  logic                                            rename_busy_i,
     output logic                                            rebuild_start_o,
     output logic         [NUM_THREADS-1:0]                  fetch_stop_o,
@@ -227,6 +230,8 @@ module bsm_redundancy
 
   // Flush arbitration
   bsm_redundancy_flush u_flush (
+      .clk_i,
+      .rst_ni,
       .cfg_i     (cfg),
       .resolve_i,
       .tflush_req_i,
@@ -234,6 +239,9 @@ module bsm_redundancy
       .recovery_i(recovery),
       .fatal_i   (fatal_flush),
       .halted_i  (fatal),
+      .drain_flush_i(1'b0),
+      .resume_i  (1'b0),
+      .resume_pc_i('0),
       .flush_o,
       .br_clear_o
   );
@@ -305,6 +313,7 @@ module bsm_redundancy
   // The protection bits, the drain status and the thread 1 vector are used
   // only by mode switching.
   logic unused;
-  assign unused = ^{pprot_i, lsu_idle_i, t1_vector};
+  assign unused = ^{pprot_i, lsu_idle_i, t1_vector, sq_drained_i, csr_err_i};
+  assign switch_o = '0;
 
 endmodule

@@ -3,6 +3,8 @@
 module bsm_redundancy_flush
   import bsm_pkg::*;
 (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     input  config_e                                 cfg_i,
     input  br_resolve_t [            1:0]           resolve_i,
     input  tflush_req_t [NUM_THREADS-1:0]           tflush_req_i,
@@ -10,6 +12,9 @@ module bsm_redundancy_flush
     input  logic                                    recovery_i,
     input  logic                                    fatal_i,
     input  logic                                    halted_i,
+    input  logic                                    drain_flush_i,
+    input  logic                                    resume_i,
+    input  logic        [NUM_THREADS-1:0][XLEN-1:0] resume_pc_i,
     output flush_t      [NUM_THREADS-1:0]           flush_o,
     output br_clear_t   [            1:0]           br_clear_o
 );
@@ -88,5 +93,9 @@ module bsm_redundancy_flush
       br_clear_o[j].ckpt_id = resolve_i[j].ckpt_id;
     end
   end
+
+  // Mode switches and the flush register are not built yet
+  logic switch_unused;
+  assign switch_unused = ^{clk_i, rst_ni, drain_flush_i, resume_i, resume_pc_i};
 
 endmodule

@@ -21,6 +21,8 @@ module bsm_rename
     input  load_confirm_t                                    load_confirm_i,
     input  pending_preg_t [NUM_THREADS-1:0]                  pending_preg_i,
     input  logic                                             rebuild_start_i,
+    input  switch_t                                          switch_i,
+    output rf_copy_t      [NUM_WB_PORTS-1:0]                 rf_copy_o,
     output logic                                             busy_o,
     output err_t                                             err_o
 );
@@ -771,5 +773,10 @@ module bsm_rename
   end
 
   assign err_o = err_q;
+
+  // Mode switches are not handled yet
+  logic switch_unused;
+  assign switch_unused = ^switch_i;
+  assign rf_copy_o = '0;
 
 endmodule

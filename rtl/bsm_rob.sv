@@ -14,6 +14,7 @@ module bsm_rob
     output logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                head_idx_o,
     input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input  refetch_t                                                         refetch_i,
+    input  logic          [ NUM_THREADS-1:0]                                 mark_pending_i,
     input  store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
     input  br_clear_t     [             1:0]                                 br_clear_i,
@@ -398,5 +399,9 @@ module bsm_rob
   end
 
   assign wfi_wait_o = wfi_wait_q | wfi_sleep;
+
+  // The mark gate is not built yet
+  logic mark_pending_unused;
+  assign mark_pending_unused = ^mark_pending_i;
 
 endmodule

@@ -9,13 +9,16 @@ module bsm_imem_model
     input  logic                    req_valid_i,
     output logic                    req_ready_o,
     input  logic [        XLEN-1:0] req_addr_i,
+    input  logic [ IFETCH_ID_W-1:0] req_id_i,
     output logic                    rsp_valid_o,
+    output logic [ IFETCH_ID_W-1:0] rsp_id_o,
     output logic [FETCH_DATA_W-1:0] rsp_data_o,
     output logic                    rsp_error_o
 );
 
   typedef struct {
     logic [XLEN-1:0] addr;
+    logic [IFETCH_ID_W-1:0] id;
     longint unsigned due;
   } fetch_t;
 
@@ -74,6 +77,7 @@ module bsm_imem_model
       outstanding = 0;
       req_ready_o <= 1'b1;
       rsp_valid_o <= 1'b0;
+      rsp_id_o    <= '0;
       rsp_data_o  <= '0;
       rsp_error_o <= 1'b0;
     end else begin
@@ -96,8 +100,8 @@ module bsm_imem_model
         miss = $urandom_range(999) < miss_permille;
         requests++;
         if (miss) misses++;
-        pending.push_back('{addr: req_addr_i, due: cycle + 64'(miss ? miss_latency : hit_latency)
-                          });
+        pending.push_back('{addr: req_addr_i, id: req_id_i,
+                            due: cycle + 64'(miss ? miss_latency : hit_latency)});
         outstanding++;
       end
 
@@ -106,6 +110,7 @@ module bsm_imem_model
         fetch_t head;
         head = pending.pop_front();
         rsp_valid_o <= 1'b1;
+        rsp_id_o    <= head.id;
         rsp_error_o <= fetch_error(head.addr);
         if (fetch_error(head.addr)) begin
           rsp_data_o <= '0;

@@ -18,6 +18,8 @@ module bsm_tb_top;
   logic ifetch_req_valid;
   logic ifetch_req_ready;
   logic [XLEN-1:0] ifetch_req_addr;
+  logic [IFETCH_ID_W-1:0] ifetch_req_id;
+  logic [IFETCH_ID_W-1:0] ifetch_rsp_id;
   logic ifetch_rsp_valid;
   logic [FETCH_DATA_W-1:0] ifetch_rsp_data;
   logic ifetch_rsp_error;
@@ -116,6 +118,8 @@ module bsm_tb_top;
       .ifetch_req_valid_o (ifetch_req_valid),
       .ifetch_req_ready_i (ifetch_req_ready),
       .ifetch_req_addr_o  (ifetch_req_addr),
+      .ifetch_req_id_o    (ifetch_req_id),
+      .ifetch_rsp_id_i    (ifetch_rsp_id),
       .ifetch_rsp_valid_i (ifetch_rsp_valid),
       .ifetch_rsp_data_i  (ifetch_rsp_data),
       .ifetch_rsp_error_i (ifetch_rsp_error),
@@ -162,6 +166,8 @@ module bsm_tb_top;
       .req_valid_i(ifetch_req_valid),
       .req_ready_o(ifetch_req_ready),
       .req_addr_i (ifetch_req_addr),
+      .req_id_i   (ifetch_req_id),
+      .rsp_id_o   (ifetch_rsp_id),
       .rsp_valid_o(ifetch_rsp_valid),
       .rsp_data_o (ifetch_rsp_data),
       .rsp_error_o(ifetch_rsp_error)

@@ -65,7 +65,9 @@ module tb_csr;
       .priv_o        (priv),
       .irq_pending_o (irq_pending),
       .irq_cause_o   (irq_cause),
-      .wfi_wake_o    (wfi_wake)
+      .wfi_wake_o    (wfi_wake),
+      .switch_i      ('0),
+      .err_o         ()
   );
 
   always #(CLK_PERIOD / 2) clk = ~clk;

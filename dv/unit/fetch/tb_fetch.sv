@@ -61,6 +61,8 @@ module tb_fetch;
       .ifetch_req_valid_o(req_valid),
       .ifetch_req_ready_i(req_ready),
       .ifetch_req_addr_o (req_addr),
+      .ifetch_req_id_o   (),
+      .ifetch_rsp_id_i   ('0),
       .ifetch_rsp_valid_i(rsp_valid),
       .ifetch_rsp_data_i (rsp_data),
       .ifetch_rsp_error_i(rsp_error),

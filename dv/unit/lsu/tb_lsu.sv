@@ -89,6 +89,8 @@ module tb_lsu;
   refetch_t refetch_o;
   retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head_i;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i;
+  logic [NUM_THREADS-1:0] mark_pending_o;
   flush_t [NUM_THREADS-1:0] flush_i;
   br_clear_t [1:0] br_clear_i;
   logic [NUM_THREADS-1:0] store_release_allow_i;

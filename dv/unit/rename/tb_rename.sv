@@ -55,6 +55,8 @@ module tb_rename;
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
       .rebuild_start_i (rebuild_start),
+      .switch_i        ('0),
+      .rf_copy_o       (),
       .busy_o          (busy),
       .err_o           (err)
   );

@@ -87,6 +87,7 @@ module tb_rob;
       .head_idx_o         (head_idx),
       .complete_i         (complete),
       .refetch_i          (refetch),
+      .mark_pending_i     ('0),
       .store_view_i       (store_view),
       .flush_i            (flush),
       .br_clear_i         (br_clear),
