@@ -3,28 +3,28 @@
 module bsm_rename
   import bsm_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  config_e                                          cfg_i,
-    input  uop_t          [GROUP_WIDTH-1:0]                  rn1_uop_i,
-    input  logic          [GROUP_WIDTH-1:0]                  rn1_valid_i,
-    input  logic                                             rn1_thread_i,
-    output rn_uop_t       [GROUP_WIDTH-1:0]                  ds_uop_o,
-    output logic          [GROUP_WIDTH-1:0]                  ds_valid_o,
-    output logic                                             ds_thread_o,
-    output logic          [NUM_THREADS-1:0][ PREG_CNT_W-1:0] freelist_count_o,
-    output logic          [NUM_THREADS-1:0][ CKPT_CNT_W-1:0] ckpt_free_o,
-    input  flush_t        [NUM_THREADS-1:0]                  flush_i,
-    input  br_clear_t     [            1:0]                  br_clear_i,
-    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
-    input  wakeup_t       [ NUM_WAKEUP-1:0]                  wakeup_i,
-    input  load_confirm_t                                    load_confirm_i,
-    input  pending_preg_t [NUM_THREADS-1:0]                  pending_preg_i,
-    input  logic                                             rebuild_start_i,
-    input  switch_t                                          switch_i,
-    output rf_copy_t      [NUM_WB_PORTS-1:0]                 rf_copy_o,
-    output logic                                             busy_o,
-    output err_t                                             err_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  config_e                                           cfg_i,
+    input  uop_t          [ GROUP_WIDTH-1:0]                  rn1_uop_i,
+    input  logic          [ GROUP_WIDTH-1:0]                  rn1_valid_i,
+    input  logic                                              rn1_thread_i,
+    output rn_uop_t       [ GROUP_WIDTH-1:0]                  ds_uop_o,
+    output logic          [ GROUP_WIDTH-1:0]                  ds_valid_o,
+    output logic                                              ds_thread_o,
+    output logic          [ NUM_THREADS-1:0][ PREG_CNT_W-1:0] freelist_count_o,
+    output logic          [ NUM_THREADS-1:0][ CKPT_CNT_W-1:0] ckpt_free_o,
+    input  flush_t        [ NUM_THREADS-1:0]                  flush_i,
+    input  br_clear_t     [             1:0]                  br_clear_i,
+    input  retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
+    input  wakeup_t       [  NUM_WAKEUP-1:0]                  wakeup_i,
+    input  load_confirm_t                                     load_confirm_i,
+    input  pending_preg_t [ NUM_THREADS-1:0]                  pending_preg_i,
+    input  logic                                              rebuild_start_i,
+    input  switch_t                                           switch_i,
+    output rf_copy_t      [NUM_WB_PORTS-1:0]                  rf_copy_o,
+    output logic                                              busy_o,
+    output err_t                                              err_o
 );
 
   localparam int unsigned FL_PTR_W = PREG_W + 1;
@@ -220,13 +220,55 @@ module bsm_rename
     return syndrome;
   endfunction
 
+  // Indexed reads that cannot leave their arrays, whose sizes are not powers of two
   function automatic code_t map_entry(map_t map, logic [AREG_W-1:0] areg);
-    if (areg == '0) return '0;
-    return map[areg];
+    code_t code;
+    code = '0;
+    for (int a = 1; a < NUM_AREGS; a++) begin
+      if (areg == AREG_W'(a)) code = map[a];
+    end
+    return code;
+  endfunction
+
+  function automatic logic areg_bit(logic [NUM_AREGS-1:1] bits, logic [AREG_W-1:0] areg);
+    logic value;
+    value = 1'b0;
+    for (int a = 1; a < NUM_AREGS; a++) begin
+      if (areg == AREG_W'(a)) value = bits[a];
+    end
+    return value;
+  endfunction
+
+  function automatic logic ckpt_bit(br_mask_t mask, logic [CKPT_ID_W-1:0] id);
+    logic value;
+    value = 1'b0;
+    for (int c = 0; c < NUM_CKPTS; c++) begin
+      if (id == CKPT_ID_W'(c)) value = mask[c];
+    end
+    return value;
+  endfunction
+
+  function automatic map_t ckpt_map(map_t [NUM_CKPTS-1:0] maps, logic [CKPT_ID_W-1:0] id);
+    map_t map;
+    map = '0;
+    for (int c = 0; c < NUM_CKPTS; c++) begin
+      if (id == CKPT_ID_W'(c)) map = maps[c];
+    end
+    return map;
+  endfunction
+
+  function automatic fl_ptr_t ckpt_ptr(fl_ptr_t [NUM_CKPTS-1:0] ptrs, logic [CKPT_ID_W-1:0] id);
+    fl_ptr_t ptr;
+    ptr = '0;
+    for (int c = 0; c < NUM_CKPTS; c++) begin
+      if (id == CKPT_ID_W'(c)) ptr = ptrs[c];
+    end
+    return ptr;
   endfunction
 
   // Decode flushes and checkpoint releases
-  assign rebuild_start = rebuild_start_i || (flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
+  assign rebuild_start = rebuild_start_i || switch_i.valid
+      || (flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
       || (flush_i[1].valid && flush_i[1].kind == FLUSH_RECOVERY);
 
   always_comb begin
@@ -243,7 +285,7 @@ module bsm_rename
       if (branch_flush[t]) begin
         release_mask[t][flush_i[t].ckpt_id] = 1'b1;
         for (int c = 0; c < NUM_CKPTS; c++) begin
-          if (ckpt_older_q[t][c][flush_i[t].ckpt_id]) release_mask[t][c] = 1'b1;
+          if (ckpt_bit(ckpt_older_q[t][c], flush_i[t].ckpt_id)) release_mask[t][c] = 1'b1;
         end
       end
       if (thread_flush[t]) release_mask[t] = '1;
@@ -548,6 +590,7 @@ module bsm_rename
       .comm_b_i    (comm_b_q),
       .alloc_i     (alloc),
       .pending_preg_i,
+      .switch_i,
       .busy_o      (rebuild_busy),
       .map_we_o    (rebuild_we),
       .map_thread_o(rebuild_thread),
@@ -558,6 +601,7 @@ module bsm_rename
       .set_ready_o (set_ready),
       .fill_o      (rebuild_fill),
       .fill_preg_o (rebuild_fill_preg),
+      .copy_o      (rf_copy_o),
       .err_o       (rebuild_err)
   );
 
@@ -573,8 +617,8 @@ module bsm_rename
         spec_a_q[t] <= comm_a_next[t];
         spec_b_q[t] <= comm_b_next[t];
       end else if (branch_flush[t]) begin
-        spec_a_q[t] <= ckpt_a_q[t][flush_i[t].ckpt_id];
-        spec_b_q[t] <= ckpt_b_q[t][flush_i[t].ckpt_id];
+        spec_a_q[t] <= ckpt_map(ckpt_a_q[t], flush_i[t].ckpt_id);
+        spec_b_q[t] <= ckpt_map(ckpt_b_q[t], flush_i[t].ckpt_id);
       end else if (rn2_thread_q == t[0] && |rn2_live) begin
         spec_a_q[t] <= rn2_image_a[GROUP_WIDTH-1];
         spec_b_q[t] <= rn2_image_b[GROUP_WIDTH-1];
@@ -637,7 +681,7 @@ module bsm_rename
   // Free lists
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      fl_restore_ptr[t] = ckpt_ptr_q[t][flush_i[t].ckpt_id];
+      fl_restore_ptr[t] = ckpt_ptr(ckpt_ptr_q[t], flush_i[t].ckpt_id);
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         fl_push_valid[t][k] = ret_writes[t][k];
         fl_push_preg[t][k]  = retire_i[t][k].old_prd;
@@ -715,7 +759,9 @@ module bsm_rename
           candidate.valid = 1'b1;
           candidate.kind  = ERR_MAP_SPECULATIVE;
         end else if (rn2_live[k] && rn2_fix[k][l] && !(ds_fixed_thread_q == rn2_thread_q
-                     && rn2_areg[k][l] != '0 && ds_fixed_q[rn2_areg[k][l]])) begin
+                     && areg_bit(
+                ds_fixed_q, rn2_areg[k][l]
+            ))) begin
           candidate.valid = 1'b1;
           candidate.kind  = ERR_MAP_CORRECTED;
         end
@@ -773,10 +819,5 @@ module bsm_rename
   end
 
   assign err_o = err_q;
-
-  // Mode switches are not handled yet
-  logic switch_unused;
-  assign switch_unused = ^switch_i;
-  assign rf_copy_o = '0;
 
 endmodule

@@ -3,25 +3,27 @@
 module bsm_rename_rebuild
   import bsm_pkg::*;
 (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
-    input  config_e                                                        cfg_i,
-    input  logic                                                           start_i,
-    input  logic          [NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_a_i,
-    input  logic          [NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_b_i,
-    input  logic          [  NUM_PREGS-1:0]                                alloc_i,
-    input  pending_preg_t [NUM_THREADS-1:0]                                pending_preg_i,
-    output logic                                                           busy_o,
-    output logic                                                           map_we_o,
-    output logic                                                           map_thread_o,
-    output logic          [     AREG_W-1:0]                                map_areg_o,
-    output logic          [ MAP_CODE_W-1:0]                                map_code_o,
-    output logic          [            1:0]                                set_valid_o,
-    output logic          [            1:0][   PREG_W-1:0]                 set_preg_o,
-    output logic          [            1:0]                                set_ready_o,
-    output logic          [NUM_THREADS-1:0]                                fill_o,
-    output logic          [     PREG_W-1:0]                                fill_preg_o,
-    output err_t                                                           err_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  config_e                                                         cfg_i,
+    input  logic                                                            start_i,
+    input  logic          [ NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_a_i,
+    input  logic          [ NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_b_i,
+    input  logic          [   NUM_PREGS-1:0]                                alloc_i,
+    input  pending_preg_t [ NUM_THREADS-1:0]                                pending_preg_i,
+    input  switch_t                                                         switch_i,
+    output logic                                                            busy_o,
+    output logic                                                            map_we_o,
+    output logic                                                            map_thread_o,
+    output logic          [      AREG_W-1:0]                                map_areg_o,
+    output logic          [  MAP_CODE_W-1:0]                                map_code_o,
+    output logic          [             1:0]                                set_valid_o,
+    output logic          [             1:0][   PREG_W-1:0]                 set_preg_o,
+    output logic          [             1:0]                                set_ready_o,
+    output logic          [ NUM_THREADS-1:0]                                fill_o,
+    output logic          [      PREG_W-1:0]                                fill_preg_o,
+    output rf_copy_t      [NUM_WB_PORTS-1:0]                                copy_o,
+    output err_t                                                            err_o
 );
 
   localparam int unsigned ARCH_REGS = NUM_AREGS - 1;
@@ -32,34 +34,64 @@ module bsm_rename_rebuild
   localparam int unsigned SYN_LOOKUP = 13;
   localparam logic [LOOKUP_W-1:0] SYN_LOOKUP_SCRUB = 2'd3;
 
-  typedef enum logic [1:0] {
-    REBUILD_IDLE  = 2'd0,
-    REBUILD_SCRUB = 2'd1,
-    REBUILD_WALK  = 2'd2
+  localparam int unsigned COPY_INDEX_W = AREG_W + 1;
+
+  typedef enum logic [2:0] {
+    REBUILD_IDLE       = 3'd0,
+    REBUILD_SCRUB      = 3'd1,
+    REBUILD_WALK       = 3'd2,
+    REBUILD_COPY       = 3'd3,
+    REBUILD_COPY_READ  = 3'd4,
+    REBUILD_COPY_WRITE = 3'd5
   } rebuild_state_e;
 
-  rebuild_state_e                                   state_q;
-  logic           [     PREG_W-1:0]                 index_q;
-  logic                                             thread_q;
-  logic           [NUM_THREADS-1:0]                 map_live_q;
-  logic           [NUM_THREADS-1:0][      AREG_W:0] assign_index_q;
-  logic           [NUM_THREADS-1:0][PREG_CNT_W-1:0] fill_count_q;
-  logic           [NUM_THREADS-1:0][PREG_CNT_W-1:0] quota;
-  logic           [NUM_THREADS-1:0]                 assign_need;
-  logic           [NUM_THREADS-1:0]                 assign_now;
-  logic           [     AREG_W-1:0]                 scrub_areg;
-  logic           [ MAP_CODE_W-1:0]                 scrub_code_a;
-  logic           [ MAP_CODE_W-1:0]                 scrub_code_b;
-  logic                                             scrub;
-  logic           [     PREG_W-1:0]                 scrub_value;
-  logic                                             scrub_fix;
-  logic                                             scrub_bad;
-  logic                                             scrub_double;
-  logic           [            4:0]                 scrub_flags;
-  logic           [ MAP_CODE_W-1:0]                 scrub_code;
-  logic           [ MAP_CODE_W-1:0]                 walk_code;
-  logic                                             walk_free;
-  logic                                             walk_last;
+  rebuild_state_e                                    state_q;
+  logic           [      PREG_W-1:0]                 index_q;
+  logic                                              thread_q;
+  logic           [ NUM_THREADS-1:0]                 map_live_q;
+  logic           [ NUM_THREADS-1:0][      AREG_W:0] assign_index_q;
+  logic           [ NUM_THREADS-1:0][PREG_CNT_W-1:0] fill_count_q;
+  logic           [ NUM_THREADS-1:0][PREG_CNT_W-1:0] quota;
+  logic           [ NUM_THREADS-1:0]                 assign_need;
+  logic           [ NUM_THREADS-1:0]                 assign_now;
+  logic           [      AREG_W-1:0]                 scrub_areg;
+  logic           [  MAP_CODE_W-1:0]                 scrub_code_a;
+  logic           [  MAP_CODE_W-1:0]                 scrub_code_b;
+  logic                                              scrub;
+  logic           [      PREG_W-1:0]                 scrub_value;
+  logic                                              scrub_fix;
+  logic                                              scrub_bad;
+  logic                                              scrub_double;
+  logic           [             4:0]                 scrub_flags;
+  logic           [  MAP_CODE_W-1:0]                 scrub_code;
+  logic           [  MAP_CODE_W-1:0]                 walk_code;
+  logic                                              walk_free;
+  logic                                              walk_last;
+  logic                                              copy_pending_q;
+  logic                                              copy_zero_q;
+  logic           [COPY_INDEX_W-1:0]                 copy_index_q;
+  logic                                              copy_last;
+  rf_copy_t       [NUM_WB_PORTS-1:0]                 copy_d;
+  rf_copy_t       [NUM_WB_PORTS-1:0]                 copy_q;
+  err_t                                              copy_err;
+  logic           [NUM_WB_PORTS-1:0][    AREG_W-1:0] copy_areg;
+  logic           [NUM_WB_PORTS-1:0]                 copy_in_range;
+  logic           [NUM_WB_PORTS-1:0]                 copy_src_bad;
+  logic           [NUM_WB_PORTS-1:0]                 copy_dst_bad;
+  logic           [NUM_WB_PORTS-1:0][           4:0] copy_src_flags;
+  logic           [NUM_WB_PORTS-1:0][           4:0] copy_dst_flags;
+  err_t                                              scrub_err;
+
+  // Select one map entry without reading past either end of the map
+  function automatic logic [MAP_CODE_W-1:0] map_entry(logic [NUM_AREGS-1:1][MAP_CODE_W-1:0] map,
+                                                      logic [AREG_W-1:0] areg);
+    logic [MAP_CODE_W-1:0] code;
+    code = '0;
+    for (int a = 1; a < NUM_AREGS; a++) begin
+      if (areg == AREG_W'(a)) code = map[a];
+    end
+    return code;
+  endfunction
 
   assign busy_o = state_q != REBUILD_IDLE;
 
@@ -78,8 +110,8 @@ module bsm_rename_rebuild
   assign scrub = state_q == REBUILD_SCRUB && map_live_q[thread_q] && thread_runs(
       cfg_i, thread_q
   ) && scrub_areg != '0;
-  assign scrub_code_a = scrub_areg != '0 ? comm_a_i[thread_q][scrub_areg] : '0;
-  assign scrub_code_b = scrub_areg != '0 ? comm_b_i[thread_q][scrub_areg] : '0;
+  assign scrub_code_a = map_entry(comm_a_i[thread_q], scrub_areg);
+  assign scrub_code_b = map_entry(comm_b_i[thread_q], scrub_areg);
 
   bsm_rename_lookup u_lookup (
       .code_a_i         (scrub_code_a),
@@ -163,20 +195,99 @@ module bsm_rename_rebuild
 
   // Report scrub results
   always_comb begin
-    err_o = '0;
-    err_o.thread = thread_q;
-    err_o.syndrome[SYN_AREG+:AREG_W] = scrub_areg;
-    err_o.syndrome[SYN_FLAGS+:5] = scrub_flags;
-    err_o.syndrome[SYN_DOUBLE_MAP] = scrub_double;
-    err_o.syndrome[SYN_LOOKUP+:LOOKUP_W] = SYN_LOOKUP_SCRUB;
+    scrub_err = '0;
+    scrub_err.thread = thread_q;
+    scrub_err.syndrome[SYN_AREG+:AREG_W] = scrub_areg;
+    scrub_err.syndrome[SYN_FLAGS+:5] = scrub_flags;
+    scrub_err.syndrome[SYN_DOUBLE_MAP] = scrub_double;
+    scrub_err.syndrome[SYN_LOOKUP+:LOOKUP_W] = SYN_LOOKUP_SCRUB;
     if (scrub && (scrub_bad || scrub_double)) begin
-      err_o.valid = 1'b1;
-      err_o.kind  = ERR_MAP_COMMITTED;
+      scrub_err.valid = 1'b1;
+      scrub_err.kind  = ERR_MAP_COMMITTED;
     end else if (scrub && scrub_fix) begin
-      err_o.valid = 1'b1;
-      err_o.kind  = ERR_MAP_CORRECTED;
+      scrub_err.valid = 1'b1;
+      scrub_err.kind  = ERR_MAP_CORRECTED;
     end
   end
+
+  // Pair thread 0's committed registers with thread 1's, four per cycle
+  assign copy_last = 32'(copy_index_q) + NUM_WB_PORTS > ARCH_REGS;
+
+  for (genvar k = 0; k < NUM_WB_PORTS; k++) begin : g_copy
+    logic [COPY_INDEX_W-1:0] index;
+    logic [      PREG_W-1:0] src;
+    logic [      PREG_W-1:0] dst;
+    logic                    src_fix_unused;
+    logic                    dst_fix_unused;
+
+    assign index            = copy_index_q + COPY_INDEX_W'(k);
+    assign copy_in_range[k] = 32'(index) <= ARCH_REGS;
+    assign copy_areg[k]     = index[AREG_W-1:0];
+
+    bsm_rename_lookup u_src (
+        .code_a_i         (map_entry(comm_a_i[0], copy_areg[k])),
+        .code_b_i         (map_entry(comm_b_i[0], copy_areg[k])),
+        .value_o          (src),
+        .corrected_o      (src_fix_unused),
+        .bad_o            (copy_src_bad[k]),
+        .a_corrected_o    (copy_src_flags[k][0]),
+        .b_corrected_o    (copy_src_flags[k][1]),
+        .a_uncorrectable_o(copy_src_flags[k][2]),
+        .b_uncorrectable_o(copy_src_flags[k][3]),
+        .disagree_o       (copy_src_flags[k][4])
+    );
+
+    bsm_rename_lookup u_dst (
+        .code_a_i         (map_entry(comm_a_i[1], copy_areg[k])),
+        .code_b_i         (map_entry(comm_b_i[1], copy_areg[k])),
+        .value_o          (dst),
+        .corrected_o      (dst_fix_unused),
+        .bad_o            (copy_dst_bad[k]),
+        .a_corrected_o    (copy_dst_flags[k][0]),
+        .b_corrected_o    (copy_dst_flags[k][1]),
+        .a_uncorrectable_o(copy_dst_flags[k][2]),
+        .b_uncorrectable_o(copy_dst_flags[k][3]),
+        .disagree_o       (copy_dst_flags[k][4])
+    );
+
+    // Drop a copy whose map entry cannot be trusted, which is fatal anyway
+    always_comb begin
+      copy_d[k] = '0;
+      copy_d[k].valid = state_q == REBUILD_COPY && copy_in_range[k] && !copy_src_bad[k]
+          && !copy_dst_bad[k];
+      copy_d[k].zero = copy_zero_q;
+      copy_d[k].src = src;
+      copy_d[k].dst = dst;
+    end
+  end
+
+  // Report the first copy slot whose entry is uncorrectable
+  always_comb begin
+    copy_err = '0;
+    for (int k = NUM_WB_PORTS - 1; k >= 0; k--) begin
+      if (state_q == REBUILD_COPY && copy_in_range[k] && (copy_src_bad[k] || copy_dst_bad[k])) begin
+        copy_err.valid = 1'b1;
+        copy_err.kind = ERR_MAP_COMMITTED;
+        copy_err.thread = !copy_src_bad[k];
+        copy_err.syndrome[SYN_AREG+:AREG_W] = copy_areg[k];
+        copy_err.syndrome[SYN_FLAGS+:5] = copy_src_bad[k] ? copy_src_flags[k] : copy_dst_flags[k];
+        copy_err.syndrome[SYN_LOOKUP+:LOOKUP_W] = SYN_LOOKUP_SCRUB;
+      end
+    end
+  end
+
+  assign err_o = state_q == REBUILD_COPY ? copy_err : scrub_err;
+
+  // Drive the register file ports from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= '0;
+    end else begin
+      copy_q <= copy_d;
+    end
+  end
+
+  assign copy_o = copy_q;
 
   // Sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,11 +298,20 @@ module bsm_rename_rebuild
       map_live_q     <= '0;
       assign_index_q <= '0;
       fill_count_q   <= '0;
+      copy_pending_q <= 1'b0;
+      copy_zero_q    <= 1'b0;
+      copy_index_q   <= '0;
     end else if (start_i) begin
       state_q      <= REBUILD_SCRUB;
       index_q      <= PREG_W'(1);
       thread_q     <= 1'b0;
       fill_count_q <= '0;
+
+      // Keep a pending copy across a restart so thread 1 never resumes half copied
+      if (switch_i.valid) begin
+        copy_pending_q <= switch_i.t1_init inside {T1_COPY, T1_RESET};
+        copy_zero_q    <= switch_i.t1_init == T1_RESET;
+      end
     end else begin
       case (state_q)
         REBUILD_SCRUB: begin
@@ -212,10 +332,22 @@ module bsm_rename_rebuild
             if (fill_o[t]) fill_count_q[t] <= fill_count_q[t] + 1'b1;
           end
           if (walk_last) begin
-            state_q <= REBUILD_IDLE;
+            state_q <= copy_pending_q && thread_runs(cfg_i, 1'b1) ? REBUILD_COPY : REBUILD_IDLE;
+            copy_index_q <= COPY_INDEX_W'(1);
             for (int t = 0; t < NUM_THREADS; t++) map_live_q[t] <= thread_runs(cfg_i, t[0]);
           end
         end
+        REBUILD_COPY: begin
+          copy_index_q <= copy_index_q + COPY_INDEX_W'(NUM_WB_PORTS);
+          if (copy_last) begin
+            state_q        <= REBUILD_COPY_READ;
+            copy_pending_q <= 1'b0;
+          end
+        end
+
+        // Wait for the register file to read and then write the last group
+        REBUILD_COPY_READ: state_q <= REBUILD_COPY_WRITE;
+        REBUILD_COPY_WRITE: state_q <= REBUILD_IDLE;
         default: ;
       endcase
     end

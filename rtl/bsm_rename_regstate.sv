@@ -83,7 +83,11 @@ module bsm_rename_regstate
 
       // Return registers of killed micro-ops
       squash_hit = 1'b0;
-      if (restore_i[owner_q[p]] && tag_q[p][restore_ckpt_i[owner_q[p]]]) squash_hit = 1'b1;
+      for (int c = 0; c < NUM_CKPTS; c++) begin
+        if (restore_i[owner_q[p]] && restore_ckpt_i[owner_q[p]] == CKPT_ID_W'(c) && tag_q[p][c]) begin
+          squash_hit = 1'b1;
+        end
+      end
       if (thread_flush_i[owner_q[p]] && inflight_q[p] && !retire_hit) squash_hit = 1'b1;
 
       set_hit   = 1'b0;
