@@ -8,24 +8,26 @@ module bsm_rename_checker
     localparam int unsigned FL_DEPTH = 1 << PREG_W,
     localparam int unsigned MAP_BITS = (NUM_AREGS - 1) * MAP_CODE_W
 ) (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input config_e                                              cfg_i,
-    input logic                                                 busy_o,
-    input logic    [GROUP_WIDTH-1:0]                            ds_valid_o,
-    input rn_uop_t [GROUP_WIDTH-1:0]                            ds_uop_o,
-    input err_t                                                 err_o,
-    input retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0]           retire_i,
-    input logic    [NUM_THREADS-1:0][ PREG_CNT_W-1:0]           freelist_count_o,
-    input logic    [NUM_THREADS-1:0][ CKPT_CNT_W-1:0]           ckpt_free_o,
-    input logic    [NUM_THREADS-1:0][   MAP_BITS-1:0]           spec_a,
-    input logic    [NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_a,
-    input logic    [NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_b,
-    input logic    [NUM_THREADS-1:0][   FL_DEPTH-1:0][PREG_W:0] fl_entry,
-    input logic    [NUM_THREADS-1:0][     FL_PTR_W:0]           fl_spec,
-    input logic    [NUM_THREADS-1:0][     FL_PTR_W:0]           fl_commit,
-    input logic    [NUM_THREADS-1:0][     FL_PTR_W:0]           fl_tail,
-    input logic    [  NUM_PREGS-1:0]                            alloc
+    input logic                                                   clk_i,
+    input logic                                                   rst_ni,
+    input config_e                                                cfg_i,
+    input logic                                                   busy_o,
+    input logic     [ GROUP_WIDTH-1:0]                            ds_valid_o,
+    input rn_uop_t  [ GROUP_WIDTH-1:0]                            ds_uop_o,
+    input err_t                                                   err_o,
+    input retire_t  [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]           retire_i,
+    input logic     [ NUM_THREADS-1:0][ PREG_CNT_W-1:0]           freelist_count_o,
+    input logic     [ NUM_THREADS-1:0][ CKPT_CNT_W-1:0]           ckpt_free_o,
+    input logic     [ NUM_THREADS-1:0][   MAP_BITS-1:0]           spec_a,
+    input logic     [ NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_a,
+    input logic     [ NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_b,
+    input logic     [ NUM_THREADS-1:0][   FL_DEPTH-1:0][PREG_W:0] fl_entry,
+    input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_spec,
+    input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_commit,
+    input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_tail,
+    input logic     [   NUM_PREGS-1:0]                            alloc,
+    input rf_copy_t [NUM_WB_PORTS-1:0]                            rf_copy_o,
+    input switch_t                                                switch_i
 );
 
   // Cleared by the testbench while an upset sits in a structure this checks
@@ -69,14 +71,22 @@ module bsm_rename_checker
       int owner_count[  NUM_PREGS];
       bit in_flight  [NUM_THREADS] [NUM_PREGS];
       bit committed  [NUM_THREADS] [NUM_PREGS];
+      int held_by    [NUM_THREADS];
       int total;
 
       total = 0;
       for (int p = 0; p < NUM_PREGS; p++) owner_count[p] = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
+        held_by[t] = 0;
         for (int p = 0; p < NUM_PREGS; p++) begin
           in_flight[t][p] = 1'b0;
           committed[t][p] = 1'b0;
+        end
+
+        // A parked thread holds no register, not even on its free list
+        if (!thread_runs(built_cfg, t[0])) begin
+          assert (freelist_count_o[t] == '0)
+          else $error("parked thread %0d has %0d free registers", t, freelist_count_o[t]);
         end
         if (thread_runs(built_cfg, t[0])) begin
           int unsigned commit_ptr;
@@ -97,6 +107,7 @@ module bsm_rename_checker
               committed[t][value] = 1'b1;
             end
             total++;
+            held_by[t]++;
           end
 
           commit_ptr = fl_commit[t][FL_PTR_W-1:0];
@@ -118,7 +129,21 @@ module bsm_rename_checker
               if (i < spec_offset) in_flight[t][entry[PREG_W-1:0]] = 1'b1;
             end
             total++;
+            held_by[t]++;
           end
+
+          // Each thread holds exactly the share of the configuration it was built for
+          assert (held_by[t] == int'(preg_share(built_cfg, t[0])))
+          else
+            $error(
+                "thread %0d holds %0d registers, its %s share is %0d",
+                t,
+                held_by[t],
+                built_cfg.name(),
+                preg_share(
+                    built_cfg, t[0]
+                )
+            );
 
           // Every speculative mapping is committed or in flight
           for (int a = 1; a < NUM_AREGS; a++) begin
@@ -147,6 +172,18 @@ module bsm_rename_checker
   end
 
   // Interface rules
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_i.valid |=> busy_o)
+  else $error("mode switch did not start the rebuild");
+
+  for (genvar k = 0; k < NUM_WB_PORTS; k++) begin : g_copy_port
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rf_copy_o[k].valid |-> busy_o)
+    else $error("register copy on port %0d outside the rebuild", k);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rf_copy_o[k].valid |-> rf_copy_o[k].src != rf_copy_o[k].dst)
+    else $error("register copy on port %0d onto its own source", k);
+  end
+
   property no_dispatch_while_busy;
     @(posedge clk_i) disable iff (!rst_ni) busy_o |-> ds_valid_o == '0;
   endproperty
@@ -198,7 +235,9 @@ bind bsm_rename bsm_rename_checker u_checker (
     .fl_spec  (fl_spec_ptr),
     .fl_commit({g_freelist[1].u_freelist.commit_q, g_freelist[0].u_freelist.commit_q}),
     .fl_tail  ({g_freelist[1].u_freelist.tail_q, g_freelist[0].u_freelist.tail_q}),
-    .alloc    (alloc)
+    .alloc    (alloc),
+    .rf_copy_o,
+    .switch_i
 );
 
 // verilator coverage_on

@@ -6,5 +6,6 @@ rtl/bsm_rename_freelist.sv
 rtl/bsm_rename_regstate.sv
 rtl/bsm_rename_rebuild.sv
 rtl/bsm_rename.sv
+rtl/bsm_rf_copy.sv
 dv/assert/bsm_rename_checker.sv
 dv/unit/rename/tb_rename.sv

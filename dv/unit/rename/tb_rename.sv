@@ -10,6 +10,7 @@ module tb_rename;
   localparam int unsigned MAP_BITS = ARCH_REGS * MAP_CODE_W;
   localparam int unsigned ROB_LIMIT = ROB_ENTRIES / 2;
   localparam int unsigned REBUILD_CYCLES = NUM_THREADS * ARCH_REGS + NUM_PREGS;
+  localparam int unsigned COPY_CYCLES = (ARCH_REGS + NUM_WB_PORTS - 1) / NUM_WB_PORTS + 2;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -17,24 +18,34 @@ module tb_rename;
   always #10 clk = ~clk;
 
   // Design ports
-  config_e                                          cfg;
-  uop_t          [GROUP_WIDTH-1:0]                  rn1_uop;
-  logic          [GROUP_WIDTH-1:0]                  rn1_valid;
-  logic                                             rn1_thread;
-  rn_uop_t       [GROUP_WIDTH-1:0]                  ds_uop;
-  logic          [GROUP_WIDTH-1:0]                  ds_valid;
-  logic                                             ds_thread;
-  logic          [NUM_THREADS-1:0][ PREG_CNT_W-1:0] freelist_count;
-  logic          [NUM_THREADS-1:0][ CKPT_CNT_W-1:0] ckpt_free;
-  flush_t        [NUM_THREADS-1:0]                  flush;
-  br_clear_t     [            1:0]                  br_clear;
-  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
-  wakeup_t       [ NUM_WAKEUP-1:0]                  wakeup;
-  load_confirm_t                                    load_confirm;
-  pending_preg_t [NUM_THREADS-1:0]                  pending_preg;
-  logic                                             rebuild_start;
-  logic                                             busy;
-  err_t                                             err;
+  config_e                                           cfg;
+  uop_t          [ GROUP_WIDTH-1:0]                  rn1_uop;
+  logic          [ GROUP_WIDTH-1:0]                  rn1_valid;
+  logic                                              rn1_thread;
+  rn_uop_t       [ GROUP_WIDTH-1:0]                  ds_uop;
+  logic          [ GROUP_WIDTH-1:0]                  ds_valid;
+  logic                                              ds_thread;
+  logic          [ NUM_THREADS-1:0][ PREG_CNT_W-1:0] freelist_count;
+  logic          [ NUM_THREADS-1:0][ CKPT_CNT_W-1:0] ckpt_free;
+  flush_t        [ NUM_THREADS-1:0]                  flush;
+  br_clear_t     [             1:0]                  br_clear;
+  retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
+  wakeup_t       [  NUM_WAKEUP-1:0]                  wakeup;
+  load_confirm_t                                     load_confirm;
+  pending_preg_t [ NUM_THREADS-1:0]                  pending_preg;
+  logic                                              rebuild_start;
+  logic                                              busy;
+  err_t                                              err;
+  switch_t                                           mode_switch;
+  rf_copy_t      [NUM_WB_PORTS-1:0]                  rf_copy;
+
+  // Register file model behind the copy ports
+  logic          [ NUM_RF_READ-1:0][     PREG_W-1:0] bypass_raddr;
+  wb_t           [NUM_WB_PORTS-1:0]                  bypass_wb;
+  logic          [ NUM_RF_READ-1:0][     PREG_W-1:0] rf_raddr;
+  logic          [ NUM_RF_READ-1:0][       XLEN-1:0] rf_rdata;
+  wb_t           [NUM_WB_PORTS-1:0]                  rf_write;
+  logic          [        XLEN-1:0]                  rf_model       [NUM_PREGS];
 
   bsm_rename dut (
       .clk_i           (clk),
@@ -55,11 +66,32 @@ module tb_rename;
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
       .rebuild_start_i (rebuild_start),
-      .switch_i        ('0),
-      .rf_copy_o       (),
+      .switch_i        (mode_switch),
+      .rf_copy_o       (rf_copy),
       .busy_o          (busy),
       .err_o           (err)
   );
+
+  bsm_rf_copy u_rf_copy (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .copy_i        (rf_copy),
+      .bypass_raddr_i(bypass_raddr),
+      .rf_rdata_i    (rf_rdata),
+      .wb_i          (bypass_wb),
+      .rf_raddr_o    (rf_raddr),
+      .rf_write_o    (rf_write)
+  );
+
+  always_comb begin
+    for (int port = 0; port < NUM_RF_READ; port++) rf_rdata[port] = rf_model[rf_raddr[port]];
+  end
+
+  always @(posedge clk) begin
+    for (int port = 0; port < NUM_WB_PORTS; port++) begin
+      if (rf_write[port].valid) rf_model[rf_write[port].prd] <= rf_write[port].value;
+    end
+  end
 
   // Reference model of maps, free lists and checkpoints
   int       spec_map  [NUM_THREADS] [NUM_AREGS];
@@ -120,6 +152,8 @@ module tb_rename;
   flush_kind_e plan_flush_kind         [NUM_THREADS];
   int          plan_flush_ckpt         [NUM_THREADS];
   bit          plan_rebuild;
+  bit          plan_switch;
+  t1_init_e    plan_t1_init;
   int          plan_clear_count;
   int          plan_clear_thread       [          2];
   int          plan_clear_ckpt         [          2];
@@ -272,6 +306,43 @@ module tb_rename;
     exp_ds.live  = 1'b0;
   endtask
 
+  // Expected register copies of a mode switch and the register file after them
+  typedef struct {
+    int src;
+    int dst;
+    bit zero;
+  } copy_t;
+
+  copy_t            exp_copies[        $];
+  copy_t            got_copies[        $];
+  logic  [XLEN-1:0] exp_rf    [NUM_PREGS];
+
+  task automatic model_copies(bit zero);
+    exp_copies.delete();
+    for (int p = 0; p < NUM_PREGS; p++) exp_rf[p] = rf_model[p];
+    for (int a = 1; a < NUM_AREGS; a++) begin
+      copy_t copy;
+      copy.src  = comm_map[0][a];
+      copy.dst  = comm_map[1][a];
+      copy.zero = zero;
+      exp_copies.push_back(copy);
+      exp_rf[copy.dst] = zero ? '0 : rf_model[copy.src];
+    end
+  endtask
+
+  // Record the copy stream in port order
+  always @(posedge clk) begin
+    for (int k = 0; k < NUM_WB_PORTS; k++) begin
+      if (rst_n && rf_copy[k].valid) begin
+        copy_t copy;
+        copy.src  = int'(rf_copy[k].src);
+        copy.dst  = int'(rf_copy[k].dst);
+        copy.zero = rf_copy[k].zero;
+        got_copies.push_back(copy);
+      end
+    end
+  end
+
   // Release checkpoints everywhere they are tracked
   task automatic model_release(int t, br_mask_t release_mask);
     for (int c = 0; c < NUM_CKPTS; c++) begin
@@ -350,6 +421,7 @@ module tb_rename;
       plan_retire[t] = 0;
     end
     plan_rebuild = 1'b0;
+    plan_switch = 1'b0;
     plan_clear_count = 0;
     plan_wake.delete();
     plan_spec_wake = -1;
@@ -473,6 +545,7 @@ module tb_rename;
       plan_retire[t] = 0;
     end
     plan_rebuild = 1'b0;
+    plan_switch = 1'b0;
     plan_clear_count = 0;
     plan_wake.delete();
     plan_spec_wake = -1;
@@ -503,6 +576,9 @@ module tb_rename;
       end
     end
     rebuild_start = plan_rebuild;
+    mode_switch = '0;
+    mode_switch.valid = plan_switch;
+    mode_switch.t1_init = plan_t1_init;
     br_clear = '0;
     for (int j = 0; j < plan_clear_count; j++) begin
       br_clear[j].valid   = 1'b1;
@@ -638,7 +714,7 @@ module tb_rename;
     end
 
     // Dispatch the group in its last rename stage, up to a held micro-op
-    if (exp_ds.live && !(plan_flush[exp_ds.thread] || plan_rebuild)) begin
+    if (exp_ds.live && !(plan_flush[exp_ds.thread] || plan_rebuild || plan_switch)) begin
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         rob_entry_t entry;
         if (!exp_ds.valid[k] || exp_ds.hold[k]) break;
@@ -658,7 +734,7 @@ module tb_rename;
     // Rename the new group unless its thread is flushed now
     group.live = 1'b0;
     if (plan_group) begin
-      group.live   = !(plan_flush[plan_thread] || plan_rebuild);
+      group.live   = !(plan_flush[plan_thread] || plan_rebuild || plan_switch);
       group.thread = plan_thread;
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         group.valid[k] = k < plan_size;
@@ -733,7 +809,9 @@ module tb_rename;
         model_release(t, '1);
       end
     end
-    if (plan_rebuild) model_rebuild();
+    if (plan_rebuild || plan_switch) model_rebuild();
+    if (plan_switch && plan_t1_init inside {T1_COPY, T1_RESET})
+      model_copies(plan_t1_init == T1_RESET);
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       exp_count[t] = model_free(t);
@@ -1453,6 +1531,312 @@ module tb_rename;
     test_random(300, "traffic after reset");
   endtask
 
+
+  // Every register is held once: committed maps of running threads and free lists
+  function automatic bit model_owned_once();
+    int owners[NUM_PREGS];
+    for (int p = 0; p < NUM_PREGS; p++) owners[p] = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!thread_runs(cfg, t[0])) continue;
+      for (int a = 1; a < NUM_AREGS; a++) owners[comm_map[t][a]]++;
+      for (int i = commit_ptr[t]; i < tail_ptr[t]; i++) owners[fifo[t][i%FL_DEPTH]]++;
+    end
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      if (owners[p] != 1) begin
+        $display("[%0t] register %0d owned %0d times", $time, p, owners[p]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit dut_maps_match();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!thread_runs(cfg, t[0])) continue;
+      for (int a = 1; a < NUM_AREGS; a++) begin
+        if (comm_code(
+                0, t, a
+            ) != encode(
+                comm_map[t][a]
+            ) || comm_code(
+                1, t, a
+            ) != encode(
+                comm_map[t][a]
+            ) || spec_code(
+                0, t, a
+            ) != encode(
+                comm_map[t][a]
+            )) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit shares_match();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int expected;
+      expected = thread_runs(cfg, t[0]) ? int'(preg_share(cfg, t[0])) - ARCH_REGS : 0;
+      if (int'(freelist_count[t]) != expected) begin
+        $display("[%0t] thread %0d free count %0d, expected %0d", $time, t, freelist_count[t],
+                 expected);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Compare the last copies sent with the expected stream
+  function automatic bit copies_match();
+    int offset;
+    if (got_copies.size() < exp_copies.size()) return 1'b0;
+    offset = got_copies.size() - exp_copies.size();
+    foreach (exp_copies[i]) begin
+      if (got_copies[offset+i] != exp_copies[i]) begin
+        $display("[%0t] copy %0d: %0d to %0d zero %0d, expected %0d to %0d zero %0d", $time, i,
+                 got_copies[offset+i].src, got_copies[offset+i].dst, got_copies[offset+i].zero,
+                 exp_copies[i].src, exp_copies[i].dst, exp_copies[i].zero);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit rf_matches();
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      if (rf_model[p] !== exp_rf[p]) begin
+        $display("[%0t] register %0d holds %h, expected %h", $time, p, rf_model[p], exp_rf[p]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic fill_registers();
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      rf_model[p] = {$urandom, $urandom};
+      exp_rf[p]   = rf_model[p];
+    end
+  endtask
+
+  // Wait for busy to fall, counting the cycles after the start
+  task automatic wait_busy(output int cycles);
+    cycles = 0;
+    while (busy && cycles < 4 * REBUILD_CYCLES) begin
+      clear_plan();
+      step();
+      cycles++;
+    end
+  endtask
+
+  // Switch to a new configuration and check the rebuild and the register copies
+  task automatic test_switch(config_e new_cfg, t1_init_e init);
+    int cycles;
+    int expected;
+    bit copying;
+    bit kept;
+    bit keep_expected;
+    int t1_before[NUM_AREGS];
+    bit t1_fresh;
+    $display("[%0t] switch from %s to %s with %s", $time, cfg.name(), new_cfg.name(), init.name());
+    drain();
+    fill_registers();
+    got_copies.delete();
+    exp_copies.delete();
+    copying = init inside {T1_COPY, T1_RESET};
+    keep_expected = map_live[1] && thread_runs(new_cfg, 1'b1);
+    t1_before = comm_map[1];
+    clear_plan();
+    plan_switch = 1'b1;
+    plan_t1_init = init;
+    cfg = new_cfg;
+    step();
+    wait_busy(cycles);
+    expected = REBUILD_CYCLES + (copying ? COPY_CYCLES : 0);
+    check(cycles == expected || cycles == expected - 1, $sformatf(
+          "%s: busy for %0d cycles (%0d expected)", init.name(), cycles, expected));
+    check(copying ? got_copies.size() == ARCH_REGS && copies_match() : got_copies.size() == 0,
+          $sformatf(
+          "%s: %0d register copies sent as the maps require", init.name(), got_copies.size()));
+    check(rf_matches(), $sformatf(
+          "%s: thread 1 holds %s and thread 0 is unchanged when busy falls",
+          init.name(),
+          init == T1_RESET ? "zeros" : init == T1_COPY ? "thread 0's values" : "nothing new"
+          ));
+    kept = 1'b1;
+    for (int a = 1; a < NUM_AREGS; a++) kept = kept && comm_map[1][a] == t1_before[a];
+    if (thread_runs(new_cfg, 1'b1)) begin
+      t1_fresh = 1'b1;
+      for (int a = 1; a < NUM_AREGS; a++) begin
+        for (int b = 1; b < NUM_AREGS; b++) t1_fresh = t1_fresh && comm_map[1][a] != comm_map[0][b];
+      end
+      check(kept == keep_expected && t1_fresh, $sformatf(
+            "%s: thread 1 %s, none shared with thread 0",
+            init.name(),
+            keep_expected ? "kept its mappings" : "took new mappings"
+            ));
+    end
+    check(model_owned_once() && dut_maps_match(), $sformatf(
+          "%s: maps match the model and every register is owned once", init.name()));
+    check(shares_match(), $sformatf(
+          "%s: free lists hold the shares of %s", init.name(), new_cfg.name()));
+    test_random(300, $sformatf("traffic after %s", init.name()));
+  endtask
+
+  // A recovery in the middle of the copies restarts the rebuild and still copies everything
+  task automatic test_switch_restart();
+    int cycles;
+    $display("[%0t] recovery during the register copies", $time);
+    drain();
+    fill_registers();
+    got_copies.delete();
+    clear_plan();
+    plan_switch = 1'b1;
+    plan_t1_init = T1_COPY;
+    cfg = CFG_REDUNDANT;
+    step();
+    cycles = 0;
+    while (got_copies.size() < NUM_WB_PORTS && cycles < 4 * REBUILD_CYCLES) begin
+      clear_plan();
+      step();
+      cycles++;
+    end
+    clear_plan();
+    plan_rebuild = 1'b1;
+    step();
+    wait_busy(cycles);
+    check(got_copies.size() > ARCH_REGS && copies_match() && rf_matches(),
+          "copies restart with the rebuild and finish");
+    check(model_owned_once() && dut_maps_match() && shares_match(),
+          "maps and shares after the restarted switch");
+    test_random(200, "traffic after the restarted switch");
+  endtask
+
+  // A flush that restores a map cancels the write-back of an entry corrected on the wrong path
+  task automatic test_restore_cancels_writeback(bit same_cycle);
+    int id;
+    int areg;
+    $display("[%0t] restore %s the wrong-path write-back", $time,
+             same_cycle ? "in the cycle of" : "one cycle after");
+    errors_expected = 1'b1;
+    drain();
+    clear_errors();
+    areg = rand_range(1, NUM_AREGS - 1);
+
+    // Branch, then a wrong-path group that renames the entry
+    new_group();
+    send_uop(0, 0, 0, 0, 1'b1);
+    step();
+    idle(3);
+    id = rob[0][rob[0].size()-1].ckpt_id;
+    new_group();
+    send_uop(0, 0, 0, areg);
+    step();
+    idle(1);
+
+    // Upset the wrong-path mapping and read it on the wrong path
+    flip_spec(same_cycle ? 0 : 1, 0, areg, rand_range(0, MAP_CODE_W - 1));
+    new_group();
+    send_uop(0, areg, 0, 0);
+    send_uop(1, 0, areg, 0);
+    step();
+    if (!same_cycle) idle(1);
+    clear_plan();
+    plan_flush[0] = 1'b1;
+    plan_flush_kind[0] = FLUSH_BRANCH;
+    plan_flush_ckpt[0] = id;
+    step();
+    idle(2);
+    expect_clean_entry(0, areg, "restored entry, not the corrected wrong-path mapping");
+    check(clean_since_mark(), "ownership holds after the restore");
+    drain();
+    errors_expected = 1'b0;
+  endtask
+
+  // Copy ports: address borrowing, one-cycle write, zero and pass-through
+  rf_copy_t [NUM_WB_PORTS-1:0]             unit_copy;
+  logic     [ NUM_RF_READ-1:0][PREG_W-1:0] unit_bypass_raddr;
+  logic     [ NUM_RF_READ-1:0][PREG_W-1:0] unit_raddr;
+  logic     [ NUM_RF_READ-1:0][  XLEN-1:0] unit_rdata;
+  wb_t      [NUM_WB_PORTS-1:0]             unit_wb;
+  wb_t      [NUM_WB_PORTS-1:0]             unit_write;
+
+  bsm_rf_copy u_rf_copy_unit (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .copy_i        (unit_copy),
+      .bypass_raddr_i(unit_bypass_raddr),
+      .rf_rdata_i    (unit_rdata),
+      .wb_i          (unit_wb),
+      .rf_raddr_o    (unit_raddr),
+      .rf_write_o    (unit_write)
+  );
+
+  function automatic logic [XLEN-1:0] unit_value(logic [PREG_W-1:0] preg);
+    return 64'hc0de_0000_0000_0000 | (XLEN'(preg) * 64'h1_0001);
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < NUM_RF_READ; port++) unit_rdata[port] = unit_value(unit_raddr[port]);
+  end
+
+  task automatic test_rf_copy(int cycles);
+    rf_copy_t [NUM_WB_PORTS-1:0] previous;
+    int bad_reads;
+    int bad_writes;
+    int copies;
+    $display("[%0t] register copy ports, %0d cycles", $time, cycles);
+    clear_plan();
+    drive_plan();
+    previous = '0;
+    bad_reads = 0;
+    bad_writes = 0;
+    copies = 0;
+    for (int i = 0; i < cycles; i++) begin
+      for (int k = 0; k < NUM_WB_PORTS; k++) begin
+        unit_copy[k].valid = chance(50);
+        unit_copy[k].zero  = chance(30);
+        unit_copy[k].src   = PREG_W'(rand_range(0, NUM_PREGS - 1));
+        unit_copy[k].dst   = PREG_W'(rand_range(0, NUM_PREGS - 1));
+        unit_wb[k].valid   = chance(50);
+        unit_wb[k].prd     = PREG_W'(rand_range(0, NUM_PREGS - 1));
+        unit_wb[k].value   = {$urandom, $urandom};
+      end
+      for (int port = 0; port < NUM_RF_READ; port++) begin
+        unit_bypass_raddr[port] = PREG_W'(rand_range(0, NUM_PREGS - 1));
+      end
+      #2;
+      for (int port = 0; port < NUM_RF_READ; port++) begin
+        logic [PREG_W-1:0] expected;
+        expected = unit_bypass_raddr[port];
+        if (port < NUM_WB_PORTS && unit_copy[port].valid) expected = unit_copy[port].src;
+        if (unit_raddr[port] !== expected) bad_reads++;
+      end
+      for (int k = 0; k < NUM_WB_PORTS; k++) begin
+        wb_t expected;
+        expected = unit_wb[k];
+        if (previous[k].valid) begin
+          expected.valid = 1'b1;
+          expected.prd   = previous[k].dst;
+          expected.value = previous[k].zero ? '0 : unit_value(previous[k].src);
+          copies++;
+        end
+        if (unit_write[k] !== expected) bad_writes++;
+      end
+      previous = unit_copy;
+      @(posedge clk);
+      #1;
+    end
+    unit_copy = '0;
+    check(bad_reads == 0 && bad_writes == 0 && copies > cycles, $sformatf(
+          "copy ports: %0d copies, %0d wrong read addresses, %0d wrong writes",
+          copies,
+          bad_reads,
+          bad_writes
+          ));
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("SCALE=%d", scale)) scale = 1;
@@ -1461,6 +1845,12 @@ module tb_rename;
              NUM_PREGS, NUM_CKPTS);
     cfg = CFG_SPLIT_BOTH;
     pending_preg = '0;
+    unit_copy = '0;
+    unit_wb = '0;
+    unit_bypass_raddr = '0;
+    bypass_raddr = '0;
+    bypass_wb = '0;
+    for (int p = 0; p < NUM_PREGS; p++) rf_model[p] = '0;
     clear_plan();
     drive_plan();
     model_reset();
@@ -1490,6 +1880,21 @@ module tb_rename;
     test_configs();
     cfg = CFG_SPLIT_BOTH;
     recovery();
+    test_restore_cancels_writeback(1'b1);
+    test_restore_cancels_writeback(1'b0);
+    test_rf_copy(200);
+
+    // Mode switches: every thread 1 start state, parking and starting again
+    test_switch(CFG_REDUNDANT, T1_COPY);
+    test_switch(CFG_SPLIT_BOTH, T1_RESET);
+    test_switch(CFG_SPLIT_PARKED, T1_PARK);
+    test_switch(CFG_REDUNDANT, T1_COPY);
+    test_switch(CFG_SPLIT_PARKED, T1_PARK);
+    test_switch(CFG_SPLIT_BOTH, T1_RESET);
+    test_switch(CFG_SPLIT_BOTH, T1_KEEP);
+    test_switch_restart();
+    test_switch(CFG_SPLIT_BOTH, T1_RESET);
+
     prob_mispredict   = 10;
     prob_thread_flush = 3;
     test_random(2000, "flush-heavy traffic");
