@@ -2,30 +2,41 @@
 
 module bsm_csr_context
   import bsm_pkg::*;
-(
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic      [       XLEN-1:0] hartid_i,
-    input  logic                        irq_timer_i,
-    input  logic                        irq_software_i,
-    input  logic                        irq_external_i,
-    input  logic                        access_valid_i,
-    input  csr_op_e                     access_op_i,
-    input  logic      [           11:0] access_addr_i,
-    input  logic      [       XLEN-1:0] access_operand_i,
-    input  logic                        access_writes_i,
-    output logic      [       XLEN-1:0] access_rdata_o,
-    output logic                        access_illegal_o,
-    input  retire_t   [GROUP_WIDTH-1:0] retire_i,
-    input  logic                        flush_i,
-    input  trap_req_t                   trap_req_i,
-    output logic      [       XLEN-1:0] trap_vector_o,
-    input  logic                        mret_i,
-    output logic      [       XLEN-1:0] mepc_o,
-    output priv_e                       priv_o,
-    output logic                        irq_pending_o,
-    output logic      [    CAUSE_W-1:0] irq_cause_o,
-    output logic                        wfi_wake_o
+#(
+    localparam int unsigned STATE_REGS = 11
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic      [       XLEN-1:0]           hartid_i,
+    input  logic                                  count_enable_i,
+    input  logic                                  irq_timer_i,
+    input  logic                                  irq_software_i,
+    input  logic                                  irq_external_i,
+    input  logic                                  access_valid_i,
+    input  csr_op_e                               access_op_i,
+    input  logic      [           11:0]           access_addr_i,
+    input  logic      [       XLEN-1:0]           access_operand_i,
+    input  logic                                  access_writes_i,
+    input  logic                                  sampled_valid_i,
+    input  logic      [       XLEN-1:0]           sampled_rdata_i,
+    input  logic                                  sampled_illegal_i,
+    output logic      [       XLEN-1:0]           access_rdata_o,
+    output logic                                  access_illegal_o,
+    input  retire_t   [GROUP_WIDTH-1:0]           retire_i,
+    input  logic                                  flush_i,
+    input  trap_req_t                             trap_req_i,
+    output logic      [       XLEN-1:0]           trap_vector_o,
+    input  logic                                  mret_i,
+    output logic      [       XLEN-1:0]           mepc_o,
+    output priv_e                                 priv_o,
+    output logic                                  irq_pending_o,
+    output logic      [    CAUSE_W-1:0]           irq_cause_o,
+    output logic                                  wfi_wake_o,
+    output logic      [ STATE_REGS-1:0][XLEN-1:0] state_o,
+    input  logic                                  load_i,
+    input  priv_e                                 load_priv_i,
+    input  logic      [ STATE_REGS-1:0][XLEN-1:0] load_state_i,
+    input  logic                                  reset_i
 );
 
   // CSR addresses
@@ -70,6 +81,19 @@ module bsm_csr_context
   localparam int unsigned MTVEC_RESERVED_BIT = 1;
   localparam int unsigned INSTR_ALIGN_BITS = 2;
 
+  // Registers carried by a context copy
+  localparam int unsigned STATE_MSTATUS = 0;
+  localparam int unsigned STATE_MIE = 1;
+  localparam int unsigned STATE_MTVEC = 2;
+  localparam int unsigned STATE_MSCRATCH = 3;
+  localparam int unsigned STATE_MEPC = 4;
+  localparam int unsigned STATE_MCAUSE = 5;
+  localparam int unsigned STATE_MTVAL = 6;
+  localparam int unsigned STATE_MCOUNTEREN = 7;
+  localparam int unsigned STATE_MCOUNTINHIBIT = 8;
+  localparam int unsigned STATE_MCYCLE = 9;
+  localparam int unsigned STATE_MINSTRET = 10;
+
   priv_e                   priv_q;
   logic                    mie_bit_q;
   logic                    mpie_q;
@@ -94,7 +118,11 @@ module bsm_csr_context
   logic  [       XLEN-1:0] read_value;
   logic                    implemented;
   logic                    denied;
+  logic  [       XLEN-1:0] old_value;
+  logic                    access_illegal;
   logic  [       XLEN-1:0] write_value;
+  logic  [       XLEN-1:0] load_mstatus;
+  logic  [       XLEN-1:0] load_mcycle;
   logic                    commit;
   logic  [GROUP_CNT_W-1:0] retired;
   logic                    flush_all;
@@ -144,10 +172,13 @@ module bsm_csr_context
     end
     if (access_addr_i[11:10] == 2'b11 && access_writes_i) denied = 1'b1;
 
+    // Build the write of a redundant pair's second copy on the value sampled by the first
+    old_value = sampled_valid_i ? sampled_rdata_i : read_value;
+    access_illegal = sampled_valid_i ? sampled_illegal_i : !implemented || denied;
     case (access_op_i)
       CSR_RW, CSR_RWI: write_value = access_operand_i;
-      CSR_RS, CSR_RSI: write_value = read_value | access_operand_i;
-      default: write_value = read_value & ~access_operand_i;
+      CSR_RS, CSR_RSI: write_value = old_value | access_operand_i;
+      default: write_value = old_value & ~access_operand_i;
     endcase
   end
 
@@ -166,7 +197,7 @@ module bsm_csr_context
     end
   end
 
-  assign flush_all = flush_i;
+  assign flush_all = flush_i || load_i || reset_i;
 
   // Hold the new value until retirement, and drop it with a flush of the thread
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,7 +207,7 @@ module bsm_csr_context
       pending_data_q  <= '0;
     end else if (flush_all) begin
       pending_valid_q <= 1'b0;
-    end else if (access_valid_i && access_writes_i && !access_illegal_o) begin
+    end else if (access_valid_i && access_writes_i && !access_illegal) begin
       pending_valid_q <= 1'b1;
       pending_addr_q  <= access_addr_i;
       pending_data_q  <= write_value;
@@ -195,6 +226,22 @@ module bsm_csr_context
       mepc_q    <= '0;
       mcause_q  <= '0;
       mtval_q   <= '0;
+    end else if (reset_i) begin
+      priv_q    <= PRIV_M;
+      mie_bit_q <= 1'b0;
+      mpie_q    <= 1'b0;
+      mpp_q     <= PRIV_U;
+      mepc_q    <= '0;
+      mcause_q  <= '0;
+      mtval_q   <= '0;
+    end else if (load_i) begin
+      priv_q    <= load_priv_i;
+      mie_bit_q <= load_mstatus[MSTATUS_MIE];
+      mpie_q    <= load_mstatus[MSTATUS_MPIE];
+      mpp_q     <= (load_mstatus[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+      mepc_q    <= load_state_i[STATE_MEPC];
+      mcause_q  <= load_state_i[STATE_MCAUSE];
+      mtval_q   <= load_state_i[STATE_MTVAL];
     end else if (trap_req_i.valid) begin
       priv_q    <= PRIV_M;
       mie_bit_q <= 1'b0;
@@ -231,6 +278,18 @@ module bsm_csr_context
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
+    end else if (reset_i) begin
+      mie_q           <= '0;
+      mtvec_q         <= '0;
+      mscratch_q      <= '0;
+      mcounteren_q    <= '0;
+      mcountinhibit_q <= '0;
+    end else if (load_i) begin
+      mie_q           <= load_state_i[STATE_MIE];
+      mtvec_q         <= load_state_i[STATE_MTVEC];
+      mscratch_q      <= load_state_i[STATE_MSCRATCH];
+      mcounteren_q    <= load_state_i[STATE_MCOUNTEREN];
+      mcountinhibit_q <= load_state_i[STATE_MCOUNTINHIBIT];
     end else if (commit) begin
       case (pending_addr_q)
         CSR_MIE: mie_q <= pending_data_q & IRQ_MASK;
@@ -248,10 +307,16 @@ module bsm_csr_context
     if (!rst_ni) begin
       mcycle_q   <= '0;
       minstret_q <= '0;
+    end else if (reset_i) begin
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+    end else if (load_i) begin
+      mcycle_q   <= load_mcycle;
+      minstret_q <= load_state_i[STATE_MINSTRET];
     end else begin
       if (commit && pending_addr_q == CSR_MCYCLE) begin
         mcycle_q <= pending_data_q;
-      end else if (!mcountinhibit_q[COUNTER_CY]) begin
+      end else if (count_enable_i && !mcountinhibit_q[COUNTER_CY]) begin
         mcycle_q <= mcycle_q + 1'b1;
       end
       if (commit && pending_addr_q == CSR_MINSTRET) begin
@@ -282,5 +347,26 @@ module bsm_csr_context
 
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
+
+  // Export the state for a context copy
+  always_comb begin
+    state_o = '0;
+    state_o[STATE_MSTATUS] = mstatus;
+    state_o[STATE_MIE] = mie_q;
+    state_o[STATE_MTVEC] = mtvec_q;
+    state_o[STATE_MSCRATCH] = mscratch_q;
+    state_o[STATE_MEPC] = mepc_q;
+    state_o[STATE_MCAUSE] = mcause_q;
+    state_o[STATE_MTVAL] = mtval_q;
+    state_o[STATE_MCOUNTEREN] = mcounteren_q;
+    state_o[STATE_MCOUNTINHIBIT] = mcountinhibit_q;
+    state_o[STATE_MCYCLE] = mcycle_q;
+    state_o[STATE_MINSTRET] = minstret_q;
+  end
+
+  // Take the source's cycle count after this edge so both counters stay equal
+  assign load_mstatus = load_state_i[STATE_MSTATUS];
+  assign load_mcycle = load_state_i[STATE_MCYCLE]
+      + XLEN'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]);
 
 endmodule
