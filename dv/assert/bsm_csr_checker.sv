@@ -5,6 +5,9 @@ module bsm_csr_checker
 (
     input logic                                    clk_i,
     input logic                                    rst_ni,
+    input config_e                                 cfg_i,
+    input switch_t                                 switch_i,
+    input err_t                                    err_o,
     input csr_access_t                             access_i,
     input csr_result_t                             result_o,
     input flush_t      [NUM_THREADS-1:0]           flush_i,
@@ -20,6 +23,7 @@ module bsm_csr_checker
 );
 
   localparam int unsigned INSTR_ALIGN_BITS = 2;
+  localparam logic [11:0] CSR_MHARTID = 12'hF14;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_mepc_aligned :
@@ -65,11 +69,43 @@ module bsm_csr_checker
       access_i.valid && access_i.writes && access_i.addr[11:10] == 2'b11 |-> result_o.illegal)
   else $error("write to a read-only CSR allowed");
 
+
+  // Check both copies of a redundant pair are hart 0
+  a_pair_hart_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access_i.valid && cfg_i == CFG_REDUNDANT && access_i.addr == CSR_MHARTID && !result_o.illegal
+      |-> result_o.rdata == '0)
+  else $error("redundant copy read a nonzero mhartid");
+
+  // Check divergences come only from paired accesses
+  a_divergence_paired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_o.valid |-> err_o.kind == ERR_DIVERGENCE && $past(
+      cfg_i
+  ) == CFG_REDUNDANT)
+  else $error("CSR error outside a redundant pair");
+
+  // Check the state thread 1 takes at a mode switch
+  a_copy_privilege :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      switch_i.valid && switch_i.t1_init == T1_COPY |=> priv_o[1] == $past(
+      priv_o[0]
+  ))
+  else $error("context copy did not take thread 0's privilege");
+
+  a_reset_privilege :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      switch_i.valid && switch_i.t1_init == T1_RESET |=> priv_o[1] == PRIV_M && !pending_valid[1])
+  else $error("context reset did not enter M mode");
+
 endmodule
 
 bind bsm_csr bsm_csr_checker u_csr_checker (
     .clk_i,
     .rst_ni,
+    .cfg_i,
+    .switch_i,
+    .err_o,
     .access_i,
     .result_o,
     .flush_i,

@@ -43,6 +43,8 @@ module tb_csr;
   logic [NUM_THREADS-1:0] irq_pending;
   logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
   logic [NUM_THREADS-1:0] wfi_wake;
+  switch_t mode_switch;
+  err_t err;
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -66,8 +68,8 @@ module tb_csr;
       .irq_pending_o (irq_pending),
       .irq_cause_o   (irq_cause),
       .wfi_wake_o    (wfi_wake),
-      .switch_i      ('0),
-      .err_o         ()
+      .switch_i      (mode_switch),
+      .err_o         (err)
   );
 
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -97,6 +99,7 @@ module tb_csr;
     irq_timer = '0;
     irq_software = '0;
     irq_external = '0;
+    mode_switch = '0;
     step(2);
     rst_ni = 1'b1;
     step();
@@ -344,14 +347,239 @@ module tb_csr;
     expect_read(0, INSTRET, 64'd111, "instret mirrors minstret");
   endtask
 
+
+  // Both copies of a redundant pair send one access, the second many cycles after the first
+  task automatic pair_access(int first, int gap, csr_op_e op, logic [11:0] addr,
+                             logic [XLEN-1:0] operand, bit writes,
+                             output logic [XLEN-1:0] first_value,
+                             output logic [XLEN-1:0] second_value, output bit second_illegal);
+    bit illegal;
+    csr_access(first, op, addr, operand, writes, first_value, illegal);
+    step(gap);
+    csr_access(1 - first, op, addr, operand, writes, second_value, second_illegal);
+  endtask
+
+  task automatic retire_pair_csr();
+    retire[0][0].valid = 1'b1;
+    retire[0][0].fu = FU_CSR;
+    retire[1][0].valid = 1'b1;
+    retire[1][0].fu = FU_CSR;
+    step();
+    retire = '0;
+  endtask
+
+  // Read a register of one context without a CSR access
+  function automatic logic [XLEN-1:0] context_reg(int t, int index);
+    return dut.context_state[t][index];
+  endfunction
+
+  task automatic test_pair_access();
+    logic [XLEN-1:0] first_value;
+    logic [XLEN-1:0] second_value;
+    logic [XLEN-1:0] own_cycle;
+    bit illegal;
+    bit errors;
+    $display("test: paired CSR accesses in redundant mode");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_write(0, MSCRATCH, 64'h1111);
+    csr_write(1, MSCRATCH, 64'h2222);
+    cfg = CFG_REDUNDANT;
+    step();
+    errors = 1'b0;
+
+    // Copy 0 first, then copy 1 forty cycles later
+    pair_access(0, 40, CSR_RS, MSCRATCH, '0, 1'b0, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(first_value == 64'h1111 && second_value == 64'h1111 && !illegal, $sformatf(
+          "copy 1 gets copy 0's sample (%h, %h)", first_value, second_value));
+
+    // Copy 1 first
+    pair_access(1, 25, CSR_RS, MSCRATCH, '0, 1'b0, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(first_value == 64'h2222 && second_value == 64'h2222, $sformatf(
+          "copy 0 gets copy 1's sample in the other order (%h, %h)", first_value, second_value));
+
+    // A counter read by a pair is sampled once
+    pair_access(0, 37, CSR_RS, MCYCLE, '0, 1'b0, first_value, second_value, illegal);
+    errors |= err.valid;
+    own_cycle = context_reg(1, 9);
+    check(second_value == first_value && own_cycle > first_value + 30, $sformatf(
+          "mcycle sampled once: %0d for both copies, thread 1 counts %0d", first_value, own_cycle));
+    pair_access(1, 12, CSR_RS, MINSTRET, '0, 1'b0, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(second_value == first_value, "minstret sampled once in the other order");
+
+    // A paired write lands in each context at retirement, built on the sampled value
+    pair_access(0, 9, CSR_RS, MSCRATCH, 64'hf000, 1'b1, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(context_reg(0, 3) == 64'h1111 && context_reg(1, 3) == 64'h2222,
+          "paired write waits for retirement");
+    retire_pair_csr();
+    check(context_reg(0, 3) == 64'hf111 && context_reg(1, 3) == 64'hf111,
+          "both contexts take the write built on the first copy's value");
+    step();
+    check(!errors && !err.valid, "no divergence reported for matching pairs");
+  endtask
+
+  task automatic test_pair_mismatch();
+    logic [XLEN-1:0] first_value;
+    logic [XLEN-1:0] second_value;
+    bit illegal;
+    $display("test: paired CSR accesses that differ");
+    do_reset(CFG_REDUNDANT);
+
+    // Operand differs
+    csr_access(0, CSR_RW, MSCRATCH, 64'h5, 1'b1, first_value, illegal);
+    step(6);
+    csr_access(1, CSR_RW, MSCRATCH, 64'h7, 1'b1, second_value, illegal);
+    check(
+        err.valid && err.kind == ERR_DIVERGENCE && err.syndrome[14] && !err.syndrome[12]
+          && !err.syndrome[13] && !err.syndrome[15] && err.syndrome[11:0] == MSCRATCH,
+        $sformatf("operand mismatch raises a divergence (syndrome %h)", err.syndrome));
+    step();
+    check(!err.valid, "divergence reported for one cycle");
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_RECOVERY;
+    flush[1].valid = 1'b1;
+    flush[1].kind  = FLUSH_RECOVERY;
+    step();
+    flush = '0;
+
+    // Address, operation and write flag differ
+    csr_access(1, CSR_RS, MEPC, '0, 1'b0, first_value, illegal);
+    csr_access(0, CSR_RC, MTVAL, '0, 1'b1, second_value, illegal);
+    check(
+        err.valid && err.syndrome[12] && err.syndrome[13] && err.syndrome[15]
+          && err.syndrome[11:0] == MEPC,
+        $sformatf("address, operation and write mismatch named in the syndrome (%h)", err.syndrome
+        ));
+    step();
+  endtask
+
+  task automatic test_pair_drop();
+    logic [XLEN-1:0] first_value;
+    logic [XLEN-1:0] second_value;
+    bit illegal;
+    $display("test: flushes drop a recorded pair access");
+    do_reset(CFG_REDUNDANT);
+    csr_write(0, MSCRATCH, 64'haaaa);
+    csr_write(1, MSCRATCH, 64'hbbbb);
+    retire = '0;
+
+    // A thread flush of the other copy drops the record
+    csr_access(0, CSR_RS, MSCRATCH, '0, 1'b0, first_value, illegal);
+    step(3);
+    flush[1].valid = 1'b1;
+    flush[1].kind  = FLUSH_THREAD;
+    step();
+    flush = '0;
+    csr_access(1, CSR_RS, MSCRATCH, '0, 1'b0, second_value, illegal);
+    check(second_value == 64'hbbbb && !err.valid,
+          "after a thread flush the next copy reads as a first copy");
+    csr_access(0, CSR_RS, MSCRATCH, '0, 1'b0, first_value, illegal);
+    check(first_value == 64'hbbbb, "which the other copy then pairs with");
+
+    // A recovery flush drops it too
+    csr_access(0, CSR_RS, MCYCLE, '0, 1'b0, first_value, illegal);
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_RECOVERY;
+    flush[1].valid = 1'b1;
+    flush[1].kind  = FLUSH_RECOVERY;
+    step();
+    flush = '0;
+    step(5);
+    csr_access(1, CSR_RS, MCYCLE, '0, 1'b0, second_value, illegal);
+    check(second_value > first_value + 4, "after a recovery flush the counter is read again");
+    csr_access(0, CSR_RS, MCYCLE, '0, 1'b0, first_value, illegal);
+    check(first_value == second_value && !err.valid, "and the new pair shares that sample");
+
+    // Split mode never pairs
+    cfg = CFG_SPLIT_BOTH;
+    step();
+    csr_access(0, CSR_RS, MSCRATCH, '0, 1'b0, first_value, illegal);
+    csr_access(1, CSR_RS, MSCRATCH, '0, 1'b0, second_value, illegal);
+    check(first_value == 64'haaaa && second_value == 64'hbbbb, "split mode reads each context");
+  endtask
+
+  task automatic test_context_switch();
+    logic [XLEN-1:0] vector;
+    bit same;
+    $display("test: context copy, reset and parking at mode switches");
+    do_reset(CFG_SPLIT_BOTH);
+
+    // Make the contexts differ in every register
+    csr_write(0, MTVEC, 64'h8000_1000);
+    csr_write(0, MSCRATCH, 64'h1234);
+    csr_write(0, MIE, 64'h888);
+    csr_write(0, MCOUNTEREN, 64'h5);
+    csr_write(0, MCOUNTINHIBIT, 64'h4);
+    csr_write(0, MINSTRET, 64'd500);
+    take_trap(0, 1'b0, CAUSE_W'(EXC_ILLEGAL), 64'h8000_0040, 64'hdead, vector);
+    csr_write(0, MSTATUS, 64'h80);
+    mret[0] = 1'b1;
+    step();
+    mret = '0;
+    csr_write(1, MSCRATCH, 64'h9999);
+    csr_write(1, MTVEC, 64'h4000);
+    step(20);
+    check(priv[0] == PRIV_U && priv[1] == PRIV_M, "contexts differ before the switch");
+
+    // Split to redundant: context 1 becomes a copy of context 0
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_COPY;
+    cfg = CFG_REDUNDANT;
+    step();
+    mode_switch = '0;
+    same = 1'b1;
+    for (int i = 0; i < 11; i++) same = same && context_reg(0, i) == context_reg(1, i);
+    check(same && priv[1] == PRIV_U, "T1_COPY copies every register, counters and privilege");
+    step(15);
+    check(context_reg(0, 9) == context_reg(1, 9) && context_reg(0, 10) == context_reg(1, 10),
+          "counters stay equal after the copy");
+    check(dut.hartid[1] == '0, "the copy reports hart 0");
+
+    // Redundant to split: context 1 takes its reset values in M mode
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_RESET;
+    cfg = CFG_SPLIT_BOTH;
+    step();
+    mode_switch = '0;
+    same = 1'b1;
+    for (int i = 1; i < 11; i++) if (i != 9) same = same && context_reg(1, i) == '0;
+    check(same && context_reg(1, 0) == 64'h0000_0002_0000_0000 && context_reg(1, 9
+          ) < 3 && priv[1] == PRIV_M, "T1_RESET gives context 1 its reset values");
+    check(context_reg(0, 3) == 64'h1234 && priv[0] == PRIV_U, "context 0 untouched by the reset");
+    expect_read(1, MHARTID, 64'd1, "split mode reports hart 1 again");
+
+    // Parking keeps context 1 and stops its cycle counter
+    csr_write(1, MSCRATCH, 64'h7777);
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_PARK;
+    cfg = CFG_SPLIT_PARKED;
+    irq_timer[1] = 1'b1;
+    step();
+    mode_switch = '0;
+    vector = context_reg(1, 9);
+    step(10);
+    check(context_reg(1, 9) == vector && context_reg(1, 3) == 64'h7777,
+          "parked context kept, its mcycle stopped");
+    check(!wfi_wake[1] && !irq_pending[1], "parked thread sees no interrupt lines");
+    irq_timer = '0;
+  endtask
+
   initial begin
     access = '0;
+    mode_switch = '0;
     test_reset_values();
     test_write_commit();
     test_illegal();
     test_traps();
     test_interrupts();
     test_counters();
+    test_pair_access();
+    test_pair_mismatch();
+    test_pair_drop();
+    test_context_switch();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("csr unit test failed");
     $finish;
