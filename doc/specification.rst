@@ -118,11 +118,51 @@ fetch-side half of the checkpoint. A correct branch releases its checkpoint. A
 mispredict kills every younger micro-op of its thread and restores the
 checkpoint.
 
+The corrected entry is written back with the map write of its group in
+``_rn2``. A flush broadcast of the thread in that cycle kills the group with
+its write-backs, and a restore replaces the whole speculative map from the
+checkpoint or the committed map, so a write-back found on the wrong path never
+lands on a restored map.
+
 The rebuild engine recomputes both free lists from the two committed maps and
 the shares of the current configuration, scrubs both copies of every
 committed entry, loads the speculative maps from them and clears every
 checkpoint. It runs after reset, after every recovery flush and in every mode
 switch, and rename waits until it is done.
+
+Rebuild at a mode switch
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A mode switch (``mode_switch``) starts the rebuild under the new configuration,
+which takes effect in the same cycle. A running thread keeps its committed
+mappings. A parked thread has no architectural state: its registers are not
+scrubbed and the walk hands them to thread 0's free list. When thread 1 runs
+again without mappings of its own, the walk gives it 31 registers that
+thread 0 does not map.
+
+After the walk, thread 1's registers take their start values through
+``bsm_rf_copy``.
+
+================  =============================================================
+``t1_init``       Thread 1's registers after the rebuild
+================  =============================================================
+``T1_COPY``       Each takes the value of thread 0's register for the same
+                  architectural register
+``T1_RESET``      Zero
+``T1_PARK``       None, thread 1 is parked and its registers belong to thread 0
+``T1_KEEP``       Unchanged
+================  =============================================================
+
+For ``T1_COPY`` and ``T1_RESET``, rename sends the copies from flops on
+``rf_copy``, four per cycle in order of architectural register (``x1`` to
+``x4`` first), with ``src`` taken from thread 0's committed map and ``dst``
+from thread 1's. ``zero`` is set for ``T1_RESET``. ``busy_o`` stays high until
+the register file has written the last copy. A recovery flush during the
+copies restarts the rebuild, and every copy is sent again after the walk. A
+committed entry that is uncorrectable or whose copies disagree when the copies
+are read is fatal, and its copy is not sent. Every physical register stays
+owned by exactly one thread or free throughout, which the rename checker
+asserts for every configuration, with each thread holding exactly its share.
 
 Retirement
 ----------
@@ -169,7 +209,8 @@ CSR                                Content
 ``mtvec``                          Direct or vectored. Bit 1 reads 0. Vectored interrupts go to
                                    base + 4 x cause.
 ``mepc``                           Bits 1:0 read 0.
-``mcause``, ``mtval``, ``mscratch``  As the privileged architecture defines them.
+``mcause``, ``mtval``,             As the privileged architecture defines them.
+``mscratch``
 ``mhartid``                        Thread number in split mode, 0 for both copies in redundant
                                    mode.
 ``mvendorid``, ``marchid``,        0.
@@ -185,6 +226,47 @@ CSR                                Content
 ``ebreak``, 0 for ``ecall`` and interrupts, the address for a misaligned or
 faulting access, and the target for a misaligned jump. ``wfi`` and ``mret`` in
 U mode are illegal instructions.
+
+In redundant mode both contexts take thread 0's synchronized interrupt lines
+into ``mip``, and ``mhartid`` reads 0 in both. A CSR instruction is a pair
+operation. The first copy's access to reach the CSR unit is recorded with its
+address, operation, operand and write flag, together with the value and the
+illegal flag that it read. The second copy's access may arrive any number of
+cycles later. It is compared with the record and returns the recorded value
+and flag, and its context builds its pending write on the recorded value. The
+two contexts therefore write the same value when the pair retires, each at its
+own copy's retirement, and a counter read by a pair is read once. A recovery
+flush, a thread flush of either copy or a mode switch drops the record, and
+the next access then counts as a first copy. A second copy that differs raises
+``ERR_DIVERGENCE`` for thread 0 one cycle later, with this syndrome:
+
+=====  ==========================================
+Bits   Content
+=====  ==========================================
+11:0   CSR address of the first copy
+12     Address differs
+13     Operation differs
+14     Operand differs
+15     Write flag differs
+=====  ==========================================
+
+A mode switch sets context 1 in the cycle in which the new configuration takes
+effect. Context 0 is never changed.
+
+================  =============================================================
+``t1_init``       Context 1
+================  =============================================================
+``T1_COPY``       Takes every register of context 0 and its privilege. Its
+                  ``mcycle`` takes the value that context 0's counter reaches
+                  at the same edge, so the two counters stay equal.
+``T1_RESET``      Reset values, in M mode
+``T1_PARK``       Kept. While thread 1 is parked its ``mcycle`` stops and its
+                  interrupt lines read 0. Thread 1 starts again only through
+                  ``T1_RESET``, so the kept values are never read.
+``T1_KEEP``       Unchanged
+================  =============================================================
+
+A pending CSR write of context 1 is dropped by ``T1_COPY`` and ``T1_RESET``.
 
 Redundant mode
 --------------
@@ -306,7 +388,9 @@ Store error response        15:0      Bits 15:0 of the store address
 
 The rebuild takes 190 cycles at full size: 62 to scrub both committed maps,
 one entry per cycle, and 128 to walk the physical registers and refill the
-free lists. Fetch restarts while it runs, and rename waits for it.
+free lists. A switch with ``T1_COPY`` or ``T1_RESET`` takes 200 cycles, because
+eight cycles of register copies and two for the read and write of the last
+group follow the walk. Fetch restarts while it runs, and rename waits for it.
 
 Mode switches
 -------------
