@@ -11,10 +11,12 @@ module bsm_apb_regs
     input  logic      [            APB_ADDR_W-1:0] paddr_i,
     input  logic      [            APB_DATA_W-1:0] pwdata_i,
     input  logic      [                       3:0] pstrb_i,
+    input  logic      [                       2:0] pprot_i,
     output logic      [            APB_DATA_W-1:0] prdata_o,
     output logic                                   pready_o,
     output logic                                   pslverr_o,
     input  config_e                                mode_i,
+    input  config_e                                mode_target_i,
     input  logic                                   switching_i,
     input  logic                                   fatal_i,
     input  logic                                   rebuild_busy_i,
@@ -33,7 +35,9 @@ module bsm_apb_regs
     output logic      [            WATCHDOG_W-1:0] watchdog_limit_o,
     output logic      [                  XLEN-1:0] dev_base_o,
     output logic      [                  XLEN-1:0] dev_mask_o,
-    output logic      [                  XLEN-1:0] t1_vector_o
+    output logic      [                  XLEN-1:0] t1_vector_o,
+    output logic                                   mode_request_o,
+    output config_e                                mode_request_cfg_o
 );
 
   localparam int unsigned NUM_ERR_KINDS = 1 << $bits(err_kind_e);
@@ -47,6 +51,7 @@ module bsm_apb_regs
   localparam int unsigned SYNDROME_VALID_BIT = 31;
   localparam int unsigned FATAL_THREAD_BIT = 4;
   localparam int unsigned FATAL_REPLAY_BIT = 5;
+  localparam int unsigned PPROT_PRIVILEGED_BIT = 0;
 
   // Merge a write under its byte strobes
   function automatic logic [APB_DATA_W-1:0] merge(
@@ -84,21 +89,12 @@ module bsm_apb_regs
   logic [APB_DATA_W-1:0] read_data;
   logic [APB_DATA_W-1:0] mode_bits;
   logic [APB_DATA_W-1:0] status_bits;
+  logic [APB_DATA_W-1:0] mode_written;
+  config_e mode_requested;
+  logic mode_refused;
 
   // Qualify the access phase
   assign access = rst_ni && psel_i && penable_i;
-
-  always_comb begin
-    mode_bits = '0;
-    mode_bits[MODE_REDUNDANT_BIT] = (mode_i == CFG_REDUNDANT);
-    mode_bits[MODE_T1_RUN_BIT] = (mode_i != CFG_SPLIT_PARKED);
-    status_bits = '0;
-    status_bits[STATUS_REDUNDANT_BIT] = (mode_i == CFG_REDUNDANT);
-    status_bits[STATUS_T1_RUN_BIT] = (mode_i != CFG_SPLIT_PARKED);
-    status_bits[STATUS_SWITCHING_BIT] = switching_i;
-    status_bits[STATUS_FATAL_BIT] = fatal_i;
-    status_bits[STATUS_REBUILD_BIT] = rebuild_busy_i;
-  end
 
   // Decode the address
   always_comb begin
@@ -110,7 +106,8 @@ module bsm_apb_regs
       REG_ID: read_data = BSM_ID_VALUE;
       REG_MODE: begin
         read_data = mode_bits;
-        refused   = 1'b1;
+        writable  = 1'b1;
+        refused   = mode_refused;
       end
       REG_STATUS: read_data = status_bits;
       REG_ERR_STATUS: begin
@@ -165,14 +162,43 @@ module bsm_apb_regs
       REG_STORE_ERR_HI: read_data = store_err_q[XLEN-1:HALF];
       default: mapped = 1'b0;
     endcase
+    if (!pprot_i[PPROT_PRIVILEGED_BIT]) refused = 1'b1;
   end
 
   // Answer in the access phase without wait states. Every output is gated
   // with the reset so that nothing is accepted while the block is in reset.
-  assign write = access && pwrite_i && mapped && writable;
+  assign write = access && pwrite_i && mapped && writable && !refused;
+  assign mode_request_o = write && (paddr_i == REG_MODE);
+  assign mode_request_cfg_o = mode_requested;
   assign pready_o = access;
   assign pslverr_o = access && (!mapped || (pwrite_i && (refused || !writable)));
   assign prdata_o = (access && !pwrite_i && mapped) ? read_data : '0;
+
+  // Decode a MODE write under its strobes
+  //
+  // Redundant mode wins over the thread 1 bit, and a write that asks for the
+  // configuration in effect is refused, so that software sees at once that no
+  // switch will run.
+  always_comb begin
+    mode_bits = '0;
+    mode_bits[MODE_REDUNDANT_BIT] = (mode_target_i == CFG_REDUNDANT);
+    mode_bits[MODE_T1_RUN_BIT] = (mode_target_i != CFG_SPLIT_PARKED);
+    mode_written = merge(mode_bits, pwdata_i, pstrb_i);
+    if (mode_written[MODE_REDUNDANT_BIT]) mode_requested = CFG_REDUNDANT;
+    else if (mode_written[MODE_T1_RUN_BIT]) mode_requested = CFG_SPLIT_BOTH;
+    else mode_requested = CFG_SPLIT_PARKED;
+    mode_refused = switching_i || fatal_i || (mode_requested == mode_i);
+  end
+
+  // Report the configuration in effect
+  always_comb begin
+    status_bits = '0;
+    status_bits[STATUS_REDUNDANT_BIT] = (mode_i == CFG_REDUNDANT);
+    status_bits[STATUS_T1_RUN_BIT] = (mode_i != CFG_SPLIT_PARKED);
+    status_bits[STATUS_SWITCHING_BIT] = switching_i;
+    status_bits[STATUS_FATAL_BIT] = fatal_i;
+    status_bits[STATUS_REBUILD_BIT] = rebuild_busy_i;
+  end
 
   // Write the software registers
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -37,6 +37,7 @@ rtl/bsm_ram_1rw_model.sv
 rtl/bsm_redundancy.sv
 rtl/bsm_redundancy_flush.sv
 rtl/bsm_redundancy_replay.sv
+rtl/bsm_redundancy_switch.sv
 rtl/bsm_redundancy_watchdog.sv
 rtl/bsm_regfile.sv
 rtl/bsm_rf_copy.sv

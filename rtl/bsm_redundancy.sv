@@ -55,7 +55,8 @@ module bsm_redundancy
   localparam int unsigned SRC_ROB = 1;
   localparam int unsigned SRC_IQ = 2;
   localparam int unsigned SRC_LSU = SRC_IQ + NUM_IQS;
-  localparam int unsigned SRC_WATCHDOG = SRC_LSU + 1;
+  localparam int unsigned SRC_CSR = SRC_LSU + 1;
+  localparam int unsigned SRC_WATCHDOG = SRC_CSR + 1;
   localparam int unsigned NUM_SOURCES = SRC_WATCHDOG + NUM_THREADS;
 
   typedef enum logic [1:0] {
@@ -88,9 +89,14 @@ module bsm_redundancy
   endfunction
 
   config_e cfg;
+  config_e mode_target;
+  logic redundant;
   err_t [NUM_SOURCES-1:0] source;
   logic [NUM_THREADS-1:0] retired;
   logic [NUM_THREADS-1:0] thread_flush;
+  logic [NUM_THREADS-1:0] replay_retired;
+  logic [NUM_THREADS-1:0] replay_flush;
+  logic replay_thread;
   logic [NUM_THREADS-1:0] watchdog_expire;
   logic [WATCHDOG_W-1:0] watchdog_limit;
   logic [XLEN-1:0] t1_vector;
@@ -113,6 +119,18 @@ module bsm_redundancy
   logic fatal;
   logic retire_hold;
   logic rebuild_wait;
+  logic recovery_active;
+  logic mode_request;
+  config_e mode_request_cfg;
+  logic switching;
+  logic switch_fetch_stop;
+  logic switch_irq_block;
+  logic switch_dispatch_stop;
+  logic switch_retire_stop;
+  logic drain_flush;
+  logic resume;
+  logic [NUM_THREADS-1:0][XLEN-1:0] resume_pc;
+  logic release_block;
   err_kind_e fatal_cause_kind;
   logic fatal_cause_thread;
   logic fatal_cause_replay;
@@ -121,10 +139,9 @@ module bsm_redundancy
   logic event_valid_q;
   event_class_e event_class_q;
 
-  // Only split mode with both threads exists until mode switching is added
-  assign cfg = CFG_SPLIT_BOTH;
   assign cfg_o = cfg;
-  assign mode_redundant_o = (cfg == CFG_REDUNDANT);
+  assign redundant = (cfg == CFG_REDUNDANT);
+  assign mode_redundant_o = redundant;
 
   // Note retirements per thread
   always_comb begin
@@ -135,12 +152,28 @@ module bsm_redundancy
     end
   end
 
+  // Count a redundant pair as one thread for the replay limit
+  //
+  // Both copies retire together, so a retirement or thread flush of either
+  // copy moves the pair, and every recovery is charged to thread 0.
+  always_comb begin
+    replay_retired = retired;
+    replay_flush   = thread_flush;
+    replay_thread  = recover_thread;
+    if (redundant) begin
+      replay_retired = {NUM_THREADS{|retired}};
+      replay_flush   = {NUM_THREADS{|thread_flush}};
+      replay_thread  = 1'b0;
+    end
+  end
+
   // Gather the error reports
   always_comb begin
     source[SRC_RENAME] = rename_err_i;
     source[SRC_ROB] = rob_err_i;
     for (int q = 0; q < NUM_IQS; q++) source[SRC_IQ+q] = iq_err_i[q];
     source[SRC_LSU] = lsu_err_i;
+    source[SRC_CSR] = csr_err_i;
     for (int t = 0; t < NUM_THREADS; t++) begin
       source[SRC_WATCHDOG+t] = '0;
       source[SRC_WATCHDOG+t].valid = watchdog_expire[t];
@@ -192,13 +225,14 @@ module bsm_redundancy
   bsm_redundancy_watchdog u_watchdog (
       .clk_i,
       .rst_ni,
-      .limit_i  (watchdog_limit),
-      .enable_i (!fatal),
-      .clear_i  (recovery),
+      .limit_i(watchdog_limit),
+      .enable_i(!fatal),
+      .redundant_i(redundant),
+      .clear_i(recovery),
       .has_work_i,
       .wfi_wait_i,
       .retired_i(retired),
-      .expire_o (watchdog_expire)
+      .expire_o(watchdog_expire)
   );
 
   // Recovery, replay counting and the fatal stop
@@ -207,14 +241,14 @@ module bsm_redundancy
       .rst_ni,
       .recover_valid_i (recover_valid),
       .recover_kind_i  (recover_kind),
-      .recover_thread_i(recover_thread),
+      .recover_thread_i(replay_thread),
       .fatal_valid_i   (fatal_valid),
       .fatal_kind_i    (fatal_kind),
       .fatal_thread_i  (fatal_thread),
       .performed_pending_i,
       .arch_pc_i,
-      .retired_i       (retired),
-      .thread_flush_i  (thread_flush),
+      .retired_i       (replay_retired),
+      .thread_flush_i  (replay_flush),
       .rename_busy_i,
       .recovery_o      (recovery),
       .replay_o        (replay),
@@ -222,37 +256,73 @@ module bsm_redundancy
       .fatal_o         (fatal),
       .retire_hold_o   (retire_hold),
       .rebuild_wait_o  (rebuild_wait),
+      .active_o        (recovery_active),
       .fatal_kind_o    (fatal_cause_kind),
       .fatal_thread_o  (fatal_cause_thread),
       .fatal_replay_o  (fatal_cause_replay),
       .fatal_pc_o      (fatal_pc)
   );
 
+  // Mode switches
+  bsm_redundancy_switch u_switch (
+      .clk_i,
+      .rst_ni,
+      .request_i        (mode_request),
+      .request_cfg_i    (mode_request_cfg),
+      .performed_pending_i,
+      .sq_drained_i,
+      .lsu_idle_i,
+      .recovery_active_i(recovery_active),
+      .fatal_i          (fatal || fatal_flush),
+      .rename_busy_i,
+      .t0_arch_pc_i     (arch_pc_i[0]),
+      .t1_vector_i      (t1_vector),
+      .cfg_o            (cfg),
+      .target_o         (mode_target),
+      .switch_o,
+      .busy_o           (switching),
+      .fetch_stop_o     (switch_fetch_stop),
+      .irq_block_o      (switch_irq_block),
+      .dispatch_stop_o  (switch_dispatch_stop),
+      .retire_stop_o    (switch_retire_stop),
+      .drain_flush_o    (drain_flush),
+      .resume_o         (resume),
+      .resume_pc_o      (resume_pc)
+  );
+
   // Flush arbitration
   bsm_redundancy_flush u_flush (
       .clk_i,
       .rst_ni,
-      .cfg_i     (cfg),
+      .cfg_i        (cfg),
       .resolve_i,
       .tflush_req_i,
       .arch_pc_i,
-      .recovery_i(recovery),
-      .fatal_i   (fatal_flush),
-      .halted_i  (fatal),
-      .drain_flush_i(1'b0),
-      .resume_i  (1'b0),
-      .resume_pc_i('0),
+      .recovery_i   (recovery),
+      .fatal_i      (fatal_flush),
+      .halted_i     (fatal),
+      .drain_flush_i(drain_flush),
+      .resume_i     (resume),
+      .resume_pc_i  (resume_pc),
       .flush_o,
       .br_clear_o
   );
 
+  // Start the rebuild with the recovery broadcast
+  //
+  // Taking it from the arbiter output keeps rename in step with the flush
+  // whatever the arbiter latency. A fatal flush has no redirect and starts
+  // no rebuild.
+  assign rebuild_start_o = flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY)
+                         && flush_o[0].redirect;
+
   // Drive the thread controls
-  assign rebuild_start_o = recovery;
-  assign fetch_stop_o = {NUM_THREADS{fatal}};
-  assign dispatch_stop_o = {NUM_THREADS{fatal || rebuild_wait}};
-  assign retire_stop_o = {NUM_THREADS{fatal || retire_hold}};
-  assign irq_block_o = {NUM_THREADS{fatal}};
-  assign store_release_allow_o = '1;
+  assign release_block = fatal || fatal_flush;
+  assign fetch_stop_o = {NUM_THREADS{fatal || switch_fetch_stop}};
+  assign dispatch_stop_o = {NUM_THREADS{fatal || rebuild_wait || switch_dispatch_stop}};
+  assign retire_stop_o = {NUM_THREADS{fatal || retire_hold || switch_retire_stop}};
+  assign irq_block_o = {NUM_THREADS{fatal || switch_irq_block}};
+  assign store_release_allow_o = {NUM_THREADS{!release_block}};
 
   // Register the fault report
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,35 +355,33 @@ module bsm_redundancy
       .paddr_i,
       .pwdata_i,
       .pstrb_i,
+      .pprot_i,
       .prdata_o,
       .pready_o,
       .pslverr_o,
-      .mode_i           (cfg),
-      .switching_i      (1'b0),
-      .fatal_i          (fatal),
-      .rebuild_busy_i   (rename_busy_i),
-      .err_seen_i       (err_seen),
-      .syndrome_valid_i (syndrome_valid),
-      .syndrome_i       (syndrome),
-      .fatal_kind_i     (fatal_cause_kind),
-      .fatal_thread_i   (fatal_cause_thread),
-      .fatal_replay_i   (fatal_cause_replay),
-      .fatal_pc_i       (fatal_pc),
-      .corrected_inc_i  (corrected_count),
-      .recovery_inc_i   (recovery && !replay),
-      .replay_inc_i     (replay),
-      .store_err_valid_i(store_error),
+      .mode_i            (cfg),
+      .mode_target_i     (mode_target),
+      .switching_i       (switching),
+      .fatal_i           (fatal),
+      .rebuild_busy_i    (rename_busy_i),
+      .err_seen_i        (err_seen),
+      .syndrome_valid_i  (syndrome_valid),
+      .syndrome_i        (syndrome),
+      .fatal_kind_i      (fatal_cause_kind),
+      .fatal_thread_i    (fatal_cause_thread),
+      .fatal_replay_i    (fatal_cause_replay),
+      .fatal_pc_i        (fatal_pc),
+      .corrected_inc_i   (corrected_count),
+      .recovery_inc_i    (recovery && !replay),
+      .replay_inc_i      (replay),
+      .store_err_valid_i (store_error),
       .store_err_addr_i,
-      .watchdog_limit_o (watchdog_limit),
+      .watchdog_limit_o  (watchdog_limit),
       .dev_base_o,
       .dev_mask_o,
-      .t1_vector_o      (t1_vector)
+      .t1_vector_o       (t1_vector),
+      .mode_request_o    (mode_request),
+      .mode_request_cfg_o(mode_request_cfg)
   );
-
-  // The protection bits, the drain status and the thread 1 vector are used
-  // only by mode switching.
-  logic unused;
-  assign unused = ^{pprot_i, lsu_idle_i, t1_vector, sq_drained_i, csr_err_i};
-  assign switch_o = '0;
 
 endmodule

@@ -22,6 +22,7 @@ module bsm_redundancy_replay
     output logic                                  fatal_o,
     output logic                                  retire_hold_o,
     output logic                                  rebuild_wait_o,
+    output logic                                  active_o,
     output err_kind_e                             fatal_kind_o,
     output logic                                  fatal_thread_o,
     output logic                                  fatal_replay_o,
@@ -47,6 +48,7 @@ module bsm_redundancy_replay
   logic [XLEN-1:0] fatal_pc_q;
   logic rebuild_wait_q;
   logic [NUM_THREADS-1:0] pc_match_q;
+  logic recovery_q;
 
   logic performed_any;
   logic issue_ready;
@@ -65,10 +67,12 @@ module bsm_redundancy_replay
     recovery_o = issue_ready && !give_up;
     replay_o = recovery_o && (pending_kind_q == ERR_DIVERGENCE);
     fatal_flush_o = (fatal_request_q || give_up) && !fatal_q;
-    // Hold retirement while the flush waits, so that the restart PC read in the
-    // flush cycle already includes every retirement.
-    retire_hold_o = pending_q && !performed_any;
+    // Hold retirement while the flush waits and until its broadcast, so that
+    // the restart PC read in the flush cycle already includes every
+    // retirement and nothing retires under the broadcast.
+    retire_hold_o = (pending_q && !performed_any) || recovery_q;
     rebuild_wait_o = recovery_o || rebuild_wait_q;
+    active_o = pending_q || rebuild_wait_o || last_valid_q;
   end
 
   // Reports that arrive while the rebuild runs come from state that the flush
@@ -121,10 +125,18 @@ module bsm_redundancy_replay
   end
 
   // Wait for the rebuild to finish
+  //
+  // Rename raises its busy flag a cycle after the broadcast at the earliest,
+  // so the flag is not trusted in the cycle after the recovery.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rebuild_wait_q <= 1'b0;
-    else if (recovery_o) rebuild_wait_q <= 1'b1;
-    else if (!rename_busy_i) rebuild_wait_q <= 1'b0;
+    if (!rst_ni) begin
+      recovery_q <= 1'b0;
+      rebuild_wait_q <= 1'b0;
+    end else begin
+      recovery_q <= recovery_o;
+      if (recovery_o) rebuild_wait_q <= 1'b1;
+      else if (!rename_busy_i && !recovery_q) rebuild_wait_q <= 1'b0;
+    end
   end
 
   // Latch the fatal stop and its cause

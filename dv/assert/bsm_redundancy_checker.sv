@@ -21,7 +21,16 @@ module bsm_redundancy_checker
     input logic      [ APB_DATA_W-1:0]                  prdata_o,
     input logic                                         pready_o,
     input logic                                         pslverr_o,
-    input logic                                         recovery_pending
+    input logic                                         recovery_pending,
+    input config_e                                      cfg_o,
+    input logic                                         mode_redundant_o,
+    input switch_t                                      switch_o,
+    input logic      [NUM_THREADS-1:0]                  irq_block_o,
+    input logic      [NUM_THREADS-1:0]                  store_release_allow_o,
+    input logic      [NUM_THREADS-1:0]                  sq_drained_i,
+    input logic      [NUM_THREADS-1:0]                  lsu_idle_i,
+    input logic                                         drain_flush,
+    input logic                                         switching
 );
 
   logic retiring;
@@ -70,6 +79,25 @@ module bsm_redundancy_checker
                    recovery_pending && (performed_pending_i == '0) && !fault_fatal_o
                    |-> flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
 
+  // The configuration changes once per switch, announced and drained
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mode_redundant_o == (cfg_o == CFG_REDUNDANT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_o.valid == (cfg_o != $past(
+      cfg_o
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_o.valid |-> $past(
+      (&sq_drained_i) && (&lsu_idle_i) && (performed_pending_i == '0) && switching
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   switch_o.valid |-> (switch_o.t1_init != T1_KEEP));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_flush |-> (&retire_stop_o) && (&fetch_stop_o) && (&irq_block_o)
+                                   && (performed_pending_i == '0) && !fault_fatal_o);
+
+  // Nothing is released after the fatal stop
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fault_fatal_o |-> (store_release_allow_o == '0) && !switching);
+
   // APB answers only in the access phase and never in reset
   assert property (@(posedge clk_i) pready_o |-> rst_ni && psel_i && penable_i);
   assert property (@(posedge clk_i) pslverr_o |-> pready_o);
@@ -85,6 +113,13 @@ module bsm_redundancy_checker
                   br_clear_o[0].valid && flush_o[br_clear_o[0].thread].valid);
   cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(fault_fatal_o));
   cover property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  switch_o.valid && (switch_o.t1_init == T1_COPY));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  switch_o.valid && (switch_o.t1_init == T1_RESET));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  switch_o.valid && (switch_o.t1_init == T1_PARK));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) switching && rebuild_start_o);
 
 endmodule
 
@@ -107,5 +142,14 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .prdata_o,
     .pready_o,
     .pslverr_o,
-    .recovery_pending(u_replay.pending_q)
+    .recovery_pending(u_replay.pending_q),
+    .cfg_o,
+    .mode_redundant_o,
+    .switch_o,
+    .irq_block_o,
+    .store_release_allow_o,
+    .sq_drained_i,
+    .lsu_idle_i,
+    .drain_flush     (u_switch.drain_flush_o),
+    .switching       (u_switch.busy_o)
 );

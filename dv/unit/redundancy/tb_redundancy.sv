@@ -47,6 +47,12 @@ module tb_redundancy;
   logic [APB_DATA_W-1:0] prdata;
   logic pready;
   logic pslverr;
+  logic [NUM_THREADS-1:0] sq_drained;
+  err_t csr_err;
+  switch_t mode_switch;
+  logic [2:0] apb_prot;
+  logic model_rename;
+  int rebuild_cycles;
 
   int passed;
   int failed;
@@ -75,9 +81,9 @@ module tb_redundancy;
       .wfi_wait_i           (wfi_wait),
       .has_work_i           (has_work),
       .lsu_idle_i           (lsu_idle),
-      .sq_drained_i         ('1),
-      .csr_err_i            ('0),
-      .switch_o             (),
+      .sq_drained_i         (sq_drained),
+      .csr_err_i            (csr_err),
+      .switch_o             (mode_switch),
       .rename_busy_i        (rename_busy),
       .rebuild_start_o      (rebuild_start),
       .fetch_stop_o         (fetch_stop),
@@ -128,6 +134,7 @@ module tb_redundancy;
     has_work = '0;
     performed_pending = '0;
     rename_busy = 1'b0;
+    csr_err = '0;
   endtask
 
   task automatic do_reset();
@@ -141,7 +148,10 @@ module tb_redundancy;
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
+    apb_prot = 3'b001;
+    model_rename = 1'b0;
     lsu_idle = '1;
+    sq_drained = '1;
     arch_pc[0] = 64'h8000_0100;
     arch_pc[1] = 64'h8000_2200;
     store_err_addr = '0;
@@ -160,6 +170,7 @@ module tb_redundancy;
     paddr = addr;
     pwdata = data;
     pstrb = write ? strobe : 4'h0;
+    pprot = apb_prot;
     #1;
     check(!pready && !pslverr, $sformatf("no answer in the setup phase at %h", addr));
     @(negedge clk);
@@ -531,7 +542,7 @@ module tb_redundancy;
     check(fault_fatal && !fault_fatal_n, "third detection at one place is fatal");
     check(fetch_stop == '1 && dispatch_stop == '1 && retire_stop == '1 && irq_block == '1,
           "fatal stops both threads");
-    check(store_release_allow == '1, "committed stores may still leave");
+    check(store_release_allow == '0, "no store is released after the stop");
     apb(1'b0, REG_CNT_RECOVERY, '0, '0, 1'b0, count_after);
     check(count_after == count_before + 4, "four recoveries counted");
     apb_expect(REG_FATAL_PC_LO, arch_pc[0][31:0], "FATAL_PC_LO");
@@ -758,8 +769,10 @@ module tb_redundancy;
     // Read-only and refused writes
     apb_write(REG_ID, 32'h0, 4'hf, 1'b1);
     apb_expect(REG_ID, BSM_ID_VALUE, "ID after a write");
-    apb_write(REG_MODE, 32'h1, 4'hf, 1'b1);
-    apb_expect(REG_MODE, 32'h0000_0002, "MODE write refused");
+    apb_write(REG_MODE, 32'h2, 4'hf, 1'b1);
+    apb_expect(REG_MODE, 32'h0000_0002, "MODE write of the configuration in effect refused");
+    apb_write(REG_MODE, 32'h1, 4'he, 1'b1);
+    apb_expect(REG_MODE, 32'h0000_0002, "MODE write without its strobe refused");
     #1;
     check(!mode_redundant, "no mode change");
     apb_write(REG_STATUS, 32'hffff_ffff, 4'hf, 1'b1);
@@ -848,6 +861,384 @@ module tb_redundancy;
     check(data == BSM_ID_VALUE, "back-to-back access after reset");
   endtask
 
+  // Rename model: busy for a while after a switch or a rebuild start
+  int rebuild_left;
+  always @(posedge clk) begin
+    if (model_rename && (mode_switch.valid || rebuild_start)) rebuild_left = rebuild_cycles;
+  end
+  always @(negedge clk) begin
+    if (model_rename) begin
+      rename_busy = rebuild_left > 0;
+      if (rebuild_left > 0) rebuild_left--;
+    end
+  end
+
+  // Switch monitor, sampled just before each rising edge
+  int cycle_number;
+  int accept_cycle;
+  int drain_log[$];
+  int apply_log[$];
+  int resume_log[$];
+  int fetch_gaps;
+  int irq_gaps;
+  int status_gaps;
+  int status_extra;
+  int dispatch_gaps;
+  logic window;
+  config_e cfg_previous;
+  t1_init_e init_seen;
+  logic [NUM_THREADS-1:0][XLEN-1:0] resume_pc_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_previous = CFG_SPLIT_BOTH;
+      window = 1'b0;
+    end else begin
+      cycle_number++;
+      if (mode_redundant != (cfg == CFG_REDUNDANT)) begin
+        check(1'b0, "mode_redundant_o follows cfg in the same cycle");
+      end
+      if (mode_switch.valid != (cfg != cfg_previous)) begin
+        check(1'b0, "switch pulse exactly in the cycle cfg changes");
+      end
+      if (cfg != cfg_previous) begin
+        apply_log.push_back(cycle_number);
+        init_seen = mode_switch.t1_init;
+      end
+      if (u_dut.u_flush.drain_flush_i) begin
+        drain_log.push_back(cycle_number);
+        if (retire_stop != '1 || fetch_stop != '1 || irq_block != '1) begin
+          check(1'b0, "drain flush with retirement, fetch and interrupts stopped");
+        end
+      end
+      if (window) begin
+        if (fetch_stop != '1) fetch_gaps++;
+        if (irq_block != '1) irq_gaps++;
+        if (!u_dut.u_apb_regs.switching_i) status_gaps++;
+        if (dispatch_stop != '1) dispatch_gaps++;
+      end else if (u_dut.u_apb_regs.switching_i) begin
+        status_extra++;
+      end
+      if (u_dut.u_flush.resume_i) begin
+        resume_log.push_back(cycle_number);
+        resume_pc_seen = u_dut.u_flush.resume_pc_i;
+        window = 1'b0;
+      end
+      if (u_dut.mode_request) begin
+        accept_cycle = cycle_number;
+        window = 1'b1;
+      end
+      cfg_previous = cfg;
+    end
+  end
+
+  task automatic clear_switch_log();
+    drain_log.delete();
+    apply_log.delete();
+    resume_log.delete();
+    fetch_gaps = 0;
+    irq_gaps = 0;
+    status_gaps = 0;
+    status_extra = 0;
+    dispatch_gaps = 0;
+  endtask
+
+  function automatic logic [APB_DATA_W-1:0] mode_value(input config_e mode);
+    case (mode)
+      CFG_REDUNDANT: return 32'h3;
+      CFG_SPLIT_PARKED: return 32'h0;
+      default: return 32'h2;
+    endcase
+  endfunction
+
+  // Wait for the sequencer to finish and the rebuild to end
+  task automatic wait_switch_done(input int limit, input string what);
+    int waited;
+    waited = 0;
+    while ((u_dut.switching || dispatch_stop != '0) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!u_dut.switching && dispatch_stop == '0, {what, ": switch finished"});
+  endtask
+
+  // One complete switch with its order and timing checked
+  task automatic run_switch(input logic [APB_DATA_W-1:0] written, input config_e expected,
+                            input t1_init_e expected_init, input string what);
+    config_e previous_cfg;
+    logic [APB_DATA_W-1:0] status;
+    $display("test: switch, %s", what);
+    previous_cfg = cfg;
+    clear_switch_log();
+    apb_write(REG_MODE, written);
+    wait_switch_done(200, what);
+    check(cfg == expected && mode_redundant == (expected == CFG_REDUNDANT), {what, ": new cfg"});
+    check(drain_log.size() == 1 && apply_log.size() == 1 && resume_log.size() == 1, {
+          what, ": one drain, one change, one resume"});
+    if (drain_log.size() == 1 && apply_log.size() == 1 && resume_log.size() == 1) begin
+      check(drain_log[0] == accept_cycle + 1, {what, ": drain flush right after the write"});
+      check(apply_log[0] == drain_log[0] + 3, {what, ": cfg changes once the drain is seen"});
+      check(resume_log[0] == apply_log[0] + 1, {what, ": resume in the cycle after the change"});
+    end
+    check(init_seen == expected_init, $sformatf("%s: t1_init %s", what, init_seen.name()));
+    check(resume_pc_seen[0] == arch_pc[0], {what, ": thread 0 resumes at its PC"});
+    check(resume_pc_seen[1] == ((expected == CFG_REDUNDANT) ? arch_pc[0] : u_dut.t1_vector), {
+          what, ": thread 1 resume PC"});
+    check(fetch_gaps == 0 && irq_gaps == 0 && dispatch_gaps == 0, {
+          what, ": fetch, dispatch and interrupts stopped from the write to the resume"});
+    check(status_gaps == 0 && status_extra == 0, {
+          what, ": STATUS switch bit exactly from the write to the resume"});
+    check(fetch_stop == '0 && irq_block == '0, {what, ": fetch and interrupts released"});
+    check(previous_cfg != expected, {what, ": a real change"});
+    apb_expect(REG_MODE, mode_value(expected), {what, ": MODE"});
+    status = '0;
+    status[STATUS_REDUNDANT_BIT] = expected == CFG_REDUNDANT;
+    status[STATUS_T1_RUN_BIT] = expected != CFG_SPLIT_PARKED;
+    apb_expect(REG_STATUS, status, {what, ": STATUS"});
+  endtask
+
+  // Every switch, back to back
+  task automatic test_switches();
+    do_reset();
+    model_rename   = 1'b1;
+    rebuild_cycles = 6;
+    run_switch(32'h1, CFG_REDUNDANT, T1_COPY, "split to redundant");
+    run_switch(32'h2, CFG_SPLIT_BOTH, T1_RESET, "redundant to split");
+    run_switch(32'h0, CFG_SPLIT_PARKED, T1_PARK, "park thread 1");
+    run_switch(32'h2, CFG_SPLIT_BOTH, T1_RESET, "start thread 1");
+    run_switch(32'h3, CFG_REDUNDANT, T1_COPY, "redundant wins over the thread 1 bit");
+    run_switch(32'h0, CFG_SPLIT_PARKED, T1_PARK, "redundant to parked");
+    run_switch(32'h1, CFG_REDUNDANT, T1_COPY, "parked to redundant");
+    apb_write(REG_T1_VECTOR_LO, 32'h0000_4000);
+    run_switch(32'h2, CFG_SPLIT_BOTH, T1_RESET, "redundant to split at a new vector");
+    check(resume_pc_seen[1] == {T1_VECTOR_RESET[63:32], 32'h0000_4000},
+          "thread 1 starts at T1_VECTOR");
+  endtask
+
+  // Each waiting state holds on its input
+  task automatic test_switch_waits();
+    logic [APB_DATA_W-1:0] status;
+    $display("test: switch waiting states");
+    do_reset();
+    model_rename   = 1'b1;
+    rebuild_cycles = 4;
+    clear_switch_log();
+    performed_pending[1] = 1'b1;
+    apb_write(REG_MODE, 32'h1);
+    repeat (10) begin
+      @(negedge clk);
+      #1;
+      check(fetch_stop == '1 && irq_block == '1 && retire_stop == '0,
+            "fetch and interrupts stop while a performed access waits");
+    end
+    check(drain_log.size() == 0, "no drain while an access is performed");
+    sq_drained[0] = 1'b0;
+    performed_pending[1] = 1'b0;
+    @(negedge clk);
+    #1;
+    check(drain_log.size() == 1, "drain flush once the access is done");
+    repeat (10) @(negedge clk);
+    check(apply_log.size() == 0 && cfg == CFG_SPLIT_BOTH,
+          "no change before the store queue drains");
+    status = 32'h0000_0006;
+    apb_expect(REG_STATUS, status, "STATUS while draining");
+    apb_expect(REG_MODE, 32'h3, "MODE shows the requested configuration");
+    apb_write(REG_MODE, 32'h0, 4'hf, 1'b1);
+    apb_expect(REG_MODE, 32'h3, "MODE write refused during a switch");
+
+    sq_drained[0] = 1'b1;
+    lsu_idle[1]   = 1'b0;
+    repeat (8) @(negedge clk);
+    check(apply_log.size() == 0, "no change while the load/store unit is busy");
+    lsu_idle[1] = 1'b1;
+    performed_pending[0] = 1'b1;
+    repeat (8) @(negedge clk);
+    check(apply_log.size() == 0, "no change while an access is performed");
+    check(fetch_gaps == 0 && irq_gaps == 0 && status_gaps == 0,
+          "everything stays stopped while draining");
+    performed_pending[0] = 1'b0;
+    @(negedge clk);
+    #1;
+    check(cfg == CFG_REDUNDANT && mode_redundant, "change in the cycle after the last wait");
+    check(mode_switch.valid && mode_switch.t1_init == T1_COPY, "switch pulse with the copy");
+    @(negedge clk);
+    #1;
+    check(u_dut.u_flush.resume_i && fetch_stop == '1,
+          "resume in the next cycle, fetch still stopped");
+    @(negedge clk);
+    #1;
+    check(fetch_stop == '0 && irq_block == '0 && dispatch_stop == '1,
+          "dispatch waits for the rebuild");
+    wait_switch_done(40, "waits");
+  endtask
+
+  // A recovery during the drain goes first, then the drain starts again
+  task automatic test_switch_recovery();
+    int drains;
+    $display("test: recovery during the drain");
+    do_reset();
+    model_rename   = 1'b1;
+    rebuild_cycles = 5;
+    clear_switch_log();
+    sq_drained[1] = 1'b0;
+    apb_write(REG_MODE, 32'h0);
+    repeat (3) @(negedge clk);
+    check(drain_log.size() == 1, "first drain flush");
+    report_error(ERR_IQ_PARITY, 1'b1);
+    expect_recovery(4, "recovery during the drain");
+    sq_drained[1] = 1'b1;
+    repeat (2) @(negedge clk);
+    #1;
+    check(fetch_stop == '0 && irq_block == '0, "the replay runs with fetch and interrupts");
+    check(u_dut.switching && cfg == CFG_SPLIT_BOTH, "switch pending in the old configuration");
+    repeat (20) @(negedge clk);
+    check(drain_log.size() == 1 && apply_log.size() == 0,
+          "no drain before the replayed retirement");
+    retire_one(1'b0);
+    repeat (4) @(negedge clk);
+    check(drain_log.size() == 1, "a retirement of the other thread does not restart the drain");
+    retire_one(1'b1);
+    wait_switch_done(60, "recovery");
+    check(drain_log.size() == 2 && apply_log.size() == 1 && cfg == CFG_SPLIT_PARKED,
+          "drain again, then the switch completes");
+
+    // A write right after a divergence waits for the replayed retirement
+    clear_switch_log();
+    report_error(ERR_DIVERGENCE, 1'b0);
+    apb_write(REG_MODE, 32'h2);
+    repeat (20) begin
+      @(negedge clk);
+      #1;
+      check(fetch_stop == '0, "fetch runs for the replay");
+    end
+    check(drain_log.size() == 0, "no drain while the replayed instruction waits");
+    retire_one(1'b0);
+    wait_switch_done(60, "write after divergence");
+    check(drain_log.size() == 1 && cfg == CFG_SPLIT_BOTH, "switch after the replayed retirement");
+    model_rename = 1'b0;
+  endtask
+
+  // A divergence that repeats during the drain ends fatal in the old mode
+  task automatic test_switch_divergence_fatal();
+    $display("test: persistent divergence during a drain");
+    do_reset();
+    model_rename   = 1'b1;
+    rebuild_cycles = 3;
+    run_switch(32'h1, CFG_REDUNDANT, T1_COPY, "into redundant for the fault");
+    clear_switch_log();
+    sq_drained[0] = 1'b0;
+    apb_write(REG_MODE, 32'h2);
+    repeat (3) @(negedge clk);
+    check(drain_log.size() == 1, "drain started");
+    report_error(ERR_DIVERGENCE, 1'b0);
+    expect_recovery(4, "first replay");
+    repeat (8) @(negedge clk);
+    @(negedge clk);
+    csr_err = error(ERR_DIVERGENCE, 1'b1, 16'h0007);
+    @(negedge clk);
+    csr_err = '0;
+    expect_recovery(4, "second replay from the CSR unit of copy 1");
+    repeat (8) @(negedge clk);
+    @(negedge clk);
+    lsu_err = error(ERR_DIVERGENCE, 1'b0, 16'h0009);
+    @(negedge clk);
+    lsu_err = '0;
+    repeat (3) @(negedge clk);
+    #1;
+    check(fault_fatal && !fault_fatal_n, "third divergence of the pair is fatal");
+    check(cfg == CFG_REDUNDANT && mode_redundant && apply_log.size() == 0,
+          "the switch never took effect");
+    check(!u_dut.switching, "switch abandoned at the fatal stop");
+    check(store_release_allow == '0, "stores held after the fatal stop");
+    apb_expect(REG_FATAL_CAUSE, 32'h0000_0020 | 32'(ERR_DIVERGENCE), "FATAL_CAUSE replay limit");
+    apb_expect(REG_CNT_REPLAY, 32'd2, "two replays counted");
+    apb_write(REG_MODE, 32'h2, 4'hf, 1'b1);
+    apb_expect(REG_STATUS, 32'h0000_000b, "STATUS after the fatal stop");
+    apb_expect(REG_MODE, 32'h3, "MODE after the fatal stop");
+    sq_drained   = '1;
+    model_rename = 1'b0;
+  endtask
+
+  // Access rules of MODE and the protection bits
+  task automatic test_mode_access();
+    logic [APB_DATA_W-1:0] data;
+    $display("test: MODE access rules");
+    do_reset();
+    apb_prot = 3'b000;
+    apb_write(REG_MODE, 32'h1, 4'hf, 1'b1);
+    apb_write(REG_WATCHDOG, 32'h5, 4'hf, 1'b1);
+    apb_write(REG_ERR_STATUS, 32'hffff_ffff, 4'hf, 1'b1);
+    apb_expect(REG_WATCHDOG, 32'(WATCHDOG_RESET_LIMIT), "unprivileged read, write refused");
+    apb_prot = 3'b110;
+    apb_write(REG_DEV_BASE_LO, 32'h5, 4'hf, 1'b1);
+    apb_prot = 3'b111;
+    apb_write(REG_WATCHDOG, 32'h5);
+    apb_expect(REG_WATCHDOG, 32'h5, "secure and instruction bits are ignored");
+    apb_prot = 3'b001;
+    @(negedge clk);
+    #1;
+    check(cfg == CFG_SPLIT_BOTH && !u_dut.switching, "no switch from refused writes");
+
+    // A MODE write held across reset starts nothing
+    @(negedge clk);
+    rst_n  = 1'b0;
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    pprot  = 3'b001;
+    paddr  = REG_MODE;
+    pwdata = 32'h1;
+    pstrb  = 4'hf;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) begin
+      #1;
+      check(!pready && !pslverr, "no MODE write in reset");
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    check(cfg == CFG_SPLIT_BOTH && !u_dut.switching, "no switch after a write in reset");
+    apb(1'b0, REG_MODE, '0, '0, 1'b0, data);
+    check(data == 32'h2, "MODE after reset");
+  endtask
+
+  // The watchdog counts a redundant pair as one thread
+  task automatic test_watchdog_pair();
+    int cycles;
+    $display("test: watchdog in redundant mode");
+    do_reset();
+    model_rename   = 1'b1;
+    rebuild_cycles = 3;
+    run_switch(32'h1, CFG_REDUNDANT, T1_COPY, "into redundant for the watchdog");
+    model_rename = 1'b0;
+    apb_write(REG_WATCHDOG, 32'd20);
+    @(negedge clk);
+    has_work = 2'b10;
+    wfi_wait = 2'b01;
+    cycles   = 0;
+    #1;
+    while (!rebuild_start && cycles < 60) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    check(cycles == 20, $sformatf("pair watchdog with one copy in wfi after %0d cycles", cycles));
+    apb_expect(REG_ERR_SYNDROME, 32'h8000_0000 | (32'(ERR_WATCHDOG) << 16),
+               "pair watchdog reports thread 0");
+    repeat (4) @(negedge clk);
+    wfi_wait = 2'b11;
+    repeat (80) begin
+      @(negedge clk);
+      #1;
+      check(!rebuild_start, "no expiry while both copies wait in wfi");
+    end
+    wfi_wait = '0;
+    has_work = '0;
+  endtask
+
   // Software header against the package
   task automatic test_header();
     logic [APB_ADDR_W-1:0] offsets[20];
@@ -916,6 +1307,12 @@ module tb_redundancy;
     test_replay_counting();
     test_watchdog();
     test_events();
+    test_mode_access();
+    test_switches();
+    test_switch_waits();
+    test_switch_recovery();
+    test_switch_divergence_fatal();
+    test_watchdog_pair();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("redundancy unit test failed");
     $finish;
