@@ -18,6 +18,7 @@ module bsm_apb_regs
     input  config_e                                mode_i,
     input  config_e                                mode_target_i,
     input  logic                                   switching_i,
+    input  logic                                   mode_locked_i,
     input  logic                                   fatal_i,
     input  logic                                   rebuild_busy_i,
     input  logic      [(1<<$bits(err_kind_e))-1:0] err_seen_i,
@@ -169,10 +170,10 @@ module bsm_apb_regs
   // with the reset so that nothing is accepted while the block is in reset.
   assign write = access && pwrite_i && mapped && writable && !refused;
   assign mode_request_o = write && (paddr_i == REG_MODE);
-  assign mode_request_cfg_o = mode_requested;
   assign pready_o = access;
   assign pslverr_o = access && (!mapped || (pwrite_i && (refused || !writable)));
   assign prdata_o = (access && !pwrite_i && mapped) ? read_data : '0;
+  assign mode_request_cfg_o = mode_requested;
 
   // Decode a MODE write under its strobes
   //
@@ -187,7 +188,7 @@ module bsm_apb_regs
     if (mode_written[MODE_REDUNDANT_BIT]) mode_requested = CFG_REDUNDANT;
     else if (mode_written[MODE_T1_RUN_BIT]) mode_requested = CFG_SPLIT_BOTH;
     else mode_requested = CFG_SPLIT_PARKED;
-    mode_refused = switching_i || fatal_i || (mode_requested == mode_i);
+    mode_refused = mode_locked_i || (mode_requested == mode_i);
   end
 
   // Report the configuration in effect

@@ -120,6 +120,12 @@ module bsm_redundancy
   logic retire_hold;
   logic rebuild_wait;
   logic recovery_active;
+  logic replay_busy;
+  logic replay_open;
+  logic replay_open_thread;
+  logic replay_waiting;
+  logic replay_waiting_q;
+  logic mode_locked;
   logic mode_request;
   config_e mode_request_cfg;
   logic switching;
@@ -256,12 +262,31 @@ module bsm_redundancy
       .fatal_o         (fatal),
       .retire_hold_o   (retire_hold),
       .rebuild_wait_o  (rebuild_wait),
-      .active_o        (recovery_active),
+      .busy_o          (replay_busy),
+      .open_o          (replay_open),
+      .open_thread_o   (replay_open_thread),
       .fatal_kind_o    (fatal_cause_kind),
       .fatal_thread_o  (fatal_cause_thread),
       .fatal_replay_o  (fatal_cause_replay),
       .fatal_pc_o      (fatal_pc)
   );
+
+  // Hold a switch while a recovery runs or its instruction has not retired
+  //
+  // A thread that sleeps in wfi or has no work may never retire, and the
+  // drain flush removes its wfi anyway, so it does not hold the switch. The
+  // wfi state is registered because it depends on retire_stop, which the
+  // sequencer drives.
+  always_comb begin
+    replay_waiting = has_work_i[replay_open_thread] && !wfi_wait_i[replay_open_thread];
+    if (redundant) replay_waiting = (|has_work_i) && !(&wfi_wait_i);
+    recovery_active = replay_busy || (replay_open && replay_waiting_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) replay_waiting_q <= 1'b0;
+    else replay_waiting_q <= replay_waiting;
+  end
 
   // Mode switches
   bsm_redundancy_switch u_switch (
@@ -318,6 +343,7 @@ module bsm_redundancy
 
   // Drive the thread controls
   assign release_block = fatal || fatal_flush;
+  assign mode_locked = switching || fatal || fatal_flush;
   assign fetch_stop_o = {NUM_THREADS{fatal || switch_fetch_stop}};
   assign dispatch_stop_o = {NUM_THREADS{fatal || rebuild_wait || switch_dispatch_stop}};
   assign retire_stop_o = {NUM_THREADS{fatal || retire_hold || switch_retire_stop}};
@@ -362,6 +388,7 @@ module bsm_redundancy
       .mode_i            (cfg),
       .mode_target_i     (mode_target),
       .switching_i       (switching),
+      .mode_locked_i     (mode_locked),
       .fatal_i           (fatal),
       .rebuild_busy_i    (rename_busy_i),
       .err_seen_i        (err_seen),

@@ -22,7 +22,9 @@ module bsm_redundancy_replay
     output logic                                  fatal_o,
     output logic                                  retire_hold_o,
     output logic                                  rebuild_wait_o,
-    output logic                                  active_o,
+    output logic                                  busy_o,
+    output logic                                  open_o,
+    output logic                                  open_thread_o,
     output err_kind_e                             fatal_kind_o,
     output logic                                  fatal_thread_o,
     output logic                                  fatal_replay_o,
@@ -72,7 +74,7 @@ module bsm_redundancy_replay
     // retirement and nothing retires under the broadcast.
     retire_hold_o = (pending_q && !performed_any) || recovery_q;
     rebuild_wait_o = recovery_o || rebuild_wait_q;
-    active_o = pending_q || rebuild_wait_o || last_valid_q;
+    busy_o = pending_q || rebuild_wait_o;
   end
 
   // Reports that arrive while the rebuild runs come from state that the flush
@@ -175,6 +177,8 @@ module bsm_redundancy_replay
     end
   end
 
+  assign open_o = last_valid_q;
+  assign open_thread_o = last_thread_q;
   assign fatal_o = fatal_q;
   assign fatal_kind_o = fatal_kind_q;
   assign fatal_thread_o = fatal_thread_q;

@@ -30,9 +30,14 @@
 /* ID */
 #define BSM_ID_VALUE 0x42534D01u
 
-/* MODE */
+/* MODE, written only by a privileged access (PPROT bit 0 set) */
 #define BSM_MODE_REDUNDANT (1u << 0)
 #define BSM_MODE_T1_RUN    (1u << 1)
+
+/* MODE values of the three configurations, as read back */
+#define BSM_MODE_SPLIT_BOTH   0x2u
+#define BSM_MODE_SPLIT_PARKED 0x0u
+#define BSM_MODE_PAIR         0x3u
 
 /* STATUS */
 #define BSM_STATUS_REDUNDANT (1u << 0)

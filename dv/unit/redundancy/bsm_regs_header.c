@@ -39,6 +39,9 @@ int bsm_header_field(int index) {
     case 11: return (int)(BSM_DEV_MASK_RESET >> 32);
     case 12: return (int)BSM_T1_VECTOR_RESET;
     case 13: return (int)BSM_DEV_BASE_RESET;
+    case 14: return (int)BSM_MODE_SPLIT_BOTH;
+    case 15: return (int)BSM_MODE_SPLIT_PARKED;
+    case 16: return (int)BSM_MODE_PAIR;
     default: return -1;
   }
 }

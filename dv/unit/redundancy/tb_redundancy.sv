@@ -1080,6 +1080,7 @@ module tb_redundancy;
     model_rename   = 1'b1;
     rebuild_cycles = 5;
     clear_switch_log();
+    has_work = '1;
     sq_drained[1] = 1'b0;
     apb_write(REG_MODE, 32'h0);
     repeat (3) @(negedge clk);
@@ -1115,6 +1116,18 @@ module tb_redundancy;
     retire_one(1'b0);
     wait_switch_done(60, "write after divergence");
     check(drain_log.size() == 1 && cfg == CFG_SPLIT_BOTH, "switch after the replayed retirement");
+
+    // A thread asleep in wfi does not hold the switch
+    clear_switch_log();
+    report_error(ERR_DIVERGENCE, 1'b1);
+    apb_write(REG_MODE, 32'h1);
+    repeat (12) @(negedge clk);
+    check(drain_log.size() == 0, "replayed thread with work holds the switch");
+    wfi_wait[1] = 1'b1;
+    wait_switch_done(60, "replayed thread in wfi");
+    check(drain_log.size() == 1 && cfg == CFG_REDUNDANT, "switch once the thread sleeps in wfi");
+    wfi_wait = '0;
+    has_work = '0;
     model_rename = 1'b0;
   endtask
 
@@ -1126,6 +1139,7 @@ module tb_redundancy;
     rebuild_cycles = 3;
     run_switch(32'h1, CFG_REDUNDANT, T1_COPY, "into redundant for the fault");
     clear_switch_log();
+    has_work = '1;
     sq_drained[0] = 1'b0;
     apb_write(REG_MODE, 32'h2);
     repeat (3) @(negedge clk);
@@ -1155,7 +1169,8 @@ module tb_redundancy;
     apb_write(REG_MODE, 32'h2, 4'hf, 1'b1);
     apb_expect(REG_STATUS, 32'h0000_000b, "STATUS after the fatal stop");
     apb_expect(REG_MODE, 32'h3, "MODE after the fatal stop");
-    sq_drained   = '1;
+    sq_drained = '1;
+    has_work = '0;
     model_rename = 1'b0;
   endtask
 
@@ -1242,7 +1257,7 @@ module tb_redundancy;
   // Software header against the package
   task automatic test_header();
     logic [APB_ADDR_W-1:0] offsets[20];
-    logic [31:0] fields[14];
+    logic [31:0] fields[17];
     $display("test: register header");
     offsets = '{
         REG_ID,
@@ -1280,13 +1295,16 @@ module tb_redundancy;
         32'(WATCHDOG_RESET_LIMIT),
         DEV_MASK_RESET[63:32],
         T1_VECTOR_RESET[31:0],
-        DEV_BASE_RESET[31:0]
+        DEV_BASE_RESET[31:0],
+        mode_value(CFG_SPLIT_BOTH),
+        mode_value(CFG_SPLIT_PARKED),
+        mode_value(CFG_REDUNDANT)
     };
     check(bsm_header_register_count() == 20, "header lists every register");
     for (int i = 0; i < 20; i++) begin
       check(bsm_header_offset(i) == int'(offsets[i]), $sformatf("header offset %0d", i));
     end
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 17; i++) begin
       check(bsm_header_field(i) == int'(fields[i]), $sformatf("header field %0d", i));
     end
   endtask
