@@ -151,43 +151,72 @@ Fault report
 ------------
 
 ``fault_fatal_o`` rises, and ``fault_fatal_n_o`` falls, in the cycle in which
-the core stops after a fatal fault. Both hold until reset. Every other
-observable detection raises ``fault_event_valid_o`` for one cycle with its
-class.
+the core stops after a fatal fault, three cycles after the detection in the
+unit that found it. The same applies when the replay limit is reached, counted
+from the detection of the third divergence. Both hold until reset, which is the
+only way to clear them. From the cycle in which the stop is decided, no
+committed store of either thread is released to the data port. ``STATUS`` bit
+3 and ``FATAL_CAUSE`` show the stop.
 
-==================  ==========================================================
-Class               Raised for
-==================  ==========================================================
-``CORRECTED``       A map-table entry corrected in line
-``RECOVERY``        A recovery flush after a detected error
-``REPLAY``          A recovery flush after a divergence of the redundant pair
-``STORE_ERROR``     An error response to a retired store
-==================  ==========================================================
+Every other observable detection raises ``fault_event_valid_o`` for exactly one
+cycle with its class. Nothing needs to acknowledge it, and the class output
+keeps its last value between pulses.
 
-The pulse comes one cycle after the detection. When two events meet in one
-cycle, the pulse carries the later class in the table and both are counted
-in the counter registers. When several errors are reported in one cycle,
-``ERR_SYNDROME`` keeps the most severe (fatal, then recovery, then store
-error, then corrected).
+==================  ==========================================  ====================================
+Class               Raised for                                  Pulse after the detection
+==================  ==========================================  ====================================
+``CORRECTED``       A map-table entry corrected in line         2 cycles
+``RECOVERY``        A recovery flush after a detected error     3 cycles, or 1 cycle after the
+                                                                recovery flush is issued when it
+                                                                waited for a performed access
+``REPLAY``          A recovery flush after a divergence of the  As ``RECOVERY``
+                    redundant pair
+``STORE_ERROR``     An error response to a retired store        2 cycles after the response
+==================  ==========================================  ====================================
+
+When two events meet in one cycle, the pulse carries the later class in the
+table and both are counted in the counter registers. When several errors are
+reported in one cycle, ``ERR_SYNDROME`` keeps the most severe (fatal, then
+recovery, then store error, then corrected). A completed mode switch raises no
+event. You can follow a switch through ``STATUS`` bit 2 and
+``mode_redundant_o``.
 
 APB registers
 -------------
 
 The APB slave has no wait states: ``pready_o`` is high in every access phase.
-``pslverr_o`` is raised with ``pready_o`` for an address that is not exactly
-one of the words below (an unaligned address included), a write to a
-read-only register and a refused write. A refused or failed access changes
-nothing, and a failed read returns 0. ``pstrb_i`` selects the bytes written,
-and ``pprot_i`` is ignored. When an error report and a write that clears its
-``ERR_STATUS`` bit meet in one cycle, the bit stays set. The counters hold at
-their largest value.
+While ``rst_ni`` is low it answers nothing, so a transfer that is in its
+access phase during reset completes only after reset, and a write held across
+reset starts no switch. Reads are allowed at every protection level. A write
+takes effect only when ``pprot_i`` bit 0 (privileged) is set. Bits 1 and 2 of
+``pprot_i`` are ignored. ``pstrb_i`` selects the bytes written, and a byte
+whose strobe is low keeps the value that the register reads.
+
+``pslverr_o`` is raised with ``pready_o`` in the cases below. A failed access
+changes nothing, and a failed read returns 0.
+
+=========================================================  ==============
+Case                                                       Access
+=========================================================  ==============
+Address that is not exactly one of the words below,        Read or write
+an unaligned address included
+Write to a read-only register                              Write
+Write with ``pprot_i`` bit 0 low                           Write
+``MODE`` write while a switch runs (``STATUS`` bit 2 set)  Write
+``MODE`` write after a fatal stop                          Write
+``MODE`` write that asks for the configuration in effect,  Write
+after the byte strobes are applied
+=========================================================  ==============
+
+When an error report and a write that clears its ``ERR_STATUS`` bit meet in
+one cycle, the bit stays set. The counters hold at their largest value.
 
 =======  ==================  ======  ===============  ====================================
 Offset   Name                Access  Reset            Content
 =======  ==================  ======  ===============  ====================================
 0x000    ``ID``              RO      0x4253_4D01      Block identification
-0x004    ``MODE``            RW      0x2              Configuration: bit 0 redundant,
-                                                      bit 1 thread 1 runs
+0x004    ``MODE``            RW      0x2              Requested configuration: bit 0
+                                                      redundant, bit 1 thread 1 runs
 0x008    ``STATUS``          RO      0x2              Bit 0 redundant, bit 1 thread 1
                                                       runs, bit 2 switch in progress,
                                                       bit 3 fatal, bit 4 rebuild busy
@@ -224,8 +253,15 @@ that generate their address from the next cycle on. An access already in the
 load or store queue keeps the attribute it was given, so you should change
 the region only while the core runs no code that accesses it.
 
-A write to ``MODE`` starts a switch to the requested configuration. Mode
-switching is not built in this release, so every write to ``MODE`` is refused
-with ``pslverr_o``.
+An accepted write to ``MODE`` starts a switch to the configuration it asks
+for. Bit 0 set asks for redundant mode whatever bit 1 holds. Otherwise bit 1
+set asks for split mode with both threads, and bit 1 clear for split mode with
+thread 1 parked. ``MODE`` then reads the requested configuration (0x3, 0x2 or
+0x0), while ``STATUS`` bits 1:0 show the one in effect until the switch
+completes. The switch itself is specified in :doc:`specification`. You should
+poll ``STATUS`` until bit 2 clears before you write ``MODE`` again. If a fatal
+stop ends a switch, ``MODE`` reads the configuration in effect again.
+``mode_redundant_o`` changes in exactly one cycle per switch, the cycle in which
+the new configuration takes effect.
 
 The C header ``sw/bsm_regs.h`` gives the same offsets and fields for software.

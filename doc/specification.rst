@@ -218,9 +218,13 @@ thread flush removes every unretired micro-op of one thread and restores its
 maps and free list by pointer, for exceptions, interrupts and refetches. A
 recovery flush removes every unretired micro-op of both threads, drops the
 responses of their outstanding loads, runs the rebuild engine and restarts
-both threads at their architectural PCs. Committed stores stay. When flushes
-meet in one cycle, fatal comes first, then a recovery flush, then a thread
-flush, then a branch kill, and the redirect of a flush that lost is dropped.
+both threads at their architectural PCs. Committed stores stay. A mode switch
+adds two thread flushes of its own: the drain flush, which has no redirect, and
+the resume, which redirects each running thread and clears its global history
+and return stack. Every flush is broadcast from a register in the cycle after
+its cause, one channel per thread. Within a channel, fatal comes first, then a
+recovery flush, then a drain flush or resume, then a thread flush, then a
+branch kill, and the redirect of a flush that lost is dropped.
 
 ==============================================  ================  ===========================
 Detected                                        Where             Action
@@ -235,7 +239,8 @@ Issue-queue payload parity                      Every entry, and  Entry blocked,
                                                 register read     flush
 No retirement for the watchdog limit while the  Redundancy        Recovery flush
 thread has work and is not waiting in ``wfi``   controller
-Divergence                                      Comparator        Recovery flush (replay)
+Divergence                                      Comparator, CSR   Recovery flush (replay)
+                                                unit, LSU
 Released store differs from its retained copy   Store release     Fatal
 Data or fetch error response                    LSU, fetch        Precise access fault, or an
                                                                   event for a retired store
@@ -246,8 +251,8 @@ port within 24 cycles of the detection. A recovery flush is not started while
 an AMO, SC or device access waits for its response, because that access has
 been performed and its response must still be written. The bound then counts
 from the response. The recovery flush is issued in the cycle after
-the detection, with retirement stopped in that cycle, so that the restart PC
-includes every retirement. Error reports that arrive from the recovery flush
+the detection, with retirement stopped in that cycle and in the cycle of its
+broadcast, so that the restart PC includes every retirement. Error reports that arrive from the recovery flush
 until the rebuild ends come from state that the flush removed. They are
 recorded in the error registers but start no further recovery.
 
@@ -259,14 +264,35 @@ outputs and records the PC and cause. A retirement of the thread, or a thread
 flush of it (a trap, ``mret`` or refetch, which also moves its PC), clears
 its count. The count is kept per thread because in split mode a fault that
 repeats on one thread must still end fatal while the other thread retires.
-In redundant mode both threads retire together, so the pair behaves as one.
+In redundant mode both threads retire together, so the pair behaves as one:
+every recovery is charged to thread 0, and a retirement or thread flush of
+either copy clears the count. A divergence can be reported by the comparator,
+by the CSR unit when the two copies of a CSR access differ, or by the
+load/store unit when the two copies of a pair operation differ. All three are
+replays.
 The watchdog counts, per thread, the cycles in which the thread has work,
 retires nothing and is not waiting in ``wfi``. At the limit a recovery
 follows in the next cycle. Its count clears at a retirement, when the thread
-has no work and at every recovery. Every recovery flush, trap and mode switch, and
-every thread flush other than the refetch with which an AMO, LR or SC
-retires, clears the LR reservation, so an SC after a replay fails and software
-retries.
+has no work and at every recovery. In redundant mode the watchdog counts the
+pair on one counter: the pair has work when either copy has, retires when
+either copy retires, and waits only when both copies wait in ``wfi``.
+
+Every recovery flush, trap and mode switch, and every thread flush other than
+the refetch with which an AMO, LR or SC retires, clears the LR reservation. An
+LR/SC sequence that a replay interrupts therefore fails its SC (``rd`` is 1)
+and software retries, in both modes. In redundant mode the SC is a pair
+operation, so both copies receive the same failure value and the replay does
+not diverge again.
+
+A mispredict resolved in the cycle in which a divergence is detected is
+dropped, because the recovery flush outranks the branch kill in the same
+channel. The branch and everything after it are removed, the rebuild clears
+every checkpoint, and the branch is resolved again after the replay. A
+resolution that arrives in the cycle of the recovery broadcast is ignored.
+
+After a fatal stop the controller holds the release of every committed store
+of both threads, so no store reaches the data port once ``fault_fatal_o`` is
+high.
 
 Error syndromes
 ---------------
@@ -311,37 +337,70 @@ free lists. Fetch restarts while it runs, and rename waits for it.
 Mode switches
 -------------
 
-A write to ``MODE`` starts a switch. The sequencer stops fetch for both
-threads, stops retirement at an instruction or pair boundary and thread-flushes
-everything unretired, including a waiting ``wfi`` and redundant entries
-without partners. It then waits only until the store queues hold no committed
-store and no data request is outstanding. No interrupt is taken from the start
-of the drain, and pending interrupts are taken after the switch by the thread
-that owns them in the new configuration.
+You start a switch with a privileged write to ``MODE`` (see :doc:`interface`).
+The sequencer in ``bsm_redundancy_switch`` then runs the steps below, one
+state each. ``STATUS`` bit 2 is set from the cycle after the write until the
+cycle of the resume.
 
-=================================  ============================================================
-Switch                             Work after the drain
-=================================  ============================================================
-Split to redundant                 Thread 0's architectural registers are copied into fresh
-                                   registers of thread 1 through the register file ports, four
-                                   per cycle. Thread 1 takes a copy of thread 0's CSR context,
-                                   reporting ``mhartid`` 0. Both resume at thread 0's PC.
-Redundant to split                 Thread 0 continues. Thread 1's registers are written to zero,
-                                   its CSRs take their reset values and it starts at
-                                   ``T1_VECTOR`` in M mode.
-Parking or starting thread 1       As above without the copy.
-=================================  ============================================================
+==========  ==============================================================  ===========================
+Step        Work                                                            Leaves when
+==========  ==============================================================  ===========================
+Stop        Fetch and interrupts of both threads are stopped. Instructions   No AMO, SC or device access
+            already in the pipeline keep retiring.                          waits for its response
+Flush       Retirement is stopped in the request cycle and in the next      Next cycle
+            cycle, and the drain flush removes everything unretired of
+            both threads, including a waiting ``wfi``
+Drain       Fetch, dispatch and interrupts stay stopped                     Both store queues drained,
+                                                                            the load/store unit idle and
+                                                                            no access performed
+Apply       ``cfg`` takes the new configuration, and ``mode_switch`` tells   Next cycle
+            rename and the CSR unit what thread 1 becomes
+Resume      The resume redirects each running thread and clears its         Next cycle
+            predictor history. Fetch and interrupts run again from the
+            next cycle, and dispatch waits until rename has rebuilt
+==========  ==============================================================  ===========================
 
-Every switch ends with the rebuild and the new shares. ``mode_redundant_o``
-and the mode status change in the cycle in which the new configuration takes
-effect, and no store is released between the end of the drain and that
-cycle. A divergence during a drain is replayed in the current mode within
-the replay bound and the switch stays pending. A drain starts only when no
-replayed pair is waiting to retire, so a fault that diverges every time still
-ends fatal. A mode write while a switch runs, or after a fatal fault, is
-refused.
+The configuration changes in exactly one cycle. ``mode_redundant_o``, the
+``STATUS`` mode bits and the ``mode_switch`` pulse all change in it, and
+no store is released between the end of the drain and that cycle, because
+the store queues are empty. Interrupts that became pending during the switch
+are taken afterwards by the thread that owns them in the new configuration.
 
-Mode switching is not built in this release.
+=================================  ============  ============================================
+Switch                             ``t1_init``   Work after the drain
+=================================  ============  ============================================
+Split to redundant                 ``T1_COPY``   Thread 0's architectural registers are copied
+                                                 into fresh registers of thread 1 through the
+                                                 register file ports, four per cycle. Thread 1
+                                                 takes a copy of thread 0's CSR context,
+                                                 reporting ``mhartid`` 0. Both resume at thread
+                                                 0's architectural PC.
+Redundant to split, or starting    ``T1_RESET``  Thread 0 continues at its architectural PC.
+thread 1                                         Thread 1's registers are written to zero, its
+                                                 CSRs take their reset values and it starts at
+                                                 ``T1_VECTOR`` in M mode.
+Parking thread 1                   ``T1_PARK``   Thread 0 continues and takes the whole
+                                                 machine. Thread 1 keeps no state.
+=================================  ============  ============================================
+
+``T1_KEEP`` is never sent, because a write of the configuration in effect is
+refused. Every switch ends with the rebuild under the new shares.
+
+Recovery during a switch
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A recovery always goes first, in the configuration in effect. When an error
+is reported during the stop, flush or drain steps, or when a switch is
+requested while a recovery is pending, the rebuild runs or the replayed
+instruction has not yet retired, the sequencer waits with fetch and interrupts
+running. The switch stays pending and ``STATUS`` bit 2 stays set. Once the
+rebuild has ended and the thread that caused the recovery has retired an
+instruction (or taken a trap), the sequencer starts again at the stop step and
+sends a new drain flush. The replay bound of 24 cycles is therefore the same
+as outside a switch. A fault that diverges at every replay never lets the
+drain restart, so it reaches the replay limit and ends fatal in the old
+configuration. A fatal stop abandons a running switch. ``cfg`` stays as it
+was and ``MODE`` reads it back.
 
 Memory ordering
 ---------------
