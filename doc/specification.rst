@@ -395,12 +395,12 @@ requested while a recovery is pending, the rebuild runs or the replayed
 instruction has not yet retired, the sequencer waits with fetch and interrupts
 running. The switch stays pending and ``STATUS`` bit 2 stays set. Once the
 rebuild has ended and the thread that caused the recovery has retired an
-instruction (or taken a trap), the sequencer starts again at the stop step and
-sends a new drain flush. The replay bound of 24 cycles is therefore the same
+instruction, taken a trap, gone to sleep in ``wfi`` or run out of work, the
+sequencer starts again at the stop step and sends a new drain flush. The replay bound of 24 cycles is therefore the same
 as outside a switch. A fault that diverges at every replay never lets the
 drain restart, so it reaches the replay limit and ends fatal in the old
-configuration. A fatal stop abandons a running switch. ``cfg`` stays as it
-was and ``MODE`` reads it back.
+configuration. A fatal stop abandons a running switch. Before the apply step
+``cfg`` stays as it was, and ``MODE`` reads back the configuration in effect.
 
 Memory ordering
 ---------------

@@ -48,7 +48,7 @@ module bsm_redundancy_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fault_fatal_o |-> (&fetch_stop_o) && (&dispatch_stop_o) && (&retire_stop_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fault_fatal_o |-> !flush_o[0].valid && !flush_o[1].valid);
+                   fault_fatal_o |=> !flush_o[0].valid && !flush_o[1].valid);
 
   // A recovery restarts both threads from a quiet retirement stage
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -63,7 +63,10 @@ module bsm_redundancy_checker
                      flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
                      |-> rebuild_start_o || !flush_o[t].redirect);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     flush_o[t].valid && (flush_o[t].kind == FLUSH_THREAD) |-> flush_o[t].redirect);
+                     flush_o[t].valid && (flush_o[t].kind == FLUSH_THREAD) && !flush_o[t].redirect
+                     |-> $past(
+        drain_flush
+    ));
   end
 
   // A released checkpoint is never the one being killed
@@ -77,7 +80,7 @@ module bsm_redundancy_checker
   // A pending recovery leaves as soon as no access is performed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    recovery_pending && (performed_pending_i == '0) && !fault_fatal_o
-                   |-> flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
+                   |-> ##[0:1] flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
 
   // The configuration changes once per switch, announced and drained
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -592,12 +592,12 @@ module tb_redundancy;
     has_work = 2'b10;
     cycles   = 0;
     #1;
-    while (!rebuild_start && cycles < 40) begin
+    while (!u_dut.recovery && cycles < 40) begin
       @(negedge clk);
       #1;
       cycles++;
     end
-    // Expiry in the twentieth stalled cycle, then the flush one cycle later
+    // Expiry in the twentieth stalled cycle, then the recovery one cycle later
     check(cycles == 20, $sformatf("watchdog recovery after %0d cycles", cycles));
     apb_expect(REG_ERR_SYNDROME, 32'h8000_0000 | (32'(ERR_WATCHDOG) << 16) | (32'd1 << 20),
                "watchdog syndrome");
@@ -616,7 +616,7 @@ module tb_redundancy;
     wfi_wait[0] = 1'b0;
     cycles = 0;
     #1;
-    while (!rebuild_start && cycles < 40) begin
+    while (!u_dut.recovery && cycles < 40) begin
       @(negedge clk);
       #1;
       cycles++;
@@ -1235,7 +1235,7 @@ module tb_redundancy;
     wfi_wait = 2'b01;
     cycles   = 0;
     #1;
-    while (!rebuild_start && cycles < 60) begin
+    while (!u_dut.recovery && cycles < 60) begin
       @(negedge clk);
       #1;
       cycles++;
