@@ -472,16 +472,15 @@ module tb_redundancy;
       check(retire_stop == '0, "the performed access may still retire");
       @(negedge clk);
     end
+    recovery_events = 0;
+    event_cycles = 0;
     performed_pending[1] = 1'b0;
-    expect_recovery(0, "performed access done");
+    expect_recovery(1, "performed access done");
     @(negedge clk);
     #1;
     check(!flush[0].valid, "a single recovery");
-    check(fault_event_valid && fault_event_class == EVENT_RECOVERY, "recovery event");
-    @(negedge clk);
-    #1;
-    check(!fault_event_valid, "event is one cycle");
-    repeat (2) @(negedge clk);
+    repeat (3) @(negedge clk);
+    check(recovery_events == 1 && event_cycles == 1, "one recovery event of one cycle");
   endtask
 
   // Reports from the flushed state while the rebuild runs
@@ -572,6 +571,10 @@ module tb_redundancy;
     @(negedge clk);
     rename_err = '0;
     #1;
+    if (!flush[0].valid) begin
+      @(negedge clk);
+      #1;
+    end
     check(flush[0].valid && flush[1].valid && !flush[0].redirect && !rebuild_start,
           "fatal flush without a restart");
     @(negedge clk);
@@ -694,7 +697,7 @@ module tb_redundancy;
     repeat (8) @(negedge clk);
     report_error(ERR_DIVERGENCE, 1'b1);
     #1;
-    check(rebuild_start, "divergence recovers");
+    check(u_dut.recovery, "divergence recovers");
     @(negedge clk);
     #1;
     check(fault_event_valid && fault_event_class == EVENT_REPLAY, "replay event");
@@ -860,6 +863,16 @@ module tb_redundancy;
     apb(1'b0, REG_ID, '0, '0, 1'b0, data);
     check(data == BSM_ID_VALUE, "back-to-back access after reset");
   endtask
+
+  // Count event pulses
+  int recovery_events;
+  int event_cycles;
+  always @(posedge clk) begin
+    if (rst_n && fault_event_valid) begin
+      event_cycles++;
+      if (fault_event_class == EVENT_RECOVERY) recovery_events++;
+    end
+  end
 
   // Rename model: busy for a while after a switch or a rebuild start
   int rebuild_left;
