@@ -47,6 +47,7 @@ rtl/bsm_rename_rebuild.sv
 rtl/bsm_rename_regstate.sv
 rtl/bsm_rob.sv
 rtl/bsm_rob_array.sv
+rtl/bsm_rob_compare.sv
 rtl/bsm_rob_retire.sv
 rtl/bsm_secded_dec.sv
 rtl/bsm_secded_enc.sv

@@ -55,6 +55,7 @@ module bsm_rob
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] share;
   config_e cfg_q;
   logic reinit;
+  logic pair;
 
   // Dispatch and flushes
   rob_dispatch_t [GROUP_WIDTH-1:0] dispatch_write;
@@ -69,6 +70,30 @@ module bsm_rob
   rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_cm1;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_cm1;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_cm1;
+
+  // Pair flags and shared inputs of redundant mode
+  logic [GROUP_WIDTH-1:0] pair_ok_cm2_q;
+  logic [GROUP_WIDTH-1:0] pair_diverge_cm2_q;
+  logic [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_cm2_q;
+  logic head_complete_differs_cm2_q;
+  logic pair_valid_cm2;
+  logic [GROUP_WIDTH-1:0] pair_ok_cm2;
+  logic [GROUP_WIDTH-1:0] pair_diverge_cm2;
+  logic [GROUP_WIDTH-1:0] store_ready;
+  logic store_views_equal;
+  logic [NUM_THREADS-1:0] mark_pending_cm2_q;
+  logic [NUM_THREADS-1:0] mark_hold;
+  logic [NUM_THREADS-1:0] load_hold;
+  logic [NUM_THREADS-1:0] wake;
+  logic [NUM_THREADS-1:0] drained;
+  priv_e [NUM_THREADS-1:0] priv;
+  logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
+  logic [NUM_THREADS-1:0] irq_allowed;
+  logic [NUM_THREADS-1:0] head_refetch;
+  logic [NUM_THREADS-1:0] head_pc_error;
+  logic [NUM_THREADS-1:0] head_event;
+  logic [NUM_THREADS-1:0] event_ready;
+  logic [NUM_THREADS-1:0] wfi_pause;
 
   // Retire stage
   logic [NUM_THREADS-1:0] group_valid_cm2_q;
@@ -118,6 +143,7 @@ module bsm_rob
 
   // Restart the partitions when the configuration changes, which happens only when drained
   assign reinit = cfg_i != cfg_q;
+  assign pair   = cfg_i == CFG_REDUNDANT;
 
   // Report allocation state
   always_comb begin
@@ -178,6 +204,51 @@ module bsm_rob
       .killed_count_o(killed_count)
   );
 
+  // Hold loads while an ordering mark of their thread waits, now or in the read cycle. A mark
+  // written in the read cycle itself is caught by refetch_cm2_q.
+  assign mark_hold = mark_pending_cm2_q | mark_pending_i;
+
+  // Share the head conditions of a pair, so that both copies decide alike
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      load_hold[t] = pair ? |mark_hold : mark_hold[t];
+      wake[t]      = pair ? &wfi_wake_i : wfi_wake_i[t];
+      drained[t]   = pair ? &sq_drained_i : sq_drained_i[t];
+      priv[t]      = pair ? priv_i[0] : priv_i[t];
+      irq_cause[t] = pair ? irq_cause_i[0] : irq_cause_i[t];
+    end
+  end
+
+  // Find events that a copy handles alone at its head
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_refetch[t] = slot_cm2_q[t][0].entry.result.refetch || refetch_cm2_q[t][0];
+      head_pc_error[t] = arch_pc_known_q[t] && slot_cm2_q[t][0].entry.info.pc != arch_pc_q[t];
+      head_event[t] = slot_cm2[t][0].valid &&
+          (parity_error_cm2_q[t][0] || head_refetch[t] || head_pc_error[t]);
+      event_ready[t] = slot_cm2[t][0].valid && !retire_stop_i[t] && !flush_wait_q[t] &&
+          (parity_error_cm2_q[t][0] || head_refetch[t]);
+    end
+  end
+
+  // Qualify the pair flags with both groups
+  assign pair_valid_cm2 = group_valid_cm2_q[0] && group_valid_cm2_q[1];
+  assign pair_ok_cm2 = pair_ok_cm2_q & {GROUP_WIDTH{pair_valid_cm2}};
+  assign pair_diverge_cm2 = pair_diverge_cm2_q & {GROUP_WIDTH{pair_valid_cm2}};
+
+  // Compare the oldest stores of both copies, once both views show the slot's store
+  always_comb begin
+    for (int j = 0; j < GROUP_WIDTH; j++) begin
+      store_ready[j] = store_view_i[0].valid && store_view_i[0].addr_valid &&
+          store_view_i[1].valid && store_view_i[1].addr_valid &&
+          store_view_i[0].rob_idx == slot_cm2_q[0][j].idx &&
+          store_view_i[1].rob_idx == slot_cm2_q[1][j].idx;
+    end
+  end
+
+  assign store_views_equal = store_view_i[0].addr == store_view_i[1].addr &&
+      store_view_i[0].size == store_view_i[1].size && store_view_i[0].data == store_view_i[1].data;
+
   // Choose the retiring thread from registered state
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -185,22 +256,33 @@ module bsm_rob
           !parity_error_cm2_q[t][0] && slot_cm2_q[t][0].entry.result.complete &&
           !slot_cm2_q[t][0].entry.result.exc_valid &&
           slot_cm2_q[t][0].entry.info.fu == FU_SYSTEM;
-      wfi_sleep[t] = head_system[t] && priv_i[t] == PRIV_M && !wfi_wake_i[t] &&
+      wfi_sleep[t] = head_system[t] && priv[t] == PRIV_M && !wake[t] &&
           slot_cm2_q[t][0].entry.info.op == OP_W'(SYS_WFI);
-      fence_hold[t] = head_system[t] && !sq_drained_i[t] &&
+      fence_hold[t] = head_system[t] && !drained[t] &&
           slot_cm2_q[t][0].entry.info.op inside {OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I)};
       // Hold interrupts behind an incomplete atomic at the head, because its request may be
       // accepted in this very cycle, one cycle before performed_pending_i shows it
       atomic_head[t] = slot_cm2_q[t][0].valid && slot_cm2_q[t][0].entry.info.fu == FU_AMO &&
           !slot_cm2_q[t][0].entry.result.complete;
-      irq_take_cm2[t] = irq_pending_i[t] && !irq_block_i[t] && !performed_pending_i[t] &&
-          !atomic_head[t];
+      irq_allowed[t] = !irq_block_i[t] && !performed_pending_i[t] && !atomic_head[t];
+    end
+
+    // Take an interrupt of a pair only when both copies stand at the same point
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pair) begin
+        irq_take_cm2[t] = &irq_pending_i && &irq_allowed && !head_complete_differs_cm2_q;
+      end else begin
+        irq_take_cm2[t] = irq_pending_i[t] && irq_allowed[t];
+      end
       ready_cm2[t] = group_valid_cm2_q[t] && slot_cm2_q[t][0].valid && !retire_stop_i[t] &&
           !flush_wait_q[t] && (irq_take_cm2[t] || parity_error_cm2_q[t][0] ||
           (slot_cm2_q[t][0].entry.result.complete && !wfi_sleep[t] && !fence_hold[t]));
     end
+
     select_cm2 = '0;
-    if (ready_cm2[0] && ready_cm2[1]) begin
+    if (pair) begin
+      select_cm2 = event_ready | {NUM_THREADS{&ready_cm2}};
+    end else if (ready_cm2[0] && ready_cm2[1]) begin
       select_cm2[!last_thread_q] = 1'b1;
     end else begin
       select_cm2 = ready_cm2;
@@ -219,6 +301,19 @@ module bsm_rob
     end
   end
 
+  // Compare the pairs in parallel with the parity check
+  bsm_rob_compare u_compare (
+      .clk_i,
+      .rst_ni,
+      .read_i                 (read_cm1),
+      .parity_error_i         (parity_error_cm1),
+      .refetch_i              (refetch_cm1),
+      .pair_ok_o              (pair_ok_cm2_q),
+      .pair_diverge_o         (pair_diverge_cm2_q),
+      .pair_diff_o            (pair_diff_cm2_q),
+      .head_complete_differs_o(head_complete_differs_cm2_q)
+  );
+
   // Qualify the registered group
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -233,20 +328,28 @@ module bsm_rob
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_retire
     bsm_rob_retire u_retire (
         .thread_i           (1'(t)),
+        .pair_i             (pair),
         .selected_i         (select_cm2[t]),
         .slot_i             (slot_cm2[t]),
         .slot_refetch_i     (refetch_cm2_q[t]),
         .slot_parity_error_i(parity_error_cm2_q[t]),
         .arch_pc_i          (arch_pc_q[t]),
         .arch_pc_known_i    (arch_pc_known_q[t]),
-        .priv_i             (priv_i[t]),
+        .priv_i             (priv[t]),
         .irq_take_i         (irq_take_cm2[t]),
-        .irq_cause_i        (irq_cause_i[t]),
-        .wfi_wake_i         (wfi_wake_i[t]),
-        .sq_drained_i       (sq_drained_i[t]),
+        .irq_cause_i        (irq_cause[t]),
+        .wfi_wake_i         (wake[t]),
+        .sq_drained_i       (drained[t]),
         .trap_vector_i      (trap_vector_i[t]),
         .mepc_i             (mepc_i[t]),
         .store_view_i       (store_view_i[t]),
+        .load_hold_i        (load_hold[t]),
+        .pair_ok_i          (pair_ok_cm2),
+        .pair_diverge_i     (pair_diverge_cm2),
+        .pair_diff_i        (pair_diff_cm2_q),
+        .partner_event_i    (head_event[1-t]),
+        .store_ready_i      (store_ready),
+        .store_views_equal_i(store_views_equal),
         .retire_o           (retire_o[t]),
         .commit_trace_o     (commit_trace_o[t]),
         .retire_count_o     (retire_count[t]),
@@ -337,10 +440,12 @@ module bsm_rob
   // Register the compare stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_valid_cm2_q <= '0;
-      refetch_cm2_q     <= '0;
-      last_thread_q     <= 1'b1;
+      group_valid_cm2_q  <= '0;
+      refetch_cm2_q      <= '0;
+      mark_pending_cm2_q <= '0;
+      last_thread_q      <= 1'b1;
     end else begin
+      mark_pending_cm2_q <= mark_pending_i;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (reinit || flush_i[t].valid) begin
           group_valid_cm2_q[t] <= 1'b0;
@@ -391,17 +496,15 @@ module bsm_rob
 
         if (flush_all[t] || retire_count[t] != '0 || stop[t]) begin
           wfi_wait_q[t] <= 1'b0;
-        end else if (wfi_sleep[t]) begin
+        end else if (wfi_pause[t]) begin
           wfi_wait_q[t] <= 1'b1;
         end
       end
     end
   end
 
-  assign wfi_wait_o = wfi_wait_q | wfi_sleep;
-
-  // The mark gate is not built yet
-  logic mark_pending_unused;
-  assign mark_pending_unused = ^mark_pending_i;
+  // Let a pair wait in WFI only when both copies do
+  assign wfi_pause  = pair ? {NUM_THREADS{&wfi_sleep}} : wfi_sleep;
+  assign wfi_wait_o = wfi_wait_q | wfi_pause;
 
 endmodule

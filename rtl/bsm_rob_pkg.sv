@@ -49,6 +49,18 @@ package bsm_rob_pkg;
     rob_entry_t           entry;
   } rob_read_t;
 
+  // Field groups of a pair comparison, in the order of the divergence syndrome
+  localparam int unsigned PAIR_DIFF_PC = 0;
+  localparam int unsigned PAIR_DIFF_NEXT_PC = 1;
+  localparam int unsigned PAIR_DIFF_DEST = 2;
+  localparam int unsigned PAIR_DIFF_EXCEPTION = 3;
+  localparam int unsigned PAIR_DIFF_W = 4;
+
+  // Divergence syndrome: pair entry in the low bits, then the store, slot and field groups
+  localparam int unsigned SYND_DIV_STORE_BIT = 9;
+  localparam int unsigned SYND_DIV_SLOT_LSB = 10;
+  localparam int unsigned SYND_DIV_GROUP_LSB = 12;
+
   // Check the three parity groups of an entry
   function automatic logic rob_parity_error(rob_entry_t entry);
     return (^{entry.info, entry.info_parity}) | (^{entry.next_pc, entry.next_pc_parity}) |

@@ -4,35 +4,43 @@ module bsm_rob_retire
   import bsm_pkg::*;
   import bsm_rob_pkg::*;
 (
-    input  logic                            thread_i,
-    input  logic                            selected_i,
-    input  rob_read_t     [GROUP_WIDTH-1:0] slot_i,
-    input  logic          [GROUP_WIDTH-1:0] slot_refetch_i,
-    input  logic          [GROUP_WIDTH-1:0] slot_parity_error_i,
-    input  logic          [       XLEN-1:0] arch_pc_i,
-    input  logic                            arch_pc_known_i,
-    input  priv_e                           priv_i,
-    input  logic                            irq_take_i,
-    input  logic          [    CAUSE_W-1:0] irq_cause_i,
-    input  logic                            wfi_wake_i,
-    input  logic                            sq_drained_i,
-    input  logic          [       XLEN-1:0] trap_vector_i,
-    input  logic          [       XLEN-1:0] mepc_i,
+    input  logic                                             thread_i,
+    input  logic                                             pair_i,
+    input  logic                                             selected_i,
+    input  rob_read_t     [GROUP_WIDTH-1:0]                  slot_i,
+    input  logic          [GROUP_WIDTH-1:0]                  slot_refetch_i,
+    input  logic          [GROUP_WIDTH-1:0]                  slot_parity_error_i,
+    input  logic          [       XLEN-1:0]                  arch_pc_i,
+    input  logic                                             arch_pc_known_i,
+    input  priv_e                                            priv_i,
+    input  logic                                             irq_take_i,
+    input  logic          [    CAUSE_W-1:0]                  irq_cause_i,
+    input  logic                                             wfi_wake_i,
+    input  logic                                             sq_drained_i,
+    input  logic          [       XLEN-1:0]                  trap_vector_i,
+    input  logic          [       XLEN-1:0]                  mepc_i,
     // The view's own valid and index are checked by the bound checker
     // verilator lint_off UNUSEDSIGNAL
-    input  store_view_t                     store_view_i,
+    input  store_view_t                                      store_view_i,
     // verilator lint_on UNUSEDSIGNAL
-    output retire_t       [GROUP_WIDTH-1:0] retire_o,
-    output commit_trace_t [GROUP_WIDTH-1:0] commit_trace_o,
-    output logic          [GROUP_CNT_W-1:0] retire_count_o,
-    output trap_req_t                       trap_req_o,
-    output trap_trace_t                     trap_trace_o,
-    output logic                            mret_o,
-    output tflush_req_t                     tflush_req_o,
-    output err_t                            err_o,
-    output logic                            stop_o,
-    output logic                            arch_pc_we_o,
-    output logic          [       XLEN-1:0] arch_pc_o
+    input  logic                                             load_hold_i,
+    input  logic          [GROUP_WIDTH-1:0]                  pair_ok_i,
+    input  logic          [GROUP_WIDTH-1:0]                  pair_diverge_i,
+    input  logic          [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_i,
+    input  logic                                             partner_event_i,
+    input  logic          [GROUP_WIDTH-1:0]                  store_ready_i,
+    input  logic                                             store_views_equal_i,
+    output retire_t       [GROUP_WIDTH-1:0]                  retire_o,
+    output commit_trace_t [GROUP_WIDTH-1:0]                  commit_trace_o,
+    output logic          [GROUP_CNT_W-1:0]                  retire_count_o,
+    output trap_req_t                                        trap_req_o,
+    output trap_trace_t                                      trap_trace_o,
+    output logic                                             mret_o,
+    output tflush_req_t                                      tflush_req_o,
+    output err_t                                             err_o,
+    output logic                                             stop_o,
+    output logic                                             arch_pc_we_o,
+    output logic          [       XLEN-1:0]                  arch_pc_o
 );
 
   // Syndrome fields of a reorder-buffer error
@@ -46,6 +54,12 @@ module bsm_rob_retire
   logic       [GROUP_WIDTH-1:0]           refetch;
   logic       [GROUP_WIDTH-1:0]           serial;
   logic       [GROUP_WIDTH-1:0]           plain_ok;
+  logic       [GROUP_WIDTH-1:0]           done;
+  logic       [GROUP_WIDTH-1:0]           store_check;
+  logic       [GROUP_WIDTH-1:0]           pair_slot_ok;
+  logic       [GROUP_WIDTH-1:0]           slot_diverge;
+  logic                                   diverge;
+  logic       [ SYNDROME_W-1:0]           diverge_syndrome;
   logic       [GROUP_WIDTH-1:0][XLEN-1:0] expected_pc;
   logic       [GROUP_WIDTH-1:0]           retire_slot;
   rob_entry_t [GROUP_WIDTH-1:0]           entry;
@@ -64,13 +78,22 @@ module bsm_rob_retire
       pc_error[j] = (entry[j].info.pc != expected_pc[j]) && ((j != 0) || arch_pc_known_i);
       refetch[j] = entry[j].result.refetch | slot_refetch_i[j];
       serial[j] = entry[j].info.head_only || entry[j].info.fu inside {FU_SYSTEM, FU_CSR, FU_AMO};
-      plain_ok[j] = slot_i[j].valid && entry[j].result.complete && !entry[j].result.exc_valid &&
+      done[j] = entry[j].result.complete && !(load_hold_i && entry[j].info.is_load);
+      plain_ok[j] = slot_i[j].valid && done[j] && !entry[j].result.exc_valid &&
           !refetch[j] && !serial[j] && !parity_error[j] && !pc_error[j];
+
+      // Add the store views to the registered pair flags
+      store_check[j] = entry[j].info.is_store && !entry[j].result.exc_valid;
+      pair_slot_ok[j] = !pair_i ||
+          (pair_ok_i[j] && (!store_check[j] || (store_ready_i[j] && store_views_equal_i)));
+      slot_diverge[j] = pair_i && (pair_diverge_i[j] ||
+          (pair_ok_i[j] && store_check[j] && store_ready_i[j] && !store_views_equal_i));
     end
   end
 
   assign head_valid = selected_i && slot_i[0].valid;
-  assign head_wfi = entry[0].info.fu == FU_SYSTEM && entry[0].info.op == OP_W'(SYS_WFI) &&
+  assign head_wfi = pair_slot_ok[0] && entry[0].info.fu == FU_SYSTEM &&
+      entry[0].info.op == OP_W'(SYS_WFI) &&
       entry[0].result.complete && !entry[0].result.exc_valid && priv_i == PRIV_M;
 
   // Build an error syndrome
@@ -85,6 +108,18 @@ module bsm_rob_retire
     return value;
   endfunction
 
+  // Build a divergence syndrome
+  function automatic logic [SYNDROME_W-1:0] divergence_syndrome(
+      logic [ROB_IDX_W-1:0] idx, logic [PAIR_DIFF_W-1:0] diff, logic store_differs,
+      logic [1:0] index);
+    logic [SYNDROME_W-1:0] value;
+    value = SYNDROME_W'(idx);
+    value[SYND_DIV_STORE_BIT] = store_differs;
+    value[SYND_DIV_SLOT_LSB+:2] = index;
+    value[SYND_DIV_GROUP_LSB+:PAIR_DIFF_W] = diff;
+    return value;
+  endfunction
+
   // Decide the head action and the group
   always_comb begin
     retire_slot = '0;
@@ -96,6 +131,8 @@ module bsm_rob_retire
     arch_pc_o = arch_pc_i;
     check_next = 1'b0;
     store_taken = 1'b0;
+    diverge = 1'b0;
+    diverge_syndrome = '0;
 
     if (head_valid) begin
       if (parity_error[0] || pc_error[0]) begin
@@ -103,6 +140,19 @@ module bsm_rob_retire
         err_o.kind = parity_error[0] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
         err_o.thread = thread_i;
         err_o.syndrome = error_syndrome(slot_i[0].idx, entry[0], 2'd0);
+      end else if (pair_i && refetch[0]) begin
+        // Refetch a marked copy on its own, which keeps the pairs aligned
+        tflush_req_o.valid = 1'b1;
+        tflush_req_o.reason = TFLUSH_REFETCH;
+        tflush_req_o.target = entry[0].info.pc;
+        arch_pc_we_o = 1'b1;
+        arch_pc_o = entry[0].info.pc;
+      end else if (pair_i && partner_event_i) begin
+        retire_slot = '0;
+      end else if (slot_diverge[0]) begin
+        diverge = 1'b1;
+        diverge_syndrome =
+            divergence_syndrome(slot_i[0].idx, pair_diff_i[0], !pair_diverge_i[0], 2'd0);
       end else if (head_wfi && irq_take_i) begin
         // Retire the WFI and take the interrupt at the instruction after it
         retire_slot[0] = 1'b1;
@@ -112,8 +162,7 @@ module bsm_rob_retire
         trap_req_o.epc = entry[0].next_pc;
         arch_pc_we_o = 1'b1;
         arch_pc_o = trap_vector_i;
-      end else if (irq_take_i && (!entry[0].result.complete || entry[0].result.exc_valid ||
-                                  refetch[0])) begin
+      end else if (irq_take_i && (!done[0] || entry[0].result.exc_valid || refetch[0])) begin
         trap_req_o.valid = 1'b1;
         trap_req_o.is_interrupt = 1'b1;
         trap_req_o.cause = irq_cause_i;
@@ -122,15 +171,15 @@ module bsm_rob_retire
         arch_pc_o = trap_vector_i;
       end else if (irq_take_i && !(entry[0].info.fu inside {FU_SYSTEM, FU_CSR})) begin
         // Retire a completed head before the interrupt, because it may have performed an
-        // access that must not repeat
-        retire_slot[0] = 1'b1;
-        trap_req_o.valid = 1'b1;
+        // access that must not repeat. A pair whose store views are not ready waits.
+        retire_slot[0] = pair_slot_ok[0];
+        trap_req_o.valid = pair_slot_ok[0];
         trap_req_o.is_interrupt = 1'b1;
         trap_req_o.cause = irq_cause_i;
         trap_req_o.epc = entry[0].next_pc;
-        arch_pc_we_o = 1'b1;
+        arch_pc_we_o = pair_slot_ok[0];
         arch_pc_o = trap_vector_i;
-      end else if (!entry[0].result.complete) begin
+      end else if (!done[0] || !pair_slot_ok[0]) begin
         retire_slot = '0;
       end else if (entry[0].result.exc_valid) begin
         trap_req_o.valid = 1'b1;
@@ -226,7 +275,7 @@ module bsm_rob_retire
       store_taken = retire_slot[0] && entry[0].info.is_store;
       for (int j = 1; j < GROUP_WIDTH; j++) begin
         if (check_next) begin
-          if (plain_ok[j] && !(store_taken && entry[j].info.is_store)) begin
+          if (plain_ok[j] && pair_slot_ok[j] && !(store_taken && entry[j].info.is_store)) begin
             retire_slot[j] = 1'b1;
             store_taken = store_taken | entry[j].info.is_store;
             arch_pc_o = entry[j].next_pc;
@@ -237,9 +286,26 @@ module bsm_rob_retire
               err_o.kind = parity_error[j] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
               err_o.thread = thread_i;
               err_o.syndrome = error_syndrome(slot_i[j].idx, entry[j], 2'(j));
+            end else if (slot_diverge[j]) begin
+              diverge = 1'b1;
+              diverge_syndrome =
+                  divergence_syndrome(slot_i[j].idx, pair_diff_i[j], !pair_diverge_i[j], 2'(j));
             end
           end
         end
+      end
+    end
+
+    // Retire nothing of a group that holds a divergent pair, and report it from the first copy
+    if (diverge) begin
+      retire_slot = '0;
+      arch_pc_we_o = 1'b0;
+      arch_pc_o = arch_pc_i;
+      if (!thread_i) begin
+        err_o.valid = 1'b1;
+        err_o.kind = ERR_DIVERGENCE;
+        err_o.thread = 1'b0;
+        err_o.syndrome = diverge_syndrome;
       end
     end
 
@@ -252,7 +318,7 @@ module bsm_rob_retire
     end
   end
 
-  assign stop_o = tflush_req_o.valid || err_o.valid;
+  assign stop_o = tflush_req_o.valid || err_o.valid || diverge;
 
   // Count the retiring slots
   always_comb begin

@@ -1,0 +1,79 @@
+// Commit comparator of redundant pairs
+
+module bsm_rob_compare
+  import bsm_pkg::*;
+  import bsm_rob_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_i,
+    input  logic      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_i,
+    input  logic      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_i,
+    output logic      [GROUP_WIDTH-1:0]                  pair_ok_o,
+    output logic      [GROUP_WIDTH-1:0]                  pair_diverge_o,
+    output logic      [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_o,
+    output logic                                         head_complete_differs_o
+);
+
+  logic [GROUP_WIDTH-1:0]                  both_checked;
+  logic [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] diff;
+  logic [GROUP_WIDTH-1:0]                  pair_ok;
+  logic [GROUP_WIDTH-1:0]                  pair_diverge;
+  logic                                    head_complete_differs;
+
+  // Compare each slot of the two copies
+  always_comb begin
+    for (int j = 0; j < GROUP_WIDTH; j++) begin
+      // Parity bits are checked by the caller
+      // verilator lint_off UNUSEDSIGNAL
+      rob_entry_t first;
+      rob_entry_t second;
+      // verilator lint_on UNUSEDSIGNAL
+      logic value_used;
+      first = read_i[0][j].entry;
+      second = read_i[1][j].entry;
+
+      // Take only slots that are complete, unmarked and clean in both copies
+      both_checked[j] = read_i[0][j].valid && read_i[1][j].valid &&
+          first.result.complete && second.result.complete &&
+          !parity_error_i[0][j] && !parity_error_i[1][j] &&
+          !(first.result.refetch || refetch_i[0][j]) && !(second.result.refetch || refetch_i[1][j]);
+
+      // Ignore the value of an instruction that writes no register and does not trap, because
+      // units may leave it undefined
+      value_used = (first.info.rd_used && first.info.rd != '0) || first.result.exc_valid;
+
+      diff[j] = '0;
+      diff[j][PAIR_DIFF_PC] = first.info.pc != second.info.pc ||
+          first.info.instr != second.info.instr;
+      diff[j][PAIR_DIFF_NEXT_PC] = first.next_pc != second.next_pc;
+      diff[j][PAIR_DIFF_DEST] = first.info.rd_used != second.info.rd_used ||
+          first.info.rd != second.info.rd ||
+          (value_used && first.result.value != second.result.value);
+      diff[j][PAIR_DIFF_EXCEPTION] = first.result.exc_valid != second.result.exc_valid ||
+          (first.result.exc_valid && first.result.exc_cause != second.result.exc_cause);
+
+      pair_ok[j] = both_checked[j] && diff[j] == '0;
+      pair_diverge[j] = both_checked[j] && diff[j] != '0;
+    end
+
+    head_complete_differs = read_i[0][0].valid && read_i[1][0].valid &&
+        read_i[0][0].entry.result.complete != read_i[1][0].entry.result.complete;
+  end
+
+  // Register the flags for the retire stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_ok_o               <= '0;
+      pair_diverge_o          <= '0;
+      pair_diff_o             <= '0;
+      head_complete_differs_o <= 1'b0;
+    end else begin
+      pair_ok_o               <= pair_ok;
+      pair_diverge_o          <= pair_diverge;
+      pair_diff_o             <= diff;
+      head_complete_differs_o <= head_complete_differs;
+    end
+  end
+
+endmodule
