@@ -13,9 +13,11 @@ module bsm_rob_checker
     input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                head_idx_o,
     input complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
+    input flush_t        [ NUM_THREADS-1:0]                                 flush_i,
     input retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     input trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
     input tflush_req_t   [ NUM_THREADS-1:0]                                 tflush_req_o,
+    input err_t                                                             err_o,
     input logic          [ NUM_THREADS-1:0][       XLEN-1:0]                arch_pc_o,
     input logic          [ NUM_THREADS-1:0]                                 arch_pc_known,
     input logic          [ ROB_ENTRIES-1:0]                                 entry_valid
@@ -24,6 +26,8 @@ module bsm_rob_checker
   logic [ROB_ENTRIES-1:0] retired_q;
   logic [ROB_ENTRIES-1:0] retiring;
   logic [ROB_ENTRIES-1:0] dispatching;
+  logic                   diverged_q;
+  logic                   any_flush;
 
   // Mark entries between retirement and the next dispatch
   always_comb begin
@@ -127,6 +131,42 @@ module bsm_rob_checker
       cfg_i != CFG_REDUNDANT |-> !(retire_o[0][0].valid && retire_o[1][0].valid))
   else $error("both threads retired in one cycle in split mode");
 
+  // Check both copies of a pair retire and trap together
+  for (genvar j = 0; j < GROUP_WIDTH; j++) begin : g_pair
+    a_pair_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cfg_i == CFG_REDUNDANT |-> retire_o[0][j].valid == retire_o[1][j].valid)
+    else $error("pair slot %0d retired in one copy only", j);
+
+    a_pair_pc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cfg_i == CFG_REDUNDANT && retire_o[0][j].valid |-> retire_o[0][j].pc == retire_o[1][j].pc)
+    else $error("pair slot %0d retired pc %h and %h", j, retire_o[0][j].pc, retire_o[1][j].pc);
+  end
+
+  a_pair_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i == CFG_REDUNDANT && (trap_req_o[0].valid || trap_req_o[1].valid) |->
+      trap_req_o[0].valid && trap_req_o[1].valid && trap_req_o[0].cause == trap_req_o[1].cause &&
+      trap_req_o[0].is_interrupt == trap_req_o[1].is_interrupt)
+  else $error("pair trap raised in one copy or with two causes");
+
+  // Check nothing retires from a divergence report until the next flush
+  assign any_flush = (flush_i[0].valid && flush_i[0].kind != FLUSH_BRANCH) ||
+      (flush_i[1].valid && flush_i[1].kind != FLUSH_BRANCH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) diverged_q <= 1'b0;
+    else if (any_flush) diverged_q <= 1'b0;
+    else if (err_o.valid && err_o.kind == ERR_DIVERGENCE) diverged_q <= 1'b1;
+  end
+
+  a_divergence_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (diverged_q || (err_o.valid && err_o.kind == ERR_DIVERGENCE)) |->
+      !retire_o[0][0].valid && !retire_o[1][0].valid)
+  else $error("retirement after a divergence report");
+
   // Check dispatch takes the reported indices
   for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_dispatch
     a_dispatch_index :
@@ -155,9 +195,11 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .head_idx_o,
     .complete_i,
     .store_view_i,
+    .flush_i,
     .retire_o,
     .trap_req_o,
     .tflush_req_o,
+    .err_o,
     .arch_pc_o,
     .arch_pc_known(arch_pc_known_q),
     .entry_valid  (u_array.valid)
