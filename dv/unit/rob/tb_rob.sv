@@ -74,6 +74,7 @@ module tb_rob;
   logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc;
   logic [NUM_THREADS-1:0] wfi_wait;
   logic [NUM_THREADS-1:0] has_work;
+  logic [NUM_THREADS-1:0] mark_pending;
   err_t err;
 
   bsm_rob dut (
@@ -87,7 +88,7 @@ module tb_rob;
       .head_idx_o         (head_idx),
       .complete_i         (complete),
       .refetch_i          (refetch),
-      .mark_pending_i     ('0),
+      .mark_pending_i     (mark_pending),
       .store_view_i       (store_view),
       .flush_i            (flush),
       .br_clear_i         (br_clear),
@@ -145,6 +146,10 @@ module tb_rob;
   int unsigned monitor_errors;
   bit expect_irq[NUM_THREADS];
   logic [XLEN-1:0] expect_irq_epc[NUM_THREADS];
+  bit expect_divergence;
+  logic [NUM_THREADS-1:0] mark_pending_q;
+  int unsigned gate_violations;
+  int unsigned pair_violations;
 
   function automatic int unsigned part_base(int t);
     return int'(rob_base(cfg, t[0]));
@@ -454,6 +459,61 @@ module tb_rob;
         err_count++;
         last_err = err;
       end
+    end
+  end
+
+  // Check the pair and ordering-mark rules
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      int count[NUM_THREADS];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        count[t] = 0;
+        for (int j = 0; j < GROUP_WIDTH; j++) begin
+          bit held;
+          if (!retire[t][j].valid) continue;
+          count[t]++;
+          held = (cfg == CFG_REDUNDANT) ? (|mark_pending || |mark_pending_q) :
+              (mark_pending[t] || mark_pending_q[t]);
+          if (retire[t][j].is_load && held) begin
+            gate_violations++;
+            $display("FAIL [cycle %0d] thread %0d retired a load under a pending mark", cycle, t);
+          end
+        end
+      end
+
+      if (cfg == CFG_REDUNDANT) begin
+        if (count[0] != count[1]) begin
+          pair_violations++;
+          $display("FAIL [cycle %0d] copies retired %0d and %0d", cycle, count[0], count[1]);
+        end
+        for (int j = 0; j < GROUP_WIDTH; j++) begin
+          if (retire[0][j].valid && retire[1][j].valid &&
+              (retire[0][j].pc != retire[1][j].pc || retire[0][j].next_pc != retire[1][j].next_pc ||
+               retire[0][j].value != retire[1][j].value ||
+               commit_trace[0][j].store_addr != commit_trace[1][j].store_addr ||
+               commit_trace[0][j].store_data != commit_trace[1][j].store_data)) begin
+            pair_violations++;
+            $display("FAIL [cycle %0d] pair in slot %0d retired with differing copies", cycle, j);
+          end
+        end
+        if (trap_req[0].valid != trap_req[1].valid || mret[0] != mret[1] ||
+            (trap_req[0].valid && trap_req[0].cause != trap_req[1].cause)) begin
+          pair_violations++;
+          $display("FAIL [cycle %0d] pair trap or mret in one copy", cycle);
+        end
+        if (tflush_req[0].valid != tflush_req[1].valid &&
+            !(tflush_req[0].valid && tflush_req[0].reason == TFLUSH_REFETCH) &&
+            !(tflush_req[1].valid && tflush_req[1].reason == TFLUSH_REFETCH)) begin
+          pair_violations++;
+          $display("FAIL [cycle %0d] flush request of one copy that is not a refetch", cycle);
+        end
+      end
+
+      if (err.valid && err.kind == ERR_DIVERGENCE && !expect_divergence) begin
+        pair_violations++;
+        $display("FAIL [cycle %0d] unexpected divergence, syndrome %h", cycle, err.syndrome);
+      end
+      mark_pending_q = mark_pending;
     end
   end
 
@@ -1347,10 +1407,415 @@ module tb_rob;
     check(retired_total[0] == 12 && retired_total[1] == 12, "traffic after reset");
   endtask
 
+  // Redundant mode
+  localparam int unsigned SYND_DIV_STORE = 9;
+  localparam int unsigned SYND_DIV_SLOT = 10;
+  localparam int unsigned SYND_DIV_GROUP = 12;
+  localparam int unsigned DIFF_NEXT_PC = 1;
+  localparam int unsigned DIFF_DEST = 2;
+  localparam int unsigned DIFF_EXCEPTION = 3;
+
+  typedef enum int {
+    DIVERGE_VALUE,
+    DIVERGE_NEXT_PC,
+    DIVERGE_EXCEPTION,
+    DIVERGE_STORE
+  } diverge_kind_e;
+
+  task automatic reset_pair();
+    do_reset(CFG_REDUNDANT);
+    next_pc_model[1] = next_pc_model[0];
+  endtask
+
+  // Build one instruction for both copies
+  function automatic model_instr_t make_pair(fu_e fu, logic [OP_W-1:0] op, bit auto_c);
+    model_instr_t m;
+    m = make_instr(0, fu, op, auto_c);
+    next_pc_model[1] = next_pc_model[0];
+    return m;
+  endfunction
+
+  // Dispatch one group into each copy, thread 0 first
+  task automatic dispatch_pairs(model_instr_t first[$], model_instr_t second[$]);
+    dispatch_group(0, first);
+    dispatch_group(1, second);
+  endtask
+
+  task automatic dispatch_plain_pairs(int n, bit auto_c);
+    model_instr_t group[$];
+    while (n > 0) begin
+      group.delete();
+      for (int k = 0; k < GROUP_WIDTH && n > 0; k++) begin
+        group.push_back(make_pair(FU_ALU, OP_W'(ALU_ADD), auto_c));
+        n--;
+      end
+      dispatch_pairs(group, group);
+    end
+  endtask
+
+  // Complete entries of one copy with every model field, oldest first
+  task automatic complete_copy(int t, int first, int last);
+    int port;
+    port = 0;
+    complete_manual = '0;
+    for (int i = first; i <= last && i < model_q[t].size(); i++) begin
+      if (model_q[t][i].completed) continue;
+      complete_manual[port].valid = 1'b1;
+      complete_manual[port].thread = t[0];
+      complete_manual[port].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+      complete_manual[port].value = model_q[t][i].value;
+      complete_manual[port].exc_valid = model_q[t][i].exc;
+      complete_manual[port].exc_cause = model_q[t][i].cause;
+      complete_manual[port].next_pc_valid = model_q[t][i].redirect;
+      complete_manual[port].next_pc = model_q[t][i].next_pc;
+      model_q[t][i].completed = 1'b1;
+      port++;
+      if (port == NUM_COMPLETE) begin
+        step();
+        complete_manual = '0;
+        port = 0;
+      end
+    end
+    step();
+    complete_manual = '0;
+  endtask
+
+  // Recovery or trap flush of both copies in one cycle
+  task automatic flush_pair(flush_kind_e kind, logic [XLEN-1:0] target);
+    flush = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush[t].valid = 1'b1;
+      flush[t].kind = kind;
+      flush[t].redirect = 1'b1;
+      flush[t].target = target;
+    end
+    @(posedge clk);
+    #1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      model_tail[t] = wrap(t, model_tail[t], -model_q[t].size());
+      model_q[t].delete();
+      model_count[t] = 0;
+      next_pc_model[t] = target;
+    end
+    @(negedge clk);
+    flush = '0;
+  endtask
+
+  task automatic test_pair_back_to_back();
+    int unsigned span;
+    $display("test: redundant pairs retiring three wide back to back");
+    reset_pair();
+    auto_on = 1'b0;
+    dispatch_plain_pairs(HELD, 1'b0);
+    complete_held();
+    auto_on = 1'b1;
+    wait_drained(0);
+    wait_drained(1);
+    span = last_retire_cycle - first_retire_cycle + 1;
+    check(retired_total[0] == HELD && retired_total[1] == HELD, "every pair retired once");
+    check(span == HELD / GROUP_WIDTH, $sformatf("%0d pairs retired in %0d cycles", HELD, span));
+    check(retire_cycles_full[0] == HELD / GROUP_WIDTH && retire_cycles_full[1] == HELD / GROUP_WIDTH,
+          "every retiring cycle was three pairs wide");
+    check(both_retire_cycles == HELD / GROUP_WIDTH, "both copies retired in the same cycles");
+
+    // Random completion order of the copies
+    dispatch_plain_pairs(45, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == HELD + 45 && retired_total[1] == HELD + 45,
+          "pairs with random completion retired");
+  endtask
+
+  task automatic test_pair_wait();
+    $display("test: a pair complete in one copy waits for the other");
+    reset_pair();
+    auto_on = 1'b0;
+    dispatch_plain_pairs(6, 1'b0);
+    complete_copy(0, 0, 5);
+    step(10);
+    check(retired_total[0] == 0 && retired_total[1] == 0,
+          "nothing retires while only one copy is complete");
+    complete_copy(1, 0, 4);
+    step(10);
+    check(retired_total[0] == 5 && retired_total[1] == 5, "pairs complete in both copies retired");
+    complete_copy(1, 0, 0);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 6 && retired_total[1] == 6, "the last pair retired");
+    auto_on = 1'b1;
+  endtask
+
+  // Disagree in one slot of an aligned group and expect a report with nothing retired
+  task automatic divergence_case(diverge_kind_e kind, int slot);
+    model_instr_t first[$];
+    model_instr_t second[$];
+    logic [SYNDROME_W-1:0] expected;
+    logic [XLEN-1:0] restart;
+    int unsigned seen;
+    $display("test: divergence of kind %s in slot %0d", kind.name(), slot);
+    reset_pair();
+    auto_on = 1'b0;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (kind == DIVERGE_STORE && k == slot) begin
+        first.push_back(make_pair(FU_STORE, '0, 1'b0));
+        first[k].is_store = 1'b1;
+        first[k].store_addr = 64'h2000 + 8 * k;
+        first[k].store_data = {$urandom(), $urandom()};
+      end else begin
+        first.push_back(make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0));
+      end
+    end
+    second = first;
+    case (kind)
+      DIVERGE_VALUE: second[slot].value = second[slot].value ^ 64'h1;
+      DIVERGE_NEXT_PC: begin
+        second[slot].redirect = 1'b1;
+        second[slot].next_pc = second[slot].pc + 64'h40;
+      end
+      DIVERGE_EXCEPTION: begin
+        // Complete it as a unit would, with the same value
+        second[slot].exc = 1'b1;
+        second[slot].auto_complete = 1'b1;
+        second[slot].cause = EXC_LOAD_ACCESS;
+      end
+      default: second[slot].store_data = second[slot].store_data ^ 64'h100;
+    endcase
+    restart = first[0].pc;
+    dispatch_pairs(first, second);
+
+    // Complete both copies while retirement is held, so that the group is read whole
+    retire_stop = '1;
+    complete_copy(0, 0, GROUP_WIDTH - 1);
+    complete_copy(1, 0, GROUP_WIDTH - 1);
+    step(2);
+    expected = SYNDROME_W'(model_q[0][slot].idx);
+    expected[SYND_DIV_SLOT+:2] = 2'(slot);
+    case (kind)
+      DIVERGE_VALUE: expected[SYND_DIV_GROUP+DIFF_DEST] = 1'b1;
+      DIVERGE_NEXT_PC: expected[SYND_DIV_GROUP+DIFF_NEXT_PC] = 1'b1;
+      DIVERGE_EXCEPTION: expected[SYND_DIV_GROUP+DIFF_EXCEPTION] = 1'b1;
+      default: expected[SYND_DIV_STORE] = 1'b1;
+    endcase
+    expect_divergence = 1'b1;
+    seen = err_count;
+    retire_stop = '0;
+    step(12);
+    check(err_count == seen + 1 && last_err.kind == ERR_DIVERGENCE && !last_err.thread, $sformatf(
+          "%s divergence reported once by thread 0", kind.name()));
+    check(last_err.syndrome == expected, $sformatf(
+          "divergence syndrome %h, expected %h", last_err.syndrome, expected));
+    check(retired_total[0] == 0 && retired_total[1] == 0 && tflush_count[0] == 0 &&
+          tflush_count[1] == 0 && trap_count[0] == 0, "nothing of the group retired or trapped");
+
+    // Replay after the recovery flush
+    flush_pair(FLUSH_RECOVERY, restart);
+    expect_divergence = 1'b0;
+    check(arch_pc[0] == restart && arch_pc[1] == restart, "both copies restart at the group");
+    auto_on = 1'b1;
+    dispatch_plain_pairs(GROUP_WIDTH, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == GROUP_WIDTH && retired_total[1] == GROUP_WIDTH,
+          "the replayed group retired");
+  endtask
+
+  task automatic test_pair_divergence();
+    divergence_case(DIVERGE_VALUE, 1);
+    divergence_case(DIVERGE_NEXT_PC, 2);
+    divergence_case(DIVERGE_EXCEPTION, 0);
+    divergence_case(DIVERGE_STORE, 1);
+  endtask
+
+  task automatic test_pair_interrupt();
+    int unsigned seen;
+    $display("test: pair interrupt only when both contexts have it pending");
+    reset_pair();
+    auto_on = 1'b0;
+    dispatch_plain_pairs(3, 1'b0);
+    irq_cause[0] = IRQ_M_EXTERNAL;
+    irq_cause[1] = IRQ_M_TIMER;
+    irq_pending[0] = 1'b1;
+    step(10);
+    check(trap_count[0] == 0 && trap_count[1] == 0, "one pending context takes no interrupt");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_irq[t] = 1'b1;
+      expect_irq_epc[t] = model_q[0][0].pc;
+    end
+    seen = tflush_count[0];
+    irq_pending[1] = 1'b1;
+    wait_tflush(0, seen);
+    irq_pending = '0;
+    check(trap_count[0] == 1 && trap_count[1] == 1, "both copies trapped together");
+    check(last_trap[0].cause == IRQ_M_EXTERNAL && last_trap[1].cause == IRQ_M_EXTERNAL,
+          "both copies take the cause of thread 0");
+    flush_pair(FLUSH_THREAD, VECTOR);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_irq[t] = 1'b0;
+      irq_cause[t]  = '0;
+    end
+    auto_on = 1'b1;
+
+    // An ecall pair traps in both copies
+    dispatch_plain_pairs(2, 1'b1);
+    begin
+      model_instr_t group[$];
+      group.push_back(make_pair(FU_SYSTEM, OP_W'(SYS_ECALL), 1'b0));
+      group[0].traps = 1'b1;
+      dispatch_pairs(group, group);
+    end
+    seen = tflush_count[1];
+    wait_tflush(1, seen);
+    check(trap_count[0] == 2 && trap_count[1] == 2 && last_trap[1].cause == CAUSE_W'(EXC_ECALL_M),
+          "ecall pair trapped in both copies");
+    check(retired_total[0] == 2 && retired_total[1] == 2, "pairs before the ecall retired");
+    flush_pair(FLUSH_THREAD, VECTOR);
+  endtask
+
+  task automatic test_pair_refetch();
+    model_instr_t load;
+    model_instr_t again[$];
+    int unsigned seen;
+    $display("test: refetch mark on one copy flushes that copy only");
+    reset_pair();
+    auto_on = 1'b0;
+    dispatch_plain_pairs(2, 1'b0);
+    load = make_pair(FU_LOAD, '0, 1'b0);
+    begin
+      model_instr_t group[$];
+      group.push_back(load);
+      dispatch_pairs(group, group);
+    end
+    dispatch_plain_pairs(3, 1'b0);
+    retire_stop = '1;
+    refetch.valid = 1'b1;
+    refetch.thread = 1'b1;
+    refetch.rob_idx = ROB_IDX_W'(model_q[1][2].idx);
+    model_q[1][2].marked = 1'b1;
+    model_q[1][2].traps = 1'b1;
+    step();
+    refetch = '0;
+    complete_copy(0, 0, 5);
+    complete_copy(1, 0, 5);
+    seen = tflush_count[0];
+    retire_stop = '0;
+    wait_tflush(1, tflush_count[1]);
+    step(5);
+    check(last_tflush[1].reason == TFLUSH_REFETCH && last_tflush[1].target == load.pc,
+          "the marked copy refetches at the load");
+    check(tflush_count[0] == seen && retired_total[0] == 2 && retired_total[1] == 2,
+          "the other copy waits at the load");
+    check(err_count == 0, "no divergence for a mark on one copy");
+
+    // Dispatch the copy again from the load
+    for (int i = 0; i < model_q[0].size(); i++) begin
+      model_instr_t m;
+      m = model_q[0][i];
+      m.completed = 1'b0;
+      m.auto_complete = 1'b1;
+      again.push_back(m);
+    end
+    answer_tflush(1);
+    check(arch_pc[1] == load.pc, "the marked copy restarts at the load");
+    auto_on = 1'b1;
+    while (again.size() != 0) begin
+      model_instr_t group[$];
+      for (int k = 0; k < GROUP_WIDTH && again.size() != 0; k++) group.push_back(again.pop_front());
+      dispatch_group(1, group);
+    end
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 6 && retired_total[1] == 6, "the pairs retired after the refetch");
+    check(err_count == 0, "no error after the refetch");
+  endtask
+
+  // Dispatch plain, load, plain and hold them complete at the head
+  task automatic load_at_head(bit pair);
+    model_instr_t group[$];
+    group.push_back(pair ? make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0) :
+                    make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b0));
+    group.push_back(pair ? make_pair(FU_LOAD, '0, 1'b0) : make_instr(0, FU_LOAD, '0, 1'b0));
+    group.push_back(pair ? make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0) :
+                    make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b0));
+    if (pair) dispatch_pairs(group, group);
+    else dispatch_group(0, group);
+    retire_stop = '1;
+    complete_copy(0, 0, GROUP_WIDTH - 1);
+    if (pair) complete_copy(1, 0, GROUP_WIDTH - 1);
+    step(2);
+  endtask
+
+  task automatic test_mark_gate();
+    int unsigned base_count;
+    $display("test: loads wait for pending ordering marks");
+    gate_violations = 0;
+    do_reset(CFG_SPLIT_PARKED);
+    auto_on = 1'b0;
+
+    // Mark pending while the load is at the head
+    load_at_head(1'b0);
+    mark_pending[0] = 1'b1;
+    retire_stop = '0;
+    step(10);
+    check(retired_total[0] == 1, "the load waits while a mark is pending");
+    mark_pending[0] = 1'b0;
+    wait_drained(0);
+    check(retired_total[0] == 3, "the load retired after the mark left");
+
+    // Mark pending only in the read cycle of the retiring group
+    base_count = retired_total[0];
+    load_at_head(1'b0);
+    mark_pending[0] = 1'b1;
+    step();
+    mark_pending[0] = 1'b0;
+    retire_stop = '0;
+    wait_drained(0);
+    check(retired_total[0] == base_count + 3, "the group retired after a one-cycle mark");
+
+    // A mark of either copy holds a load pair
+    reset_pair();
+    load_at_head(1'b1);
+    mark_pending[1] = 1'b1;
+    retire_stop = '0;
+    step(10);
+    check(retired_total[0] == 1 && retired_total[1] == 1, "a mark of one copy holds the load pair");
+    mark_pending[1] = 1'b0;
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 3 && retired_total[1] == 3, "the load pair retired after the mark");
+    check(gate_violations == 0, "no load retired under a pending mark");
+    auto_on = 1'b1;
+  endtask
+
+  task automatic test_pair_wfi();
+    model_instr_t group[$];
+    $display("test: a wfi pair waits together");
+    reset_pair();
+    group.push_back(make_pair(FU_SYSTEM, OP_W'(SYS_WFI), 1'b0));
+    dispatch_pairs(group, group);
+    dispatch_plain_pairs(2, 1'b1);
+    step(10);
+    check(wfi_wait == '1 && retired_total[0] == 0, "both copies wait in wfi");
+    wfi_wake[0] = 1'b1;
+    step(6);
+    check(retired_total[0] == 0 && retired_total[1] == 0, "a wake of one context does not end it");
+    wfi_wake[1] = 1'b1;
+    step(3);
+    wfi_wake = '0;
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 3 && retired_total[1] == 3 && wfi_wait == '0,
+          "the wfi pair retired after both woke");
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     monitor_errors = 0;
+    gate_violations = 0;
+    pair_violations = 0;
+    expect_divergence = 1'b0;
+    mark_pending = '0;
+    mark_pending_q = '0;
     cfg = CFG_SPLIT_PARKED;
     idle_inputs();
     complete_manual = '0;
@@ -1381,6 +1846,14 @@ module tb_rob;
     test_random();
     test_config_change();
     test_reset_traffic();
+    test_mark_gate();
+    test_pair_back_to_back();
+    test_pair_wait();
+    test_pair_divergence();
+    test_pair_interrupt();
+    test_pair_refetch();
+    test_pair_wfi();
+    check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("rob unit test failed");
