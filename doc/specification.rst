@@ -207,8 +207,55 @@ after the comparator agreed. At release, thread 0's entry is compared again
 with thread 1's retained copy, and a mismatch blocks the store and stops the
 core with a fatal fault.
 
-Redundant mode, pair operations and the comparator are not built in this
-release.
+The comparator is part of the reorder buffer. In the compare stage (``_cm1``)
+both partitions are read at the same offsets from their heads, and each slot of
+one copy is compared with the same slot of the other in parallel with the
+parity check. The outcome is registered per slot, so the retire stage
+(``_cm2``) only combines these flags with the two store queues' views of their
+oldest stores. A slot is compared only when both copies are complete, carry no
+refetch mark and pass their parity check. The fields fall into the groups
+below, which the divergence syndrome names.
+
+=================  ==============================================================
+Field group        Fields compared
+=================  ==============================================================
+Instruction        PC and instruction word
+Next PC            Next PC, as branch resolution left it
+Destination        ``rd_used``, ``rd`` and the value. The value is compared only
+                   when the instruction writes a register other than ``x0`` or
+                   has an exception, where it is the trap value.
+Exception          Exception valid and, when valid, the cause
+Store              Address, size and data of both threads' oldest stores, for a
+                   store without an exception
+=================  ==============================================================
+
+Both copies retire a pair group in the same cycle with the same count, up to
+three pairs with at most one store pair, and ``retire_o[0][j]`` and
+``retire_o[1][j]`` are the two copies of one instruction. Both copies' commit
+traces are valid for every retired pair. A pair that is complete in one copy
+only waits, and so does a store pair until both store views show it. The
+look-ahead read and the reread with one bubble work for pairs as in split mode,
+so three pairs can retire every cycle.
+
+A pair that is complete in both copies and disagrees is a divergence. Nothing
+of the group that holds it retires, the reorder buffer reports
+``ERR_DIVERGENCE`` on thread 0 and retires nothing more in either copy until
+the recovery flush arrives.
+
+Traps, interrupts, ``mret``, ``wfi``, ``fence``, ``fence.i`` and the refetch
+after a CSR instruction or atomic are decided once for the pair, with thread
+0's privilege and interrupt cause, and raised for both threads in the same
+cycle with the same cause. An interrupt is taken only when both contexts have
+it pending, and never while the two copies of the head differ in whether they
+are complete. A ``wfi`` pair waits until both contexts wake, and both threads
+report the wait. A ``fence`` pair waits until both store queues are drained.
+
+A copy whose oldest entry carries a refetch mark takes a thread flush of its
+own to its architectural PC, while the other copy waits. Neither a divergence
+nor a pair event follows from it. A load does not retire while an ordering mark
+of its thread waits in the load/store unit, or waited there in the cycle in
+which the load was read for retirement. In redundant mode a mark of either
+thread holds the load pair.
 
 Flushes, errors and replay
 --------------------------
@@ -302,6 +349,12 @@ Issue-queue parity          3:0       Entry
                             12        Found in register read
                             15:14     Queue (A, B, M)
 Store error response        15:0      Bits 15:0 of the store address
+Divergence                  6:0       Pair entry (index in partition 0)
+                            9         Store views differ (the other fields
+                                      agree)
+                            11:10     Slot in the retire group
+                            12 to 15  Field groups that differ: instruction,
+                                      next PC, destination, exception
 ==========================  ========  ==========================================
 
 The rebuild takes 190 cycles at full size: 62 to scrub both committed maps,

@@ -231,6 +231,46 @@ edge and returns the vector or ``mepc`` in the same cycle) and on
 ``tflush_req_o``, which the redundancy controller turns into a thread flush
 with a redirect. Nothing younger retires in that cycle.
 
+A load of thread ``t`` does not retire in a cycle in which
+``mark_pending_i[t]`` is high, nor in the cycle after one in which it was high,
+which is the ``_cm1`` read of that load. A mark written by ``refetch_i`` in the
+``_cm1`` cycle of an entry is carried into ``_cm2`` with it, so the entry
+refetches. You can therefore drive ``mark_pending_o`` from the mark arbiter's
+flops without covering the cycle in which the mark leaves.
+
+In redundant mode both threads retire on ``retire_o`` in the same cycle with
+the same count, and ``retire_o[0][j]`` and ``retire_o[1][j]`` are the copies of
+one instruction. Their ``commit_trace_o`` entries are both valid. The units
+that take retirement must therefore accept both threads in one cycle, which
+split mode never asks of them. The retire stage uses the inputs below for the
+pair as a whole.
+
+=========================  ====================================================
+Input                      Use in redundant mode
+=========================  ====================================================
+``irq_pending_i``          Interrupt taken only when both threads' bits are set
+``irq_cause_i``,           Thread 0's value for both copies
+``priv_i``
+``wfi_wake_i``,            Both threads' bits must be set
+``sq_drained_i``
+``mark_pending_i``         Either thread's bit holds the load pair
+``store_view_i``           Both views must show the store of the slot, with
+                           equal address, size and data
+``retire_stop_i``          Either thread's bit stops the pair
+=========================  ====================================================
+
+Traps, interrupts, ``mret`` and the refetch after a serializing instruction
+are raised on ``trap_req_o``, ``mret_o`` and ``tflush_req_o`` of both threads
+in the same cycle, with the same cause, and ``wfi_wait_o`` of both threads is
+set while the pair waits in ``wfi``. A copy whose head carries a refetch mark
+raises ``tflush_req_o`` of its own thread alone (``TFLUSH_REFETCH``, target
+its architectural PC), and the other copy waits until the flush has refilled
+it. A divergence is reported on ``err_o`` with ``ERR_DIVERGENCE`` and thread
+0, with the syndrome given in the specification, and neither copy retires
+until the next flush of the thread. The comparator flags come from flops
+(``bsm_rob_compare``), so the only wide comparison left in ``_cm2`` is that of
+the two store views.
+
 Head-only operations
 --------------------
 
