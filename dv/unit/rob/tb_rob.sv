@@ -1494,7 +1494,7 @@ module tb_rob;
     for (int t = 0; t < NUM_THREADS; t++) begin
       model_tail[t] = wrap(t, model_tail[t], -model_q[t].size());
       model_q[t].delete();
-      model_count[t] = 0;
+      model_count[t]   = 0;
       next_pc_model[t] = target;
     end
     @(negedge clk);
@@ -1514,8 +1514,9 @@ module tb_rob;
     span = last_retire_cycle - first_retire_cycle + 1;
     check(retired_total[0] == HELD && retired_total[1] == HELD, "every pair retired once");
     check(span == HELD / GROUP_WIDTH, $sformatf("%0d pairs retired in %0d cycles", HELD, span));
-    check(retire_cycles_full[0] == HELD / GROUP_WIDTH && retire_cycles_full[1] == HELD / GROUP_WIDTH,
-          "every retiring cycle was three pairs wide");
+    check(
+        retire_cycles_full[0] == HELD / GROUP_WIDTH && retire_cycles_full[1] == HELD / GROUP_WIDTH,
+        "every retiring cycle was three pairs wide");
     check(both_retire_cycles == HELD / GROUP_WIDTH, "both copies retired in the same cycles");
 
     // Random completion order of the copies
@@ -1558,7 +1559,7 @@ module tb_rob;
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       if (kind == DIVERGE_STORE && k == slot) begin
         first.push_back(make_pair(FU_STORE, '0, 1'b0));
-        first[k].is_store = 1'b1;
+        first[k].is_store   = 1'b1;
         first[k].store_addr = 64'h2000 + 8 * k;
         first[k].store_data = {$urandom(), $urandom()};
       end else begin
@@ -1570,7 +1571,7 @@ module tb_rob;
       DIVERGE_VALUE: second[slot].value = second[slot].value ^ 64'h1;
       DIVERGE_NEXT_PC: begin
         second[slot].redirect = 1'b1;
-        second[slot].next_pc = second[slot].pc + 64'h40;
+        second[slot].next_pc  = second[slot].pc + 64'h40;
       end
       DIVERGE_EXCEPTION: begin
         // Complete it as a unit would, with the same value
@@ -1604,8 +1605,10 @@ module tb_rob;
           "%s divergence reported once by thread 0", kind.name()));
     check(last_err.syndrome == expected, $sformatf(
           "divergence syndrome %h, expected %h", last_err.syndrome, expected));
-    check(retired_total[0] == 0 && retired_total[1] == 0 && tflush_count[0] == 0 &&
-          tflush_count[1] == 0 && trap_count[0] == 0, "nothing of the group retired or trapped");
+    check(
+        retired_total[0] == 0 && retired_total[1] == 0 && tflush_count[0] == 0 &&
+          tflush_count[1] == 0 && trap_count[0] == 0,
+        "nothing of the group retired or trapped");
 
     // Replay after the recovery flush
     flush_pair(FLUSH_RECOVERY, restart);
@@ -1632,8 +1635,8 @@ module tb_rob;
     reset_pair();
     auto_on = 1'b0;
     dispatch_plain_pairs(3, 1'b0);
-    irq_cause[0] = IRQ_M_EXTERNAL;
-    irq_cause[1] = IRQ_M_TIMER;
+    irq_cause[0]   = IRQ_M_EXTERNAL;
+    irq_cause[1]   = IRQ_M_TIMER;
     irq_pending[0] = 1'b1;
     step(10);
     check(trap_count[0] == 0 && trap_count[1] == 0, "one pending context takes no interrupt");
@@ -1674,7 +1677,7 @@ module tb_rob;
   task automatic test_pair_refetch();
     model_instr_t load;
     model_instr_t again[$];
-    int unsigned seen;
+    int unsigned  seen;
     $display("test: refetch mark on one copy flushes that copy only");
     reset_pair();
     auto_on = 1'b0;
@@ -1728,14 +1731,66 @@ module tb_rob;
     check(err_count == 0, "no error after the refetch");
   endtask
 
+  task automatic test_pair_refetch_irq();
+    model_instr_t group[$];
+    model_instr_t again[$];
+    int unsigned  seen;
+    $display("test: a pending interrupt waits while one copy refetches");
+    reset_pair();
+    auto_on = 1'b0;
+    group.push_back(make_pair(FU_LOAD, '0, 1'b0));
+    group.push_back(make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0));
+    dispatch_pairs(group, group);
+    retire_stop = '1;
+    refetch.valid = 1'b1;
+    refetch.thread = 1'b0;
+    refetch.rob_idx = ROB_IDX_W'(model_q[0][0].idx);
+    model_q[0][0].marked = 1'b1;
+    model_q[0][0].traps = 1'b1;
+    step();
+    refetch = '0;
+    complete_copy(0, 0, 1);
+    complete_copy(1, 0, 1);
+    step(2);
+    seen = tflush_count[0];
+    // Hold the load pair with a pending mark too, so that the unmarked copy sees an
+    // interrupt at an unfinished head
+    irq_cause[0] = IRQ_M_SOFTWARE;
+    irq_pending = '1;
+    mark_pending[1] = 1'b1;
+    retire_stop = '0;
+    wait_tflush(0, seen);
+    irq_pending = '0;
+    mark_pending[1] = 1'b0;
+    step(3);
+    check(
+        last_tflush[0].reason == TFLUSH_REFETCH && tflush_count[1] == 0 && trap_count[0] == 0 &&
+          trap_count[1] == 0,
+        "the marked copy refetches and neither copy takes the interrupt");
+    for (int i = 0; i < model_q[1].size(); i++) begin
+      model_instr_t m;
+      m = model_q[1][i];
+      m.completed = 1'b0;
+      m.auto_complete = 1'b1;
+      again.push_back(m);
+    end
+    answer_tflush(0);
+    auto_on = 1'b1;
+    dispatch_group(0, again);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 2 && retired_total[1] == 2, "the pairs retired after the refetch");
+    irq_cause[0] = '0;
+  endtask
+
   // Dispatch plain, load, plain and hold them complete at the head
   task automatic load_at_head(bit pair);
     model_instr_t group[$];
-    group.push_back(pair ? make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0) :
-                    make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b0));
+    group.push_back(pair ? make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0) : make_instr(
+                    0, FU_ALU, OP_W'(ALU_ADD), 1'b0));
     group.push_back(pair ? make_pair(FU_LOAD, '0, 1'b0) : make_instr(0, FU_LOAD, '0, 1'b0));
-    group.push_back(pair ? make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0) :
-                    make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b0));
+    group.push_back(pair ? make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b0) : make_instr(
+                    0, FU_ALU, OP_W'(ALU_ADD), 1'b0));
     if (pair) dispatch_pairs(group, group);
     else dispatch_group(0, group);
     retire_stop = '1;
@@ -1807,6 +1862,156 @@ module tb_rob;
           "the wfi pair retired after both woke");
   endtask
 
+  // Random pair traffic: both copies take one instruction stream, each at its own pace
+  model_instr_t pair_stream[$];
+  int unsigned stream_popped;
+  logic [XLEN-1:0] stream_pc;
+
+  // Drop stream entries that both copies retired
+  task automatic sync_stream();
+    while (retired_total[0] > stream_popped && retired_total[1] > stream_popped &&
+           pair_stream.size() != 0) begin
+      void'(pair_stream.pop_front());
+      stream_popped++;
+    end
+  endtask
+
+  function automatic model_instr_t stream_instr();
+    model_instr_t m;
+    int kind;
+    next_pc_model[0] = stream_pc;
+    m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b1);
+    stream_pc = m.next_pc;
+    kind = $urandom_range(0, 99);
+    if (kind < 15) begin
+      m.fu = FU_STORE;
+      m.is_store = 1'b1;
+      m.store_addr = {$urandom(), $urandom()};
+      m.store_data = {$urandom(), $urandom()};
+    end else if (kind < 35) begin
+      m.fu = FU_LOAD;
+    end else if (kind < 37) begin
+      m.exc   = 1'b1;
+      m.cause = EXC_LOAD_MISALIGNED;
+    end
+    return m;
+  endfunction
+
+  // Dispatch the next stream entries into one copy
+  task automatic dispatch_stream(int t);
+    model_instr_t group[$];
+    int size;
+    sync_stream();
+    size = $urandom_range(1, GROUP_WIDTH);
+    if (int'(free_count[t]) < size) return;
+    for (int k = 0; k < size; k++) begin
+      int unsigned  pos;
+      model_instr_t m;
+      pos = model_q[t].size() + k;
+      while (pair_stream.size() <= pos) pair_stream.push_back(stream_instr());
+      m = pair_stream[pos];
+      m.completed = 1'b0;
+      m.marked = 1'b0;
+      m.traps = m.exc;
+      group.push_back(m);
+    end
+    dispatch_group(t, group);
+  endtask
+
+  // Act as the flush controller for pair traps and one-copy refetches
+  task automatic answer_pair_requests(ref int unsigned answered[NUM_THREADS]);
+    bit fresh[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) fresh[t] = tflush_count[t] != answered[t];
+    if (fresh[0] && fresh[1] && last_tflush[0].reason == TFLUSH_TRAP &&
+        last_tflush[1].reason == TFLUSH_TRAP) begin
+      flush_pair(FLUSH_THREAD, VECTOR);
+      pair_stream.delete();
+      stream_popped = retired_total[0];
+      stream_pc = VECTOR;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!fresh[t]) continue;
+        check(
+            last_tflush[t].reason == TFLUSH_REFETCH && model_q[t].size() != 0 &&
+              model_q[t][0].marked && last_tflush[t].target == model_q[t][0].pc,
+            "a one-copy flush request is the refetch of a marked load");
+        answer_tflush(t);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) answered[t] = tflush_count[t];
+  endtask
+
+  task automatic test_pair_random();
+    int unsigned answered  [NUM_THREADS];
+    int unsigned refetches;
+    $display("test: random pair traffic with one-copy marks, pair traps and stops");
+    reset_pair();
+    pair_stream.delete();
+    stream_popped = 0;
+    stream_pc = next_pc_model[0];
+    refetches = 0;
+    answered = '{default: 0};
+    for (int n = 0; n < 3000; n++) begin
+      int t;
+      int action;
+      t = $urandom_range(0, NUM_THREADS - 1);
+      answer_pair_requests(answered);
+      action = $urandom_range(0, 99);
+      if (action < 60) begin
+        dispatch_stream(t);
+      end else if (action < 64) begin
+        int loads[$];
+        bit older_open;
+        // Mark a load of one copy behind an incomplete entry of that copy
+        older_open = 1'b0;
+        for (int i = 0; i < model_q[t].size(); i++) begin
+          if (model_q[t][i].fu == FU_LOAD && older_open && !model_q[t][i].exc) loads.push_back(i);
+          if (!model_q[t][i].completed) older_open = 1'b1;
+        end
+        if (loads.size() != 0) begin
+          int i;
+          i = loads[$urandom_range(0, loads.size()-1)];
+          refetch.valid = 1'b1;
+          refetch.thread = t[0];
+          refetch.rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+          model_q[t][i].marked = 1'b1;
+          model_q[t][i].traps = 1'b1;
+          refetches++;
+          step();
+          refetch = '0;
+        end
+      end else if (action < 67) begin
+        retire_stop[t] = 1'b1;
+        step($urandom_range(1, 4));
+        retire_stop[t] = 1'b0;
+      end else if (action < 70) begin
+        mark_pending[t] = 1'b1;
+        step($urandom_range(1, 3));
+        mark_pending[t] = 1'b0;
+      end else begin
+        step();
+      end
+    end
+
+    // Let both copies catch up and drain
+    for (int n = 0; n < 300; n++) begin
+      answer_pair_requests(answered);
+      sync_stream();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (model_q[t].size() < model_q[1-t].size()) dispatch_stream(t);
+      end
+      step();
+    end
+    wait_drained(0);
+    wait_drained(1);
+    $display("random pairs: %0d retired, %0d pair traps, %0d marks", retired_total[0],
+             trap_count[0], refetches);
+    check(retired_total[0] > 1000 && retired_total[0] == retired_total[1],
+          "random pair traffic retired equally in both copies");
+    check(trap_count[0] == trap_count[1] && trap_count[0] > 0, "pair traps taken in both copies");
+    check(err_count == 0, "no error in random pair traffic");
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1852,7 +2057,9 @@ module tb_rob;
     test_pair_divergence();
     test_pair_interrupt();
     test_pair_refetch();
+    test_pair_refetch_irq();
     test_pair_wfi();
+    test_pair_random();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
