@@ -77,6 +77,7 @@ module bsm_rob
   logic [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_cm2_q;
   logic head_complete_differs_cm2_q;
   logic pair_valid_cm2;
+  logic [GROUP_WIDTH-1:0] pair_clean_cm2;
   logic [GROUP_WIDTH-1:0] pair_ok_cm2;
   logic [GROUP_WIDTH-1:0] pair_diverge_cm2;
   logic [GROUP_WIDTH-1:0] store_ready;
@@ -231,10 +232,12 @@ module bsm_rob
     end
   end
 
-  // Qualify the pair flags with both groups
+  // Qualify the pair flags with both groups and both parity checks
   assign pair_valid_cm2 = group_valid_cm2_q[0] && group_valid_cm2_q[1];
-  assign pair_ok_cm2 = pair_ok_cm2_q & {GROUP_WIDTH{pair_valid_cm2}};
-  assign pair_diverge_cm2 = pair_diverge_cm2_q & {GROUP_WIDTH{pair_valid_cm2}};
+  assign pair_clean_cm2 = ~parity_error_cm2_q[0] & ~parity_error_cm2_q[1] &
+      {GROUP_WIDTH{pair_valid_cm2}};
+  assign pair_ok_cm2 = pair_ok_cm2_q & pair_clean_cm2;
+  assign pair_diverge_cm2 = pair_diverge_cm2_q & pair_clean_cm2;
 
   // Compare the oldest stores of both copies, once both views show the slot's store
   always_comb begin
@@ -306,7 +309,6 @@ module bsm_rob
       .clk_i,
       .rst_ni,
       .read_i                 (read_cm1),
-      .parity_error_i         (parity_error_cm1),
       .refetch_i              (refetch_cm1),
       .pair_ok_o              (pair_ok_cm2_q),
       .pair_diverge_o         (pair_diverge_cm2_q),

@@ -7,7 +7,6 @@ module bsm_rob_compare
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_i,
-    input  logic      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_i,
     input  logic      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_i,
     output logic      [GROUP_WIDTH-1:0]                  pair_ok_o,
     output logic      [GROUP_WIDTH-1:0]                  pair_diverge_o,
@@ -24,7 +23,7 @@ module bsm_rob_compare
   // Compare each slot of the two copies
   always_comb begin
     for (int j = 0; j < GROUP_WIDTH; j++) begin
-      // Parity bits are checked by the caller
+      // Parity bits are checked beside the comparator
       // verilator lint_off UNUSEDSIGNAL
       rob_entry_t first;
       rob_entry_t second;
@@ -33,10 +32,10 @@ module bsm_rob_compare
       first = read_i[0][j].entry;
       second = read_i[1][j].entry;
 
-      // Take only slots that are complete, unmarked and clean in both copies
+      // Take only slots that are complete and unmarked in both copies. The parity check runs
+      // beside this comparison and qualifies its flags in the retire stage.
       both_checked[j] = read_i[0][j].valid && read_i[1][j].valid &&
           first.result.complete && second.result.complete &&
-          !parity_error_i[0][j] && !parity_error_i[1][j] &&
           !(first.result.refetch || refetch_i[0][j]) && !(second.result.refetch || refetch_i[1][j]);
 
       // Ignore the value of an instruction that writes no register and does not trap, because
