@@ -267,9 +267,9 @@ raises ``tflush_req_o`` of its own thread alone (``TFLUSH_REFETCH``, target
 its architectural PC), and the other copy waits until the flush has refilled
 it. A divergence is reported on ``err_o`` with ``ERR_DIVERGENCE`` and thread
 0, with the syndrome given in the specification, and neither copy retires
-until the next flush of the thread. The comparator flags come from flops
-(``bsm_rob_compare``), so the only wide comparison left in ``_cm2`` is that of
-the two store views.
+until the recovery flush arrives. The comparator flags come from flops
+(``bsm_rob_compare``), so the only wide comparison that redundant mode adds to
+``_cm2`` is that of the two store views.
 
 Head-only operations
 --------------------
