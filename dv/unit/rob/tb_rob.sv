@@ -1862,6 +1862,42 @@ module tb_rob;
           "the wfi pair retired after both woke");
   endtask
 
+  task automatic test_pair_config_change();
+    int unsigned pair_cycles;
+    $display("test: configuration changes into and out of redundant mode");
+    do_reset(CFG_SPLIT_BOTH);
+    dispatch_plain(0, 7, 1'b1);
+    dispatch_plain(1, 5, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+
+    // Resume both copies at thread 0's PC, as the controller does after the switch
+    cfg = CFG_REDUNDANT;
+    for (int t = 0; t < NUM_THREADS; t++) model_tail[t] = part_base(t);
+    step();
+    check(
+        free_count[0] == ROB_ENTRIES / 2 && free_count[1] == ROB_ENTRIES / 2 &&
+          alloc_idx[0][0] == '0 && alloc_idx[1][0] == ROB_IDX_W'(ROB_ENTRIES / 2),
+        "redundant partitions restart at their bases");
+    flush_pair(FLUSH_THREAD, next_pc_model[0]);
+    dispatch_plain_pairs(12, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 19 && retired_total[1] == 17, "pairs retired after the switch");
+
+    pair_cycles = both_retire_cycles;
+    cfg = CFG_SPLIT_BOTH;
+    for (int t = 0; t < NUM_THREADS; t++) model_tail[t] = part_base(t);
+    step();
+    do_flush(1, FLUSH_THREAD, 0, 64'h3_0000);
+    dispatch_plain(0, 6, 1'b1);
+    dispatch_plain(1, 6, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    check(retired_total[0] == 25 && retired_total[1] == 23 && both_retire_cycles == pair_cycles,
+          "split mode retires one thread per cycle again");
+  endtask
+
   // Random pair traffic: both copies take one instruction stream, each at its own pace
   model_instr_t pair_stream[$];
   int unsigned stream_popped;
@@ -2060,6 +2096,7 @@ module tb_rob;
     test_pair_refetch_irq();
     test_pair_wfi();
     test_pair_random();
+    test_pair_config_change();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
