@@ -16,6 +16,7 @@ rtl/bsm_fetch_ftq.sv
 rtl/bsm_fetch_gshare.sv
 rtl/bsm_fetch_queue.sv
 rtl/bsm_fetch_ras.sv
+rtl/bsm_fetch_slots.sv
 rtl/bsm_fetch_train.sv
 rtl/bsm_fetch_update_queue.sv
 rtl/bsm_iq_age.sv
@@ -34,6 +35,8 @@ rtl/bsm_multiplier.sv
 rtl/bsm_predecode.sv
 rtl/bsm_ram_1rw.sv
 rtl/bsm_ram_1rw_model.sv
+rtl/bsm_ram_1r1w.sv
+rtl/bsm_ram_1r1w_model.sv
 rtl/bsm_redundancy.sv
 rtl/bsm_redundancy_flush.sv
 rtl/bsm_redundancy_replay.sv

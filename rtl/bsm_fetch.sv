@@ -27,9 +27,8 @@ module bsm_fetch
 );
 
   // Sizes
-  localparam int unsigned NUM_REQ = IFETCH_MAX_OUTSTANDING;
-  localparam int unsigned REQ_IDX_W = $clog2(NUM_REQ);
-  localparam int unsigned REQ_CNT_W = $clog2(NUM_REQ + 1);
+  localparam int unsigned SEQ_LIMIT = IFETCH_MAX_OUTSTANDING - NUM_THREADS;
+  localparam int unsigned SEQ_CNT_W = $clog2(NUM_THREADS * SEQ_SLOTS + 1);
   localparam int unsigned ROOM_W = FQ_CNT_W + 2;
   localparam int unsigned FTQ_READS = NUM_RESOLVE + 1;
   localparam int unsigned FTQ_READ_FLUSH = NUM_RESOLVE;
@@ -39,6 +38,7 @@ module bsm_fetch
   typedef struct packed {
     logic                 valid;
     logic                 branch;
+    logic                 clear;
     logic [FTQ_IDX_W-1:0] ftq_idx;
     logic                 taken;
     logic                 shift;
@@ -57,18 +57,18 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0][    ICOUNT_W-1:0]                         icount_q;
   logic                                                                     victim_q;
 
-  // Request table, oldest at the head
-  request_t    [     NUM_REQ-1:0]                                           req_q;
-  logic        [   REQ_IDX_W-1:0]                                           req_head_q;
-  logic        [   REQ_IDX_W-1:0]                                           req_tail_q;
-  logic        [   REQ_CNT_W-1:0]                                           req_count_q;
-  logic        [   REQ_CNT_W-1:0]                                           port_count;
-  logic        [   REQ_CNT_W-1:0]                                           seq_count;
+  // Port slots
+  logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_taken;
+  logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_dropped;
+  logic        [   SEQ_CNT_W-1:0]                                           seq_count;
+  logic        [ NUM_THREADS-1:0]                                           slot_found;
+  logic        [ NUM_THREADS-1:0][      SLOT_W-1:0]                         slot_pick;
   logic        [ NUM_THREADS-1:0][      ROOM_W-1:0]                         inflight;
 
   // Request held on a stalled port
   logic                                                                     hold_q;
   logic                                                                     hold_thread_q;
+  logic        [      SLOT_W-1:0]                                           hold_slot_q;
   logic        [        XLEN-1:0]                                           hold_pc_q;
   logic                                                                     hold_restart_q;
   logic                                                                     hold_dropped_q;
@@ -78,6 +78,7 @@ module bsm_fetch
   logic                                                                     active_f1;
   logic                                                                     valid_f1;
   logic                                                                     thread_f1;
+  logic        [      SLOT_W-1:0]                                           slot_f1;
   logic        [        XLEN-1:0]                                           pc_f1;
   logic                                                                     restart_f1;
   logic                                                                     tie_f1;
@@ -87,7 +88,7 @@ module bsm_fetch
 
   // Stage _f2
   logic                                                                     valid_f2_q;
-  logic        [   REQ_IDX_W-1:0]                                           req_f2_q;
+  logic        [      SLOT_W-1:0]                                           slot_f2_q;
   logic                                                                     thread_f2_q;
   logic        [        XLEN-1:0]                                           pc_f2_q;
   logic        [   PHT_ROW_W-1:0]                                           row_f2_q;
@@ -110,11 +111,12 @@ module bsm_fetch
   logic                                                                     ghist_shift_f2;
   logic                                                                     push_f2;
   logic                                                                     pop_f2;
+  request_t                                                                 predict_f2;
 
   // Stage _f3
-  logic                                                                     rsp_valid_q;
-  logic        [FETCH_DATA_W-1:0]                                           rsp_data_q;
-  logic                                                                     rsp_error_q;
+  logic                                                                     valid_f3;
+  logic        [FETCH_DATA_W-1:0]                                           data_f3;
+  logic                                                                     error_f3;
   request_t                                                                 req_f3;
   logic                                                                     thread_f3;
   logic                                                                     live_f3;
@@ -137,6 +139,7 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         ras_top;
 
   // Flush restore
+  br_resolve_t [             1:0]                                           resolve_q;
   ftq_entry_t  [ NUM_THREADS-1:0]                                           flush_entry;
   logic        [ NUM_THREADS-1:0]                                           flush_match;
   br_resolve_t [ NUM_THREADS-1:0]                                           flush_resolve;
@@ -149,12 +152,21 @@ module bsm_fetch
   ftq_entry_t  [ NUM_RESOLVE-1:0]                                           train_entry;
   logic        [ NUM_RESOLVE-1:0]                                           pht_push;
   logic        [ NUM_RESOLVE-1:0][   PHT_ROW_W-1:0]                         pht_push_row;
-  logic        [ NUM_RESOLVE-1:0][PHT_ROW_BITS-1:0]                         pht_push_data;
+  logic        [ NUM_RESOLVE-1:0][   PHT_COL_W-1:0]                         pht_push_col;
+  logic        [ NUM_RESOLVE-1:0][             1:0]                         pht_push_counter;
   logic        [ NUM_RESOLVE-1:0]                                           btb_train;
   btb_update_t [ NUM_RESOLVE-1:0]                                           btb_train_update;
   logic        [    BTB_PUSH-1:0]                                           btb_push;
   btb_update_t [    BTB_PUSH-1:0]                                           btb_push_update;
   logic                                                                     btb_alloc;
+
+  // Events counted by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                     rsp_discard;
+  logic        [      SLOT_W-1:0]                                           slot_f3;
+  logic        [ NUM_RESOLVE-1:0]                                           pht_dropped;
+  logic        [    BTB_PUSH-1:0]                                           btb_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Predictor RAMs
   logic                                                                     btb_busy;
@@ -164,20 +176,33 @@ module bsm_fetch
   // ---------------------------------------------------------------------------
   // Fetch 1
 
-  // Count requests still on the port, and reserved queue room. A registered
-  // response no longer counts on the port, which frees its slot a cycle early.
+  // Count the sequential slots in use. Their limit keeps a restart slot of
+  // every thread within the port's outstanding limit.
   always_comb begin
-    port_count = req_count_q - REQ_CNT_W'(rsp_valid_q);
-    seq_count  = '0;
-    inflight   = '0;
-    for (int r = 0; r < NUM_REQ; r++) begin
-      if (req_q[r].valid && !req_q[r].restart && !(rsp_valid_q && (REQ_IDX_W'(r) == req_head_q))) begin
-        seq_count = seq_count + 1'b1;
+    seq_count = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int s = 0; s < SEQ_SLOTS; s++) begin
+        seq_count = seq_count + SEQ_CNT_W'(slot_taken[t][s]);
       end
-      if (req_q[r].valid && !req_q[r].dropped) begin
-        inflight[req_q[r].thread] = inflight[req_q[r].thread]
-                                  + ROOM_W'(FETCH_INSTRS - int'(req_q[r].pc[BLOCK_W-1:2]));
+    end
+  end
+
+  // Find a slot: the restart slot for the first request after a flush, else
+  // the lowest free sequential slot
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      slot_found[t] = 1'b0;
+      slot_pick[t]  = SLOT_W'(IFETCH_RESTART_SLOT);
+      if (!(restart_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT])
+          && (seq_count < SEQ_CNT_W'(SEQ_LIMIT))) begin
+        for (int s = SEQ_SLOTS - 1; s >= 0; s--) begin
+          if (!slot_taken[t][s]) begin
+            slot_found[t] = 1'b1;
+            slot_pick[t]  = SLOT_W'(s);
+          end
+        end
       end
+      if (restart_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT]) slot_found[t] = 1'b1;
     end
   end
 
@@ -187,16 +212,13 @@ module bsm_fetch
   always_comb begin
     logic [ROOM_W-1:0] need;
     logic ftq_room;
-    logic slot_free;
     for (int t = 0; t < NUM_THREADS; t++) begin
       need = ROOM_W'(fq_count[t]) + inflight[t]
            + ROOM_W'(FETCH_INSTRS - int'(pc_q[t][BLOCK_W-1:2]));
       ftq_room = ((FTQ_IDX_W + 1)'(ftq_count[t]) + (FTQ_IDX_W + 1)'(valid_f2_q && (thread_f2_q == t[0])))
                < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
-      slot_free = (port_count < REQ_CNT_W'(NUM_REQ))
-                && (restart_q[t] || (seq_count < REQ_CNT_W'(IFETCH_MAX_SEQUENTIAL)));
       eligible_f1[t] = active_f1 && thread_runs(cfg_i, t[0]) && !fetch_stop_i[t] && !idle_q[t] &&
-          (need <= ROOM_W'(FQ_DEPTH)) && ftq_room && slot_free;
+          (need <= ROOM_W'(FQ_DEPTH)) && ftq_room && slot_found[t];
     end
   end
 
@@ -216,6 +238,7 @@ module bsm_fetch
       thread_f1 = eligible_f1[1];
     end
     valid_f1 = |eligible_f1;
+    slot_f1 = slot_pick[thread_f1];
     pc_f1 = pc_q[thread_f1];
     restart_f1 = restart_q[thread_f1];
 
@@ -223,6 +246,7 @@ module bsm_fetch
     if (hold_q) begin
       valid_f1 = 1'b1;
       thread_f1 = hold_thread_q;
+      slot_f1 = hold_slot_q;
       pc_f1 = hold_pc_q;
       restart_f1 = hold_restart_q;
       tie_f1 = 1'b0;
@@ -239,20 +263,21 @@ module bsm_fetch
   assign ifetch_req_valid_o = valid_f1;
   assign ifetch_req_addr_o = {pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)};
 
-  // Responses still return in request order, so the identifier only names the thread
-  assign ifetch_req_id_o = {thread_f1, IFETCH_SLOT_W'(0)};
+  assign ifetch_req_id_o = {thread_f1, slot_f1};
 
   // Hold a request the port did not take
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
       hold_thread_q <= 1'b0;
+      hold_slot_q <= '0;
       hold_pc_q <= '0;
       hold_restart_q <= 1'b0;
       hold_dropped_q <= 1'b0;
     end else if (valid_f1 && !ifetch_req_ready_i) begin
       hold_q <= 1'b1;
       hold_thread_q <= thread_f1;
+      hold_slot_q <= slot_f1;
       hold_pc_q <= pc_f1;
       hold_restart_q <= restart_f1;
       hold_dropped_q <= kill_f1;
@@ -269,14 +294,15 @@ module bsm_fetch
   ) u_btb (
       .clk_i,
       .rst_ni,
-      .busy_o       (btb_busy),
-      .read_i       (valid_f1),
-      .read_set_i   (pc_f1[BLOCK_W+:BTB_SET_W]),
-      .read_data_o  (btb_rdata),
-      .update_i     (btb_push),
-      .update_set_i ({btb_push_update[1].set, btb_push_update[0].set}),
-      .update_way_i ({btb_push_update[1].way, btb_push_update[0].way}),
-      .update_data_i({btb_push_update[1].entry, btb_push_update[0].entry})
+      .busy_o          (btb_busy),
+      .read_i          (valid_f1),
+      .read_set_i      (pc_f1[BLOCK_W+:BTB_SET_W]),
+      .read_data_o     (btb_rdata),
+      .update_i        (btb_push),
+      .update_set_i    ({btb_push_update[1].set, btb_push_update[0].set}),
+      .update_way_i    ({btb_push_update[1].way, btb_push_update[0].way}),
+      .update_data_i   ({btb_push_update[1].entry, btb_push_update[0].entry}),
+      .update_dropped_o(btb_dropped)
   );
 
   bsm_fetch_gshare #(
@@ -284,13 +310,15 @@ module bsm_fetch
   ) u_gshare (
       .clk_i,
       .rst_ni,
-      .busy_o       (pht_busy),
-      .read_i       (valid_f1),
-      .read_row_i   (row_f1),
-      .read_data_o  (pht_f2),
-      .update_i     (pht_push),
-      .update_row_i (pht_push_row),
-      .update_data_i(pht_push_data)
+      .busy_o          (pht_busy),
+      .read_i          (valid_f1),
+      .read_row_i      (row_f1),
+      .read_data_o     (pht_f2),
+      .update_i        (pht_push),
+      .update_row_i    (pht_push_row),
+      .update_col_i    (pht_push_col),
+      .update_counter_i(pht_push_counter),
+      .update_dropped_o(pht_dropped)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,14 +327,14 @@ module bsm_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_f2_q <= 1'b0;
-      req_f2_q <= '0;
+      slot_f2_q <= '0;
       thread_f2_q <= 1'b0;
       pc_f2_q <= '0;
       row_f2_q <= '0;
     end else begin
       valid_f2_q <= accept_f1 && !kill_f1;
       if (accept_f1) begin
-        req_f2_q <= req_tail_q;
+        slot_f2_q <= slot_f1;
         thread_f2_q <= thread_f1;
         pc_f2_q <= pc_f1;
         row_f2_q <= row_f1;
@@ -314,7 +342,7 @@ module bsm_fetch
     end
   end
 
-  assign live_f2 = valid_f2_q && !req_q[req_f2_q].dropped && !flush_i[thread_f2_q].valid
+  assign live_f2 = valid_f2_q && !slot_dropped[thread_f2_q][slot_f2_q] && !flush_i[thread_f2_q].valid
                  && !(redirect_f3 && (thread_f3 == thread_f2_q));
 
   // Match both ways, take the first entry at or after the fetch slot that is
@@ -359,29 +387,12 @@ module bsm_fetch
   // ---------------------------------------------------------------------------
   // Fetch 3
 
-  // Register the response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_data_q  <= '0;
-      rsp_error_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= ifetch_rsp_valid_i;
-      if (ifetch_rsp_valid_i) begin
-        rsp_data_q  <= ifetch_rsp_data_i;
-        rsp_error_q <= ifetch_rsp_error_i;
-      end
-    end
-  end
-
-  assign req_f3 = req_q[req_head_q];
-  assign thread_f3 = req_f3.thread;
-  assign live_f3 = rsp_valid_q && !req_f3.dropped && !flush_i[thread_f3].valid;
+  assign live_f3 = valid_f3 && !flush_i[thread_f3].valid;
 
   // Predecode the block and correct its prediction
   bsm_fetch_block u_block (
-      .data_i       (rsp_data_q),
-      .error_i      (rsp_error_q),
+      .data_i       (data_f3),
+      .error_i      (error_f3),
       .request_i    (req_f3),
       .victim_i     (victim_q),
       .fix_o        (fix_f3),
@@ -396,64 +407,72 @@ module bsm_fetch
   assign redirect_f3 = live_f3 && fix_f3;
 
   // ---------------------------------------------------------------------------
-  // Request table
+  // Port slots
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '0;
-      req_head_q <= '0;
-      req_tail_q <= '0;
-      req_count_q <= '0;
-    end else begin
-      // Drop requests older than a redirect of their thread
-      for (int r = 0; r < NUM_REQ; r++) begin
-        if (req_q[r].valid && (flush_i[req_q[r].thread].valid
-            || (redirect_f3 && (thread_f3 == req_q[r].thread) && (REQ_IDX_W'(r) != req_head_q)))) begin
-          req_q[r].dropped <= 1'b1;
-        end
-      end
-
-      // Record the prediction
-      if (live_f2) begin
-        req_q[req_f2_q].pred_taken <= taken_f2;
-        req_q[req_f2_q].pred_slot <= entry_f2.slot;
-        req_q[req_f2_q].pred_kind <= entry_f2.kind;
-        req_q[req_f2_q].pred_target <= target_f2;
-        req_q[req_f2_q].ftq_idx <= ftq_tail[thread_f2_q];
-        req_q[req_f2_q].ghist <= ghist_q[thread_f2_q];
-        req_q[req_f2_q].ras_ptr <= ras_ptr[thread_f2_q];
-        req_q[req_f2_q].ras_top <= ras_top[thread_f2_q];
-        req_q[req_f2_q].btb_match <= match_f2;
-        req_q[req_f2_q].btb_valid <= way_valid_f2;
-        req_q[req_f2_q].btb_slot <= way_slot_f2;
-        req_q[req_f2_q].pred_way <= way_f2;
-      end
-
-      // Retire the response
-      if (rsp_valid_q) begin
-        req_q[req_head_q].valid <= 1'b0;
-        req_head_q <= req_head_q + 1'b1;
-      end
-
-      // Enter the accepted request
-      if (accept_f1) begin
-        req_q[req_tail_q] <= '0;
-        req_q[req_tail_q].valid <= 1'b1;
-        req_q[req_tail_q].thread <= thread_f1;
-        req_q[req_tail_q].pc <= pc_f1;
-        req_q[req_tail_q].dropped <= kill_f1;
-        req_q[req_tail_q].restart <= restart_f1;
-        req_tail_q <= req_tail_q + 1'b1;
-      end
-      req_count_q <= req_count_q + REQ_CNT_W'(accept_f1) - REQ_CNT_W'(rsp_valid_q);
-    end
+  always_comb begin
+    predict_f2 = '0;
+    predict_f2.pred_taken = taken_f2;
+    predict_f2.pred_slot = entry_f2.slot;
+    predict_f2.pred_kind = entry_f2.kind;
+    predict_f2.pred_target = target_f2;
+    predict_f2.ftq_idx = ftq_tail[thread_f2_q];
+    predict_f2.ghist = ghist_q[thread_f2_q];
+    predict_f2.ras_ptr = ras_ptr[thread_f2_q];
+    predict_f2.ras_top = ras_top[thread_f2_q];
+    predict_f2.btb_match = match_f2;
+    predict_f2.btb_valid = way_valid_f2;
+    predict_f2.btb_slot = way_slot_f2;
+    predict_f2.pred_way = way_f2;
   end
+
+  bsm_fetch_slots #(
+      .ROOM_W(ROOM_W)
+  ) u_slots (
+      .clk_i,
+      .rst_ni,
+      .accept_i        (accept_f1),
+      .accept_thread_i (thread_f1),
+      .accept_slot_i   (slot_f1),
+      .accept_pc_i     (pc_f1),
+      .accept_restart_i(restart_f1),
+      .accept_dropped_i(kill_f1),
+      .predict_i       (live_f2),
+      .predict_thread_i(thread_f2_q),
+      .predict_slot_i  (slot_f2_q),
+      .predict_data_i  (predict_f2),
+      .rsp_valid_i     (ifetch_rsp_valid_i),
+      .rsp_id_i        (ifetch_rsp_id_i),
+      .rsp_data_i      (ifetch_rsp_data_i),
+      .rsp_error_i     (ifetch_rsp_error_i),
+      .flush_i         ({flush_i[1].valid, flush_i[0].valid}),
+      .redirect_f3_i   (redirect_f3),
+      .taken_o         (slot_taken),
+      .dropped_o       (slot_dropped),
+      .inflight_o      (inflight),
+      .valid_f3_o      (valid_f3),
+      .thread_f3_o     (thread_f3),
+      .slot_f3_o       (slot_f3),
+      .req_f3_o        (req_f3),
+      .data_f3_o       (data_f3),
+      .error_f3_o      (error_f3),
+      .rsp_discard_o   (rsp_discard)
+  );
 
   // ---------------------------------------------------------------------------
   // Flush restore
 
-  // Find the mispredicted transfer behind each branch kill, and read its block
-  // in the next cycle
+  // Keep the resolutions of the last cycle, because a registered flush
+  // broadcast arrives a cycle after its mispredict
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolve_q <= '0;
+    end else begin
+      resolve_q <= resolve_i;
+    end
+  end
+
+  // Find the mispredicted transfer behind each branch kill in this cycle's or
+  // the last cycle's resolutions, and read its block in the next cycle
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       flush_entry[t]   = ftq_entry_t'(ftq_read_data[t][FTQ_READ_FLUSH]);
@@ -465,6 +484,13 @@ module bsm_fetch
             && resolve_i[k].ckpt_valid && (resolve_i[k].ckpt_id == flush_i[t].ckpt_id)) begin
           flush_match[t]   = 1'b1;
           flush_resolve[t] = resolve_i[k];
+        end
+      end
+      for (int k = NUM_RESOLVE - 1; k >= 0; k--) begin
+        if (resolve_q[k].valid && resolve_q[k].mispredict && (resolve_q[k].thread == t[0])
+            && resolve_q[k].ckpt_valid && (resolve_q[k].ckpt_id == flush_i[t].ckpt_id)) begin
+          flush_match[t]   = 1'b1;
+          flush_resolve[t] = resolve_q[k];
         end
       end
     end
@@ -530,7 +556,7 @@ module bsm_fetch
     bsm_fetch_ras u_ras (
         .clk_i,
         .rst_ni,
-        .clear_i      (restore_q[t].valid && !restore_q[t].branch),
+        .clear_i      (restore_q[t].valid && restore_q[t].clear),
         .restore_i    (ras_restore),
         .restore_ptr_i(ras_restore_ptr),
         .restore_top_i(ras_restore_top),
@@ -593,6 +619,7 @@ module bsm_fetch
         restore_q[t].valid <= flush_i[t].valid;
         if (flush_i[t].valid) begin
           restore_q[t].branch <= flush_branch[t];
+          restore_q[t].clear <= !flush_branch[t] && flush_i[t].clear_predictor;
           restore_q[t].ftq_idx <= flush_i[t].ftq_idx;
           restore_q[t].taken <= flush_i[t].taken;
           restore_q[t].shift <= !flush_match[t] || (flush_resolve[t].ctrl == CTRL_BRANCH);
@@ -607,8 +634,8 @@ module bsm_fetch
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ghist_q[t] <= '0;
-      end else if (restore_q[t].valid) begin
-        if (!restore_q[t].branch) begin
+      end else if (restore_q[t].valid && (restore_q[t].branch || restore_q[t].clear)) begin
+        if (restore_q[t].clear) begin
           ghist_q[t] <= '0;
         end else if (restore_q[t].shift) begin
           ghist_q[t] <= {flush_entry[t].ghist[GHIST_W-2:0], restore_q[t].taken};
@@ -631,11 +658,8 @@ module bsm_fetch
       end else if (boot_q) begin
         pc_q[t] <= boot_addr_i[t];
       end else if (flush_i[t].valid) begin
-        // Keep the spare port slot for the restart after a thread or recovery
-        // flush. A branch kill refetches as usual, because responses return in
-        // order and its block would come back no sooner.
         if (flush_i[t].redirect) pc_q[t] <= flush_i[t].target;
-        restart_q[t] <= flush_i[t].redirect && !flush_branch[t];
+        restart_q[t] <= flush_i[t].redirect;
         idle_q[t] <= !flush_i[t].redirect;
       end else begin
         if (own_f3) begin
@@ -680,7 +704,8 @@ module bsm_fetch
       .victim_i     (victim_q),
       .pht_push_o   (pht_push),
       .pht_row_o    (pht_push_row),
-      .pht_data_o   (pht_push_data),
+      .pht_col_o    (pht_push_col),
+      .pht_counter_o(pht_push_counter),
       .btb_push_o   (btb_train),
       .btb_update_o (btb_train_update)
   );
@@ -714,8 +739,5 @@ module bsm_fetch
       victim_q <= !victim_q;
     end
   end
-
-  logic rsp_id_unused;
-  assign rsp_id_unused = ^ifetch_rsp_id_i;
 
 endmodule

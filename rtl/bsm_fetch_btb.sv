@@ -16,7 +16,8 @@ module bsm_fetch_btb
     input  logic [ NUM_PUSH-1:0]                       update_i,
     input  logic [ NUM_PUSH-1:0][       BTB_SET_W-1:0] update_set_i,
     input  logic [ NUM_PUSH-1:0][$clog2(BTB_WAYS)-1:0] update_way_i,
-    input  logic [ NUM_PUSH-1:0][         ENTRY_W-1:0] update_data_i
+    input  logic [ NUM_PUSH-1:0][         ENTRY_W-1:0] update_data_i,
+    output logic [ NUM_PUSH-1:0]                       update_dropped_o
 );
 
   localparam int unsigned WAY_W = $clog2(BTB_WAYS);
@@ -49,7 +50,8 @@ module bsm_fetch_btb
       .push_data_i(push_data),
       .pop_i      (write),
       .valid_o    (head_valid),
-      .data_o     (head)
+      .data_o     (head),
+      .dropped_o  (update_dropped_o)
   );
 
   // Clear every set after reset, because the RAMs are not reset

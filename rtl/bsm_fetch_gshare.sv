@@ -2,44 +2,61 @@
 
 module bsm_fetch_gshare
   import bsm_pkg::*;
+  import bsm_fetch_pkg::*;
 #(
     parameter int unsigned NUM_PUSH = 2,
     parameter int unsigned QUEUE_DEPTH = 4
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    output logic                                      busy_o,
-    input  logic                                      read_i,
-    input  logic [   PHT_ROW_W-1:0]                   read_row_i,
-    output logic [PHT_ROW_BITS-1:0]                   read_data_o,
-    input  logic [    NUM_PUSH-1:0]                   update_i,
-    input  logic [    NUM_PUSH-1:0][   PHT_ROW_W-1:0] update_row_i,
-    input  logic [    NUM_PUSH-1:0][PHT_ROW_BITS-1:0] update_data_i
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    output logic                                   busy_o,
+    input  logic                                   read_i,
+    input  logic [   PHT_ROW_W-1:0]                read_row_i,
+    output logic [PHT_ROW_BITS-1:0]                read_data_o,
+    input  logic [    NUM_PUSH-1:0]                update_i,
+    input  logic [    NUM_PUSH-1:0][PHT_ROW_W-1:0] update_row_i,
+    input  logic [    NUM_PUSH-1:0][PHT_COL_W-1:0] update_col_i,
+    input  logic [    NUM_PUSH-1:0][          1:0] update_counter_i,
+    output logic [    NUM_PUSH-1:0]                update_dropped_o
 );
 
+  // Two table rows share one RAM line
+  localparam int unsigned ROWS_PER_LINE = PHT_RAM_WIDTH / PHT_ROW_BITS;
+  localparam int unsigned HALF_W = $clog2(ROWS_PER_LINE);
+  localparam int unsigned LINES = PHT_ROWS / ROWS_PER_LINE;
+  localparam int unsigned LINE_W = $clog2(LINES);
+  localparam int unsigned INDEX_W = HALF_W + PHT_COL_W;
+
   // Every counter starts weakly not taken
-  localparam logic [PHT_ROW_BITS-1:0] ROW_INIT = {PHT_COUNTERS_PER_ROW{2'b01}};
+  localparam logic [PHT_RAM_WIDTH-1:0] LINE_INIT = {(PHT_RAM_WIDTH / 2) {2'b01}};
 
   typedef struct packed {
-    logic [PHT_ROW_W-1:0]    row;
-    logic [PHT_ROW_BITS-1:0] data;
+    logic [LINE_W-1:0]  line;
+    logic [INDEX_W-1:0] index;
+    logic [1:0]         counter;
   } update_t;
 
-  update_t [    NUM_PUSH-1:0] push_data;
-  update_t                    head;
-  logic                       head_valid;
-  logic                       write;
-  logic                       sweep_q;
-  logic    [   PHT_ROW_W-1:0] sweep_row_q;
-  logic                       req;
-  logic                       we;
-  logic    [   PHT_ROW_W-1:0] addr;
-  logic    [PHT_ROW_BITS-1:0] wdata;
+  update_t [     NUM_PUSH-1:0] push_data;
+  update_t                     head;
+  logic                        head_valid;
+  logic                        sweep_q;
+  logic    [       LINE_W-1:0] sweep_line_q;
+  logic    [       HALF_W-1:0] read_half_q;
+  logic    [PHT_RAM_WIDTH-1:0] line_data;
+  logic                        write;
+  logic    [       LINE_W-1:0] write_line;
+  logic    [PHT_RAM_WIDTH-1:0] write_data;
+  logic    [PHT_RAM_WIDTH-1:0] write_mask;
 
   for (genvar p = 0; p < NUM_PUSH; p++) begin : g_push
-    assign push_data[p] = '{row: update_row_i[p], data: update_data_i[p]};
+    assign push_data[p] = '{
+            line: update_row_i[p][PHT_ROW_W-1:HALF_W],
+            index: {update_row_i[p][HALF_W-1:0], update_col_i[p]},
+            counter: update_counter_i[p]
+        };
   end
 
+  // Queue training, one write a cycle
   bsm_fetch_update_queue #(
       .WIDTH   ($bits(update_t)),
       .DEPTH   (QUEUE_DEPTH),
@@ -49,50 +66,60 @@ module bsm_fetch_gshare
       .rst_ni,
       .push_i     (update_i),
       .push_data_i(push_data),
-      .pop_i      (write),
+      .pop_i      (!sweep_q),
       .valid_o    (head_valid),
-      .data_o     (head)
+      .data_o     (head),
+      .dropped_o  (update_dropped_o)
   );
 
-  // Initialize every row after reset, because the RAM is not reset
+  // Initialize every line after reset, because the RAM is not reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q <= 1'b1;
-      sweep_row_q <= '0;
+      sweep_line_q <= '0;
     end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == PHT_ROW_W'(PHT_ROWS - 1)) sweep_q <= 1'b0;
+      sweep_line_q <= sweep_line_q + 1'b1;
+      if (sweep_line_q == LINE_W'(LINES - 1)) sweep_q <= 1'b0;
     end
   end
 
-  // Write only in cycles without a fetch read
-  assign write = head_valid && !read_i && !sweep_q;
-
+  // Write one counter through the mask, or a whole line while sweeping
   always_comb begin
-    req = read_i || write || sweep_q;
-    we = sweep_q || !read_i;
-    addr = read_row_i;
-    wdata = head.data;
+    write = sweep_q || head_valid;
+    write_line = head.line;
+    write_data = {(PHT_RAM_WIDTH / 2) {head.counter}};
+    write_mask = PHT_RAM_WIDTH'(2'b11) << (2 * head.index);
     if (sweep_q) begin
-      addr  = sweep_row_q;
-      wdata = ROW_INIT;
-    end else if (!read_i) begin
-      addr = head.row;
+      write_line = sweep_line_q;
+      write_data = LINE_INIT;
+      write_mask = '1;
     end
   end
 
-  bsm_ram_1rw #(
-      .DEPTH(PHT_ROWS),
-      .WIDTH(PHT_ROW_BITS)
+  bsm_ram_1r1w #(
+      .DEPTH(LINES),
+      .WIDTH(PHT_RAM_WIDTH)
   ) u_ram (
       .clk_i,
-      .req_i  (req),
-      .we_i   (we),
-      .addr_i (addr),
-      .wdata_i(wdata),
-      .rdata_o(read_data_o)
+      .read_i      (read_i),
+      .read_addr_i (read_row_i[PHT_ROW_W-1:HALF_W]),
+      .read_data_o (line_data),
+      .write_i     (write),
+      .write_addr_i(write_line),
+      .write_data_i(write_data),
+      .write_mask_i(write_mask)
   );
 
+  // Pick the half of the line read in the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_half_q <= '0;
+    end else if (read_i) begin
+      read_half_q <= read_row_i[HALF_W-1:0];
+    end
+  end
+
+  assign read_data_o = line_data[read_half_q*PHT_ROW_BITS+:PHT_ROW_BITS];
   assign busy_o = sweep_q;
 
 endmodule

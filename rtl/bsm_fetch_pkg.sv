@@ -13,6 +13,12 @@ package bsm_fetch_pkg;
       ctrl_kind_e
   ) - FETCH_SLOT_W - BTB_TAG_W;
   localparam int unsigned NUM_RESOLVE = 2;
+  localparam int unsigned PHT_RAM_WIDTH = 64;
+
+  // Fetch port slots of one thread. Slots below IFETCH_RESTART_SLOT carry
+  // sequential fetch.
+  localparam int unsigned SEQ_SLOTS = IFETCH_RESTART_SLOT;
+  localparam int unsigned SLOT_W = IFETCH_SLOT_W;
 
   // BTB row of one way
   typedef struct packed {

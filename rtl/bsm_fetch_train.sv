@@ -4,19 +4,20 @@ module bsm_fetch_train
   import bsm_pkg::*;
   import bsm_fetch_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  br_resolve_t [NUM_RESOLVE-1:0]                   resolve_i,
-    input  flush_t      [NUM_THREADS-1:0]                   flush_i,
-    output logic        [NUM_RESOLVE-1:0]                   read_thread_o,
-    output logic        [NUM_RESOLVE-1:0][   FTQ_IDX_W-1:0] read_idx_o,
-    input  ftq_entry_t  [NUM_RESOLVE-1:0]                   read_entry_i,
-    input  logic                                            victim_i,
-    output logic        [NUM_RESOLVE-1:0]                   pht_push_o,
-    output logic        [NUM_RESOLVE-1:0][   PHT_ROW_W-1:0] pht_row_o,
-    output logic        [NUM_RESOLVE-1:0][PHT_ROW_BITS-1:0] pht_data_o,
-    output logic        [NUM_RESOLVE-1:0]                   btb_push_o,
-    output btb_update_t [NUM_RESOLVE-1:0]                   btb_update_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  br_resolve_t [NUM_RESOLVE-1:0]                resolve_i,
+    input  flush_t      [NUM_THREADS-1:0]                flush_i,
+    output logic        [NUM_RESOLVE-1:0]                read_thread_o,
+    output logic        [NUM_RESOLVE-1:0][FTQ_IDX_W-1:0] read_idx_o,
+    input  ftq_entry_t  [NUM_RESOLVE-1:0]                read_entry_i,
+    input  logic                                         victim_i,
+    output logic        [NUM_RESOLVE-1:0]                pht_push_o,
+    output logic        [NUM_RESOLVE-1:0][PHT_ROW_W-1:0] pht_row_o,
+    output logic        [NUM_RESOLVE-1:0][PHT_COL_W-1:0] pht_col_o,
+    output logic        [NUM_RESOLVE-1:0][          1:0] pht_counter_o,
+    output logic        [NUM_RESOLVE-1:0]                btb_push_o,
+    output btb_update_t [NUM_RESOLVE-1:0]                btb_update_o
 );
 
   // Resolution waiting for its training read
@@ -29,9 +30,17 @@ module bsm_fetch_train
     logic [XLEN-1:0]      target;
     logic                 mispredict;
     logic [FTQ_IDX_W-1:0] ftq_idx;
+    logic                 ckpt_valid;
+    logic [CKPT_ID_W-1:0] ckpt_id;
+    br_mask_t             br_mask;
   } train_t;
 
   train_t [NUM_RESOLVE-1:0] train_q;
+  logic   [NUM_RESOLVE-1:0] train_live;
+
+  function automatic logic holds(br_mask_t mask, logic [CKPT_ID_W-1:0] ckpt_id);
+    return |(mask & (br_mask_t'(1) << ckpt_id));
+  endfunction
 
   // Keep resolutions that a same-cycle kill of their thread does not remove
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -53,12 +62,33 @@ module bsm_fetch_train
           train_q[k].target <= resolve_i[k].target;
           train_q[k].mispredict <= resolve_i[k].mispredict;
           train_q[k].ftq_idx <= resolve_i[k].ftq_idx;
+          train_q[k].ckpt_valid <= resolve_i[k].ckpt_valid;
+          train_q[k].ckpt_id <= resolve_i[k].ckpt_id;
+          train_q[k].br_mask <= resolve_i[k].br_mask;
         end
       end
     end
   end
 
-  // Update the counter row read at prediction, and the BTB after a mispredict
+  // Drop a resolution that the broadcast of the next cycle kills. With the
+  // flush register, a kill by an older branch of the same cycle arrives here.
+  always_comb begin
+    for (int k = 0; k < NUM_RESOLVE; k++) begin
+      train_live[k] = train_q[k].valid;
+      if (flush_i[train_q[k].thread].valid) begin
+        if (flush_i[train_q[k].thread].kind != FLUSH_BRANCH) begin
+          train_live[k] = 1'b0;
+        end else if (holds(
+                train_q[k].br_mask, flush_i[train_q[k].thread].ckpt_id
+            ) && !(train_q[k].ckpt_valid &&
+                   (train_q[k].ckpt_id == flush_i[train_q[k].thread].ckpt_id))) begin
+          train_live[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Step the counter read at prediction, and the BTB after a mispredict
   always_comb begin
     logic [PHT_COL_W-1:0] col;
     logic [1:0] counter;
@@ -67,12 +97,12 @@ module bsm_fetch_train
       counter = read_entry_i[k].row[2*col+:2];
       if (train_q[k].taken && (counter != 2'b11)) counter = counter + 1'b1;
       if (!train_q[k].taken && (counter != 2'b00)) counter = counter - 1'b1;
-      pht_push_o[k] = train_q[k].valid && (train_q[k].ctrl == CTRL_BRANCH);
+      pht_push_o[k] = train_live[k] && (train_q[k].ctrl == CTRL_BRANCH);
       pht_row_o[k] = read_entry_i[k].row_addr;
-      pht_data_o[k] = read_entry_i[k].row;
-      pht_data_o[k][2*col+:2] = counter;
+      pht_col_o[k] = col;
+      pht_counter_o[k] = counter;
 
-      btb_push_o[k] = train_q[k].valid && train_q[k].taken && train_q[k].mispredict
+      btb_push_o[k] = train_live[k] && train_q[k].taken && train_q[k].mispredict
                    && (train_q[k].ctrl != CTRL_NONE);
       btb_update_o[k].set = train_q[k].pc[BLOCK_W+:BTB_SET_W];
       btb_update_o[k].way = btb_way(

@@ -11,7 +11,8 @@ module bsm_fetch_update_queue #(
     input  logic [NUM_PUSH-1:0][WIDTH-1:0] push_data_i,
     input  logic                           pop_i,
     output logic                           valid_o,
-    output logic [   WIDTH-1:0]            data_o
+    output logic [   WIDTH-1:0]            data_o,
+    output logic [NUM_PUSH-1:0]            dropped_o
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -37,6 +38,7 @@ module bsm_fetch_update_queue #(
     tail_d = tail_q;
     write_en = '0;
     write_data = entry_q;
+    dropped_o = '0;
     for (int p = 0; p < NUM_PUSH; p++) begin
       slot = tail_d;
       if (push_i[p] && (used < CNT_W'(DEPTH))) begin
@@ -44,6 +46,8 @@ module bsm_fetch_update_queue #(
         write_data[slot] = push_data_i[p];
         used = used + 1'b1;
         tail_d = (slot == IDX_W'(DEPTH - 1)) ? '0 : slot + 1'b1;
+      end else begin
+        dropped_o[p] = push_i[p];
       end
     end
     count_d = used - CNT_W'(pop);

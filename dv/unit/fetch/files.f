@@ -2,10 +2,13 @@ rtl/bsm_pkg.sv
 rtl/bsm_fetch_pkg.sv
 rtl/bsm_ram_1rw_model.sv
 rtl/bsm_ram_1rw.sv
+rtl/bsm_ram_1r1w_model.sv
+rtl/bsm_ram_1r1w.sv
 rtl/bsm_predecode.sv
 rtl/bsm_fetch_queue.sv
 rtl/bsm_fetch_ftq.sv
 rtl/bsm_fetch_ras.sv
+rtl/bsm_fetch_slots.sv
 rtl/bsm_fetch_update_queue.sv
 rtl/bsm_fetch_btb.sv
 rtl/bsm_fetch_gshare.sv

@@ -24,8 +24,10 @@ module tb_fetch;
   } rob_entry_t;
 
   typedef struct {
-    logic [XLEN-1:0] addr;
-    longint          due;
+    logic [XLEN-1:0]        addr;
+    logic [IFETCH_ID_W-1:0] id;
+    longint                 due;
+    longint                 sent;
   } port_req_t;
 
   // Clock, reset and DUT ports
@@ -41,6 +43,8 @@ module tb_fetch;
   logic req_valid;
   logic req_ready;
   logic [XLEN-1:0] req_addr;
+  logic [IFETCH_ID_W-1:0] req_id;
+  logic [IFETCH_ID_W-1:0] rsp_id;
   logic rsp_valid;
   logic [FETCH_DATA_W-1:0] rsp_data;
   logic rsp_error;
@@ -61,8 +65,8 @@ module tb_fetch;
       .ifetch_req_valid_o(req_valid),
       .ifetch_req_ready_i(req_ready),
       .ifetch_req_addr_o (req_addr),
-      .ifetch_req_id_o   (),
-      .ifetch_rsp_id_i   ('0),
+      .ifetch_req_id_o   (req_id),
+      .ifetch_rsp_id_i   (rsp_id),
       .ifetch_rsp_valid_i(rsp_valid),
       .ifetch_rsp_data_i (rsp_data),
       .ifetch_rsp_error_i(rsp_error),
@@ -73,6 +77,57 @@ module tb_fetch;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // Two-port RAM and counter table, tested beside the fetch unit
+  localparam int unsigned RAM_DEPTH = 8;
+  localparam int unsigned RAM_WIDTH = 64;
+  localparam int unsigned COLS = PHT_COUNTERS_PER_ROW;
+
+  logic ram_read;
+  logic [$clog2(RAM_DEPTH)-1:0] ram_read_addr;
+  logic [RAM_WIDTH-1:0] ram_read_data;
+  logic ram_write;
+  logic [$clog2(RAM_DEPTH)-1:0] ram_write_addr;
+  logic [RAM_WIDTH-1:0] ram_write_data;
+  logic [RAM_WIDTH-1:0] ram_write_mask;
+
+  bsm_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_ram (
+      .clk_i       (clk),
+      .read_i      (ram_read),
+      .read_addr_i (ram_read_addr),
+      .read_data_o (ram_read_data),
+      .write_i     (ram_write),
+      .write_addr_i(ram_write_addr),
+      .write_data_i(ram_write_data),
+      .write_mask_i(ram_write_mask)
+  );
+
+  logic pht_busy;
+  logic pht_read;
+  logic [PHT_ROW_W-1:0] pht_read_row;
+  logic [PHT_ROW_BITS-1:0] pht_read_data;
+  logic [1:0] pht_update;
+  logic [1:0][PHT_ROW_W-1:0] pht_update_row;
+  logic [1:0][$clog2(COLS)-1:0] pht_update_col;
+  logic [1:0][1:0] pht_update_counter;
+  logic [1:0] pht_dropped;
+
+  bsm_fetch_gshare u_pht (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .busy_o          (pht_busy),
+      .read_i          (pht_read),
+      .read_row_i      (pht_read_row),
+      .read_data_o     (pht_read_data),
+      .update_i        (pht_update),
+      .update_row_i    (pht_update_row),
+      .update_col_i    (pht_update_col),
+      .update_counter_i(pht_update_counter),
+      .update_dropped_o(pht_dropped)
+  );
 
   // Memory and program model
   logic [ILEN-1:0] mem[logic [XLEN-1:0]];
@@ -92,7 +147,7 @@ module tb_fetch;
   port_req_t port_queue[$];
   longint cycle;
   longint quiet_until;
-  longint last_due;
+  flush_t delayed_flush[NUM_THREADS];
   int unsigned ckpt_counter;
 
   // Knobs of the running phase, applied on the falling edge with every other input
@@ -111,6 +166,10 @@ module tb_fetch;
   bit port_stalled;
   bit parked_check;
   bit swap_targets;
+  bit flush_delay;
+  int miss_thread_percent[NUM_THREADS];
+  bit force_recovery;
+  bit clear_next[NUM_THREADS];
 
   // Drain and flush requests
   bit drain[NUM_THREADS];
@@ -119,7 +178,6 @@ module tb_fetch;
   bit swap_program[NUM_THREADS];
   logic [XLEN-1:0] pending_error[NUM_THREADS][$];
   bit restart_pending[NUM_THREADS];
-  bit restart_pair;
   longint restart_cycle[NUM_THREADS];
   logic [XLEN-1:0] restart_addr[NUM_THREADS];
   int stall_left;
@@ -144,6 +202,9 @@ module tb_fetch;
   int parked_requests;
   int restarts_measured;
   longint restart_worst;
+  int out_of_order;
+  int max_outstanding;
+  int forced_recoveries;
 
   // -------------------------------------------------------------------------
   // Encoders
@@ -434,19 +495,16 @@ module tb_fetch;
       expect_ftq_valid[t] = 1;
       expect_ftq[t] = '0;
       restart_pending[t] = 0;
+      delayed_flush[t] = '0;
     end
     drain_recovery = 0;
+    force_recovery = 0;
     port_queue.delete();
-    last_due   = 0;
     stall_left = 0;
   endfunction
 
   // -------------------------------------------------------------------------
   // Per-cycle stimulus and checks, applied on the falling edge
-
-  function automatic bit thread_of(logic [XLEN-1:0] addr);
-    return addr >= program_base[1];
-  endfunction
 
   // Pop entries and check them against memory and the predicted path
   function automatic void check_pop(int t, fq_entry_t entry);
@@ -527,12 +585,12 @@ module tb_fetch;
     rob[t].push_back('{entry: entry, executed: 0, trap: 0});
   endfunction
 
-  // A restart of an earlier flush holds the spare port slot, or waits for it
-  function automatic bit restart_busy();
-    for (int r = 0; r < IFETCH_MAX_OUTSTANDING; r++) begin
-      if (u_dut.req_q[r].valid && u_dut.req_q[r].restart) return 1;
-    end
-    return (u_dut.hold_q && u_dut.hold_restart_q) || (u_dut.restart_q != '0);
+  // A restart of an earlier flush can still hold the restart slot of its thread
+  function automatic bit restart_busy(int t);
+    logic [IFETCH_ID_W-1:0] id;
+    id = {t[0], IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)};
+    foreach (port_queue[i]) if (port_queue[i].id == id) return 1;
+    return port_stalled || restart_pending[t];
   endfunction
 
   // Issue a flush and start the restart clock of a thread or recovery flush
@@ -544,14 +602,15 @@ module tb_fetch;
     flush[t].kind = kind;
     flush[t].target = target;
     flush[t].redirect = redirect;
+    flush[t].clear_predictor = clear_next[t];
     rob[t].delete();
     expect_ftq_valid[t] = 1;
     expect_ftq[t] = '0;
     if (kind != FLUSH_BRANCH) quiet_until = cycle + QUIET_CYCLES;
     expect_pc[t] = target;
-    if (redirect && kind != FLUSH_BRANCH && !restart_busy()) begin
+    delayed_flush[t] = '0;
+    if (redirect && kind != FLUSH_BRANCH && !restart_busy(t)) begin
       restart_pending[t] = 1;
-      restart_pair = (kind == FLUSH_RECOVERY);
       restart_cycle[t] = cycle;
       restart_addr[t] = target & BLOCK_MASK;
     end
@@ -565,6 +624,18 @@ module tb_fetch;
     all_drained = 1;
     for (int i = 0; i < NUM_THREADS; i++) begin
       if (!(drain[i] && (rob[i].size() == 0 || !rob[i][0].executed))) all_drained = 0;
+    end
+
+    // Recovery flush at once, with requests of the threads still missing
+    if (force_recovery) begin
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        send_flush(i, FLUSH_RECOVERY, arch_pc[i], 1);
+        flushed[i] = 1;
+        drain[i]   = 0;
+      end
+      force_recovery = 0;
+      forced_recoveries++;
+      return;
     end
 
     // Recovery flush of both threads
@@ -635,7 +706,7 @@ module tb_fetch;
     logic [XLEN-1:0] predicted;
     fq_entry_t entry;
     bit blocked[NUM_THREADS];
-    for (int i = 0; i < NUM_THREADS; i++) blocked[i] = flushed[i] || drain[i];
+    for (int i = 0; i < NUM_THREADS; i++) blocked[i] = flushed[i] || drain[i] || flush[i].valid;
     port = 0;
     for (int slot = 0; slot < 3 && port < 2; slot++) begin
       t = $urandom_range(0, NUM_THREADS - 1);
@@ -703,14 +774,20 @@ module tb_fetch;
       ckpt_counter++;
       port++;
       if (mispredict) begin
+        flush_t kill;
         while (rob[t].size() > idx + 1) void'(rob[t].pop_back());
-        flush[t].valid = 1'b1;
-        flush[t].kind = FLUSH_BRANCH;
-        flush[t].ckpt_id = resolve[port-1].ckpt_id;
-        flush[t].target = next;
-        flush[t].redirect = 1'b1;
-        flush[t].ftq_idx = entry.ftq_idx;
-        flush[t].taken = taken;
+        kill = '0;
+        kill.valid = 1'b1;
+        kill.kind = FLUSH_BRANCH;
+        kill.ckpt_id = resolve[port-1].ckpt_id;
+        kill.target = next;
+        kill.redirect = 1'b1;
+        kill.ftq_idx = entry.ftq_idx;
+        kill.taken = taken;
+
+        // The flush register sends the kill in the next cycle
+        if (flush_delay) delayed_flush[t] = kill;
+        else flush[t] = kill;
         expect_pc[t] = next;
         expect_ftq_valid[t] = 1;
         expect_ftq[t] = entry.ftq_idx + 1'b1;
@@ -726,7 +803,7 @@ module tb_fetch;
     int n;
     if ($urandom_range(0, 99) >= pop_percent) return;
     t = $urandom_range(0, NUM_THREADS - 1);
-    if (flushed[t] || flush[t].valid || fq_count[t] == 0) return;
+    if (flushed[t] || flush[t].valid || delayed_flush[t].valid || fq_count[t] == 0) return;
     n = $urandom_range(1, GROUP_WIDTH);
     if (n > int'(fq_count[t])) n = int'(fq_count[t]);
     if (rob[t].size() + n > ROB_MODEL_DEPTH) return;
@@ -734,32 +811,21 @@ module tb_fetch;
     for (int k = 0; k < n; k++) check_pop(t, fq_head[t][k]);
   endfunction
 
-  // Fetch port model: in-order responses with hits, misses and stalls
+  // Fetch port model: responses in any order, a hit often before an older miss
   function automatic void drive_port();
+    int ready_list[$];
+    int pick;
     logic [XLEN-1:0] addr;
-    if (port_queue.size() > 0 && port_queue[0].due <= cycle) begin
-      addr = port_queue[0].addr;
-      void'(port_queue.pop_front());
+    foreach (port_queue[i]) if (port_queue[i].due <= cycle) ready_list.push_back(i);
+    if (ready_list.size() > 0) begin
+      pick = ready_list[$urandom_range(0, ready_list.size()-1)];
+      if (pick != 0) out_of_order++;
+      addr   = port_queue[pick].addr;
+      rsp_id = port_queue[pick].id;
+      port_queue.delete(pick);
       rsp_valid = 1'b1;
       rsp_error = error_block.exists(addr);
-      if ($test$plusargs("DEBUG"))
-        $display(
-            "[%0d] respond %h %h %h %h %h",
-            cycle,
-            addr,
-            read_mem(
-                addr
-            ),
-            read_mem(
-                addr + 4
-            ),
-            read_mem(
-                addr + 8
-            ),
-            read_mem(
-                addr + 12
-            )
-        );
+      if ($test$plusargs("DEBUG")) $display("[%0d] respond %h id %0d", cycle, addr, rsp_id);
       for (int j = 0; j < FETCH_INSTRS; j++) begin
         rsp_data[j*ILEN+:ILEN] = read_mem(addr + 64'(4 * j));
       end
@@ -779,11 +845,13 @@ module tb_fetch;
   function automatic void sample_port();
     longint due;
     int t;
+    int per_thread;
+    bit miss;
     if (!req_valid) begin
       port_stalled = 0;
       return;
     end
-    t = thread_of(req_addr);
+    t = int'(req_id[IFETCH_SLOT_W]);
     if (restart_pending[t] && req_addr == restart_addr[t]) begin
       restarts_measured++;
       if (cycle - restart_cycle[t] > restart_worst) restart_worst = cycle - restart_cycle[t];
@@ -791,25 +859,34 @@ module tb_fetch;
         report_error($sformatf(
                      "thread %0d restart request after %0d cycles", t, cycle - restart_cycle[t]));
       end
-      // The first restart of a recovery counts for both threads
-      if (restart_pair) begin
-        restart_pending[0] = 0;
-        restart_pending[1] = 0;
-      end else begin
-        restart_pending[t] = 0;
-      end
+      restart_pending[t] = 0;
     end
     if (parked_check && t == 1 && !port_stalled) parked_requests++;
     port_stalled = !req_ready;
     if (!req_ready) return;
     if (req_addr[3:0] != 0) report_error($sformatf("unaligned fetch address %h", req_addr));
-    due = cycle + (($urandom_range(0, 99) < miss_percent) ? MISS_LATENCY : $urandom_range(1, 3));
-    if (due <= last_due) due = last_due + 1;
-    last_due = due;
-    port_queue.push_back('{addr: req_addr, due: due});
-    if ($test$plusargs("DEBUG")) $display("[%0d] accept %h due %0d", cycle, req_addr, due);
+    per_thread = 0;
+    foreach (port_queue[i]) begin
+      if (port_queue[i].id == req_id) begin
+        report_error($sformatf("identifier %0d sent while outstanding", req_id));
+      end
+      if (port_queue[i].id[IFETCH_SLOT_W] == req_id[IFETCH_SLOT_W]) per_thread++;
+    end
+    if (req_id[IFETCH_SLOT_W-1:0] >= IFETCH_SLOTS) begin
+      report_error($sformatf("identifier %0d names no slot", req_id));
+    end
+    miss = ($urandom_range(0, 99) < miss_percent) ||
+        ($urandom_range(0, 99) < miss_thread_percent[t]);
+    due = cycle + (miss ? MISS_LATENCY : $urandom_range(1, 3));
+    port_queue.push_back('{addr: req_addr, id: req_id, due: due, sent: cycle});
+    if ($test$plusargs("DEBUG"))
+      $display("[%0d] accept %h id %0d due %0d", cycle, req_addr, req_id, due);
+    if (port_queue.size() > max_outstanding) max_outstanding = port_queue.size();
     if (port_queue.size() > IFETCH_MAX_OUTSTANDING) begin
       report_error($sformatf("%0d fetch requests outstanding", port_queue.size()));
+    end
+    if (per_thread + 1 > IFETCH_SLOTS) begin
+      report_error($sformatf("%0d fetch requests of thread %0d outstanding", per_thread + 1, t));
     end
   endfunction
 
@@ -842,13 +919,17 @@ module tb_fetch;
     cfg = cfg_next;
     if (release_stops) fetch_stop = '0;
     release_stops = 0;
-    flush = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush[t] = delayed_flush[t];
+      delayed_flush[t] = '0;
+    end
     resolve = '0;
     retire = '0;
     fq_pop = '0;
     rsp_valid = 1'b0;
     rsp_error = 1'b0;
     rsp_data = '0;
+    rsp_id = '0;
     for (int t = 0; t < NUM_THREADS; t++) flushed[t] = 0;
     if (rst_n) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -868,6 +949,22 @@ module tb_fetch;
       report_error("request valid in reset");
     end
   endtask
+
+  bit ram_done;
+  bit counters_done;
+
+  // Two sequential requests of a thread on the port, both missing
+  function automatic bit two_missing(int t);
+    int n;
+    n = 0;
+    foreach (port_queue[i]) begin
+      if (port_queue[i].id[IFETCH_SLOT_W] == t[0]
+          && port_queue[i].id[IFETCH_SLOT_W-1:0] < IFETCH_RESTART_SLOT
+          && port_queue[i].due > cycle + 5)
+        n++;
+    end
+    return n >= 2;
+  endfunction
 
   task automatic run_cycles(int n);
     repeat (n) step_cycle();
@@ -902,6 +999,9 @@ module tb_fetch;
     error_traps = 0;
     restarts_measured = 0;
     restart_worst = 0;
+    out_of_order = 0;
+    max_outstanding = 0;
+    forced_recoveries = 0;
   endtask
 
   task automatic begin_phase(string name);
@@ -951,6 +1051,188 @@ module tb_fetch;
   endtask
 
   // -------------------------------------------------------------------------
+  // Two-port RAM: random reads and masked writes, many to the row read in the
+  // same cycle, which must return the row as it was before the write
+
+  task automatic test_ram();
+    logic [RAM_WIDTH-1:0] model[RAM_DEPTH];
+    logic [RAM_WIDTH-1:0] expected;
+    bit expect_read;
+    int same_row;
+    int bad;
+    bad = 0;
+    same_row = 0;
+    expect_read = 0;
+    ram_read = 0;
+    ram_write = 0;
+    ram_read_addr = '0;
+    ram_write_addr = '0;
+    ram_write_data = '0;
+    ram_write_mask = '0;
+
+    // Fill every row first
+    for (int r = 0; r < RAM_DEPTH; r++) begin
+      @(negedge clk);
+      ram_write = 1;
+      ram_write_addr = r[$clog2(RAM_DEPTH)-1:0];
+      ram_write_data = {$urandom, $urandom};
+      ram_write_mask = '1;
+      model[r] = ram_write_data;
+    end
+    for (int i = 0; i < 600; i++) begin
+      @(negedge clk);
+      if (expect_read && ram_read_data !== expected) begin
+        bad++;
+        report_error($sformatf(
+                     "RAM row %0d read %h, expected %h", ram_read_addr, ram_read_data, expected));
+      end
+      ram_read = ($urandom_range(0, 3) != 0);
+      ram_read_addr = $urandom_range(0, RAM_DEPTH - 1);
+      ram_write = ($urandom_range(0, 3) != 0);
+      ram_write_addr = ($urandom_range(0, 2) == 0) ? ram_read_addr :
+          $urandom_range(0, RAM_DEPTH - 1);
+      ram_write_data = {$urandom, $urandom};
+      ram_write_mask = {$urandom, $urandom};
+      expect_read = ram_read;
+      expected = model[ram_read_addr];
+      if (ram_read && ram_write && ram_write_addr == ram_read_addr) same_row++;
+      if (ram_write) begin
+        model[ram_write_addr] = (model[ram_write_addr] & ~ram_write_mask)
+                              | (ram_write_data & ram_write_mask);
+      end
+    end
+    @(negedge clk);
+    if (expect_read && ram_read_data !== expected) begin
+      bad++;
+      report_error("RAM last read");
+    end
+    ram_read  = 0;
+    ram_write = 0;
+    $display("[%0d] RAM: %0d reads of the row written in the same cycle, %0d mismatches", cycle,
+             same_row, bad);
+    if (bad == 0 && same_row > 50) passed++;
+    else failed++;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Counter table: two branches of one row train from the same stale copy of
+  // the row, in one cycle or in two, and both updates must stay
+
+  task automatic test_counters();
+    logic [1:0] model[PHT_ROWS][COLS];
+    logic [PHT_ROW_BITS-1:0] stale;
+    int row;
+    int col[2];
+    int bad;
+    int pairs;
+    int guard;
+    bad = 0;
+    pairs = 0;
+    pht_read = 0;
+    pht_read_row = '0;
+    pht_update = '0;
+    pht_update_row = '0;
+    pht_update_col = '0;
+    pht_update_counter = '0;
+    for (int r = 0; r < PHT_ROWS; r++) for (int c = 0; c < COLS; c++) model[r][c] = 2'b01;
+    guard = 0;
+    while (pht_busy !== 1'b0 && guard < 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (pht_busy !== 1'b0) begin
+      report_error("counter table never left its reset sweep");
+      bad++;
+    end
+
+    for (int i = 0; i < 200; i++) begin
+      // Read the row at prediction
+      row = $urandom_range(0, PHT_ROWS - 1);
+      col[0] = $urandom_range(0, COLS - 1);
+      col[1] = (col[0] + $urandom_range(1, COLS - 1)) % COLS;
+      @(negedge clk);
+      pht_update = '0;
+      pht_read = 1;
+      pht_read_row = row[PHT_ROW_W-1:0];
+      @(negedge clk);
+      pht_read = 0;
+      stale = pht_read_data;
+      for (int c = 0; c < COLS; c++) begin
+        if (stale[2*c+:2] !== model[row][c]) begin
+          bad++;
+          report_error($sformatf(
+                       "counter row %0d column %0d read %0d, expected %0d",
+                       row,
+                       c,
+                       stale[2*c+:2],
+                       model[row][c]
+                       ));
+        end
+      end
+
+      // Train both branches from the stale row, in one cycle or two
+      for (int k = 0; k < 2; k++) begin
+        logic [1:0] counter;
+        bit taken;
+        counter = stale[2*col[k]+:2];
+        taken   = $urandom_range(0, 3) != 0;
+        if (taken && counter != 2'b11) counter++;
+        if (!taken && counter != 2'b00) counter--;
+        model[row][col[k]] = counter;
+        pht_update[k] = 1;
+        pht_update_row[k] = row[PHT_ROW_W-1:0];
+        pht_update_col[k] = col[k][$clog2(COLS)-1:0];
+        pht_update_counter[k] = counter;
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        // The second branch trains a cycle after the first
+        pht_update[1] = 0;
+        #1;
+        if (pht_dropped !== 2'b00) begin
+          bad++;
+          report_error("counter update dropped");
+        end
+        @(negedge clk);
+        pht_update = 2'b10;
+      end
+      #1;
+      if (pht_dropped !== 2'b00) begin
+        bad++;
+        report_error("counter update dropped");
+      end
+      pairs++;
+      @(negedge clk);
+      pht_update = '0;
+      repeat (4) @(negedge clk);
+    end
+
+    // Read every row back
+    for (int r = 0; r < PHT_ROWS; r++) begin
+      @(negedge clk);
+      pht_read = 1;
+      pht_read_row = r[PHT_ROW_W-1:0];
+      @(negedge clk);
+      pht_read = 0;
+      for (int c = 0; c < COLS; c++) begin
+        if (pht_read_data[2*c+:2] !== model[r][c]) begin
+          bad++;
+          report_error($sformatf(
+                       "counter row %0d column %0d holds %0d, expected %0d",
+                       r,
+                       c,
+                       pht_read_data[2*c+:2],
+                       model[r][c]
+                       ));
+        end
+      end
+    end
+    $display("[%0d] counters: %0d pairs of branches in one row trained, %0d mismatches", cycle,
+             pairs, bad);
+    if (bad == 0 && pairs > 0) passed++;
+    else failed++;
+  endtask
+
+  // -------------------------------------------------------------------------
   // Phases
 
   initial begin
@@ -983,7 +1265,12 @@ module tb_fetch;
     check_restart = 0;
     parked_check = 0;
     swap_targets = 0;
+    flush_delay = 1;
+    miss_thread_percent = '{default: 0};
+    clear_next = '{default: 0};
     parked_requests = 0;
+    ram_done = 0;
+    counters_done = 0;
     program_base[0] = 64'h0000_0000_8000_0000;
     program_base[1] = 64'h0000_0000_9000_0800;
     boot_addr[0] = program_base[0];
@@ -992,6 +1279,16 @@ module tb_fetch;
     build_program(1, program_base[1]);
     set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
     apply_reset(4);
+    fork
+      begin
+        test_ram();
+        ram_done = 1;
+      end
+      begin
+        test_counters();
+        counters_done = 1;
+      end
+    join_none
 
     // Prediction after training: BTB hits, gshare and the return stack
     begin_phase("training");
@@ -1049,11 +1346,100 @@ module tb_fetch;
     set_knobs(90, 60, 70, 60, 60, 0, 0, 0, 0);
     wait_drained();
     check_restart = 0;
-    $display("  %0d recovery restarts measured, worst %0d cycles to the request",
-             restarts_measured, restart_worst);
-    end_phase(
-        "flushes",
-        thread_flushes > 3 && recovery_flushes > 0 && branch_flushes > 20 && restarts_measured > 0);
+    $display("  %0d restarts measured, worst %0d cycles to the request", restarts_measured,
+             restart_worst);
+    $display("  %0d responses out of order, at most %0d requests outstanding", out_of_order,
+             max_outstanding);
+    end_phase("flushes",
+              thread_flushes > 3 && recovery_flushes > 0 && branch_flushes > 20
+                         && restarts_measured > 0 && out_of_order > 20);
+
+    // Recovery while both sequential requests of a thread miss. The restart
+    // request of every thread must still leave at once.
+    begin_phase("recovery with two misses");
+    set_knobs(90, 0, 70, 60, 60, 0, 0, 0, 0);
+    check_restart = 1;
+    ok = 1;
+    for (int i = 0; i < 16; i++) begin
+      int t;
+      int guard;
+      t = i % 2;
+      miss_thread_percent[t] = 100;
+      run_cycles(40);
+      guard = 0;
+      while (!two_missing(
+          t
+      ) && guard < 200) begin
+        step_cycle();
+        guard++;
+      end
+      if (!two_missing(t)) begin
+        report_error($sformatf("thread %0d never had two requests missing", t));
+        ok = 0;
+      end
+      force_recovery = 1;
+      miss_thread_percent[t] = 0;
+      run_cycles(RESTART_LIMIT + 2);
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (restart_pending[u]) begin
+          report_error($sformatf("thread %0d restart request not sent", u));
+          restart_pending[u] = 0;
+          ok = 0;
+        end
+      end
+      run_cycles(60);
+    end
+    check_restart = 0;
+    $display("  %0d recoveries, %0d restarts measured, worst %0d cycles to the request",
+             forced_recoveries, restarts_measured, restart_worst);
+    end_phase("recovery with two misses", ok && forced_recoveries == 16 && restarts_measured >= 24);
+
+    // Thread flushes with and without the predictor clear of a mode switch
+    begin_phase("predictor clear");
+    set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    ok = 1;
+    for (int i = 0; i < 12; i++) begin
+      int t;
+      logic [GHIST_W-1:0] history;
+      logic [RAS_PTR_W-1:0] ras;
+      t = i % 2;
+      clear_next[t] = (i % 4) >= 2;
+      run_cycles(150);
+      drain[t] = 1;
+      while (drain[t]) begin
+        step_cycle();
+        history = u_dut.ghist_q[t];
+        ras = u_dut.ras_ptr[t];
+      end
+      run_cycles(2);
+      if (clear_next[t] && (u_dut.ghist_q[t] !== '0 || u_dut.ras_ptr[t] !== '0)) begin
+        report_error($sformatf(
+                     "thread %0d history %h and return stack %0d after a clear",
+                     t,
+                     u_dut.ghist_q[t],
+                     u_dut.ras_ptr[t]
+                     ));
+        ok = 0;
+      end
+      if (!clear_next[t] && (u_dut.ghist_q[t] !== history || u_dut.ras_ptr[t] !== ras)) begin
+        report_error(
+            $sformatf(
+            "thread %0d history %h changed to %h by a thread flush", t, history, u_dut.ghist_q[t]));
+        ok = 0;
+      end
+      clear_next[t] = 0;
+    end
+    end_phase("predictor clear", ok);
+
+    // Branch kills in the cycle of their resolution, as from a combinational arbiter
+    begin_phase("same-cycle kills");
+    set_knobs(85, 10, 70, 60, 60, 10, 5, 0, 0);
+    flush_delay = 0;
+    run_cycles(3000);
+    set_knobs(85, 10, 70, 60, 60, 0, 0, 0, 0);
+    wait_drained();
+    flush_delay = 1;
+    end_phase("same-cycle kills", branch_flushes > 20);
 
     // Error responses trap and restart at the program entry
     begin_phase("errors");
@@ -1134,13 +1520,25 @@ module tb_fetch;
     // Reset in mid-traffic
     begin_phase("reset");
     set_knobs(80, 30, 70, 60, 60, 20, 5, 0, 0);
-    run_cycles(700);
-    apply_reset(3);
+    ok = 1;
+    for (int i = 0; i < 4; i++) begin
+      int guard;
+      run_cycles(300);
+      guard = 0;
+      while (port_queue.size() < 2 && guard < 500) begin
+        step_cycle();
+        guard++;
+      end
+      $display("  reset with %0d requests outstanding", port_queue.size());
+      if (port_queue.size() < 2) ok = 0;
+      apply_reset(3);
+    end
     run_cycles(2000);
     set_knobs(80, 30, 70, 60, 60, 0, 0, 0, 0);
     wait_drained();
     end_phase("reset", 1);
 
+    wait (ram_done && counters_done);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_fetch failed");
     $finish;
