@@ -17,7 +17,7 @@ package bsm_pkg;
   localparam int unsigned FETCH_DATA_W = 8 * FETCH_BYTES;
   localparam int unsigned FETCH_INSTRS = FETCH_BYTES / 4;
   localparam int unsigned FETCH_SLOT_W = $clog2(FETCH_INSTRS);
-  localparam int unsigned IFETCH_MAX_OUTSTANDING = 4;
+  localparam int unsigned IFETCH_MAX_OUTSTANDING = 6;
   localparam int unsigned IFETCH_MAX_SEQUENTIAL = 3;
 
   // Fetch request identifier: thread in the top bit, then the slot. Slots 0
