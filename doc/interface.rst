@@ -32,7 +32,9 @@ Port                       Dir    Width  Description
 ``ifetch_req_valid_o``     out    1      Fetch request valid
 ``ifetch_req_ready_i``     in     1      Fetch request accepted
 ``ifetch_req_addr_o``      out    64     Fetch address, 16-byte aligned
+``ifetch_req_id_o``        out    3      Request identifier: thread, slot
 ``ifetch_rsp_valid_i``     in     1      Fetch response valid
+``ifetch_rsp_id_i``        in     3      Identifier of the answered request
 ``ifetch_rsp_data_i``      in     128    Four instructions, lowest address in bits
                                          31:0
 ``ifetch_rsp_error_i``     in     1      Fetch access error
@@ -70,16 +72,49 @@ Instruction fetch
 -----------------
 
 A request is transferred in a cycle in which ``ifetch_req_valid_o`` and
-``ifetch_req_ready_i`` are both high. The core holds the request and its
-address stable until it is accepted. A response may come one cycle after
-acceptance at the earliest. Responses still outstanding at reset are
-dropped, so the fetch memory must be reset with the core. Responses return in request
-order, one per accepted request, with ``ifetch_rsp_valid_i`` for one cycle.
-The core accepts a response in every cycle. The core keeps at most four
-requests outstanding, and at most three of them for sequential fetch, so
-that a redirect always has a free slot. A response with
-``ifetch_rsp_error_i`` set gives an instruction access fault on each
-instruction of the block that the core executes.
+``ifetch_req_ready_i`` are both high. The core holds the request, its
+address and its identifier stable until it is accepted. Every accepted
+request gets exactly one response, marked by ``ifetch_rsp_valid_i`` for one
+cycle and carrying the request's identifier on ``ifetch_rsp_id_i``. A
+response may come one cycle after acceptance at the earliest, and responses
+may return in any order. The core accepts a response in every cycle.
+
+The identifier holds the thread in bit 2 and a slot in bits 1:0. Slots 0
+and 1 carry sequential fetch, and slot 2 is taken only by the first request
+of a thread after a flush of that thread (a branch kill, thread flush or
+recovery). The core sends an identifier again only after
+its response has arrived, so the limits below follow.
+
+=====================================  =====
+Requests outstanding                   Limit
+=====================================  =====
+Sequential fetch of one thread         2
+Restart of one thread (slot 2)         1
+One thread                             3
+Both threads                           6
+=====================================  =====
+
+Because each thread has its own slots, a miss of one thread never stops
+the other thread's fetch, and a restart after a flush never waits for the
+response of a request that the flush killed. The restart request can be
+valid on the port from the cycle after the flush. It waits only behind a
+stalled request already on the port and, for one cycle, behind the restart
+of the other thread. When the restart slot still waits for the response of
+an earlier restart, the restart takes a free sequential slot instead.
+
+A request can be killed after it is sent, by a flush or by a redirect of
+its own thread, including a redirect decided in the cycle the request is
+sent. The memory must still answer a killed request. The core discards that
+response by its identifier and writes nothing of it to the fetch queue.
+
+A response with ``ifetch_rsp_error_i`` set gives an instruction access
+fault on each instruction of the block that the core executes.
+
+A reset clears every slot, so the core expects no response to a request
+sent before the reset. The fetch memory must be reset with the core and
+drop its outstanding requests. A response whose identifier is not
+outstanding, or whose slot is 3, is a protocol error, and the behaviour of
+the core after it is not defined.
 
 Data port
 ---------
