@@ -59,7 +59,7 @@ module bsm_fetch
 
   // Port slots
   logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_taken;
-  logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_dropped;
+  logic        [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                         slot_dropped;
   logic        [   SEQ_CNT_W-1:0]                                           seq_count;
   logic        [ NUM_THREADS-1:0]                                           slot_found;
   logic        [ NUM_THREADS-1:0][      SLOT_W-1:0]                         slot_pick;
@@ -222,12 +222,16 @@ module bsm_fetch
     end
   end
 
-  // Pick a thread: a restart first, then the smaller icount, alternating on a tie
+  // Pick a thread: a restart first, then the thread not in fetch 2, then the
+  // smaller icount, alternating on a tie. A request of the thread in fetch 2
+  // would be killed by a predicted-taken transfer found there.
   always_comb begin
     tie_f1 = 1'b0;
     if (eligible_f1[0] && eligible_f1[1]) begin
       if (restart_q[0] != restart_q[1]) begin
         thread_f1 = restart_q[1];
+      end else if (valid_f2_q) begin
+        thread_f1 = !thread_f2_q;
       end else if (icount_q[0] != icount_q[1]) begin
         thread_f1 = (icount_q[1] < icount_q[0]);
       end else begin

@@ -20,6 +20,10 @@ package bsm_fetch_pkg;
   localparam int unsigned SEQ_SLOTS = IFETCH_RESTART_SLOT;
   localparam int unsigned SLOT_W = IFETCH_SLOT_W;
 
+  // Slot arrays have an entry for every slot number, so that every read by
+  // identifier stays in range. Slot 3 is never taken.
+  localparam int unsigned SLOT_COUNT = 1 << SLOT_W;
+
   // BTB row of one way
   typedef struct packed {
     logic                    valid;

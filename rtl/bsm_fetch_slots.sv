@@ -25,7 +25,7 @@ module bsm_fetch_slots
     input  logic     [ NUM_THREADS-1:0]                   flush_i,
     input  logic                                          redirect_f3_i,
     output logic     [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0] taken_o,
-    output logic     [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0] dropped_o,
+    output logic     [ NUM_THREADS-1:0][  SLOT_COUNT-1:0] dropped_o,
     output logic     [ NUM_THREADS-1:0][      ROOM_W-1:0] inflight_o,
     output logic                                          valid_f3_o,
     output logic                                          thread_f3_o,
@@ -39,12 +39,12 @@ module bsm_fetch_slots
   localparam int unsigned ORDER_CNT_W = $clog2(IFETCH_SLOTS + 1);
 
   // Slot state: waiting on the port, or holding a response for the fetch queue
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                   busy_q;
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                   done_q;
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                   dropped_q;
-  request_t [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                   req_q;
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0][FETCH_DATA_W-1:0] data_q;
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                   error_q;
+  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   busy_q;
+  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   done_q;
+  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   dropped_q;
+  request_t [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   req_q;
+  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0][FETCH_DATA_W-1:0] data_q;
+  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   error_q;
 
   // Live slots of each thread in request order
   logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0][      SLOT_W-1:0] order_q;
@@ -53,7 +53,7 @@ module bsm_fetch_slots
   logic     [NUM_THREADS-1:0]                                     ready;
   logic     [NUM_THREADS-1:0]                                     pop;
   logic                                                           pick_q;
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                   drop_now;
+  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   drop_now;
   logic                                                           rsp_thread;
   logic     [     SLOT_W-1:0]                                     rsp_slot;
 
@@ -78,7 +78,7 @@ module bsm_fetch_slots
   // predecode redirect
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int s = 0; s < IFETCH_SLOTS; s++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
         drop_now[t][s] = flush_i[t]
                        || (redirect_f3_i && (thread_f3_o == t[0]) && (slot_f3_o != SLOT_W'(s)));
       end
@@ -91,14 +91,15 @@ module bsm_fetch_slots
     for (int t = 0; t < NUM_THREADS; t++) begin
       inflight_o[t] = '0;
       for (int s = 0; s < IFETCH_SLOTS; s++) begin
-        taken_o[t][s]   = busy_q[t][s] || (done_q[t][s] && !(pop[t] && (slot_f3_o == SLOT_W'(s))));
-        dropped_o[t][s] = dropped_q[t][s];
+        taken_o[t][s] = busy_q[t][s] || (done_q[t][s] && !(pop[t] && (slot_f3_o == SLOT_W'(s))));
         if ((busy_q[t][s] || done_q[t][s]) && !dropped_q[t][s]) begin
           inflight_o[t] = inflight_o[t] + ROOM_W'(FETCH_INSTRS - int'(req_q[t][s].pc[BLOCK_W-1:2]));
         end
       end
     end
   end
+
+  assign dropped_o = dropped_q;
 
   assign rsp_discard_o = rsp_valid_i
                        && (dropped_q[rsp_thread][rsp_slot] || drop_now[rsp_thread][rsp_slot]);

@@ -39,7 +39,8 @@ module bsm_fetch_checker
     input logic    [NUM_THREADS-1:0]                  slot_found,
     input logic    [NUM_THREADS-1:0]                  idle_q,
     input logic    [NUM_THREADS-1:0][       XLEN-1:0] pc_q,
-    input logic                                       active_f1
+    input logic                                       valid_f2_q,
+    input logic                                       thread_f2_q
 );
 
   localparam int unsigned IDS = 1 << IFETCH_ID_W;
@@ -72,7 +73,7 @@ module bsm_fetch_checker
   end
 
   // Alternate the winner of equal threads
-  assign tie_cycle = !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1])
+  assign tie_cycle = !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
                 && (icount_q[0] == icount_q[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,9 +135,15 @@ module bsm_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !hold_q && (&eligible_f1) && (restart_q[0] != restart_q[1]) |-> restart_q[thread_f1]);
 
+  a_avoid_fetch2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && valid_f2_q
+    |-> (thread_f1 != thread_f2_q));
+
   a_icount_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && (icount_q[0] != icount_q[1])
+    !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
+    && (icount_q[0] != icount_q[1])
     |-> (thread_f1 == (icount_q[1] < icount_q[0])));
 
   a_tie_alternates :
@@ -167,16 +174,15 @@ module bsm_fetch_checker
   longint unsigned sent_killed;
   longint unsigned responses;
   longint unsigned discarded;
-  longint unsigned idle_ready;
+  longint unsigned idle_port;
   longint unsigned redirects_f2;
   longint unsigned redirects_f3;
   longint unsigned flushes;
   longint unsigned pht_drops;
   longint unsigned btb_drops;
-  longint unsigned wait_slot;
-  longint unsigned wait_room;
-  longint unsigned wait_ftq;
-  longint unsigned wait_other;
+  longint unsigned wait_room[NUM_THREADS];
+  longint unsigned wait_slot[NUM_THREADS];
+  longint unsigned wait_ftq[NUM_THREADS];
   logic [NUM_THREADS-1:0] running;
   logic [NUM_THREADS-1:0] no_room;
   logic [NUM_THREADS-1:0] no_ftq;
@@ -200,34 +206,32 @@ module bsm_fetch_checker
       sent_killed <= 0;
       responses <= 0;
       discarded <= 0;
-      idle_ready <= 0;
+      idle_port <= 0;
       redirects_f2 <= 0;
       redirects_f3 <= 0;
       flushes <= 0;
       pht_drops <= 0;
       btb_drops <= 0;
-      wait_slot <= 0;
-      wait_room <= 0;
-      wait_ftq <= 0;
-      wait_other <= 0;
+      wait_room <= '{default: 0};
+      wait_slot <= '{default: 0};
+      wait_ftq <= '{default: 0};
     end else begin
-      if (!ifetch_req_valid_o) begin
-        if (|(running & no_room)) wait_room <= wait_room + 1;
-        else if (|(running & ~slot_found)) wait_slot <= wait_slot + 1;
-        else if (|(running & no_ftq)) wait_ftq <= wait_ftq + 1;
-        else wait_other <= wait_other + 1;
-      end
       cycles <= cycles + 1;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (thread_runs(cfg_i, t[0]) && (fq_count[t] == '0)) fq_empty[t] <= fq_empty[t] + 1;
         if (flush_i[t].valid) flushes <= flushes + 1;
+        if (!ifetch_req_valid_o && running[t]) begin
+          if (no_room[t]) wait_room[t] <= wait_room[t] + 1;
+          else if (!slot_found[t]) wait_slot[t] <= wait_slot[t] + 1;
+          else if (no_ftq[t]) wait_ftq[t] <= wait_ftq[t] + 1;
+        end
       end
       if ((fq_count[0] == '0) && (fq_count[1] == '0)) fq_empty_both <= fq_empty_both + 1;
       if (accept_f1) sent <= sent + 1;
       if (accept_f1 && kill_f1) sent_killed <= sent_killed + 1;
       if (ifetch_rsp_valid_i) responses <= responses + 1;
       if (rsp_discard) discarded <= discarded + 1;
-      if (!ifetch_req_valid_o && ifetch_req_ready_i) idle_ready <= idle_ready + 1;
+      if (!ifetch_req_valid_o) idle_port <= idle_port + 1;
       if (redirect_f2) redirects_f2 <= redirects_f2 + 1;
       if (redirect_f3) redirects_f3 <= redirects_f3 + 1;
       pht_drops <= pht_drops + longint'($countones(pht_dropped));
@@ -242,12 +246,14 @@ module bsm_fetch_checker
       $display("fetch: %0d requests, %0d killed when sent, %0d responses, %0d discarded", sent,
                sent_killed, responses, discarded);
       $display(
-          "fetch: %0d cycles with no request, %0d redirects in fetch 2, %0d in fetch 3, %0d flushes",
-          idle_ready, redirects_f2, redirects_f3, flushes);
+          "fetch: %0d cycles without a request, %0d redirects in fetch 2, %0d in fetch 3, %0d flushes",
+          idle_port, redirects_f2, redirects_f3, flushes);
       $display("fetch: %0d counter updates and %0d BTB updates dropped", pht_drops, btb_drops);
-      $display(
-          "fetch: no request for want of fetch queue room %0d, slots %0d, target queue %0d, other %0d",
-          wait_room, wait_slot, wait_ftq, wait_other);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        $display(
+            "fetch: thread %0d sent nothing for want of queue room %0d, slot %0d, target queue %0d cycles",
+            t, wait_room[t], wait_slot[t], wait_ftq[t]);
+      end
     end
   end
 
