@@ -13,6 +13,16 @@ package bsm_fetch_pkg;
       ctrl_kind_e
   ) - FETCH_SLOT_W - BTB_TAG_W;
   localparam int unsigned NUM_RESOLVE = 2;
+  localparam int unsigned PHT_RAM_WIDTH = 64;
+
+  // Fetch port slots of one thread. Slots below IFETCH_RESTART_SLOT carry
+  // sequential fetch.
+  localparam int unsigned SEQ_SLOTS = IFETCH_RESTART_SLOT;
+  localparam int unsigned SLOT_W = IFETCH_SLOT_W;
+
+  // Slot arrays have an entry for every slot number, so that every read by
+  // identifier stays in range. Slot 3 is never taken.
+  localparam int unsigned SLOT_COUNT = 1 << SLOT_W;
 
   // BTB row of one way
   typedef struct packed {
