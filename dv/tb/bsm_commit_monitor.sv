@@ -6,7 +6,8 @@ module bsm_commit_monitor
     input logic                                             clk_i,
     input logic                                             rst_ni,
     input commit_trace_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] commit_trace_i,
-    input trap_trace_t   [NUM_THREADS-1:0]                  trap_trace_i
+    input trap_trace_t   [NUM_THREADS-1:0]                  trap_trace_i,
+    input logic                                             mode_redundant_i
 );
 
   bit missing_reported;
@@ -19,11 +20,21 @@ module bsm_commit_monitor
         missing_reported = 1'b1;
       end else begin
         bsm_ref_pkg::sb.clock_tick();
-        for (int t = 0; t < NUM_THREADS; t++) begin
+        bsm_ref_pkg::sb.set_redundant(mode_redundant_i === 1'b1);
+        if (mode_redundant_i === 1'b1) begin
           for (int s = 0; s < GROUP_WIDTH; s++) begin
-            if (commit_trace_i[t][s].valid) bsm_ref_pkg::sb.check_commit(commit_trace_i[t][s]);
+            if (commit_trace_i[0][s].valid || commit_trace_i[1][s].valid)
+              bsm_ref_pkg::sb.check_pair(commit_trace_i[0][s], commit_trace_i[1][s]);
           end
-          if (trap_trace_i[t].valid) bsm_ref_pkg::sb.check_trap(trap_trace_i[t]);
+          if (trap_trace_i[0].valid || trap_trace_i[1].valid)
+            bsm_ref_pkg::sb.check_trap_pair(trap_trace_i[0], trap_trace_i[1]);
+        end else begin
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            for (int s = 0; s < GROUP_WIDTH; s++) begin
+              if (commit_trace_i[t][s].valid) bsm_ref_pkg::sb.check_commit(commit_trace_i[t][s]);
+            end
+            if (trap_trace_i[t].valid) bsm_ref_pkg::sb.check_trap(trap_trace_i[t]);
+          end
         end
       end
     end

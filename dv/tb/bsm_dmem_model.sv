@@ -222,6 +222,18 @@ module bsm_dmem_model
       DEV_MARK: begin
         if (op == DOP_STORE) mark_seen[hart] = 1'b1;
       end
+      bsm_apb_mailbox_pkg::DEV_APB_COMMAND: begin
+        if (op == DOP_STORE) bsm_apb_mailbox_pkg::command(store_value);
+      end
+      bsm_apb_mailbox_pkg::DEV_APB_DATA: begin
+        if (op == DOP_STORE) bsm_apb_mailbox_pkg::set_data(store_value);
+      end
+      bsm_apb_mailbox_pkg::DEV_APB_RESULT: begin
+        if (op == DOP_LOAD) begin
+          rdata = bsm_apb_mailbox_pkg::result();
+          bsm_ref_pkg::sb.device_read(int'(hart), addr, rdata);
+        end
+      end
       default: begin
         if (op == DOP_LOAD) bsm_ref_pkg::sb.device_read(int'(hart), addr, rdata);
       end

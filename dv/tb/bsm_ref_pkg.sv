@@ -257,6 +257,29 @@ package bsm_ref_pkg;
       booted[h] = 1'b1;
     endfunction
 
+    // Give one hart the architectural state of another, as a switch to
+    // redundant mode does. mhartid reads 0 through the hart number of hart 0.
+    function void copy_hart(int from, int to);
+      for (int r = 0; r < NUM_AREGS; r++) xreg[to][r] = xreg[from][r];
+      pc[to] = pc[from];
+      priv_m[to] = priv_m[from];
+      mstatus[to] = mstatus[from];
+      mie[to] = mie[from];
+      mtvec[to] = mtvec[from];
+      mscratch[to] = mscratch[from];
+      mepc[to] = mepc[from];
+      mcause[to] = mcause[from];
+      mtval[to] = mtval[from];
+      mcycle[to] = mcycle[from];
+      minstret[to] = minstret[from];
+      mcounteren[to] = mcounteren[from];
+      mcountinhibit[to] = mcountinhibit[from];
+      resv_valid[to] = 1'b0;
+      resv_valid[from] = 1'b0;
+      booted[to] = booted[from];
+      device_queue[to].delete();
+    endfunction
+
     // Memory image in objcopy's verilog format
     function void load_image(string path);
       int fd;
@@ -860,6 +883,13 @@ package bsm_ref_pkg;
     endfunction
   endclass
 
+  typedef struct {
+    bit [63:0] pc;
+    bit [63:0] addr;
+    bit [1:0]  size;
+    bit [63:0] data;
+  } store_record_t;
+
   // Commit and trap checker around the model
   class bsm_scoreboard;
     bsm_ref_model model;
@@ -868,9 +898,25 @@ package bsm_ref_pkg;
     longint unsigned trap_count[NUM_THREADS];
     longint unsigned interrupt_count[NUM_THREADS];
 
+    // Redundant mode and the configuration changes seen so far
+    bit redundant;
+    bit [63:0] t1_vector;
+    longint unsigned pair_count;
+    int unsigned switch_count;
+
+    // Plain stores as retired and as sent on the data port, matched in order
+    store_record_t stores_retired[NUM_THREADS][$];
+    store_record_t stores_sent[NUM_THREADS][$];
+    longint unsigned stores_matched[NUM_THREADS];
+
     function new();
       model = new();
       allow_access_faults = 1'b0;
+      redundant = 1'b0;
+      t1_vector = T1_VECTOR_RESET;
+      pair_count = 0;
+      switch_count = 0;
+      for (int h = 0; h < NUM_THREADS; h++) stores_matched[h] = 0;
       for (int h = 0; h < NUM_THREADS; h++) begin
         commit_count[h] = 0;
         trap_count[h] = 0;
@@ -1016,6 +1062,16 @@ package bsm_ref_pkg;
               ));
       end
 
+      if (r.store && !r.atomic) begin
+        store_record_t record;
+        record.pc = r.pc;
+        record.addr = r.store_addr;
+        record.size = r.store_size;
+        record.data = r.store_data;
+        stores_retired[h].push_back(record);
+        match_stores(h);
+      end
+
       if (r.wfi) begin
         bit woken;
         woken = 1'b0;
@@ -1120,6 +1176,118 @@ package bsm_ref_pkg;
       model.take_trap(h, 1'b0, t.cause, t.tval);
     endfunction
 
+    // Configuration seen by the commit monitor. Entering redundant mode
+    // copies hart 0 into hart 1, leaving it restarts hart 1 at T1_VECTOR.
+    function void set_redundant(bit on);
+      if (on == redundant) return;
+      switch_count++;
+      if (on) begin
+        model.copy_hart(0, 1);
+        $display("[ref] redundant mode from cycle %0d, hart 1 copies hart 0 at pc %h",
+                 model.cycle, model.pc[0]);
+      end else begin
+        model.set_boot(1, t1_vector);
+        $display("[ref] split mode from cycle %0d, hart 1 restarts at %h", model.cycle, t1_vector);
+      end
+      redundant = on;
+    endfunction
+
+    // Both copies of a pair retire in one cycle and slot with equal traces.
+    // Thread 0's copy is then checked against the model as hart 0.
+    function void check_pair(bsm_pkg::commit_trace_t first, bsm_pkg::commit_trace_t second);
+      if (first.valid !== second.valid) begin
+        model.fail($sformatf("pair at pc %h / %h: thread 0 valid %0d, thread 1 valid %0d",
+                             first.pc, second.pc, first.valid, second.valid));
+      end else if (first.pc !== second.pc || first.instr !== second.instr
+                   || first.rd_we !== second.rd_we || (first.rd_we && (first.rd !== second.rd
+                   || first.rd_value !== second.rd_value)) || first.store !== second.store
+                   || (first.store && (first.store_addr !== second.store_addr
+                   || first.store_size !== second.store_size
+                   || first.store_data !== second.store_data))) begin
+        model.fail($sformatf(
+                   "pair retired unequal: thread 0 pc %h x%0d=%h store %0d %h, thread 1 pc %h x%0d=%h store %0d %h",
+                   first.pc, first.rd, first.rd_value, first.store, first.store_data, second.pc,
+                   second.rd, second.rd_value, second.store, second.store_data));
+      end
+      if (first.valid) begin
+        pair_count++;
+        check_commit(first);
+      end else if (second.valid) begin
+        check_commit_as_hart0(second);
+      end
+    endfunction
+
+    // A lone thread 1 retirement is still checked, as hart 0, so that the
+    // model stays in step
+    function void check_commit_as_hart0(bsm_pkg::commit_trace_t c);
+      c.thread = 1'b0;
+      check_commit(c);
+    endfunction
+
+    function void check_trap_pair(bsm_pkg::trap_trace_t first, bsm_pkg::trap_trace_t second);
+      if (first.valid !== second.valid || (first.valid && (first.is_interrupt !== second.is_interrupt
+          || first.cause !== second.cause || first.epc !== second.epc
+          || first.tval !== second.tval))) begin
+        model.fail($sformatf(
+                   "pair trapped unequal: thread 0 valid %0d cause %0d epc %h, thread 1 valid %0d cause %0d epc %h",
+                   first.valid, first.cause, first.epc, second.valid, second.cause, second.epc));
+      end
+      if (first.valid) check_trap(first);
+      else if (second.valid) begin
+        second.thread = 1'b0;
+        check_trap(second);
+      end
+    endfunction
+
+    // A plain store accepted by the data port. wdata is lane-aligned.
+    function void store_sent(int h, bit [63:0] addr, bit [1:0] size, bit [63:0] wdata);
+      store_record_t record;
+      record.pc = '0;
+      record.addr = addr;
+      record.size = size;
+      record.data = (wdata >> (8 * addr[2:0])) & byte_mask(1 << size);
+      stores_sent[h].push_back(record);
+      match_stores(h);
+    endfunction
+
+    function void match_stores(int h);
+      while (stores_retired[h].size() != 0 && stores_sent[h].size() != 0) begin
+        store_record_t retired;
+        store_record_t sent;
+        retired = stores_retired[h].pop_front();
+        sent = stores_sent[h].pop_front();
+        stores_matched[h]++;
+        if (retired.addr != sent.addr || retired.size != sent.size || retired.data != sent.data)
+          model.fail($sformatf(
+                     "hart %0d: store of pc %h sent as %h size %0d data %h, expected %h size %0d data %h",
+                     h, retired.pc, sent.addr, sent.size, sent.data, retired.addr, retired.size,
+                     retired.data));
+      end
+    endfunction
+
+    // Every store sent must have retired, and every retired store must be
+    // sent unless the run stopped on a fatal fault
+    function void check_stores_final(bit fatal);
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        if (stores_sent[h].size() != 0)
+          model.fail($sformatf("hart %0d: %0d stores sent that never retired, first at %h",
+                               h, stores_sent[h].size(), stores_sent[h][0].addr));
+        if (stores_retired[h].size() != 0) begin
+          if (fatal)
+            model.note($sformatf("hart %0d: %0d retired stores held after the fatal stop",
+                                 h, stores_retired[h].size()));
+          else
+            model.fail($sformatf("hart %0d: %0d retired stores never sent, first at pc %h",
+                                 h, stores_retired[h].size(), stores_retired[h][0].pc));
+        end
+      end
+    endfunction
+
+    // A recovery flush or replay clears every LR reservation
+    function void recovery();
+      for (int h = 0; h < NUM_THREADS; h++) model.resv_valid[h] = 1'b0;
+    endfunction
+
     function int unsigned errors();
       return model.error_count;
     endfunction
@@ -1137,6 +1305,8 @@ package bsm_ref_pkg;
               "[ref] hart %0d: %0d device reads never consumed", h, model.device_queue[h].size()
           );
       end
+      $display("[ref] %0d pairs, %0d switches, stores matched %0d / %0d", pair_count,
+               switch_count, stores_matched[0], stores_matched[1]);
       $display("[ref] %0d notes, %0d errors", model.note_count, model.error_count);
     endfunction
   endclass

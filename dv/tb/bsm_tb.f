@@ -1,6 +1,10 @@
 dv/tb/bsm_ref_pkg.sv
+dv/tb/bsm_mode_model_pkg.sv
+dv/tb/bsm_apb_mailbox_pkg.sv
 dv/tb/bsm_commit_monitor.sv
 dv/tb/bsm_commit_monitor_bind.sv
+dv/tb/bsm_diverge_inject.sv
+dv/tb/bsm_diverge_bind.sv
 dv/tb/bsm_tb_mem_pkg.sv
 dv/tb/bsm_imem_model.sv
 dv/tb/bsm_dmem_model.sv

@@ -9,6 +9,9 @@ module bsm_tb_top;
   localparam int unsigned APB_TIMEOUT = 16;
   localparam int unsigned PRINTED_FAILURES = 20;
   localparam logic [APB_ADDR_W-1:0] APB_UNMAPPED = 12'hff0;
+  localparam int unsigned FATAL_SETTLE_CYCLES = 200;
+  localparam int unsigned STATUS_POLL_PERIOD = 8;
+  localparam int unsigned MAX_MODE_WRITES = 16;
 
   // Clock and reset
   logic clk;
@@ -85,6 +88,9 @@ module bsm_tb_top;
   logic trace_commits;
   logic expect_store_error;
   logic allow_fault_events;
+  int unsigned mode_write_count;
+  longint unsigned mode_write_cycle[MAX_MODE_WRITES];
+  logic [APB_DATA_W-1:0] mode_write_value[MAX_MODE_WRITES];
 
   // Run state
   longint unsigned total_cycles;
@@ -106,6 +112,9 @@ module bsm_tb_top;
   logic ending;
   logic apb_busy;
   longint unsigned end_cycle;
+  logic mode_seen;
+  longint unsigned fatal_cycle;
+  logic [XLEN-1:0] t1_vector;
 
   // Clock
   initial clk = 1'b0;
@@ -240,10 +249,15 @@ module bsm_tb_top;
     do begin
       @(posedge clk);
       waited++;
-    end while (pready !== 1'b1 && waited < APB_TIMEOUT);
+    end while (pready !== 1'b1 && waited < APB_TIMEOUT && rst_n === 1'b1);
     rdata = prdata;
     error = pslverr;
-    if (pready !== 1'b1) begin
+
+    // A reset in the middle of a transfer ends it without a response
+    if (rst_n !== 1'b1) begin
+      $display("APB access to %h cut off by reset", addr);
+      error = 1'bx;
+    end else if (pready !== 1'b1) begin
       check_failed($sformatf("APB access to %h got no pready in %0d cycles", addr, APB_TIMEOUT));
       error = 1'bx;
     end
@@ -300,10 +314,46 @@ module bsm_tb_top;
     apb_expect_read(REG_T1_VECTOR_HI, T1_VECTOR_RESET[63:32], 1'b0);
     apb_expect_read(APB_UNMAPPED, '0, 1'b1);
 
-    // Mode switching is refused in this build
-    apb_expect_write(REG_MODE, APB_DATA_W'(1 << MODE_REDUNDANT_BIT), 1'b1);
+    // Refuse a write to a read-only register
+    apb_expect_write(REG_STATUS, APB_DATA_W'(1 << MODE_REDUNDANT_BIT), 1'b1);
     apb_expect_read(REG_STATUS, status, 1'b0, rebuild);
   endtask
+
+  // MODE writes of the testbench, as +MODE_WRITES=cycle:value,cycle:value
+  // with the value in hex
+  function automatic void read_mode_writes();
+    string text;
+    int position;
+    mode_write_count = 0;
+    if (!$value$plusargs("MODE_WRITES=%s", text)) return;
+    position = 0;
+    while (position < text.len() && mode_write_count < MAX_MODE_WRITES) begin
+      string item;
+      int colon;
+      int stop;
+      stop = position;
+      while (stop < text.len() && text.getc(stop) != ",") stop++;
+      item  = text.substr(position, stop - 1);
+      colon = -1;
+      for (int i = 0; i < item.len(); i++) if (item.getc(i) == ":") colon = i;
+      if (colon <= 0) $fatal(1, "+MODE_WRITES item %s is not cycle:value", item);
+      mode_write_cycle[mode_write_count] = item.substr(0, colon - 1).atoi();
+      mode_write_value[mode_write_count] = item.substr(colon + 1, item.len() - 1).atohex();
+      $display("MODE write of %h planned at cycle %0d", mode_write_value[mode_write_count],
+               mode_write_cycle[mode_write_count]);
+      mode_write_count++;
+      position = stop + 1;
+    end
+  endfunction
+
+  // Report register writes that the models must follow
+  function automatic void apb_write_seen(logic [APB_ADDR_W-1:0] addr,
+                                         logic [APB_DATA_W-1:0] wdata, logic error);
+    if (addr == REG_MODE) bsm_mode_model_pkg::model.mode_write(cycle, wdata, error);
+    if (!error && addr == REG_T1_VECTOR_LO) t1_vector[31:0] = wdata;
+    if (!error && addr == REG_T1_VECTOR_HI) t1_vector[63:32] = wdata;
+    if (bsm_ref_pkg::sb != null) bsm_ref_pkg::sb.t1_vector = t1_vector;
+  endfunction
 
   // Load the image into the memory models and a fresh scoreboard
   function automatic void load_program();
@@ -313,6 +363,11 @@ module bsm_tb_top;
     $display("loaded %0d bytes from %s", loaded, image_path);
     bsm_ref_pkg::sb = new();
     bsm_ref_pkg::sb.allow_access_faults = access_faults;
+    bsm_mode_model_pkg::model = new();
+    bsm_mode_model_pkg::model.any_replays = allow_fault_events;
+    bsm_apb_mailbox_pkg::reset();
+    t1_vector = T1_VECTOR_RESET;
+    mode_seen = 1'b0;
     bsm_ref_pkg::sb.load_image(image_path);
     for (int h = 0; h < NUM_THREADS; h++) bsm_ref_pkg::sb.set_boot(h, boot_addr[h]);
   endfunction
@@ -369,6 +424,7 @@ module bsm_tb_top;
     allow_fault_events = $test$plusargs("ALLOW_FAULT_EVENTS");
     expect_triple = 0;
     void'($value$plusargs("EXPECT_TRIPLE=%d", expect_triple));
+    read_mode_writes();
     boot_addr[0] = 64'h8000_0000;
     boot_addr[1] = 64'h8040_0000;
     if ($value$plusargs("BOOT0=%h", boot)) boot_addr[0] = boot;
@@ -465,13 +521,29 @@ module bsm_tb_top;
       end
       if (fault_fatal === fault_fatal_n) check_failed("fault outputs not complementary");
       if (fault_fatal === 1'b1 && !fatal_seen) begin
-        fatal_seen = 1'b1;
-        check_failed("fatal fault reported");
+        fatal_seen  = 1'b1;
+        fatal_cycle = cycle;
+        if (bsm_mode_model_pkg::model.fatal) $display("fatal stop at cycle %0d, as predicted", cycle);
+        else check_failed("fatal fault reported");
       end
       if (fatal_seen && fault_fatal !== 1'b1) check_failed("fatal fault output not latched");
-      if (mode_redundant !== 1'b0) check_failed("mode_redundant_o set");
+
+      // The mode output changes only to the configuration of an accepted write
+      if ($isunknown(mode_redundant)) check_failed("mode_redundant_o unknown");
+      else if (mode_redundant !== mode_seen) begin
+        if (!bsm_mode_model_pkg::model.switching ||
+            bsm_mode_model_pkg::model.requested[0] !== mode_redundant) begin
+          check_failed($sformatf("mode_redundant_o changed to %b with no switch to it pending",
+                                 mode_redundant));
+        end else begin
+          $display("mode_redundant_o %b at cycle %0d", mode_redundant, cycle);
+        end
+        mode_seen = mode_redundant;
+      end
       if (fault_event_valid === 1'b1) begin
         fault_events[fault_event_class]++;
+        if (fault_event_class == EVENT_RECOVERY || fault_event_class == EVENT_REPLAY)
+          bsm_ref_pkg::sb.recovery();
         $display("fault event class %s at cycle %0d", fault_event_class.name(), cycle);
       end
     end
@@ -489,6 +561,86 @@ module bsm_tb_top;
         apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
         $display("error registers at cycle %0d: status %h syndrome %h", cycle, status, syndrome);
       end
+    end
+  end
+
+  // Perform the transfers that programs request through the device mailbox
+  initial begin
+    bsm_apb_mailbox_pkg::request_t request;
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    forever begin
+      @(posedge clk);
+      if (rst_n && !apb_busy && bsm_apb_mailbox_pkg::next(request)) begin
+        apb_transfer(request.write, request.addr, request.wdata, rdata, error);
+        $display("mailbox %0d: APB %s %h data %h pslverr %b", cycle, request.write ? "write" : "read",
+                 request.addr, request.write ? request.wdata : rdata, error);
+        if (request.write) apb_write_seen(request.addr, request.wdata, error);
+        bsm_apb_mailbox_pkg::done(rdata, error);
+      end
+    end
+  end
+
+  // Write T1_VECTOR after reset, then MODE at the planned cycles
+  initial begin
+    logic [APB_DATA_W-1:0] rdata;
+    logic [XLEN-1:0] vector;
+    logic error;
+    wait (rst_n === 1'b1);
+    if ($value$plusargs("T1_VECTOR=%h", vector)) begin
+      @(posedge clk);
+      apb_transfer(1'b1, REG_T1_VECTOR_LO, vector[31:0], rdata, error);
+      apb_write_seen(REG_T1_VECTOR_LO, vector[31:0], error);
+      apb_transfer(1'b1, REG_T1_VECTOR_HI, vector[63:32], rdata, error);
+      apb_write_seen(REG_T1_VECTOR_HI, vector[63:32], error);
+      if (error !== 1'b0) check_failed("T1_VECTOR write refused");
+    end
+    for (int i = 0; i < int'(mode_write_count); i++) begin
+      while (cycle < mode_write_cycle[i]) @(posedge clk);
+      apb_transfer(1'b1, REG_MODE, mode_write_value[i], rdata, error);
+      $display("testbench %0d: MODE write %h pslverr %b", cycle, mode_write_value[i], error);
+      apb_write_seen(REG_MODE, mode_write_value[i], error);
+    end
+  end
+
+  // Write MODE once the core has stopped on a fatal fault
+  initial begin
+    logic [APB_DATA_W-1:0] rdata;
+    logic [APB_DATA_W-1:0] value;
+    logic error;
+    if ($value$plusargs("MODE_AFTER_FATAL=%h", value)) begin
+      wait (fatal_seen === 1'b1);
+      repeat (8) @(posedge clk);
+      apb_transfer(1'b1, REG_MODE, value, rdata, error);
+      $display("testbench %0d: MODE write %h after the fatal stop, pslverr %b", cycle, value, error);
+      apb_write_seen(REG_MODE, value, error);
+    end
+  end
+
+  // Poll STATUS while a switch is pending, to see the new configuration
+  initial begin
+    logic [APB_DATA_W-1:0] status;
+    logic error;
+    forever begin
+      @(posedge clk);
+      if (rst_n && !apb_busy && bsm_mode_model_pkg::model != null &&
+          bsm_mode_model_pkg::model.switching && cycle % STATUS_POLL_PERIOD == 0) begin
+        apb_transfer(1'b0, REG_STATUS, '0, status, error);
+        if (!error && !status[STATUS_SWITCHING_BIT] && bsm_mode_model_pkg::model.switching &&
+            bsm_mode_model_pkg::bsm_mode_model::normalize(status) ==
+            bsm_mode_model_pkg::model.requested) begin
+          bsm_mode_model_pkg::model.mode_changed(cycle, status[1:0]);
+        end
+      end
+    end
+  end
+
+  // Send every accepted plain store to the scoreboard
+  always @(posedge clk) begin
+    if (rst_n && dmem_req_valid === 1'b1 && dmem_req_ready === 1'b1 && dmem_req_op == DOP_STORE
+        && bsm_ref_pkg::sb != null) begin
+      bsm_ref_pkg::sb.store_sent(int'(dmem_req_hart), dmem_req_addr, dmem_req_size,
+                                 dmem_req_wdata);
     end
   end
 
@@ -515,7 +667,18 @@ module bsm_tb_top;
         ending = 1'b1;
         end_cycle = cycle + 64'(DRAIN_CYCLES);
       end
+
+      // Stop early once a running hart has failed
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        if (!ending && running_harts[h] && exited[h] && exit_value[h] != 1) begin
+          ending = 1'b1;
+          end_cycle = cycle + 64'(DRAIN_CYCLES);
+        end
+      end
       if (ending && cycle >= end_cycle) finish_test("every running hart exited");
+      if (fatal_seen && cycle >= fatal_cycle + 64'(FATAL_SETTLE_CYCLES)) begin
+        finish_test("fatal stop");
+      end
     end
     if (total_cycles >= max_cycles) finish_test("watchdog expired");
   end
@@ -544,7 +707,7 @@ module bsm_tb_top;
     end
 
     for (int h = 0; h < NUM_THREADS; h++) begin
-      if (running_harts[h]) begin
+      if (running_harts[h] && !bsm_mode_model_pkg::model.fatal) begin
         if (!exited[h]) begin
           $display("CHECK FAILED: hart %0d did not exit", h);
           failures++;
@@ -559,12 +722,32 @@ module bsm_tb_top;
       end
     end
 
+    // Mode, replay and fatal outcome against the mode model
+    begin
+      logic [APB_DATA_W-1:0] cnt_replay;
+      logic [APB_DATA_W-1:0] fatal_cause;
+      logic error;
+      apb_transfer(1'b0, REG_CNT_REPLAY, '0, cnt_replay, error);
+      apb_transfer(1'b0, REG_FATAL_CAUSE, '0, fatal_cause, error);
+      bsm_mode_model_pkg::model.check_final(mode_redundant, fatal_seen, cnt_replay, fatal_cause,
+                                            fault_events[EVENT_REPLAY]);
+      if (bsm_mode_model_pkg::model.errors != 0) begin
+        $display("CHECK FAILED: mode model reported %0d errors", bsm_mode_model_pkg::model.errors);
+        failures++;
+      end
+    end
+    bsm_ref_pkg::sb.check_stores_final(fatal_seen);
+    if ($test$plusargs("DIVERGE=") && bsm_mode_model_pkg::model.injections == 0) begin
+      $display("CHECK FAILED: the requested divergence was never injected");
+      failures++;
+    end
+
     sb_errors = prior_errors + bsm_ref_pkg::sb.errors();
     if (sb_errors != 0) begin
       $display("CHECK FAILED: scoreboard reported %0d errors", sb_errors);
       failures++;
     end
-    if (fatal_seen) failures++;
+    if (fatal_seen && !bsm_mode_model_pkg::model.fatal) failures++;
     if (expect_store_error && fault_events[EVENT_STORE_ERROR] == 0) begin
       $display("CHECK FAILED: no store error event was reported");
       failures++;
@@ -580,9 +763,10 @@ module bsm_tb_top;
       failures++;
     end
 
-    // Nothing is injected, so any corrected error, recovery or replay is a fault
-    if (!allow_fault_events && fault_events[EVENT_CORRECTED] + fault_events[EVENT_RECOVERY] +
-        fault_events[EVENT_REPLAY] != 0) begin
+    // Nothing is injected, so any corrected error or recovery is a fault.
+    // Replays are counted against the mode model.
+    if (!allow_fault_events && fault_events[EVENT_CORRECTED] + fault_events[EVENT_RECOVERY] != 0)
+    begin
       $display("CHECK FAILED: error events in a run without injected faults");
       failures++;
     end

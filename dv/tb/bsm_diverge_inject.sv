@@ -1,0 +1,209 @@
+// Divergence injector
+
+module bsm_diverge_inject
+  import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
+(
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        mode_redundant_i,
+    input logic                                        fault_fatal_i,
+    input exec_t         [NUM_ISSUE_PORTS-1:0]         exec_i,
+    input complete_t     [   NUM_COMPLETE-1:0]         complete_i,
+    input wb_t           [   NUM_WB_PORTS-1:0]         wb_i,
+    input sq_entry_t     [     SQ_ENTRIES-1:0]         sq_entry_i
+);
+
+  typedef enum int {
+    UNIT_NONE,
+    UNIT_ALU,
+    UNIT_ALU0,
+    UNIT_ALU1,
+    UNIT_MUL,
+    UNIT_DIV,
+    UNIT_LSU,
+    UNIT_BRANCH,
+    UNIT_STORE
+  } unit_e;
+
+  unit_e unit;
+  logic target_thread;
+  logic persistent;
+  logic pc_given;
+  logic [XLEN-1:0] target_pc;
+  logic [XLEN-1:0] flip_mask;
+  longint unsigned after_cycle;
+  longint unsigned cycle;
+  int unsigned hits;
+
+  // PC and unit of every micro-op in execute, by thread and entry
+  logic [XLEN-1:0] exec_pc[NUM_THREADS][ROB_ENTRIES];
+  fu_e exec_fu[NUM_THREADS][ROB_ENTRIES];
+
+  // Store under corruption
+  logic store_active;
+  int unsigned store_index;
+  logic [XLEN-1:0] store_addr;
+
+  // Read the request
+  initial begin
+    string text;
+    string fields[$];
+    int position;
+    unit = UNIT_NONE;
+    target_thread = 1'b1;
+    persistent = 1'b0;
+    pc_given = 1'b0;
+    target_pc = '0;
+    flip_mask = 64'h1;
+    after_cycle = 0;
+    hits = 0;
+    cycle = 0;
+    store_active = 1'b0;
+    if ($value$plusargs("DIVERGE=%s", text)) begin
+      position = 0;
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text.getc(i) == ":") begin
+          fields.push_back(text.substr(position, i - 1));
+          position = i + 1;
+        end
+      end
+      case (fields[0])
+        "alu": unit = UNIT_ALU;
+        "alu0": unit = UNIT_ALU0;
+        "alu1": unit = UNIT_ALU1;
+        "mul": unit = UNIT_MUL;
+        "div": unit = UNIT_DIV;
+        "lsu": unit = UNIT_LSU;
+        "branch": unit = UNIT_BRANCH;
+        "store": unit = UNIT_STORE;
+        default: $fatal(1, "+DIVERGE unit %s is not known", fields[0]);
+      endcase
+      if (fields.size() > 1) target_thread = fields[1].atoi() != 0;
+      if (fields.size() > 2) persistent = fields[2] == "persistent";
+      if ($value$plusargs("DIVERGE_PC=%h", target_pc)) pc_given = 1'b1;
+      void'($value$plusargs("DIVERGE_AFTER=%d", after_cycle));
+      void'($value$plusargs("DIVERGE_MASK=%h", flip_mask));
+      if (unit == UNIT_STORE) target_thread = 1'b0;
+      $display("diverge: %s of thread %0d%s from cycle %0d%s", fields[0], target_thread,
+               persistent ? ", persistent" : "", after_cycle,
+               pc_given ? $sformatf(" at pc %h", target_pc) : "");
+    end
+  end
+
+  function automatic logic armed();
+    return unit != UNIT_NONE && rst_ni && mode_redundant_i === 1'b1 && fault_fatal_i !== 1'b1 &&
+        cycle >= after_cycle && (hits == 0 || persistent);
+  endfunction
+
+  // Record the micro-ops in execute
+  always @(posedge clk_i) begin
+    if (rst_ni) cycle++;
+    for (int k = 0; k < NUM_ISSUE_PORTS; k++) begin
+      if (exec_i[k].valid === 1'b1) begin
+        exec_pc[exec_i[k].payload.thread][exec_i[k].payload.rob_idx] = exec_i[k].payload.pc;
+        exec_fu[exec_i[k].payload.thread][exec_i[k].payload.rob_idx] = exec_i[k].payload.fu;
+      end
+    end
+  end
+
+  // Completion port of a unit, and whether a completion belongs to it
+  function automatic logic selects(int port, complete_t done);
+    fu_e fu;
+    logic [XLEN-1:0] pc;
+    if (done.valid !== 1'b1 || done.thread !== target_thread) return 1'b0;
+    fu = exec_fu[done.thread][done.rob_idx];
+    pc = exec_pc[done.thread][done.rob_idx];
+    if (pc_given && pc != target_pc) return 1'b0;
+    if (persistent && hits > 0 && pc != target_pc) return 1'b0;
+    case (unit)
+      UNIT_ALU: return port <= 1 && fu != FU_BRANCH && fu != FU_CSR;
+      UNIT_ALU0: return port == 0 && fu != FU_BRANCH;
+      UNIT_ALU1: return port == 1 && fu != FU_BRANCH && fu != FU_CSR;
+      UNIT_MUL: return port == 2 && fu == FU_MUL;
+      UNIT_DIV: return port == 2 && fu == FU_DIV;
+      UNIT_LSU: return (port == 3 || port == 4) && fu == FU_LOAD;
+      UNIT_BRANCH: return (port == 0 || port == 1) && fu == FU_BRANCH && done.next_pc_valid;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Wrong result or branch outcome of one copy for one cycle. The forced
+  // value is set after the falling edge and released after the next rising
+  // edge, so that every unit samples it exactly once.
+  always @(negedge clk_i) begin
+    if (armed() && unit != UNIT_STORE) begin
+      complete_t [NUM_COMPLETE-1:0] done;
+      wb_t [NUM_WB_PORTS-1:0] written;
+      int port;
+      done = complete_i;
+      written = wb_i;
+      port = -1;
+      for (int k = 0; k < NUM_COMPLETE; k++) if (port < 0 && selects(k, done[k])) port = k;
+      if (port >= 0) begin
+        logic [XLEN-1:0] pc;
+        pc = exec_pc[done[port].thread][done[port].rob_idx];
+        if (unit == UNIT_BRANCH) begin
+          done[port].next_pc = done[port].next_pc ^ 64'h10;
+        end else begin
+          done[port].value = done[port].value ^ flip_mask;
+          if (port < NUM_WB_PORTS && written[port].valid) written[port].value ^= flip_mask;
+        end
+        if (hits == 0) begin
+          target_pc = pc;
+          bsm_mode_model_pkg::model.fault(persistent ? bsm_mode_model_pkg::FAULT_PERSISTENT :
+                                          bsm_mode_model_pkg::FAULT_TRANSIENT);
+        end
+        hits++;
+        bsm_mode_model_pkg::model.injections++;
+        $display("diverge %0d: thread %0d pc %h port %0d entry %0d, hit %0d", cycle,
+                 done[port].thread, pc, port, done[port].rob_idx, hits);
+        force bsm_core.complete = done;
+        force bsm_core.wb = written;
+        @(posedge clk_i);
+        #1;
+        release bsm_core.complete;
+        release bsm_core.wb;
+      end
+    end
+  end
+
+  // A committed store of thread 0 changed in its store-queue entry after the
+  // pair agreed on it. The entry is forced again every cycle, because the
+  // forced copy of the array would otherwise hold the other entries still.
+  always @(negedge clk_i) begin
+    if (store_active) begin
+      sq_entry_t [SQ_ENTRIES-1:0] entries;
+      release bsm_core.u_lsu.sq_entry;
+      #1;
+      entries = sq_entry_i;
+      if (!entries[store_index].valid || entries[store_index].addr != store_addr ||
+          fault_fatal_i === 1'b1 || !rst_ni) begin
+        store_active = 1'b0;
+        $display("diverge %0d: store entry %0d left the queue", cycle, store_index);
+      end else begin
+        entries[store_index].data = ~entries[store_index].data;
+        force bsm_core.u_lsu.sq_entry = entries;
+      end
+    end else if (armed() && unit == UNIT_STORE) begin
+      for (int s = 0; s < SQ_ENTRIES; s++) begin
+        if (!store_active && sq_entry_i[s].valid && sq_entry_i[s].thread == 1'b0 &&
+            sq_entry_i[s].committed && !sq_entry_i[s].performed && !sq_entry_i[s].dev_wait) begin
+          sq_entry_t [SQ_ENTRIES-1:0] entries;
+          store_active = 1'b1;
+          store_index = s;
+          store_addr = sq_entry_i[s].addr;
+          hits++;
+          bsm_mode_model_pkg::model.injections++;
+          bsm_mode_model_pkg::model.fault(bsm_mode_model_pkg::FAULT_STORE_RELEASE);
+          $display("diverge %0d: thread 0 store entry %0d address %h data %h inverted", cycle, s,
+                   sq_entry_i[s].addr, sq_entry_i[s].data);
+          entries = sq_entry_i;
+          entries[s].data = ~entries[s].data;
+          force bsm_core.u_lsu.sq_entry = entries;
+        end
+      end
+    end
+  end
+
+endmodule

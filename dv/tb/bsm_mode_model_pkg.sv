@@ -1,0 +1,181 @@
+// Mode, divergence and replay model
+
+package bsm_mode_model_pkg;
+  import bsm_pkg::*;
+
+  // A switch cannot drain and reconfigure in fewer cycles than this, because
+  // the drain flush and the configuration change each leave from a flop
+  localparam int unsigned MIN_SWITCH_CYCLES = 4;
+
+  // Detections at one instruction that end the run
+  localparam int unsigned REPLAY_LIMIT = 3;
+
+  typedef enum int {
+    PREDICT_ACCEPT,
+    PREDICT_REFUSE,
+    PREDICT_UNKNOWN
+  } prediction_e;
+
+  typedef enum int {
+    FAULT_TRANSIENT,
+    FAULT_PERSISTENT,
+    FAULT_STORE_RELEASE
+  } fault_e;
+
+  class bsm_mode_model;
+    // Configuration in effect and the one requested
+    logic [1:0] mode;
+    logic [1:0] requested;
+    bit switching;
+    longint unsigned switch_cycle;
+    int unsigned switches;
+    logic [1:0] mode_history[$];
+
+    // Faults and their outcome
+    bit fatal;
+    logic [APB_DATA_W-1:0] fatal_cause;
+    int unsigned replays;
+    bit any_replays;
+    int unsigned refused;
+    int unsigned injections;
+    int unsigned errors;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      mode = 2'b10;
+      requested = 2'b10;
+      switching = 1'b0;
+      switch_cycle = 0;
+      switches = 0;
+      mode_history.delete();
+      mode_history.push_back(mode);
+      fatal = 1'b0;
+      fatal_cause = '0;
+      replays = 0;
+      any_replays = 1'b0;
+      refused = 0;
+      injections = 0;
+      errors = 0;
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $display("[mode] error: %s", message);
+    endfunction
+
+    static function logic [1:0] normalize(logic [APB_DATA_W-1:0] value);
+      // Thread 1 runs as the second copy in redundant mode
+      if (value[MODE_REDUNDANT_BIT]) return 2'b11;
+      return value[1:0];
+    endfunction
+
+    // Outcome of a MODE write
+    function prediction_e predict_write(longint unsigned cycle, logic [APB_DATA_W-1:0] value);
+      if (fatal) return PREDICT_REFUSE;
+      if (switching && cycle - switch_cycle < MIN_SWITCH_CYCLES) return PREDICT_REFUSE;
+      if (!switching) return PREDICT_ACCEPT;
+      return PREDICT_UNKNOWN;
+    endfunction
+
+    // Record a write and its response. Where the model gave no prediction it
+    // follows the response, so that later predictions stay in step.
+    function void mode_write(longint unsigned cycle, logic [APB_DATA_W-1:0] value, logic error);
+      prediction_e prediction;
+      prediction = predict_write(cycle, value);
+      $display("[mode] cycle %0d: MODE write %h %s, predicted %s", cycle, value,
+               error ? "refused" : "accepted", prediction.name());
+      if (prediction == PREDICT_ACCEPT && error)
+        fail($sformatf("MODE write %h at cycle %0d refused, expected accepted", value, cycle));
+      if (prediction == PREDICT_REFUSE && !error)
+        fail($sformatf("MODE write %h at cycle %0d accepted, expected refused", value, cycle));
+      if (error) begin
+        refused++;
+        return;
+      end
+      requested = normalize(value);
+      switching = 1'b1;
+      switch_cycle = cycle;
+    endfunction
+
+    // The design's configuration changed
+    function void mode_changed(longint unsigned cycle, logic [1:0] seen);
+      if (!switching) begin
+        fail($sformatf("configuration %b at cycle %0d with no switch requested", seen, cycle));
+      end else if (seen != requested) begin
+        fail($sformatf("configuration %b at cycle %0d, requested %b", seen, cycle, requested));
+      end else if (cycle - switch_cycle < MIN_SWITCH_CYCLES) begin
+        fail($sformatf("switch took %0d cycles", cycle - switch_cycle));
+      end
+      if (fatal) fail($sformatf("configuration changed at cycle %0d after the fatal stop", cycle));
+      mode = seen;
+      switching = 1'b0;
+      switches++;
+      mode_history.push_back(seen);
+      $display("[mode] cycle %0d: configuration %b after %0d cycles", cycle, seen,
+               cycle - switch_cycle);
+    endfunction
+
+    // An injected fault of one copy. A transient costs one replay. A
+    // persistent fault fails both replays and stops at the third detection.
+    // A store changed after agreement is blocked at release and stops at once.
+    function void fault(fault_e kind);
+      if (fatal) return;
+      case (kind)
+        FAULT_TRANSIENT: replays++;
+        FAULT_PERSISTENT: begin
+          replays += REPLAY_LIMIT - 1;
+          fatal = 1'b1;
+          fatal_cause = '0;
+          fatal_cause[3:0] = ERR_DIVERGENCE;
+          fatal_cause[5] = 1'b1;
+        end
+        default: begin
+          fatal = 1'b1;
+          fatal_cause = '0;
+          fatal_cause[3:0] = ERR_STORE_RELEASE;
+        end
+      endcase
+      // A pending switch stays pending through a replay and ends with a stop
+      if (fatal) switching = 1'b0;
+    endfunction
+
+    function bit redundant();
+      return mode[0];
+    endfunction
+
+    function string history();
+      string text;
+      text = "";
+      foreach (mode_history[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%b", mode_history[i])};
+      return text;
+    endfunction
+
+    // Compare the end of the run with the prediction
+    function void check_final(logic redundant_seen, logic fatal_seen,
+                              logic [APB_DATA_W-1:0] cnt_replay,
+                              logic [APB_DATA_W-1:0] fatal_cause_seen,
+                              longint unsigned replay_events);
+      if (switching) fail($sformatf("switch to %b requested at cycle %0d never ended", requested,
+                                    switch_cycle));
+      if (redundant_seen !== mode[0])
+        fail($sformatf("mode_redundant_o %b at the end, expected %b", redundant_seen, mode[0]));
+      if (fatal_seen !== fatal)
+        fail($sformatf("fatal output %b at the end, expected %b", fatal_seen, fatal));
+      // Upsets can make a pair diverge, so their runs take any replay count
+      if (!any_replays && cnt_replay !== APB_DATA_W'(replays))
+        fail($sformatf("CNT_REPLAY %0d, expected %0d", cnt_replay, replays));
+      if (!any_replays && replay_events != longint'(replays))
+        fail($sformatf("%0d replay events, expected %0d", replay_events, replays));
+      if (fatal && fatal_cause_seen !== fatal_cause)
+        fail($sformatf("FATAL_CAUSE %h, expected %h", fatal_cause_seen, fatal_cause));
+      $display("[mode] modes %s, %0d refused writes, %0d replays, fatal %0d cause %h, %0d errors",
+               history(), refused, replays, fatal, fatal_cause, errors);
+    endfunction
+  endclass
+
+  bsm_mode_model model;
+
+endpackage
