@@ -55,6 +55,98 @@ TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
 TOP_SIMOPTS_initstate_isa := $(call SIM_RANDOM_STATE,7,bsm_core)
 TOP_SIMOPTS_initstate_sort := $(call SIM_RANDOM_STATE,11,bsm_core)
 
+# Redundant mode and mode switches
+TOP_MODE_SWITCH := switch_roundtrip switch_wfi switch_traffic switch_back_to_back \
+                   switch_refused switch_irq_drain switch_irq_redundant
+TOP_MODE_DIVERGE := diverge_loop diverge_pairops
+TOP_MODE_PROGRAMS := $(addprefix red_,$(TOP_KERNELS)) $(addprefix parked_,$(TOP_KERNELS)) \
+                     $(TOP_MODE_SWITCH) $(TOP_MODE_DIVERGE)
+TOP_MODE_SEEDS ?= 1 2 3 4
+TOP_MODE_UNITS := alu0 alu1 mul div lsu branch
+TOP_MODE_TESTS := $(addprefix red_,$(TOP_KERNELS)) $(addprefix parked_,$(TOP_KERNELS)) \
+                  $(TOP_MODE_SWITCH) switch_tb_refused switch_reset_sort \
+                  $(addprefix red_random_,$(TOP_MODE_SEEDS)) $(addprefix diverge_,$(TOP_MODE_UNITS)) \
+                  diverge_persistent diverge_store_release diverge_drain diverge_drain_persistent \
+                  diverge_pair_amo diverge_pair_lrsc diverge_pair_device
+TOP_TESTS += $(TOP_MODE_TESTS)
+
+TOP_MODE_VECTOR := +T1_VECTOR=80400000
+TOP_MODE_LIMIT := +MAX_CYCLES=60000
+$(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_red_$(kernel) := +MAX_CYCLES=400000))
+$(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_parked_$(kernel) := +MAX_CYCLES=400000))
+$(foreach test,$(filter-out switch_traffic,$(TOP_MODE_SWITCH)),$(eval TOP_ARGS_$(test) := \
+  $(TOP_MODE_LIMIT)))
+TOP_ARGS_switch_traffic := +DMISS=300 +IMISS=100 +DBACKPRESSURE=100 $(TOP_MODE_LIMIT)
+TOP_PROGRAM_switch_tb_refused := sort
+TOP_ARGS_switch_tb_refused := $(TOP_MODE_VECTOR) +MODE_WRITES=2000:3,2001:2 +MAX_CYCLES=400000
+TOP_PROGRAM_switch_reset_sort := sort
+TOP_ARGS_switch_reset_sort := $(TOP_MODE_VECTOR) +MODE_WRITES=3000:3 +RESET_AT=3004 +FIRST_ACCESS
+$(foreach seed,$(TOP_MODE_SEEDS),$(eval TOP_PROGRAM_red_random_$(seed) := random_$(seed)))
+$(foreach seed,$(TOP_MODE_SEEDS),$(eval TOP_ARGS_red_random_$(seed) := $(TOP_MODE_VECTOR) \
+  +MODE_WRITES=40:3 +HARTS=1 $(TOP_MODE_LIMIT)))
+
+# Divergences of one copy in the work loop, once it runs in redundant mode
+TOP_MODE_AFTER := +DIVERGE_AFTER=1500 $(TOP_MODE_LIMIT)
+$(foreach unit,$(TOP_MODE_UNITS),$(eval TOP_PROGRAM_diverge_$(unit) := diverge_loop))
+$(foreach unit,$(TOP_MODE_UNITS),$(eval TOP_ARGS_diverge_$(unit) := +DIVERGE=$(unit):1 \
+  $(TOP_MODE_AFTER) $(TOP_MODE_LIMIT)))
+TOP_PROGRAM_diverge_persistent := diverge_loop
+TOP_ARGS_diverge_persistent := +DIVERGE=alu:1:persistent $(TOP_MODE_AFTER) +MODE_AFTER_FATAL=2
+TOP_PROGRAM_diverge_store_release := diverge_loop
+TOP_ARGS_diverge_store_release := +DIVERGE=store:0 $(TOP_MODE_AFTER) +MODE_AFTER_FATAL=2
+
+# A divergence two cycles before the testbench asks to leave redundant mode
+TOP_PROGRAM_diverge_drain := diverge_loop
+TOP_ARGS_diverge_drain := +DIVERGE=alu:1 +DIVERGE_AFTER=2998 +MODE_WRITES=3000:2 $(TOP_MODE_LIMIT)
+TOP_PROGRAM_diverge_drain_persistent := diverge_loop
+TOP_ARGS_diverge_drain_persistent := +DIVERGE=alu:1:persistent +DIVERGE_AFTER=2998 \
+                                     +MODE_WRITES=3000:2 +MODE_AFTER_FATAL=2 $(TOP_MODE_LIMIT)
+
+# Pair operations across a replay, at the instruction that feeds them
+top_symbol = $$($(RISCV_PREFIX)nm $(TOP_BUILD)/prog/$(1).elf | awk '$$3 == "$(2)" {print $$1}')
+TOP_PROGRAM_diverge_pair_amo := diverge_pairops
+TOP_ARGS_diverge_pair_amo := $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DIVERGE_PC=$(call top_symbol,diverge_pairops,amo_operand)
+TOP_PROGRAM_diverge_pair_lrsc := diverge_pairops
+TOP_ARGS_diverge_pair_lrsc := $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DIVERGE_PC=$(call top_symbol,diverge_pairops,sc_operand)
+TOP_PROGRAM_diverge_pair_device := diverge_pairops
+TOP_ARGS_diverge_pair_device := $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DIVERGE_MASK=8 \
+                                +DIVERGE_PC=$(call top_symbol,diverge_pairops,device_address)
+
+# Kernels built to be called from a mode wrapper, for hart 0 and hart 1
+$(TOP_BUILD)/obj/%_kernel.o: $(TOP_CASES)/%.c $(TOP_CASES)/bsm_test.h
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_CFLAGS) -DMAIN=kernel_main -c $< -o $@
+
+$(TOP_BUILD)/obj/%_kernel1.o: $(TOP_CASES)/%.c $(TOP_CASES)/bsm_test.h
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_CFLAGS) -DMAIN=kernel_main1 -c $< -o $@.tmp
+	$(TOP_OBJCOPY) --prefix-alloc-sections=.hart1 $@.tmp $@
+	@rm -f $@.tmp
+
+TOP_MODE_STARTUP := $(TOP_STARTUP) $(TOP_CASES)/bsm_mode.h
+
+$(TOP_BUILD)/prog/red_%.elf: $(TOP_BUILD)/obj/%_kernel.o $(TOP_CASES)/red_kernel.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $(TOP_CASES)/red_kernel.S $< -o $@
+
+$(TOP_BUILD)/prog/parked_%.elf: $(TOP_BUILD)/obj/%_kernel.o $(TOP_CASES)/red_kernel.S \
+    $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DRUN_MODE=MODE_PARKED $(TOP_CASES)/crt0.S $(TOP_CASES)/red_kernel.S \
+	  $< -o $@
+
+$(TOP_BUILD)/prog/switch_roundtrip.elf: $(TOP_CASES)/switch_roundtrip.S \
+    $(TOP_BUILD)/obj/crc_kernel1.o $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< $(TOP_BUILD)/obj/crc_kernel1.o -o $@
+
+$(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(filter-out switch_roundtrip,$(TOP_MODE_SWITCH)) \
+    $(TOP_MODE_DIVERGE))): $(TOP_BUILD)/prog/%.elf: $(TOP_CASES)/%.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_PROGRAMS)))
+
 top_program = $(if $(TOP_PROGRAM_$(1)),$(TOP_PROGRAM_$(1)),$(1))
 top_seed = $(if $(filter random_%,$(1)),$(patsubst random_%,%,$(1)),1)
 
@@ -189,3 +281,46 @@ tb-verilator: $(TOP_BUILD)/prog/$(TOP_SMOKE).hex
 	status=$$?; tail -n 12 $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log; then \
 	  echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi
+
+# Redundant-mode throughput of each kernel against 65% of its single-thread
+# throughput with thread 1 parked. A miss is listed, and the target passes.
+TOP_RED_IPC_TESTS := $(addprefix red_,$(TOP_KERNELS)) $(addprefix parked_,$(TOP_KERNELS))
+TOP_RED_TARGET ?= 65
+
+.PHONY: red-ipc
+
+red-ipc:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_RED_IPC_TESTS)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_RED_IPC_TESTS))) || true
+	@echo "redundant-mode IPC against $(TOP_RED_TARGET)% of single-thread IPC, thread 1 parked"
+	@printf "  %-10s %-8s %-8s %9s %9s %7s  %s\n" kernel parked red "IPC parked" "IPC red" ratio target
+	@misses=""; \
+	for kernel in $(TOP_KERNELS); do \
+	  parked=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/parked_$$kernel.log 2>/dev/null | \
+	    sed -n 's/.*IPC \([0-9.]*\).*/\1/p'); \
+	  red=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/red_$$kernel.log 2>/dev/null | \
+	    sed -n 's/.*IPC \([0-9.]*\).*/\1/p'); \
+	  if [ -n "$$parked" ] && [ -n "$$red" ]; then \
+	    ratio=$$(awk -v r=$$red -v p=$$parked 'BEGIN { printf "%.1f", 100 * r / p }'); \
+	    verdict=$$(awk -v x=$$ratio -v t=$(TOP_RED_TARGET) 'BEGIN { print (x >= t) ? "met" : "missed" }'); \
+	  else ratio=n/a; verdict=missed; fi; \
+	  [ "$$verdict" = met ] || misses="$$misses $$kernel"; \
+	  printf "  %-10s %-8s %-8s %9s %9s %7s  %s\n" $$kernel \
+	    $$(cat $(TOP_BUILD)/run/parked_$$kernel.result 2>/dev/null || echo FAIL) \
+	    $$(cat $(TOP_BUILD)/run/red_$$kernel.result 2>/dev/null || echo FAIL) \
+	    "$${parked:-n/a}" "$${red:-n/a}" "$$ratio%" $$verdict; \
+	done; \
+	if [ -n "$$misses" ]; then echo "target missed:$$misses"; else echo "target met on every kernel"; fi
+
+# Self-test of the redundant-mode scoreboard and the mode model, no core
+.PHONY: mode-selftest
+
+mode-selftest:
+	@mkdir -p $(TOP_BUILD)/selftest
+	@echo "selftest: scoreboard and mode model"
+	@$(SIM) rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_mode_model_pkg.sv \
+	  dv/tb/bsm_mode_selftest.sv $(SIM_TOP) bsm_mode_selftest > $(TOP_BUILD)/selftest/mode.log 2>&1; \
+	status=$$?; grep "^selftest" $(TOP_BUILD)/selftest/mode.log; \
+	if [ $$status -ne 0 ] || ! grep -q "checks, 0 failed" $(TOP_BUILD)/selftest/mode.log; then \
+	  tail -n 20 $(TOP_BUILD)/selftest/mode.log; exit 1; fi
