@@ -35,8 +35,10 @@ on the known-issues list of the README.
      - The watchdog does not count cycles in which the oldest instruction is
        a waiting ``wfi``.
      - ``dv/unit/redundancy`` watchdog with WFI, top-level ``interrupts``
-       program (a ``wfi`` longer than the watchdog limit). Redundant mode is
-       not yet covered.
+       program (a ``wfi`` longer than the watchdog limit) and
+       ``switch_irq_redundant`` (the pair in ``wfi`` for many watchdog
+       periods). The redundant-mode test fails until mode switching is
+       built.
    * - OP-3
      - ``sw`` then ``amoadd`` to one address: the AMO reached memory while the
        retired store still sat in the store queue and read the old value.
@@ -51,7 +53,9 @@ on the known-issues list of the README.
      - High
      - Pair operations: the first copy waits in its unit, the second is
        compared with it, the operation is done once and written to both.
-     - Not yet covered (redundant mode is not built)
+     - Top-level ``diverge_pair_amo``, ``diverge_pair_lrsc`` and
+       ``diverge_pair_device``, and every ``red_`` run. They fail until
+       redundant mode is built.
    * - OP-5
      - Only one copy issued a load ahead of an older store with an unknown
        address, so its refetch made the pair disagree on every replay and the
@@ -59,7 +63,9 @@ on the known-issues list of the README.
      - High
      - Refetch marks are handled in each copy by a thread flush of that copy
        before comparison.
-     - Not yet covered (redundant mode is not built)
+     - Exercised only by the loads and stores of the ``red_`` kernels and
+       ``red_random_`` runs, which fail until redundant mode is built. No
+       test forces a violation in one copy only.
    * - ER-1
      - An interrupt or recovery flush after an AMO's request was accepted
        removed the AMO, and it ran a second time after the handler.
@@ -92,15 +98,16 @@ on the known-issues list of the README.
      - High
      - A device region whose accesses execute at the head, are never
        speculative and are sent once.
-     - Top-level ``device`` program. A device read across a replay is not
-       yet covered.
+     - Top-level ``device`` program, and ``diverge_pair_device`` for a
+       device read across a replay (fails until redundant mode is built).
    * - ER-5
      - Finishing a mode switch after a replay re-ran the divergent pair on
        one thread unchecked, and waiting for the drain broke the replay bound.
      - Medium
      - The replay runs in the current mode within the bound, the switch stays
        pending, and the drain starts again once the pair has retired.
-     - Not yet covered (mode switching is not built)
+     - Top-level ``diverge_drain`` and ``diverge_drain_persistent``. They
+       fail until mode switching is built.
    * - BU-1
      - Estimates gave a redundant pair 46% of single-thread throughput on
        matrix multiply, short of the 65% target.
