@@ -124,6 +124,8 @@ $(TOP_BUILD)/obj/%_kernel1.o: $(TOP_CASES)/%.c $(TOP_CASES)/bsm_test.h
 	@rm -f $@.tmp
 
 TOP_MODE_STARTUP := $(TOP_STARTUP) $(TOP_CASES)/bsm_mode.h
+.PRECIOUS: $(TOP_BUILD)/obj/%_kernel.o $(TOP_BUILD)/obj/%_kernel1.o $(TOP_BUILD)/prog/red_%.elf \
+           $(TOP_BUILD)/prog/parked_%.elf
 
 $(TOP_BUILD)/prog/red_%.elf: $(TOP_BUILD)/obj/%_kernel.o $(TOP_CASES)/red_kernel.S $(TOP_MODE_STARTUP)
 	@mkdir -p $(dir $@)

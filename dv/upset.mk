@@ -32,6 +32,12 @@ UPSET_BOUND_GAP ?= 2000
 UPSET_BOUND_TARGETS ?= freelist,rob,iq
 UPSET_BOUND_ARGS ?= +IMISS=1000
 
+# Mode of the runs. In redundant mode the testbench switches at cycle 40 and
+# hart 0's program runs as a pair to the end.
+UPSET_MODE ?= split
+UPSET_REDUNDANT_ARGS := +T1_VECTOR=80400000 +MODE_WRITES=40:3 +HARTS=1
+UPSET_MODE_ARGS := $(if $(filter redundant,$(UPSET_MODE)),$(UPSET_REDUNDANT_ARGS))
+
 UPSET_FULL_RUNS := $(shell echo $$(( ($(UPSET_COUNT) + $(UPSET_PER_RUN) - 1) / $(UPSET_PER_RUN) )))
 UPSET_CI_SEEDS := $(shell seq 1 $(UPSET_CI_RUNS))
 UPSET_FULL_SEEDS := $(shell seq 1 $(UPSET_FULL_RUNS))
@@ -50,7 +56,7 @@ define upset_run
 	@$(SIM) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(UPSET_MAX_CYCLES) \
 	  +ALLOW_FAULT_EVENTS +UPSETS=$(4) +UPSET_SEED=$(2) +UPSET_GAP=$(5) \
-	  +UPSET_TARGETS=$(6) $(7) > $(basename $@).log 2>&1; \
+	  +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) > $(basename $@).log 2>&1; \
 	status=$$?; log=$(basename $@).log; \
 	result=$$(grep -m1 '^upset result:' $$log); \
 	bound=$$(grep -m1 '^recovery bound:' $$log); \

@@ -152,7 +152,7 @@ module bsm_diverge_inject
         if (hits == 0) begin
           target_pc = pc;
           bsm_mode_model_pkg::model.fault(persistent ? bsm_mode_model_pkg::FAULT_PERSISTENT :
-                                          bsm_mode_model_pkg::FAULT_TRANSIENT);
+                                          bsm_mode_model_pkg::FAULT_TRANSIENT, pc);
         end
         hits++;
         bsm_mode_model_pkg::model.injections++;
@@ -195,7 +195,7 @@ module bsm_diverge_inject
           store_addr = sq_entry_i[s].addr;
           hits++;
           bsm_mode_model_pkg::model.injections++;
-          bsm_mode_model_pkg::model.fault(bsm_mode_model_pkg::FAULT_STORE_RELEASE);
+          bsm_mode_model_pkg::model.fault(bsm_mode_model_pkg::FAULT_STORE_RELEASE, '0);
           $display("diverge %0d: thread 0 store entry %0d address %h data %h inverted", cycle, s,
                    sq_entry_i[s].addr, sq_entry_i[s].data);
           entries = sq_entry_i;

@@ -31,9 +31,13 @@ package bsm_mode_model_pkg;
     int unsigned switches;
     logic [1:0] mode_history[$];
 
-    // Faults and their outcome
+    // Faults and their outcome. A fatal stop is predicted at the injection
+    // and seen later, after the replays.
     bit fatal;
+    bit stopped;
     logic [APB_DATA_W-1:0] fatal_cause;
+    bit fatal_pc_known;
+    logic [XLEN-1:0] fatal_pc;
     int unsigned replays;
     bit any_replays;
     int unsigned refused;
@@ -53,7 +57,10 @@ package bsm_mode_model_pkg;
       mode_history.delete();
       mode_history.push_back(mode);
       fatal = 1'b0;
+      stopped = 1'b0;
       fatal_cause = '0;
+      fatal_pc_known = 1'b0;
+      fatal_pc = '0;
       replays = 0;
       any_replays = 1'b0;
       refused = 0;
@@ -74,7 +81,8 @@ package bsm_mode_model_pkg;
 
     // Outcome of a MODE write
     function prediction_e predict_write(longint unsigned cycle, logic [APB_DATA_W-1:0] value);
-      if (fatal) return PREDICT_REFUSE;
+      if (stopped) return PREDICT_REFUSE;
+      if (fatal) return PREDICT_UNKNOWN;
       if (switching && cycle - switch_cycle < MIN_SWITCH_CYCLES) return PREDICT_REFUSE;
       if (!switching) return PREDICT_ACCEPT;
       return PREDICT_UNKNOWN;
@@ -109,7 +117,7 @@ package bsm_mode_model_pkg;
       end else if (cycle - switch_cycle < MIN_SWITCH_CYCLES) begin
         fail($sformatf("switch took %0d cycles", cycle - switch_cycle));
       end
-      if (fatal) fail($sformatf("configuration changed at cycle %0d after the fatal stop", cycle));
+      if (stopped) fail($sformatf("configuration changed at cycle %0d after the fatal stop", cycle));
       mode = seen;
       switching = 1'b0;
       switches++;
@@ -121,7 +129,7 @@ package bsm_mode_model_pkg;
     // An injected fault of one copy. A transient costs one replay. A
     // persistent fault fails both replays and stops at the third detection.
     // A store changed after agreement is blocked at release and stops at once.
-    function void fault(fault_e kind);
+    function void fault(fault_e kind, logic [XLEN-1:0] pc);
       if (fatal) return;
       case (kind)
         FAULT_TRANSIENT: replays++;
@@ -131,6 +139,8 @@ package bsm_mode_model_pkg;
           fatal_cause = '0;
           fatal_cause[3:0] = ERR_DIVERGENCE;
           fatal_cause[5] = 1'b1;
+          fatal_pc_known = 1'b1;
+          fatal_pc = pc;
         end
         default: begin
           fatal = 1'b1;
@@ -138,8 +148,12 @@ package bsm_mode_model_pkg;
           fatal_cause[3:0] = ERR_STORE_RELEASE;
         end
       endcase
-      // A pending switch stays pending through a replay and ends with a stop
-      if (fatal) switching = 1'b0;
+    endfunction
+
+    // The core stopped. A switch still pending never completes.
+    function void stop_observed(longint unsigned cycle);
+      if (!fatal) fail($sformatf("fatal stop at cycle %0d with no fatal fault injected", cycle));
+      stopped = 1'b1;
     endfunction
 
     function bit redundant();
@@ -157,9 +171,9 @@ package bsm_mode_model_pkg;
     function void check_final(logic redundant_seen, logic fatal_seen,
                               logic [APB_DATA_W-1:0] cnt_replay,
                               logic [APB_DATA_W-1:0] fatal_cause_seen,
-                              longint unsigned replay_events);
-      if (switching) fail($sformatf("switch to %b requested at cycle %0d never ended", requested,
-                                    switch_cycle));
+                              logic [XLEN-1:0] fatal_pc_seen, longint unsigned replay_events);
+      if (switching && !fatal)
+        fail($sformatf("switch to %b requested at cycle %0d never ended", requested, switch_cycle));
       if (redundant_seen !== mode[0])
         fail($sformatf("mode_redundant_o %b at the end, expected %b", redundant_seen, mode[0]));
       if (fatal_seen !== fatal)
@@ -171,6 +185,8 @@ package bsm_mode_model_pkg;
         fail($sformatf("%0d replay events, expected %0d", replay_events, replays));
       if (fatal && fatal_cause_seen !== fatal_cause)
         fail($sformatf("FATAL_CAUSE %h, expected %h", fatal_cause_seen, fatal_cause));
+      if (fatal && fatal_pc_known && fatal_pc_seen !== fatal_pc)
+        fail($sformatf("FATAL_PC %h, expected %h", fatal_pc_seen, fatal_pc));
       $display("[mode] modes %s, %0d refused writes, %0d replays, fatal %0d cause %h, %0d errors",
                history(), refused, replays, fatal, fatal_cause, errors);
     endfunction

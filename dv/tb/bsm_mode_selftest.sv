@@ -123,15 +123,18 @@ module bsm_mode_selftest;
     model.mode_write(102, 32'h2, 1'b0);
     expect_errors("accepted write during a switch is an error", model.errors, 1);
     model.mode_changed(400, 2'b11);
-    model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT);
-    model.fault(bsm_mode_model_pkg::FAULT_PERSISTENT);
+    model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, 64'h8000_0010);
+    model.fault(bsm_mode_model_pkg::FAULT_PERSISTENT, 64'h8000_0020);
+    expect_errors("write before the stop is not predicted",
+                  model.predict_write(800, 32'h2) != bsm_mode_model_pkg::PREDICT_UNKNOWN, 0);
+    model.stop_observed(850);
     expect_errors("write after a fatal stop is refused",
                   model.predict_write(900, 32'h2) != bsm_mode_model_pkg::PREDICT_REFUSE, 0);
     earlier = model.errors;
-    model.check_final(1'b1, 1'b1, 32'd3, 32'h2a, 3);
+    model.check_final(1'b1, 1'b1, 32'd3, 32'h2a, 64'h8000_0020, 3);
     expect_errors("three replays and cause 0x2A", model.errors - earlier, 0);
     earlier = model.errors;
-    model.check_final(1'b0, 1'b1, 32'd2, 32'h0c, 3);
+    model.check_final(1'b0, 1'b1, 32'd2, 32'h0c, 64'h8000_0020, 3);
     expect_errors("wrong mode, count and cause", model.errors - earlier, 3);
 
     $display("selftest: %0d checks, %0d failed", checks, failed);

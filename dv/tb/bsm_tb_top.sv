@@ -523,8 +523,12 @@ module bsm_tb_top;
       if (fault_fatal === 1'b1 && !fatal_seen) begin
         fatal_seen  = 1'b1;
         fatal_cycle = cycle;
-        if (bsm_mode_model_pkg::model.fatal) $display("fatal stop at cycle %0d, as predicted", cycle);
-        else check_failed("fatal fault reported");
+        if (bsm_mode_model_pkg::model.fatal) begin
+          $display("fatal stop at cycle %0d, as predicted", cycle);
+          bsm_mode_model_pkg::model.stop_observed(cycle);
+        end else begin
+          check_failed("fatal fault reported");
+        end
       end
       if (fatal_seen && fault_fatal !== 1'b1) check_failed("fatal fault output not latched");
 
@@ -726,11 +730,14 @@ module bsm_tb_top;
     begin
       logic [APB_DATA_W-1:0] cnt_replay;
       logic [APB_DATA_W-1:0] fatal_cause;
+      logic [XLEN-1:0] fatal_pc;
       logic error;
       apb_transfer(1'b0, REG_CNT_REPLAY, '0, cnt_replay, error);
       apb_transfer(1'b0, REG_FATAL_CAUSE, '0, fatal_cause, error);
+      apb_transfer(1'b0, REG_FATAL_PC_LO, '0, fatal_pc[31:0], error);
+      apb_transfer(1'b0, REG_FATAL_PC_HI, '0, fatal_pc[63:32], error);
       bsm_mode_model_pkg::model.check_final(mode_redundant, fatal_seen, cnt_replay, fatal_cause,
-                                            fault_events[EVENT_REPLAY]);
+                                            fatal_pc, fault_events[EVENT_REPLAY]);
       if (bsm_mode_model_pkg::model.errors != 0) begin
         $display("CHECK FAILED: mode model reported %0d errors", bsm_mode_model_pkg::model.errors);
         failures++;

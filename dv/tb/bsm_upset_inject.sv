@@ -757,7 +757,9 @@ module bsm_upset_inject
 
   function automatic logic [XLEN-1:0] restart_block(int unsigned thread);
     logic [XLEN-1:0] pc;
-    pc = bsm_ref_pkg::sb.model.pc[thread];
+
+    // Both copies of a redundant pair restart at hart 0's pc
+    pc = bsm_ref_pkg::sb.model.pc[bsm_ref_pkg::sb.redundant ? 0 : thread];
     return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
   endfunction
 
