@@ -83,7 +83,7 @@ TOP_PROGRAM_switch_reset_sort := sort
 TOP_ARGS_switch_reset_sort := $(TOP_MODE_VECTOR) +MODE_WRITES=3000:3 +RESET_AT=3004 +FIRST_ACCESS
 $(foreach seed,$(TOP_MODE_SEEDS),$(eval TOP_PROGRAM_red_random_$(seed) := random_$(seed)))
 $(foreach seed,$(TOP_MODE_SEEDS),$(eval TOP_ARGS_red_random_$(seed) := $(TOP_MODE_VECTOR) \
-  +MODE_WRITES=40:3 +HARTS=1 $(TOP_MODE_LIMIT)))
+  +MODE_WRITES=40:3 +HARTS=1))
 
 # Divergences of one copy in the work loop, once it runs in redundant mode
 TOP_MODE_AFTER := +DIVERGE_AFTER=1500 $(TOP_MODE_LIMIT)

@@ -1192,6 +1192,11 @@ package bsm_ref_pkg;
       redundant = on;
     endfunction
 
+    function void start_hart1();
+      model.set_boot(1, t1_vector);
+      $display("[ref] hart 1 starts again at %h at cycle %0d", t1_vector, model.cycle);
+    endfunction
+
     // Both copies of a pair retire in one cycle and slot with equal traces.
     // Thread 0's copy is then checked against the model as hart 0.
     function void check_pair(bsm_pkg::commit_trace_t first, bsm_pkg::commit_trace_t second);

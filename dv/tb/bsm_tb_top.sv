@@ -107,9 +107,11 @@ module bsm_tb_top;
   longint unsigned mark_retired[NUM_THREADS][2];
   longint unsigned fault_events[4];
   int unsigned prior_errors;
+  int unsigned prior_mode_errors;
   int unsigned check_errors;
   logic fatal_seen;
   logic ending;
+  string end_reason;
   logic apb_busy;
   longint unsigned end_cycle;
   logic mode_seen;
@@ -442,6 +444,7 @@ module bsm_tb_top;
     pprot = '0;
     total_cycles = 0;
     prior_errors = 0;
+    prior_mode_errors = 0;
     check_errors = 0;
     fatal_seen = 1'b0;
     ending = 1'b0;
@@ -460,6 +463,7 @@ module bsm_tb_top;
       #(CLOCK_HALF / 2) rst_n = 1'b0;
       $display("reset asserted in mid-traffic at cycle %0d", cycle);
       prior_errors += bsm_ref_pkg::sb.errors();
+      prior_mode_errors += bsm_mode_model_pkg::model.errors;
       clear_run_state();
       load_program();
       release_reset();
@@ -590,6 +594,7 @@ module bsm_tb_top;
     logic [APB_DATA_W-1:0] rdata;
     logic [XLEN-1:0] vector;
     logic error;
+    wait (rst_n === 1'b0);
     wait (rst_n === 1'b1);
     if ($value$plusargs("T1_VECTOR=%h", vector)) begin
       @(posedge clk);
@@ -633,7 +638,15 @@ module bsm_tb_top;
         if (!error && !status[STATUS_SWITCHING_BIT] && bsm_mode_model_pkg::model.switching &&
             bsm_mode_model_pkg::bsm_mode_model::normalize(status) ==
             bsm_mode_model_pkg::model.requested) begin
+          logic [1:0] previous;
+          previous = bsm_mode_model_pkg::model.mode;
           bsm_mode_model_pkg::model.mode_changed(cycle, status[1:0]);
+
+          // Thread 1 starts again after parking. Its first retirement comes
+          // after the rebuild, long after this poll.
+          if (previous == 2'b00 && bsm_mode_model_pkg::model.mode == 2'b10) begin
+            bsm_ref_pkg::sb.start_hart1();
+          end
         end
       end
     end
@@ -670,6 +683,7 @@ module bsm_tb_top;
       if (!ending && (exited & running_harts) == running_harts) begin
         ending = 1'b1;
         end_cycle = cycle + 64'(DRAIN_CYCLES);
+        end_reason = "every running hart exited";
       end
 
       // Stop early once a running hart has failed
@@ -677,9 +691,10 @@ module bsm_tb_top;
         if (!ending && running_harts[h] && exited[h] && exit_value[h] != 1) begin
           ending = 1'b1;
           end_cycle = cycle + 64'(DRAIN_CYCLES);
+          end_reason = $sformatf("hart %0d exited with a fail code", h);
         end
       end
-      if (ending && cycle >= end_cycle) finish_test("every running hart exited");
+      if (ending && cycle >= end_cycle) finish_test(end_reason);
       if (fatal_seen && cycle >= fatal_cycle + 64'(FATAL_SETTLE_CYCLES)) begin
         finish_test("fatal stop");
       end
@@ -738,8 +753,9 @@ module bsm_tb_top;
       apb_transfer(1'b0, REG_FATAL_PC_HI, '0, fatal_pc[63:32], error);
       bsm_mode_model_pkg::model.check_final(mode_redundant, fatal_seen, cnt_replay, fatal_cause,
                                             fatal_pc, fault_events[EVENT_REPLAY]);
-      if (bsm_mode_model_pkg::model.errors != 0) begin
-        $display("CHECK FAILED: mode model reported %0d errors", bsm_mode_model_pkg::model.errors);
+      if (prior_mode_errors + bsm_mode_model_pkg::model.errors != 0) begin
+        $display("CHECK FAILED: mode model reported %0d errors",
+                 prior_mode_errors + bsm_mode_model_pkg::model.errors);
         failures++;
       end
     end
