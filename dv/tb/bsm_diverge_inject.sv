@@ -8,6 +8,8 @@ module bsm_diverge_inject
     input logic                                        rst_ni,
     input logic                                        mode_redundant_i,
     input logic                                        fault_fatal_i,
+    input logic                                        fault_event_valid_i,
+    input event_class_e                                fault_event_class_i,
     input exec_t         [NUM_ISSUE_PORTS-1:0]         exec_i,
     input complete_t     [   NUM_COMPLETE-1:0]         complete_i,
     input wb_t           [   NUM_WB_PORTS-1:0]         wb_i,
@@ -35,6 +37,7 @@ module bsm_diverge_inject
   longint unsigned after_cycle;
   longint unsigned cycle;
   int unsigned hits;
+  logic confirmed;
 
   // PC and unit of every micro-op in execute, by thread and entry
   logic [XLEN-1:0] exec_pc[NUM_THREADS][ROB_ENTRIES];
@@ -58,6 +61,7 @@ module bsm_diverge_inject
     flip_mask = 64'h1;
     after_cycle = 0;
     hits = 0;
+    confirmed = 1'b0;
     cycle = 0;
     store_active = 1'b0;
     if ($value$plusargs("DIVERGE=%s", text)) begin
@@ -91,14 +95,21 @@ module bsm_diverge_inject
     end
   end
 
+  // A transient fault stays armed at its PC until a replay confirms it,
+  // because the first copy that it hit may have been on a wrong path
   function automatic logic armed();
     return unit != UNIT_NONE && rst_ni && mode_redundant_i === 1'b1 && fault_fatal_i !== 1'b1 &&
-        cycle >= after_cycle && (hits == 0 || persistent);
+        cycle >= after_cycle && (hits == 0 || persistent || !confirmed);
   endfunction
 
   // Record the micro-ops in execute
   always @(posedge clk_i) begin
     if (rst_ni) cycle++;
+    if (rst_ni && hits > 0 && !confirmed && fault_event_valid_i === 1'b1 &&
+        fault_event_class_i == EVENT_REPLAY) begin
+      confirmed = 1'b1;
+      $display("diverge %0d: replay after %0d hits", cycle, hits);
+    end
     for (int k = 0; k < NUM_ISSUE_PORTS; k++) begin
       if (exec_i[k].valid === 1'b1) begin
         exec_pc[exec_i[k].payload.thread][exec_i[k].payload.rob_idx] = exec_i[k].payload.pc;
@@ -115,7 +126,7 @@ module bsm_diverge_inject
     fu = exec_fu[done.thread][done.rob_idx];
     pc = exec_pc[done.thread][done.rob_idx];
     if (pc_given && pc != target_pc) return 1'b0;
-    if (persistent && hits > 0 && pc != target_pc) return 1'b0;
+    if (hits > 0 && pc != target_pc) return 1'b0;
     case (unit)
       UNIT_ALU: return port <= 1 && fu != FU_BRANCH && fu != FU_CSR;
       UNIT_ALU0: return port == 0 && fu != FU_BRANCH;
