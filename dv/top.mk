@@ -74,9 +74,10 @@ TOP_MODE_VECTOR := +T1_VECTOR=80400000
 TOP_MODE_LIMIT := +MAX_CYCLES=60000
 $(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_red_$(kernel) := +MAX_CYCLES=400000))
 $(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_parked_$(kernel) := +MAX_CYCLES=400000))
-$(foreach test,$(filter-out switch_traffic,$(TOP_MODE_SWITCH)),$(eval TOP_ARGS_$(test) := \
+$(foreach test,$(filter-out switch_traffic switch_irq_drain,$(TOP_MODE_SWITCH)),$(eval TOP_ARGS_$(test) := \
   $(TOP_MODE_LIMIT)))
 TOP_ARGS_switch_traffic := +DMISS=300 +IMISS=100 +DBACKPRESSURE=100 $(TOP_MODE_LIMIT)
+TOP_ARGS_switch_irq_drain := +DMISS=1000 $(TOP_MODE_LIMIT)
 TOP_PROGRAM_switch_tb_refused := sort
 TOP_ARGS_switch_tb_refused := $(TOP_MODE_VECTOR) +MODE_WRITES=2000:3,2001:2 +MAX_CYCLES=400000
 TOP_PROGRAM_switch_reset_sort := sort

@@ -2,13 +2,23 @@
 
 #include "bsm_mode.h"
 
-# Raise the timer level of hart 0 after a delay, request the switch, and
+# Queue stores to distinct lines, which miss and keep the drain waiting,
+# raise the timer level of hart 0 after a delay, request the switch, and
 # expect the interrupt count to reach the value and stay there
 .macro SWITCH_WITH_IRQ value, count, code
+  la a1, store_buffer
+  li a2, 0
+.Lstores\@:
+  slli t0, a2, 6
+  add t0, t0, a1
+  sd a2, 0(t0)
+  addi a2, a2, 1
+  li t2, 8
+  bne a2, t2, .Lstores\@
   li t0, 0x8
   csrs mstatus, t0
   li t4, DEVICE_BASE
-  li t5, IRQ_TIMER(0) | (24 << IRQ_DELAY_SHIFT)
+  li t5, IRQ_TIMER(0) | (8 << IRQ_DELAY_SHIFT)
   sd t5, DEVICE_IRQ(t4)
   MODE_REQUEST \value
   APB_WAIT
@@ -47,3 +57,8 @@ main0:
   ret
 
   HART1_PROGRAM HART1_TRAFFIC, HART1_EXIT
+
+  .data
+  .balign 64
+store_buffer:
+  .zero 512
