@@ -63,11 +63,13 @@ TOP_MODE_PROGRAMS := $(addprefix red_,$(TOP_KERNELS)) $(addprefix parked_,$(TOP_
                      $(TOP_MODE_SWITCH) $(TOP_MODE_DIVERGE)
 TOP_MODE_SEEDS ?= 1 2 3 4
 TOP_MODE_UNITS := alu0 alu1 mul div lsu branch
+TOP_MODE_SWEEP := 1 2 3 4 5 6 7 8
 TOP_MODE_TESTS := $(addprefix red_,$(TOP_KERNELS)) $(addprefix parked_,$(TOP_KERNELS)) \
                   $(TOP_MODE_SWITCH) switch_tb_refused switch_reset_sort \
                   $(addprefix red_random_,$(TOP_MODE_SEEDS)) $(addprefix diverge_,$(TOP_MODE_UNITS)) \
                   diverge_persistent diverge_store_release diverge_drain diverge_drain_persistent \
-                  diverge_pair_amo diverge_pair_lrsc diverge_pair_device
+                  diverge_pair_amo diverge_pair_lrsc diverge_pair_device \
+                  $(addprefix diverge_sweep_,$(TOP_MODE_SWEEP))
 TOP_TESTS += $(TOP_MODE_TESTS)
 
 TOP_MODE_VECTOR := +T1_VECTOR=80400000
@@ -95,6 +97,11 @@ TOP_PROGRAM_diverge_persistent := diverge_loop
 TOP_ARGS_diverge_persistent := +DIVERGE=alu:1:persistent $(TOP_MODE_AFTER) +MODE_AFTER_FATAL=2
 TOP_PROGRAM_diverge_store_release := diverge_loop
 TOP_ARGS_diverge_store_release := +DIVERGE=store:0 $(TOP_MODE_AFTER) +MODE_AFTER_FATAL=2
+
+# Divergences at staggered cycles, for a mispredict that meets the recovery
+$(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_PROGRAM_diverge_sweep_$(step) := diverge_loop))
+$(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_ARGS_diverge_sweep_$(step) := +DIVERGE=alu:1 \
+  +DIVERGE_AFTER=$(shell echo $$((1500 + 53 * $(step)))) $(TOP_MODE_LIMIT)))
 
 # A divergence two cycles before the testbench asks to leave redundant mode
 TOP_PROGRAM_diverge_drain := diverge_loop
@@ -327,3 +334,23 @@ mode-selftest:
 	status=$$?; grep "^selftest" $(TOP_BUILD)/selftest/mode.log; \
 	if [ $$status -ne 0 ] || ! grep -q "checks, 0 failed" $(TOP_BUILD)/selftest/mode.log; then \
 	  tail -n 20 $(TOP_BUILD)/selftest/mode.log; exit 1; fi
+
+# The sweep passes when every run passed and at least one mispredict met a
+# divergence report
+.PHONY: diverge-sweep
+
+diverge-sweep:
+	@rm -f $(addprefix $(TOP_BUILD)/run/diverge_sweep_,$(addsuffix .result,$(TOP_MODE_SWEEP)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/diverge_sweep_,$(addsuffix .result,$(TOP_MODE_SWEEP))) || true
+	@passed=0; meets=0; \
+	for step in $(TOP_MODE_SWEEP); do \
+	  result=$$(cat $(TOP_BUILD)/run/diverge_sweep_$$step.result 2>/dev/null || echo FAIL); \
+	  count=$$(sed -n 's/^diverge: .* \([0-9]*\) mispredicts met.*/\1/p' \
+	    $(TOP_BUILD)/run/diverge_sweep_$$step.log 2>/dev/null); \
+	  printf "  diverge_sweep_%-3s %-4s %s mispredicts met a divergence report\n" $$step $$result \
+	    "$${count:-n/a}"; \
+	  [ "$$result" = PASS ] && passed=$$((passed + 1)); meets=$$((meets + $${count:-0})); \
+	done; \
+	echo "diverge sweep: $$passed of $(words $(TOP_MODE_SWEEP)) passed, $$meets meetings"; \
+	[ $$passed -eq $(words $(TOP_MODE_SWEEP)) ] && [ $$meets -gt 0 ]

@@ -10,5 +10,9 @@ bind bsm_core bsm_diverge_inject u_diverge_inject (
     .exec_i             (exec),
     .complete_i         (complete),
     .wb_i               (wb),
-    .sq_entry_i         (u_lsu.sq_entry)
+    .sq_entry_i         (u_lsu.sq_entry),
+    .resolve_i          (resolve),
+    .rob_err_i          (rob_err),
+    .lsu_err_i          (lsu_err),
+    .csr_err_i          (csr_err)
 );

@@ -13,7 +13,11 @@ module bsm_diverge_inject
     input exec_t         [NUM_ISSUE_PORTS-1:0]         exec_i,
     input complete_t     [   NUM_COMPLETE-1:0]         complete_i,
     input wb_t           [   NUM_WB_PORTS-1:0]         wb_i,
-    input sq_entry_t     [     SQ_ENTRIES-1:0]         sq_entry_i
+    input sq_entry_t     [     SQ_ENTRIES-1:0]         sq_entry_i,
+    input br_resolve_t   [                1:0]         resolve_i,
+    input err_t                                        rob_err_i,
+    input err_t                                        lsu_err_i,
+    input err_t                                        csr_err_i
 );
 
   typedef enum int {
@@ -43,6 +47,10 @@ module bsm_diverge_inject
   logic [XLEN-1:0] exec_pc[NUM_THREADS][ROB_ENTRIES];
   fu_e exec_fu[NUM_THREADS][ROB_ENTRIES];
 
+  // Mispredicts resolved in the cycle in which a divergence is reported, so
+  // that the branch kill and the recovery flush meet in one broadcast
+  int unsigned mispredict_meets;
+
   // Store under corruption
   logic store_active;
   int unsigned store_index;
@@ -62,6 +70,7 @@ module bsm_diverge_inject
     after_cycle = 0;
     hits = 0;
     confirmed = 1'b0;
+    mispredict_meets = 0;
     cycle = 0;
     store_active = 1'b0;
     if ($value$plusargs("DIVERGE=%s", text)) begin
@@ -115,6 +124,32 @@ module bsm_diverge_inject
         exec_pc[exec_i[k].payload.thread][exec_i[k].payload.rob_idx] = exec_i[k].payload.pc;
         exec_fu[exec_i[k].payload.thread][exec_i[k].payload.rob_idx] = exec_i[k].payload.fu;
       end
+    end
+  end
+
+  // Count mispredicts that meet a divergence report
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1) begin
+      logic divergence;
+      logic mispredict;
+      divergence = (rob_err_i.valid === 1'b1 && rob_err_i.kind == ERR_DIVERGENCE) ||
+          (lsu_err_i.valid === 1'b1 && lsu_err_i.kind == ERR_DIVERGENCE) ||
+          (csr_err_i.valid === 1'b1 && csr_err_i.kind == ERR_DIVERGENCE);
+      mispredict = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (resolve_i[k].valid === 1'b1 && resolve_i[k].mispredict === 1'b1) mispredict = 1'b1;
+      end
+      if (divergence && mispredict) begin
+        mispredict_meets++;
+        $display("diverge %0d: a mispredict resolves in the cycle of a divergence report", cycle);
+      end
+    end
+  end
+
+  final begin
+    if (unit != UNIT_NONE) begin
+      $display("diverge: %0d hits, %0d mispredicts met a divergence report", hits,
+               mispredict_meets);
     end
   end
 
