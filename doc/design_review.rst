@@ -114,7 +114,8 @@ on the known-issues list of the README.
      - High
      - Speculative load wakeup and a data model whose misses merge. The ratio
        is measured on every kernel once redundant mode runs.
-     - Not yet covered (redundant mode is not built)
+     - ``make red-ipc`` (``red_`` against ``parked_`` kernels). Not yet
+       measured, because redundant mode is not built.
    * - BU-2
      - Waking load consumers on data return gave a six-cycle load-to-use
        path and about 1.35 IPC for a list walk paired with CRC.
@@ -164,7 +165,8 @@ on the known-issues list of the README.
      - High
      - The comparator also compares each pair's next PC, so a control
        transfer retires only when both copies agree on its outcome.
-     - Not yet covered (the comparator is not built)
+     - Top-level ``diverge_branch``, which fails until the comparator is
+       built.
    * - R2-3
      - ``lw flag; fence; lw data`` with the second load executed early and
        kept stale data after another hart's stores.
@@ -181,7 +183,8 @@ on the known-issues list of the README.
      - The drain stops retirement at a boundary, flushes every unretired
        instruction of both threads, and waits only for committed stores and
        outstanding data requests.
-     - Not yet covered (mode switching is not built)
+     - Top-level ``switch_wfi`` and ``switch_traffic``, which fail until
+       mode switching is built.
    * - R2-5
      - An upset in thread 0's store-queue entry after the pair agreed sent a
        value that the copies never agreed on.
@@ -189,7 +192,8 @@ on the known-issues list of the README.
      - At release, thread 0's entry is compared with thread 1's retained
        copy. A mismatch blocks the store and stops the core with a fatal
        fault.
-     - Not yet covered (redundant mode is not built)
+     - Top-level ``diverge_store_release``, which fails until redundant mode
+       is built.
    * - R2-6
      - Another master wrote a reserved lock location, and SC still succeeded
        because only the core tracked the reservation.
