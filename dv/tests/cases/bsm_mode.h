@@ -107,6 +107,16 @@
   MODE_WAIT \value, (\code + 1)
 .endm
 
+/* Give hart 1 time to reach its main before the first switch, so that it
+   has marked its first start. Its flag is not polled, because the reference
+   model does not order the two harts' accesses to shared memory. */
+.macro WAIT_FOR_HART1
+  li t0, 300
+.Lwait_hart1\@:
+  addi t0, t0, -1
+  bnez t0, .Lwait_hart1\@
+.endm
+
 /* Point T1_VECTOR at the start-up code of hart 1 */
 .macro SET_T1_VECTOR code
   li t6, HART1_START

@@ -6,6 +6,7 @@
   .globl main0
 main0:
   SET_T1_VECTOR 0x10
+  WAIT_FOR_HART1
   MODE_SWITCH MODE_REDUNDANT, 0x12
 
   # AMO whose operand can diverge

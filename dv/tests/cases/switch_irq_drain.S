@@ -48,6 +48,7 @@
   .globl main0
 main0:
   SET_T1_VECTOR 0x10
+  WAIT_FOR_HART1
   li t0, 0x80
   csrs mie, t0
   SWITCH_WITH_IRQ MODE_REDUNDANT, 1, 0x20

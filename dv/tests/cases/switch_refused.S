@@ -6,6 +6,7 @@
   .globl main0
 main0:
   SET_T1_VECTOR 0x10
+  WAIT_FOR_HART1
 
   # The second write reaches the core while the first switch drains
   MODE_REQUEST MODE_REDUNDANT
