@@ -4,20 +4,20 @@ module bsm_diverge_inject
   import bsm_pkg::*;
   import bsm_lsu_pkg::*;
 (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input logic                                        mode_redundant_i,
-    input logic                                        fault_fatal_i,
-    input logic                                        fault_event_valid_i,
-    input event_class_e                                fault_event_class_i,
-    input exec_t         [NUM_ISSUE_PORTS-1:0]         exec_i,
-    input complete_t     [   NUM_COMPLETE-1:0]         complete_i,
-    input wb_t           [   NUM_WB_PORTS-1:0]         wb_i,
-    input sq_entry_t     [     SQ_ENTRIES-1:0]         sq_entry_i,
-    input br_resolve_t   [                1:0]         resolve_i,
-    input err_t                                        rob_err_i,
-    input err_t                                        lsu_err_i,
-    input err_t                                        csr_err_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               mode_redundant_i,
+    input logic                               fault_fatal_i,
+    input logic                               fault_event_valid_i,
+    input event_class_e                       fault_event_class_i,
+    input exec_t        [NUM_ISSUE_PORTS-1:0] exec_i,
+    input complete_t    [   NUM_COMPLETE-1:0] complete_i,
+    input wb_t          [   NUM_WB_PORTS-1:0] wb_i,
+    input sq_entry_t    [     SQ_ENTRIES-1:0] sq_entry_i,
+    input br_resolve_t  [                1:0] resolve_i,
+    input err_t                               rob_err_i,
+    input err_t                               lsu_err_i,
+    input err_t                               csr_err_i
 );
 
   typedef enum int {
@@ -99,8 +99,8 @@ module bsm_diverge_inject
       void'($value$plusargs("DIVERGE_MASK=%h", flip_mask));
       if (unit == UNIT_STORE) target_thread = 1'b0;
       $display("diverge: %s of thread %0d%s from cycle %0d%s", fields[0], target_thread,
-               persistent ? ", persistent" : "", after_cycle,
-               pc_given ? $sformatf(" at pc %h", target_pc) : "");
+               persistent ? ", persistent" : "", after_cycle, pc_given ? $sformatf
+               (" at pc %h", target_pc) : "");
     end
   end
 
@@ -197,8 +197,10 @@ module bsm_diverge_inject
         end
         if (hits == 0) begin
           target_pc = pc;
-          bsm_mode_model_pkg::model.fault(persistent ? bsm_mode_model_pkg::FAULT_PERSISTENT :
-                                          bsm_mode_model_pkg::FAULT_TRANSIENT, pc);
+          bsm_mode_model_pkg::model.fault(
+              persistent ? bsm_mode_model_pkg::FAULT_PERSISTENT :
+                                          bsm_mode_model_pkg::FAULT_TRANSIENT,
+              pc);
         end
         hits++;
         bsm_mode_model_pkg::model.injections++;
@@ -237,8 +239,8 @@ module bsm_diverge_inject
             sq_entry_i[s].committed && !sq_entry_i[s].performed && !sq_entry_i[s].dev_wait) begin
           sq_entry_t [SQ_ENTRIES-1:0] entries;
           store_active = 1'b1;
-          store_index = s;
-          store_addr = sq_entry_i[s].addr;
+          store_index  = s;
+          store_addr   = sq_entry_i[s].addr;
           hits++;
           bsm_mode_model_pkg::model.injections++;
           bsm_mode_model_pkg::model.fault(bsm_mode_model_pkg::FAULT_STORE_RELEASE, '0);

@@ -117,7 +117,8 @@ package bsm_mode_model_pkg;
       end else if (cycle - switch_cycle < MIN_SWITCH_CYCLES) begin
         fail($sformatf("switch took %0d cycles", cycle - switch_cycle));
       end
-      if (stopped) fail($sformatf("configuration changed at cycle %0d after the fatal stop", cycle));
+      if (stopped)
+        fail($sformatf("configuration changed at cycle %0d after the fatal stop", cycle));
       mode = seen;
       switching = 1'b0;
       switches++;
@@ -163,7 +164,8 @@ package bsm_mode_model_pkg;
     function string history();
       string text;
       text = "";
-      foreach (mode_history[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%b", mode_history[i])};
+      foreach (mode_history[i])
+      text = {text, (i == 0) ? "" : " ", $sformatf("%b", mode_history[i])};
       return text;
     endfunction
 

@@ -52,15 +52,21 @@ module bsm_mode_selftest;
 
     // addi x1,x0,5; addi x2,x1,3; lui x3,0x80200 (sign-extended); sd x2,0(x3);
     // addi x4,x2,1; addi x5,x4,1
-    program_words = '{32'h0050_0093, 32'h0030_8113, 32'h8020_01b7, 32'h0021_b023,
-                      32'h0011_0213, 32'h0012_0293};
+    program_words = '{
+        32'h0050_0093,
+        32'h0030_8113,
+        32'h8020_01b7,
+        32'h0021_b023,
+        32'h0011_0213,
+        32'h0012_0293
+    };
     sb = new();
     generator = new();
     sb.model.errors_to_simulator = 1'b0;
     generator.errors_to_simulator = 1'b0;
     foreach (program_words[i]) begin
       for (int b = 0; b < 4; b++) begin
-        sb.model.mem[BASE+64'(4*i+b)] = program_words[i][8*b+:8];
+        sb.model.mem[BASE+64'(4*i+b)]  = program_words[i][8*b+:8];
         generator.mem[BASE+64'(4*i+b)] = program_words[i][8*b+:8];
       end
     end
@@ -88,8 +94,8 @@ module bsm_mode_selftest;
     expect_errors("pair with different values", sb.errors() - earlier, 1);
 
     // A copy that retires without its partner
-    first = next_trace(generator, 0);
-    second = '0;
+    first   = next_trace(generator, 0);
+    second  = '0;
     earlier = sb.errors();
     sb.check_pair(first, second);
     expect_errors("copy without partner", sb.errors() - earlier, 1);
@@ -110,26 +116,25 @@ module bsm_mode_selftest;
     sb.model.xreg[1][5] = 64'h55;
     sb.set_redundant(1'b0);
     expect_errors("hart 1 restarts at T1_VECTOR",
-                  (sb.model.pc[1] != bsm_ref_pkg::T1_VECTOR_RESET) + (sb.model.xreg[1][5] != 0),
-                  0);
+                  (sb.model.pc[1] != bsm_ref_pkg::T1_VECTOR_RESET) + (sb.model.xreg[1][5] != 0), 0);
 
     // Mode model predictions
     model = new();
-    expect_errors("write with no switch pending is accepted",
-                  model.predict_write(100, 32'h3) != bsm_mode_model_pkg::PREDICT_ACCEPT, 0);
+    expect_errors("write with no switch pending is accepted", model.predict_write(100, 32'h3
+                  ) != bsm_mode_model_pkg::PREDICT_ACCEPT, 0);
     model.mode_write(100, 32'h3, 1'b0);
-    expect_errors("write during a switch is refused",
-                  model.predict_write(102, 32'h2) != bsm_mode_model_pkg::PREDICT_REFUSE, 0);
+    expect_errors("write during a switch is refused", model.predict_write(102, 32'h2
+                  ) != bsm_mode_model_pkg::PREDICT_REFUSE, 0);
     model.mode_write(102, 32'h2, 1'b0);
     expect_errors("accepted write during a switch is an error", model.errors, 1);
     model.mode_changed(400, 2'b11);
     model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, 64'h8000_0010);
     model.fault(bsm_mode_model_pkg::FAULT_PERSISTENT, 64'h8000_0020);
-    expect_errors("write before the stop is not predicted",
-                  model.predict_write(800, 32'h2) != bsm_mode_model_pkg::PREDICT_UNKNOWN, 0);
+    expect_errors("write before the stop is not predicted", model.predict_write(800, 32'h2
+                  ) != bsm_mode_model_pkg::PREDICT_UNKNOWN, 0);
     model.stop_observed(850);
-    expect_errors("write after a fatal stop is refused",
-                  model.predict_write(900, 32'h2) != bsm_mode_model_pkg::PREDICT_REFUSE, 0);
+    expect_errors("write after a fatal stop is refused", model.predict_write(900, 32'h2
+                  ) != bsm_mode_model_pkg::PREDICT_REFUSE, 0);
     earlier = model.errors;
     model.check_final(1'b1, 1'b1, 32'd3, 32'h2a, 64'h8000_0020, 3);
     expect_errors("three replays and cause 0x2A", model.errors - earlier, 0);

@@ -1064,7 +1064,7 @@ package bsm_ref_pkg;
 
       if (r.store && !r.atomic) begin
         store_record_t record;
-        record.pc = r.pc;
+        record.pc   = r.pc;
         record.addr = r.store_addr;
         record.size = r.store_size;
         record.data = r.store_data;
@@ -1183,8 +1183,8 @@ package bsm_ref_pkg;
       switch_count++;
       if (on) begin
         model.copy_hart(0, 1);
-        $display("[ref] redundant mode from cycle %0d, hart 1 copies hart 0 at pc %h",
-                 model.cycle, model.pc[0]);
+        $display("[ref] redundant mode from cycle %0d, hart 1 copies hart 0 at pc %h", model.cycle,
+                 model.pc[0]);
       end else begin
         model.set_boot(1, t1_vector);
         $display("[ref] split mode from cycle %0d, hart 1 restarts at %h", model.cycle, t1_vector);
@@ -1201,8 +1201,13 @@ package bsm_ref_pkg;
     // Thread 0's copy is then checked against the model as hart 0.
     function void check_pair(bsm_pkg::commit_trace_t first, bsm_pkg::commit_trace_t second);
       if (first.valid !== second.valid) begin
-        model.fail($sformatf("pair at pc %h / %h: thread 0 valid %0d, thread 1 valid %0d",
-                             first.pc, second.pc, first.valid, second.valid));
+        model.fail($sformatf(
+                   "pair at pc %h / %h: thread 0 valid %0d, thread 1 valid %0d",
+                   first.pc,
+                   second.pc,
+                   first.valid,
+                   second.valid
+                   ));
       end else if (first.pc !== second.pc || first.instr !== second.instr
                    || first.rd_we !== second.rd_we || (first.rd_we && (first.rd !== second.rd
                    || first.rd_value !== second.rd_value)) || first.store !== second.store
@@ -1211,8 +1216,17 @@ package bsm_ref_pkg;
                    || first.store_data !== second.store_data))) begin
         model.fail($sformatf(
                    "pair retired unequal: thread 0 pc %h x%0d=%h store %0d %h, thread 1 pc %h x%0d=%h store %0d %h",
-                   first.pc, first.rd, first.rd_value, first.store, first.store_data, second.pc,
-                   second.rd, second.rd_value, second.store, second.store_data));
+                   first.pc,
+                   first.rd,
+                   first.rd_value,
+                   first.store,
+                   first.store_data,
+                   second.pc,
+                   second.rd,
+                   second.rd_value,
+                   second.store,
+                   second.store_data
+                   ));
       end
       if (first.valid) begin
         pair_count++;
@@ -1235,7 +1249,13 @@ package bsm_ref_pkg;
           || first.tval !== second.tval))) begin
         model.fail($sformatf(
                    "pair trapped unequal: thread 0 valid %0d cause %0d epc %h, thread 1 valid %0d cause %0d epc %h",
-                   first.valid, first.cause, first.epc, second.valid, second.cause, second.epc));
+                   first.valid,
+                   first.cause,
+                   first.epc,
+                   second.valid,
+                   second.cause,
+                   second.epc
+                   ));
       end
       if (first.valid) check_trap(first);
       else if (second.valid) begin
@@ -1247,7 +1267,7 @@ package bsm_ref_pkg;
     // A plain store accepted by the data port. wdata is lane-aligned.
     function void store_sent(int h, bit [63:0] addr, bit [1:0] size, bit [63:0] wdata);
       store_record_t record;
-      record.pc = '0;
+      record.pc   = '0;
       record.addr = addr;
       record.size = size;
       record.data = (wdata >> (8 * addr[2:0])) & byte_mask(1 << size);
@@ -1265,8 +1285,15 @@ package bsm_ref_pkg;
         if (retired.addr != sent.addr || retired.size != sent.size || retired.data != sent.data)
           model.fail($sformatf(
                      "hart %0d: store of pc %h sent as %h size %0d data %h, expected %h size %0d data %h",
-                     h, retired.pc, sent.addr, sent.size, sent.data, retired.addr, retired.size,
-                     retired.data));
+                     h,
+                     retired.pc,
+                     sent.addr,
+                     sent.size,
+                     sent.data,
+                     retired.addr,
+                     retired.size,
+                     retired.data
+                     ));
       end
     endfunction
 
@@ -1275,15 +1302,26 @@ package bsm_ref_pkg;
     function void check_stores_final(bit fatal);
       for (int h = 0; h < NUM_THREADS; h++) begin
         if (stores_sent[h].size() != 0)
-          model.fail($sformatf("hart %0d: %0d stores sent that never retired, first at %h",
-                               h, stores_sent[h].size(), stores_sent[h][0].addr));
+          model.fail($sformatf(
+                     "hart %0d: %0d stores sent that never retired, first at %h",
+                     h,
+                     stores_sent[h].size(),
+                     stores_sent[h][0].addr
+                     ));
         if (stores_retired[h].size() != 0) begin
           if (fatal)
-            model.note($sformatf("hart %0d: %0d retired stores held after the fatal stop",
-                                 h, stores_retired[h].size()));
+            model.note($sformatf(
+                       "hart %0d: %0d retired stores held after the fatal stop",
+                       h,
+                       stores_retired[h].size()
+                       ));
           else
-            model.fail($sformatf("hart %0d: %0d retired stores never sent, first at pc %h",
-                                 h, stores_retired[h].size(), stores_retired[h][0].pc));
+            model.fail($sformatf(
+                       "hart %0d: %0d retired stores never sent, first at pc %h",
+                       h,
+                       stores_retired[h].size(),
+                       stores_retired[h][0].pc
+                       ));
         end
       end
     endfunction
@@ -1310,8 +1348,8 @@ package bsm_ref_pkg;
               "[ref] hart %0d: %0d device reads never consumed", h, model.device_queue[h].size()
           );
       end
-      $display("[ref] %0d pairs, %0d switches, stores matched %0d / %0d", pair_count,
-               switch_count, stores_matched[0], stores_matched[1]);
+      $display("[ref] %0d pairs, %0d switches, stores matched %0d / %0d", pair_count, switch_count,
+               stores_matched[0], stores_matched[1]);
       $display("[ref] %0d notes, %0d errors", model.note_count, model.error_count);
     endfunction
   endclass

@@ -349,8 +349,8 @@ module bsm_tb_top;
   endfunction
 
   // Report register writes that the models must follow
-  function automatic void apb_write_seen(logic [APB_ADDR_W-1:0] addr,
-                                         logic [APB_DATA_W-1:0] wdata, logic error);
+  function automatic void apb_write_seen(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                                         logic error);
     if (addr == REG_MODE) bsm_mode_model_pkg::model.mode_write(cycle, wdata, error);
     if (!error && addr == REG_T1_VECTOR_LO) t1_vector[31:0] = wdata;
     if (!error && addr == REG_T1_VECTOR_HI) t1_vector[63:32] = wdata;
@@ -541,8 +541,9 @@ module bsm_tb_top;
       else if (mode_redundant !== mode_seen) begin
         if (!bsm_mode_model_pkg::model.switching ||
             bsm_mode_model_pkg::model.requested[0] !== mode_redundant) begin
-          check_failed($sformatf("mode_redundant_o changed to %b with no switch to it pending",
-                                 mode_redundant));
+          check_failed($sformatf(
+                       "mode_redundant_o changed to %b with no switch to it pending", mode_redundant
+                       ));
         end else begin
           $display("mode_redundant_o %b at cycle %0d", mode_redundant, cycle);
         end
@@ -581,8 +582,9 @@ module bsm_tb_top;
       @(posedge clk);
       if (rst_n && !apb_busy && bsm_apb_mailbox_pkg::next(request)) begin
         apb_transfer(request.write, request.addr, request.wdata, rdata, error);
-        $display("mailbox %0d: APB %s %h data %h pslverr %b", cycle, request.write ? "write" : "read",
-                 request.addr, request.write ? request.wdata : rdata, error);
+        $display("mailbox %0d: APB %s %h data %h pslverr %b", cycle,
+                 request.write ? "write" : "read", request.addr,
+                 request.write ? request.wdata : rdata, error);
         if (request.write) apb_write_seen(request.addr, request.wdata, error);
         bsm_apb_mailbox_pkg::done(rdata, error);
       end
@@ -621,7 +623,8 @@ module bsm_tb_top;
       wait (fatal_seen === 1'b1);
       repeat (8) @(posedge clk);
       apb_transfer(1'b1, REG_MODE, value, rdata, error);
-      $display("testbench %0d: MODE write %h after the fatal stop, pslverr %b", cycle, value, error);
+      $display("testbench %0d: MODE write %h after the fatal stop, pslverr %b", cycle, value,
+               error);
       apb_write_seen(REG_MODE, value, error);
     end
   end
@@ -636,8 +639,9 @@ module bsm_tb_top;
           bsm_mode_model_pkg::model.switching && cycle % STATUS_POLL_PERIOD == 0) begin
         apb_transfer(1'b0, REG_STATUS, '0, status, error);
         if (!error && !status[STATUS_SWITCHING_BIT] && bsm_mode_model_pkg::model.switching &&
-            bsm_mode_model_pkg::bsm_mode_model::normalize(status) ==
-            bsm_mode_model_pkg::model.requested) begin
+            bsm_mode_model_pkg::bsm_mode_model::normalize(
+                status
+            ) == bsm_mode_model_pkg::model.requested) begin
           logic [1:0] previous;
           previous = bsm_mode_model_pkg::model.mode;
           bsm_mode_model_pkg::model.mode_changed(cycle, status[1:0]);
@@ -656,8 +660,7 @@ module bsm_tb_top;
   always @(posedge clk) begin
     if (rst_n && dmem_req_valid === 1'b1 && dmem_req_ready === 1'b1 && dmem_req_op == DOP_STORE
         && bsm_ref_pkg::sb != null) begin
-      bsm_ref_pkg::sb.store_sent(int'(dmem_req_hart), dmem_req_addr, dmem_req_size,
-                                 dmem_req_wdata);
+      bsm_ref_pkg::sb.store_sent(int'(dmem_req_hart), dmem_req_addr, dmem_req_size, dmem_req_wdata);
     end
   end
 

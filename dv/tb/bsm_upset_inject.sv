@@ -757,9 +757,11 @@ module bsm_upset_inject
 
   function automatic logic [XLEN-1:0] restart_block(int unsigned thread);
     logic [XLEN-1:0] pc;
+    int unsigned hart;
 
     // Both copies of a redundant pair restart at hart 0's pc
-    pc = bsm_ref_pkg::sb.model.pc[bsm_ref_pkg::sb.redundant ? 0 : thread];
+    hart = bsm_ref_pkg::sb.redundant ? 0 : thread;
+    pc   = bsm_ref_pkg::sb.model.pc[hart];
     return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
   endfunction
 
