@@ -314,12 +314,13 @@ red-ipc:
 	  if [ -n "$$parked" ] && [ -n "$$red" ]; then \
 	    ratio=$$(awk -v r=$$red -v p=$$parked 'BEGIN { printf "%.1f", 100 * r / p }'); \
 	    verdict=$$(awk -v x=$$ratio -v t=$(TOP_RED_TARGET) 'BEGIN { print (x >= t) ? "met" : "missed" }'); \
+	    ratio="$$ratio%"; \
 	  else ratio=n/a; verdict=missed; fi; \
 	  [ "$$verdict" = met ] || misses="$$misses $$kernel"; \
 	  printf "  %-10s %-8s %-8s %9s %9s %7s  %s\n" $$kernel \
 	    $$(cat $(TOP_BUILD)/run/parked_$$kernel.result 2>/dev/null || echo FAIL) \
 	    $$(cat $(TOP_BUILD)/run/red_$$kernel.result 2>/dev/null || echo FAIL) \
-	    "$${parked:-n/a}" "$${red:-n/a}" "$$ratio%" $$verdict; \
+	    "$${parked:-n/a}" "$${red:-n/a}" "$$ratio" $$verdict; \
 	done; \
 	if [ -n "$$misses" ]; then echo "target missed:$$misses"; else echo "target met on every kernel"; fi
 
