@@ -244,7 +244,7 @@ module bsm_tb_top;
     paddr <= addr;
     pwdata <= write ? wdata : '0;
     pstrb <= write ? 4'hf : 4'h0;
-    pprot <= 3'b000;
+    pprot <= 3'b001;
     @(posedge clk);
     penable <= 1'b1;
     waited = 0;
