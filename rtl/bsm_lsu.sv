@@ -106,6 +106,7 @@ module bsm_lsu
   logic lq_send_valid;
   logic [LQ_IDX_W-1:0] lq_send_idx;
   lq_state_e lq_send_state;
+  logic lq_send_performed;
   logic lq_update_valid;
   logic [LQ_IDX_W-1:0] lq_update_idx;
   lq_state_e lq_update_state;
@@ -164,6 +165,12 @@ module bsm_lsu
   logic [NUM_THREADS-1:0] head_ready;
   logic head_is_sq;
   logic head_thread;
+  lq_entry_t [NUM_THREADS-1:0] head_lq_entry;
+  sq_entry_t [NUM_THREADS-1:0] head_sq_entry;
+  sq_entry_t [NUM_THREADS-1:0] release_entry;
+  logic [NUM_THREADS-1:0] release_ready;
+  logic pair_sc_fail;
+  err_t wb_err;
   logic store_thread;
   logic store_turn_q;
   logic thread_turn_q;
@@ -242,8 +249,12 @@ module bsm_lsu
       .send_valid_i      (lq_send_valid),
       .send_idx_i        (lq_send_idx),
       .send_state_i      (lq_send_state),
+      .send_performed_i  (lq_send_performed),
       .twin_send_valid_i (lq_twin_send),
       .twin_send_idx_i   (lq_head_idx[1]),
+      .pair_fail_valid_i (pair_sc_fail),
+      .pair_fail_idx_i   (lq_head_idx),
+      .pair_fail_data_i  (XLEN'(1) << {head_lq_entry[0].addr[LANE_OFS_W-1:0], 3'b000}),
       .update_valid_i    (lq_update_valid),
       .update_idx_i      (lq_update_idx),
       .update_state_i    (lq_update_state),
@@ -277,6 +288,7 @@ module bsm_lsu
       .free_o          (sq_free_o),
       .exec_valid_i    (sq_exec_valid),
       .exec_idx_i      (ex_payload.sq_idx),
+      .exec_pc_i       (ex_payload.pc),
       .exec_addr_i     (ex_addr),
       .exec_size_i     (ex_payload.mem_size),
       .exec_data_i     (ex_wdata),
@@ -345,46 +357,62 @@ module bsm_lsu
       resv_q[ex_payload.thread].dword == ex_addr[XLEN-1:LANE_OFS_W];
   // Both copies of redundant mode keep their SC for the pair, which asks the memory
   assign ex_sc_fail = ex_is_sc && !ex_sc_ok && !redundant;
+  // Send an atomic from the address stage only when its thread is drained and
+  // its PC is the architectural one. Otherwise it waits at the head, where a
+  // kill that is still on the way can remove it.
   assign ex_wants_port = ex_valid && !ex_misaligned &&
       ((ex_is_load && !ex_device) ||
-       (ex_is_amo && !ex_sc_fail && !redundant && sq_drained_o[ex_payload.thread]));
+       (ex_is_amo && !ex_sc_fail && !redundant && sq_drained_o[ex_payload.thread] &&
+        ex_payload.pc == arch_pc_i[ex_payload.thread]));
 
-  // Find work that waits for the port
+  // Read the head accesses and the oldest committed stores
   always_comb begin
-    head_ready  = '0;
-    head_is_sq  = 1'b0;
-    head_thread = 1'b0;
-    for (int t = NUM_THREADS - 1; t >= 0; t--) begin
-      head_ready[t] = (lq_head_valid[t] || sq_device_valid[t]) && sq_drained_o[t];
-      if (head_ready[t]) begin
-        head_thread = t[0];
-        head_is_sq  = !lq_head_valid[t];
-      end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_lq_entry[t] = lq_pick(lq_entry, lq_head_idx[t]);
+      head_sq_entry[t] = sq_entry[sq_device_idx[t]];
+      release_entry[t] = sq_entry[sq_head[t]];
     end
+  end
 
-    // Send a pair operation of redundant mode once, when both copies wait at their heads
-    if (redundant) begin
-      head_ready = '0;
-      head_ready[0] = ((lq_head_valid[0] && lq_head_valid[1]) ||
-                       (sq_device_valid[0] && sq_device_valid[1])) && &sq_drained_o;
-      head_thread = 1'b0;
-      head_is_sq = !(lq_head_valid[0] && lq_head_valid[1]);
-    end
-    if (sq_release_valid[0] && store_release_allow_i[0] && sq_release_valid[1] &&
-        store_release_allow_i[1]) begin
-      store_thread = thread_turn_q;
-    end else begin
-      store_thread = !(sq_release_valid[0] && store_release_allow_i[0]);
-    end
-    internal_waiting = |head_ready || lq_resend_valid || wb_busy ||
-        (sq_release_valid[store_thread] && store_release_allow_i[store_thread]);
+  // Check head accesses, pairs and store release
+  bsm_lsu_pair u_pair (
+      .clk_i,
+      .rst_ni,
+      .redundant_i      (redundant),
+      .cfg_change_i     (cfg_change),
+      .flush_i,
+      .arch_pc_i,
+      .sq_drained_i     (sq_drained_o),
+      .lq_head_valid_i  (lq_head_valid),
+      .lq_head_i        (head_lq_entry),
+      .sq_device_valid_i(sq_device_valid),
+      .sq_device_i      (head_sq_entry),
+      .resv_valid_i     (resv_q[0].valid),
+      .resv_dword_i     (resv_q[0].dword),
+      .release_valid_i  (sq_release_valid),
+      .release_entry_i  (release_entry),
+      .store_release_allow_i,
+      .wb_err_i         (wb_err),
+      .head_ready_o     (head_ready),
+      .head_thread_o    (head_thread),
+      .head_is_sq_o     (head_is_sq),
+      .sc_fail_o        (pair_sc_fail),
+      .release_ready_o  (release_ready),
+      .err_o
+  );
+
+  // Pick the thread whose committed store goes next
+  always_comb begin
+    if (&release_ready) store_thread = thread_turn_q;
+    else store_thread = !release_ready[0];
+    internal_waiting = |head_ready || lq_resend_valid || wb_busy || release_ready[store_thread];
   end
 
   // Arbitrate the port: the address stage first, then head operations,
   // then loads sent again and committed stores in turn
   always_comb begin
     logic store_ready;
-    store_ready = sq_release_valid[store_thread] && store_release_allow_i[store_thread];
+    store_ready = release_ready[store_thread];
     port_src = SRC_NONE;
     if (ex_wants_port) port_src = SRC_EXEC;
     else if (|head_ready) port_src = head_is_sq ? SRC_HEAD_SQ : SRC_HEAD_LQ;
@@ -402,10 +430,10 @@ module bsm_lsu
     lq_entry_t resend_entry;
     sq_entry_t store_entry;
     // verilator lint_on UNUSEDSIGNAL
-    head_entry = lq_entry[lq_head_idx[head_thread]];
-    resend_entry = lq_entry[lq_resend_idx];
-    store_entry = port_src == SRC_HEAD_SQ ? sq_entry[sq_device_idx[head_thread]] :
-        sq_entry[sq_head[store_thread]];
+    head_entry = head_lq_entry[head_thread];
+    resend_entry = lq_pick(lq_entry, lq_resend_idx);
+    store_entry = port_src == SRC_HEAD_SQ ? head_sq_entry[head_thread] :
+        release_entry[store_thread];
 
     dmem_req_id_o = id_free;
     dmem_req_op_o = DOP_LOAD;
@@ -463,10 +491,10 @@ module bsm_lsu
       default: ;
     endcase
     if (redundant && port_src == SRC_HEAD_LQ) begin
-      port_killed = port_killed || killed_by(flush_i, 1'b1, lq_entry[lq_head_idx[1]].br_mask);
+      port_killed = port_killed || killed_by(flush_i, 1'b1, head_lq_entry[1].br_mask);
     end
     if (redundant && port_src == SRC_HEAD_SQ) begin
-      port_killed = port_killed || killed_by(flush_i, 1'b1, sq_entry[sq_device_idx[1]].br_mask);
+      port_killed = port_killed || killed_by(flush_i, 1'b1, head_sq_entry[1].br_mask);
     end
     dmem_req_hart_o  = port_thread;
     dmem_req_valid_o = rst_ni && port_src != SRC_NONE && id_free_valid && !port_killed;
@@ -483,6 +511,7 @@ module bsm_lsu
     lq_send_valid = 1'b0;
     lq_send_idx = '0;
     lq_send_state = LQ_PIPE;
+    lq_send_performed = 1'b0;
     sq_release_accept = 1'b0;
     sq_release_thread = store_thread;
     sq_device_accept = 1'b0;
@@ -502,19 +531,20 @@ module bsm_lsu
       SRC_HEAD_LQ: begin
         id_alloc_entry.kind = REQ_HEAD;
         // A pair is performed even for LR, so that neither copy loses its response
-        id_alloc_entry.performed = lq_entry[lq_head_idx[head_thread]].device ||
-            (lq_entry[lq_head_idx[head_thread]].is_amo &&
-             lq_entry[lq_head_idx[head_thread]].amo_op != AMO_LR) || redundant;
-        id_alloc_entry.br_mask = lq_entry[lq_head_idx[head_thread]].br_mask;
+        id_alloc_entry.performed = head_lq_entry[head_thread].device ||
+            (head_lq_entry[head_thread].is_amo && head_lq_entry[head_thread].amo_op != AMO_LR) ||
+            redundant;
+        id_alloc_entry.br_mask = head_lq_entry[head_thread].br_mask;
         id_alloc_entry.lq_idx = lq_head_idx[head_thread];
         lq_send_valid = port_accept;
         lq_send_idx = lq_head_idx[head_thread];
         lq_send_state = LQ_MISS;
+        lq_send_performed = id_alloc_entry.performed;
         lq_twin_send = port_accept && redundant;
       end
       SRC_RESEND: begin
         id_alloc_entry.kind = REQ_LOAD;
-        id_alloc_entry.br_mask = lq_entry[lq_resend_idx].br_mask;
+        id_alloc_entry.br_mask = lq_pick(lq_entry, lq_resend_idx).br_mask;
         id_alloc_entry.lq_idx = lq_resend_idx;
         lq_send_valid = port_accept;
         lq_send_idx = lq_resend_idx;
@@ -570,6 +600,7 @@ module bsm_lsu
     lq_exec_entry.rd_used = ex_payload.rd_used;
     lq_exec_entry.prd = ex_payload.prd;
     lq_exec_entry.pc_idx = ex_payload.pc[2+:LOAD_WAIT_IDX_W];
+    lq_exec_entry.pc = ex_payload.pc;
     if (ex_misaligned || ex_sc_fail) begin
       lq_exec_entry.state = LQ_PIPE;
     end else if (ex_is_load && ex_device) begin
@@ -577,6 +608,7 @@ module bsm_lsu
     end else if (port_src == SRC_EXEC && port_accept) begin
       lq_exec_entry.state = ex_is_amo ? LQ_MISS : LQ_PIPE;
       lq_exec_entry.executed = ex_is_load;
+      lq_exec_entry.performed = ex_is_amo && !ex_is_lr;
     end else begin
       lq_exec_entry.state = ex_is_amo ? LQ_HEAD : LQ_RESEND;
     end
@@ -588,7 +620,7 @@ module bsm_lsu
     // verilator lint_off UNUSEDSIGNAL
     lq_entry_t resend_entry;
     // verilator lint_on UNUSEDSIGNAL
-    resend_entry = lq_entry[lq_resend_idx];
+    resend_entry = lq_pick(lq_entry, lq_resend_idx);
     token_l0 = '0;
     token_l0.thread = ex_payload.thread;
     token_l0.rob_idx = ex_payload.rob_idx;
@@ -658,7 +690,7 @@ module bsm_lsu
       .thread_i      (token_l1.thread),
       .addr_i        (token_l1.addr),
       .strb_i        (token_l1.strb),
-      .older_i       (lq_entry[token_l1.lq_idx].older),
+      .older_i       (lq_pick(lq_entry, token_l1.lq_idx).older),
       .sq_entry_i    (sq_entry),
       .sq_head_i     (sq_head),
       .forward_o     (fwd_forward),
@@ -673,7 +705,7 @@ module bsm_lsu
       .rst_ni,
       .train_i     (lwp_train),
       .train_idx_i (lwp_train_idx),
-      .lookup_idx_i(lq_entry[token_l1.lq_idx].pc_idx),
+      .lookup_idx_i(lq_pick(lq_entry, token_l1.lq_idx).pc_idx),
       .wait_o      (lwp_wait)
   );
 
@@ -795,11 +827,11 @@ module bsm_lsu
   always_comb begin
     perform_preg = '0;
     perform_preg.valid = !id_alloc_entry.from_sq &&
-        (port_src == SRC_EXEC ? ex_payload.rd_used : lq_entry[id_alloc_entry.lq_idx].rd_used);
-    perform_preg.preg = port_src == SRC_EXEC ? ex_payload.prd : lq_entry[id_alloc_entry.lq_idx].prd;
+        (port_src == SRC_EXEC ? ex_payload.rd_used : head_lq_entry[head_thread].rd_used);
+    perform_preg.preg = port_src == SRC_EXEC ? ex_payload.prd : head_lq_entry[head_thread].prd;
     perform_twin_preg = '0;
-    perform_twin_preg.valid = !id_alloc_entry.from_sq && lq_entry[lq_head_idx[1]].rd_used;
-    perform_twin_preg.preg = lq_entry[lq_head_idx[1]].prd;
+    perform_twin_preg.valid = !id_alloc_entry.from_sq && head_lq_entry[1].rd_used;
+    perform_twin_preg.preg = head_lq_entry[1].prd;
   end
 
   bsm_lsu_wb u_wb (
@@ -834,7 +866,7 @@ module bsm_lsu
       .busy_o             (wb_busy),
       .performed_pending_o,
       .pending_preg_o,
-      .err_o,
+      .err_o              (wb_err),
       .store_err_addr_o
   );
 
@@ -916,6 +948,7 @@ module bsm_lsu
       .atomic_pair_i       (id_alloc_entry.pair),
       .atomic_twin_lq_idx_i(lq_head_idx[1]),
       .refetch_o,
+      .mark_pending_o,
       .train_o             (lwp_train),
       .train_idx_o         (lwp_train_idx)
   );
@@ -933,13 +966,14 @@ module bsm_lsu
     resv_d = resv_q;
     if (port_accept) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (t[0] != port_thread && resv_q[t].dword == dmem_req_addr_o[XLEN-1:LANE_OFS_W] &&
+        if (!redundant && t[0] != port_thread &&
+            resv_q[t].dword == dmem_req_addr_o[XLEN-1:LANE_OFS_W] &&
             dmem_req_op_o inside {DOP_STORE, DOP_AMO, DOP_SC}) begin
           resv_d[t].valid = 1'b0;
         end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (t[0] == port_thread || id_alloc_entry.pair) begin
+        if (t[0] == port_thread) begin
           if (dmem_req_op_o == DOP_SC) resv_d[t].valid = 1'b0;
           if (dmem_req_op_o == DOP_LR) begin
             resv_d[t].valid = 1'b1;
@@ -949,6 +983,7 @@ module bsm_lsu
       end
     end
     if (ex_valid && ex_sc_fail) resv_d[ex_payload.thread].valid = 1'b0;
+    if (pair_sc_fail) resv_d[0].valid = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       // Keep the reservation through a branch kill, which removes only younger
       // micro-ops, and through the refetch that an atomic or LR retires with
@@ -966,10 +1001,5 @@ module bsm_lsu
       resv_q <= resv_d;
     end
   end
-
-  // The PC check of performed accesses and the mark gate are not built yet
-  logic arch_pc_unused;
-  assign arch_pc_unused = ^arch_pc_i;
-  assign mark_pending_o = '0;
 
 endmodule

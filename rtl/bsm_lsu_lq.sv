@@ -19,8 +19,12 @@ module bsm_lsu_lq
     input  logic                                                           send_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                send_idx_i,
     input  lq_state_e                                                      send_state_i,
+    input  logic                                                           send_performed_i,
     input  logic                                                           twin_send_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                twin_send_idx_i,
+    input  logic                                                           pair_fail_valid_i,
+    input  logic          [NUM_THREADS-1:0][   LQ_IDX_W-1:0]               pair_fail_idx_i,
+    input  logic          [       XLEN-1:0]                                pair_fail_data_i,
     input  logic                                                           update_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                update_idx_i,
     input  lq_state_e                                                      update_state_i,
@@ -60,20 +64,16 @@ module bsm_lsu_lq
   logic [NUM_THREADS-1:0] head_found, head_found_q;
   logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] head_found_idx, head_found_idx_q;
 
-  function automatic logic [LQ_IDX_W-1:0] wrap(logic [LQ_IDX_W:0] index, config_e cfg,
-                                               logic thread);
-    logic [LQ_IDX_W:0] limit;
-    limit = (LQ_IDX_W + 1)'(lq_base(cfg, thread)) + (LQ_IDX_W + 1)'(lq_share(cfg, thread));
-    if (index >= limit) return LQ_IDX_W'(index - (LQ_IDX_W + 1)'(lq_share(cfg, thread)));
-    return LQ_IDX_W'(index);
+  function automatic logic [LQ_IDX_W-1:0] wrap(int unsigned index, config_e cfg, logic thread);
+    return LQ_IDX_W'(ring_wrap(index, int'(lq_base(cfg, thread)), int'(lq_share(cfg, thread))));
   endfunction
 
   // Compute allocation indices
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      tail[t] = wrap((LQ_IDX_W + 1)'(head_q[t]) + (LQ_IDX_W + 1)'(count_q[t]), cfg_i, t[0]);
+      tail[t] = wrap(int'(head_q[t]) + int'(count_q[t]), cfg_i, t[0]);
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        alloc_idx_o[t][k] = wrap((LQ_IDX_W + 1)'(tail[t]) + (LQ_IDX_W + 1)'(k), cfg_i, t[0]);
+        alloc_idx_o[t][k] = wrap(int'(tail[t]) + k, cfg_i, t[0]);
       end
     end
   end
@@ -108,9 +108,13 @@ module bsm_lsu_lq
   // Update entries
   always_comb begin
     lq_entry_t written;
+    // verilator lint_off UNUSEDSIGNAL
+    lq_entry_t exec_old;
+    // verilator lint_on UNUSEDSIGNAL
     lq_entry_t fresh;
     logic [SQ_ENTRIES-1:0] older_now;
     written = '0;
+    exec_old = '0;
     fresh = '0;
     older_now = '0;
     entry_d = entry_q;
@@ -134,27 +138,40 @@ module bsm_lsu_lq
           retire_count[t] = retire_count[t] + 1'b1;
         end
       end
-      head_d[t] =
-          wrap((LQ_IDX_W + 1)'(head_q[t]) + (LQ_IDX_W + 1)'(retire_count_q[t]), cfg_i, t[0]);
+      head_d[t] = wrap(int'(head_q[t]) + int'(retire_count_q[t]), cfg_i, t[0]);
     end
 
     // Write the address stage result
-    if (exec_valid_i && entry_q[exec_idx_i].valid) begin
+    exec_old = lq_pick(entry_q, exec_idx_i);
+    if (exec_valid_i && exec_old.valid) begin
       written = exec_entry_i;
       written.valid = 1'b1;
-      written.thread = entry_q[exec_idx_i].thread;
-      written.rob_idx = entry_q[exec_idx_i].rob_idx;
-      written.br_mask = entry_q[exec_idx_i].br_mask;
-      written.is_amo = entry_q[exec_idx_i].is_amo;
-      written.older = entry_q[exec_idx_i].older;
+      written.thread = exec_old.thread;
+      written.rob_idx = exec_old.rob_idx;
+      written.br_mask = exec_old.br_mask;
+      written.is_amo = exec_old.is_amo;
+      written.older = exec_old.older;
       entry_d[exec_idx_i] = written;
     end
 
     // Record a request sent by the unit itself
-    if (twin_send_valid_i) entry_d[twin_send_idx_i].state = LQ_MISS;
+    if (twin_send_valid_i) begin
+      entry_d[twin_send_idx_i].state = LQ_MISS;
+      entry_d[twin_send_idx_i].performed = 1'b1;
+    end
     if (send_valid_i) begin
       entry_d[send_idx_i].state = send_state_i;
       entry_d[send_idx_i].executed = 1'b1;
+      entry_d[send_idx_i].performed = send_performed_i;
+    end
+
+    // Fail both copies of a paired SC without a request
+    if (pair_fail_valid_i) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        entry_d[pair_fail_idx_i[t]].state = LQ_DATA;
+        entry_d[pair_fail_idx_i[t]].wdata = pair_fail_data_i;
+        entry_d[pair_fail_idx_i[t]].rsp_error = 1'b0;
+      end
     end
 
     // Take the search result of the load pipeline
@@ -190,7 +207,9 @@ module bsm_lsu_lq
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       if (entry_q[e].valid && retiring[e]) begin
         entry_d[e].valid = 1'b0;
-      end else if (entry_q[e].valid && killed_by(
+      end else if (entry_q[e].valid && !performed_kept(
+              flush_i, entry_q[e].thread, entry_q[e].performed, entry_q[e].state != LQ_MISS
+          ) && killed_by(
               flush_i, entry_q[e].thread, entry_q[e].br_mask
           )) begin
         entry_d[e].valid = 1'b0;
@@ -277,9 +296,12 @@ module bsm_lsu_lq
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      lq_entry_t head_entry;
+      // verilator lint_on UNUSEDSIGNAL
+      head_entry = lq_pick(entry_q, head_found_idx_q[t]);
       head_idx_o[t] = head_found_idx_q[t];
-      head_valid_o[t] = head_found_q[t] && entry_q[head_found_idx_q[t]].valid &&
-          entry_q[head_found_idx_q[t]].state == LQ_HEAD;
+      head_valid_o[t] = head_found_q[t] && head_entry.valid && head_entry.state == LQ_HEAD;
     end
   end
 

@@ -31,17 +31,19 @@ module bsm_lsu_order
     input  logic                                          atomic_pair_i,
     input  logic      [       LQ_IDX_W-1:0]               atomic_twin_lq_idx_i,
     output refetch_t                                      refetch_o,
+    output logic      [    NUM_THREADS-1:0]               mark_pending_o,
     output logic                                          train_o,
     output logic      [LOAD_WAIT_IDX_W-1:0]               train_idx_o
 );
 
   typedef struct packed {
     logic                valid;
-    logic                urgent;
     logic [LQ_IDX_W-1:0] lq_idx;
   } mark_t;
 
   mark_t [NUM_THREADS-1:0] mark_q, mark_d;
+  logic turn_q;
+  logic pick;
   struct packed {
     logic                   valid;
     logic                   thread;
@@ -119,11 +121,11 @@ module bsm_lsu_order
     atomic_oldest = oldest_of(atomic_hits, lq_head_i[atomic_q.thread]);
     twin_oldest = oldest_of(twin_hits, lq_head_i[1]);
     train_o = store_oldest[LQ_IDX_W];
-    train_idx_o = lq_entry_i[store_oldest[LQ_IDX_W-1:0]].pc_idx;
+    train_idx_o = lq_pick(lq_entry_i, store_oldest[LQ_IDX_W-1:0]).pc_idx;
 
     mark_d = mark_q;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (mark_q[t].valid && !lq_entry_i[mark_q[t].lq_idx].valid) mark_d[t].valid = 1'b0;
+      if (mark_q[t].valid && !lq_pick(lq_entry_i, mark_q[t].lq_idx).valid) mark_d[t].valid = 1'b0;
     end
     if (refetch_o.valid) mark_d[refetch_o.thread].valid = 1'b0;
 
@@ -133,17 +135,14 @@ module bsm_lsu_order
       candidate = '0;
       if (source == 3) begin
         candidate.valid = twin_oldest[LQ_IDX_W];
-        candidate.urgent = 1'b1;
         candidate.lq_idx = twin_oldest[LQ_IDX_W-1:0];
         thread = 1'b1;
       end else if (source == 2) begin
         candidate.valid = atomic_oldest[LQ_IDX_W];
-        candidate.urgent = 1'b1;
         candidate.lq_idx = atomic_oldest[LQ_IDX_W-1:0];
         thread = atomic_q.thread;
       end else if (source == 0) begin
         candidate.valid = store_oldest[LQ_IDX_W];
-        candidate.urgent = 1'b1;
         candidate.lq_idx = store_oldest[LQ_IDX_W-1:0];
         thread = store_thread_i;
       end else begin
@@ -151,30 +150,28 @@ module bsm_lsu_order
         candidate.lq_idx = load_oldest[LQ_IDX_W-1:0];
         thread = load_thread_i;
       end
-      if (candidate.valid) begin
-        if (!mark_d[thread].valid || lq_older(
-                candidate.lq_idx, mark_d[thread].lq_idx, lq_head_i[thread]
-            )) begin
-          candidate.urgent = candidate.urgent || (mark_d[thread].valid && mark_d[thread].urgent);
-          mark_d[thread]   = candidate;
-        end else begin
-          mark_d[thread].urgent = mark_d[thread].urgent || candidate.urgent;
-        end
+      if (candidate.valid && (!mark_d[thread].valid || lq_older(
+              candidate.lq_idx, mark_d[thread].lq_idx, lq_head_i[thread]
+          ))) begin
+        mark_d[thread] = candidate;
       end
     end
   end
 
+  // Deliver one mark per cycle, taking turns when both threads have one
   always_comb begin
-    logic pick;
-    pick = 1'b0;
-    if (mark_q[1].valid && (!mark_q[0].valid || (mark_q[1].urgent && !mark_q[0].urgent))) begin
-      pick = 1'b1;
-    end
+    // verilator lint_off UNUSEDSIGNAL
+    lq_entry_t marked;
+    // verilator lint_on UNUSEDSIGNAL
+    if (mark_q[0].valid && mark_q[1].valid) pick = turn_q;
+    else pick = mark_q[1].valid;
+    marked = lq_pick(lq_entry_i, mark_q[pick].lq_idx);
     refetch_o = '0;
-    refetch_o.valid = mark_q[pick].valid && lq_entry_i[mark_q[pick].lq_idx].valid &&
-        !killed_by(flush_i, pick, lq_entry_i[mark_q[pick].lq_idx].br_mask);
+    refetch_o.valid = mark_q[pick].valid && marked.valid &&
+        !killed_by(flush_i, pick, marked.br_mask);
     refetch_o.thread = pick;
-    refetch_o.rob_idx = lq_entry_i[mark_q[pick].lq_idx].rob_idx;
+    refetch_o.rob_idx = marked.rob_idx;
+    for (int t = 0; t < NUM_THREADS; t++) mark_pending_o[t] = mark_q[t].valid;
   end
 
   // Remember a performed atomic, whose younger loads may have read the old value
@@ -182,8 +179,10 @@ module bsm_lsu_order
     if (!rst_ni) begin
       mark_q   <= '0;
       atomic_q <= '0;
+      turn_q   <= 1'b0;
     end else begin
       mark_q <= mark_d;
+      if (refetch_o.valid) turn_q <= !pick;
       atomic_q.valid <= atomic_valid_i;
       atomic_q.thread <= atomic_thread_i;
       atomic_q.lq_idx <= atomic_lq_idx_i;

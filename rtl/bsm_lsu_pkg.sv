@@ -34,6 +34,8 @@ package bsm_lsu_pkg;
     logic [OP_W-1:0]            amo_op;
     logic                       device;
     logic                       executed;
+    logic                       performed;
+    logic [XLEN-1:0]            pc;
     logic [XLEN-1:0]            addr;
     mem_size_e                  size;
     logic                       is_unsigned;
@@ -54,6 +56,7 @@ package bsm_lsu_pkg;
     logic [ROB_IDX_W-1:0]   rob_idx;
     br_mask_t               br_mask;
     logic                   addr_valid;
+    logic [XLEN-1:0]        pc;
     logic [XLEN-1:0]        addr;
     mem_size_e              size;
     logic [XLEN-1:0]        data;
@@ -159,12 +162,45 @@ package bsm_lsu_pkg;
     endcase
   endfunction
 
+  // Wrap an index that ran past the end of its partition
+  function automatic int unsigned ring_wrap(int unsigned index, int unsigned base,
+                                            int unsigned share);
+    if (index >= base + share) return index - share;
+    return index;
+  endfunction
+
+  // Read one load-queue entry. The AND-OR select keeps an index above the last
+  // entry inside the array, because the queue size is not a power of two.
+  function automatic lq_entry_t lq_pick(lq_entry_t [LQ_ENTRIES-1:0] entries,
+                                        logic [LQ_IDX_W-1:0] index);
+    lq_entry_t result;
+    result = '0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      result = result | (entries[e] & {$bits(lq_entry_t) {index == LQ_IDX_W'(e)}});
+    end
+    return result;
+  endfunction
+
+  // Bytes of a store or atomic that reach memory
+  function automatic logic [XLEN-1:0] strb_bits(logic [DMEM_STRB_W-1:0] strb);
+    logic [XLEN-1:0] bits;
+    for (int b = 0; b < DMEM_STRB_W; b++) bits[8*b+:8] = {8{strb[b]}};
+    return bits;
+  endfunction
+
   // Kill test of one micro-op against this cycle's flushes
   function automatic logic killed_by(flush_t [NUM_THREADS-1:0] flush, logic thread,
                                      br_mask_t br_mask);
     if (!flush[thread].valid) return 1'b0;
     if (flush[thread].kind != FLUSH_BRANCH) return 1'b1;
     return |(br_mask & (br_mask_t'(1) << flush[thread].ckpt_id));
+  endfunction
+
+  // Keep a performed access through flushes until its response is in, and
+  // after that through everything but the thread flush of a trap on it
+  function automatic logic performed_kept(flush_t [NUM_THREADS-1:0] flush, logic thread,
+                                          logic performed, logic responded);
+    return performed && (!responded || flush[thread].kind != FLUSH_THREAD);
   endfunction
 
   function automatic br_mask_t mask_cleared(br_clear_t [1:0] br_clear, logic thread,

@@ -13,6 +13,7 @@ module bsm_lsu_sq
     output logic          [NUM_THREADS-1:0][   SQ_CNT_W-1:0]               free_o,
     input  logic                                                           exec_valid_i,
     input  logic          [   SQ_IDX_W-1:0]                                exec_idx_i,
+    input  logic          [       XLEN-1:0]                                exec_pc_i,
     input  logic          [       XLEN-1:0]                                exec_addr_i,
     input  mem_size_e                                                      exec_size_i,
     input  logic          [       XLEN-1:0]                                exec_data_i,
@@ -56,23 +57,18 @@ module bsm_lsu_sq
   logic [NUM_THREADS-1:0] retire_commit;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] retire_idx;
 
-  // Wrap an index inside the partition of a thread
-  function automatic logic [SQ_IDX_W-1:0] wrap(logic [SQ_IDX_W:0] index, config_e cfg,
-                                               logic thread);
-    logic [SQ_IDX_W:0] limit;
-    limit = (SQ_IDX_W + 1)'(sq_base(cfg, thread)) + (SQ_IDX_W + 1)'(sq_share(cfg, thread));
-    if (index >= limit) return SQ_IDX_W'(index - (SQ_IDX_W + 1)'(sq_share(cfg, thread)));
-    return SQ_IDX_W'(index);
+  function automatic logic [SQ_IDX_W-1:0] wrap(int unsigned index, config_e cfg, logic thread);
+    return SQ_IDX_W'(ring_wrap(index, int'(sq_base(cfg, thread)), int'(sq_share(cfg, thread))));
   endfunction
 
   // Compute allocation indices
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      tail[t] = wrap((SQ_IDX_W + 1)'(head_q[t]) + (SQ_IDX_W + 1)'(count_q[t]), cfg_i, t[0]);
+      tail[t] = wrap(int'(head_q[t]) + int'(count_q[t]), cfg_i, t[0]);
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        alloc_idx_o[t][k] = wrap((SQ_IDX_W + 1)'(tail[t]) + (SQ_IDX_W + 1)'(k), cfg_i, t[0]);
+        alloc_idx_o[t][k] = wrap(int'(tail[t]) + k, cfg_i, t[0]);
       end
-      view_idx[t] = wrap((SQ_IDX_W + 1)'(head_q[t]) + (SQ_IDX_W + 1)'(committed_q[t]), cfg_i, t[0]);
+      view_idx[t] = wrap(int'(head_q[t]) + int'(committed_q[t]), cfg_i, t[0]);
     end
   end
 
@@ -81,7 +77,6 @@ module bsm_lsu_sq
     for (int t = 0; t < NUM_THREADS; t++) begin
       release_valid_o[t] = entry_q[head_q[t]].valid && entry_q[head_q[t]].committed &&
           !entry_q[head_q[t]].performed && committed_q[t] != '0;
-      if (cfg_i == CFG_REDUNDANT && t == 1) release_valid_o[t] = 1'b0;
       committed_any_o[t] = committed_q[t] != '0;
       device_found[t] = 1'b0;
       device_found_idx[t] = '0;
@@ -152,7 +147,7 @@ module bsm_lsu_sq
           entry_d[retire_idx[t]].valid = 1'b0;
           freed_o[retire_idx[t]] = 1'b1;
           free_count[t] = free_count[t] + 1'b1;
-          head_d[t] = wrap((SQ_IDX_W + 1)'(head_d[t]) + 1'b1, cfg_i, t[0]);
+          head_d[t] = wrap(int'(head_d[t]) + 1, cfg_i, t[0]);
         end else begin
           entry_d[retire_idx[t]].committed = 1'b1;
           commit_count[t] = commit_count[t] + 1'b1;
@@ -169,7 +164,7 @@ module bsm_lsu_sq
           entry_d[head_q[t]].valid = 1'b0;
           freed_o[head_q[t]] = 1'b1;
           free_count[t] = free_count[t] + 1'b1;
-          head_d[t] = wrap((SQ_IDX_W + 1)'(head_q[t]) + 1'b1, cfg_i, t[0]);
+          head_d[t] = wrap(int'(head_q[t]) + 1, cfg_i, t[0]);
         end
       end
     end
@@ -187,6 +182,7 @@ module bsm_lsu_sq
     // Write address and data
     if (exec_valid_i && entry_q[exec_idx_i].valid) begin
       entry_d[exec_idx_i].addr_valid = 1'b1;
+      entry_d[exec_idx_i].pc = exec_pc_i;
       entry_d[exec_idx_i].addr = exec_addr_i;
       entry_d[exec_idx_i].size = exec_size_i;
       entry_d[exec_idx_i].data = exec_data_i;
@@ -198,7 +194,12 @@ module bsm_lsu_sq
     for (int s = 0; s < SQ_ENTRIES; s++) begin
       logic retiring;
       retiring = retire_commit[entry_q[s].thread] && retire_idx[entry_q[s].thread] == SQ_IDX_W'(s);
-      if (entry_q[s].valid && !entry_q[s].committed && !retiring && killed_by(
+      // A performed device store stays through a recovery flush and retires on
+      // its response. Only the thread flush of a trap on its error response
+      // removes it, since no other thread flush meets it at the head.
+      if (entry_q[s].valid && !entry_q[s].committed && !retiring && !performed_kept(
+              flush_i, entry_q[s].thread, entry_q[s].performed, 1'b1
+          ) && killed_by(
               flush_i, entry_q[s].thread, entry_q[s].br_mask
           )) begin
         entry_d[s].valid = 1'b0;

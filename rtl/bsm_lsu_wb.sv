@@ -90,7 +90,7 @@ module bsm_lsu_wb
     // verilator lint_off UNUSEDSIGNAL
     lq_entry_t entry;
     // verilator lint_on UNUSEDSIGNAL
-    entry = lq_entry_i[late_entry_q.lq_idx];
+    entry = lq_pick(lq_entry_i, late_entry_q.lq_idx);
     rsp_slot = '0;
     rsp_slot.valid = late_valid_q;
     rsp_slot.keep = late_entry_q.performed;
@@ -121,6 +121,10 @@ module bsm_lsu_wb
 
   // Give the same result to the copy in thread 1 of a pair operation
   always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    lq_entry_t twin;
+    // verilator lint_on UNUSEDSIGNAL
+    twin = lq_pick(lq_entry_i, late_entry_q.pair_lq_idx);
     twin_slot = rsp_slot;
     twin_slot.valid = late_valid_q && late_entry_q.pair;
     twin_slot.thread = 1'b1;
@@ -128,10 +132,10 @@ module bsm_lsu_wb
       twin_slot.rob_idx = sq_entry_i[late_entry_q.pair_sq_idx].rob_idx;
       twin_slot.br_mask = sq_entry_i[late_entry_q.pair_sq_idx].br_mask;
     end else begin
-      twin_slot.rob_idx = lq_entry_i[late_entry_q.pair_lq_idx].rob_idx;
-      twin_slot.br_mask = lq_entry_i[late_entry_q.pair_lq_idx].br_mask;
-      twin_slot.rd_used = lq_entry_i[late_entry_q.pair_lq_idx].rd_used;
-      twin_slot.prd = lq_entry_i[late_entry_q.pair_lq_idx].prd;
+      twin_slot.rob_idx = twin.rob_idx;
+      twin_slot.br_mask = twin.br_mask;
+      twin_slot.rd_used = twin.rd_used;
+      twin_slot.prd = twin.prd;
     end
   end
 
@@ -148,7 +152,7 @@ module bsm_lsu_wb
         drain_idx   = LQ_IDX_W'(e);
       end
     end
-    entry = lq_entry_i[drain_idx];
+    entry = lq_pick(lq_entry_i, drain_idx);
     drain_slot = '0;
     drain_slot.valid = drain_valid;
     drain_slot.thread = entry.thread;
@@ -237,7 +241,8 @@ module bsm_lsu_wb
 
     // Track a performed access until it retires. Its response is not enough,
     // because the result reaches the reorder buffer later and an interrupt taken
-    // at a completed head would perform the access again.
+    // at a completed head would perform the access again. A recovery flush
+    // keeps the access, and only the thread flush of a trap on its response ends it.
     responded_d = responded_q;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (dmem_rsp_valid_i && id_rsp_entry_i.performed &&
@@ -245,7 +250,10 @@ module bsm_lsu_wb
         responded_d[t] = 1'b1;
       end
       if ((performed_q[t] && responded_q[t] && retire_any_i[t]) ||
-          (flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH)) begin
+          (flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH &&
+           !performed_kept(
+              flush_i, t[0], performed_q[t], responded_q[t]
+          ))) begin
         performed_d[t] = 1'b0;
         responded_d[t] = 1'b0;
         pending_preg_d[t] = '0;

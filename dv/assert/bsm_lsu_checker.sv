@@ -30,25 +30,22 @@ module bsm_lsu_checker
     input logic                                          fwd_partial,
     // verilator lint_off UNUSEDSIGNAL
     input refetch_t                                      refetch_o,
+    input lq_entry_t     [NUM_THREADS-1:0]               head_lq_entry,
+    input sq_entry_t     [NUM_THREADS-1:0]               head_sq_entry,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                          store_train,
-    input logic                                          store_thread,
-    input logic                                          atomic_valid,
-    input logic                                          atomic_thread,
-    input logic                                          atomic_pair,
-    input logic          [NUM_THREADS-1:0][LQ_IDX_W+1:0] order_mark
+    input logic          [NUM_THREADS-1:0]               mark_pending_o,
+    input logic                                          pair_accept,
+    input logic                                          pair_from_sq,
+    input logic          [NUM_THREADS-1:0][  LQ_IDX_W:0] order_mark
 );
 
-  localparam int MarkValid = LQ_IDX_W + 1;
-  localparam int MarkUrgent = LQ_IDX_W;
+  localparam int MarkValid = LQ_IDX_W;
 
   logic [DMEM_IDS-1:0] outstanding_q;
   logic any_flush;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
-
-  logic [NUM_THREADS-1:0] urgent_cause;
-  logic [NUM_THREADS-1:0] mark_alive;
-  logic [NUM_THREADS-1:0] urgent_allowed_q;
+  logic [NUM_THREADS-1:0] mark_held;
+  logic release_twin_agrees;
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
@@ -126,39 +123,58 @@ module bsm_lsu_checker
 
   a_error_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   err_o.valid |-> err_o.kind == ERR_STORE_RESPONSE);
+                   err_o.valid |->
+                   err_o.kind inside {ERR_STORE_RESPONSE, ERR_DIVERGENCE, ERR_STORE_RELEASE});
+
+  // Only thread 0 sends stores in redundant mode, each after both copies retired it
+  always_comb begin
+    sq_entry_t first;
+    sq_entry_t second;
+    logic [XLEN-1:0] mask;
+    first = sq_entry[sq_head[0]];
+    second = sq_entry[sq_head[1]];
+    mask = strb_bits(first.strb);
+    release_twin_agrees = second.valid && second.committed && second.thread &&
+        first.addr == second.addr && first.strb == second.strb &&
+        (first.data & mask) == (second.data & mask);
+  end
+
+  a_redundant_store_thread0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dmem_req_valid_o && cfg_i == CFG_REDUNDANT && dmem_req_op_o == DOP_STORE
+                   |-> !dmem_req_hart_o);
+
+  a_redundant_release_agreed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sq_release_accept && cfg_i == CFG_REDUNDANT |-> release_twin_agrees);
+
+  // A pair operation goes to memory once
+  a_pair_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pair_accept |->
+                   (pair_from_sq ? !head_sq_entry[0].performed && !head_sq_entry[1].performed :
+                    !head_lq_entry[0].performed && !head_lq_entry[1].performed));
 
   // Forward or hold a searched load, never both
   a_forward_or_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fwd_forward && fwd_partial));
 
-  // Find what may make an ordering mark urgent
+  // Keep an ordering mark visible until it is delivered or its load is gone
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      urgent_cause[t] = (store_train && store_thread == t[0]) ||
-          (atomic_valid && (atomic_thread == t[0] || (atomic_pair && t == 1)));
-      mark_alive[t] = order_mark[t][MarkValid] &&
+      mark_held[t] = order_mark[t][MarkValid] &&
           lq_entry[order_mark[t][LQ_IDX_W-1:0]].valid &&
           !(refetch_o.valid && refetch_o.thread == t[0]);
     end
   end
 
-  // Carry the cause while the mark lives
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      urgent_allowed_q <= '0;
-    end else begin
-      urgent_allowed_q <= (mark_alive & urgent_allowed_q) | urgent_cause;
-    end
-  end
-
-  // Let only a store or atomic make a mark urgent. A consumed mark leaves its
-  // urgent bit behind, and a later load-after-load mark must not take it over.
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_mark
-    a_urgent_has_cause :
+    a_mark_pending_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mark_held[t] |=> mark_pending_o[t]);
+
+    a_mark_pending_delivery :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     order_mark[t][MarkValid] && order_mark[t][MarkUrgent] |->
-                     urgent_allowed_q[t]);
+                     refetch_o.valid && refetch_o.thread == t[0] |-> mark_pending_o[t]);
   end
 
   // Loads wait only for stores that are older than themselves
@@ -199,10 +215,10 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .fwd_forward,
     .fwd_partial,
     .refetch_o,
-    .store_train(lwp_train),
-    .store_thread(store_s1_q.thread),
-    .atomic_valid(u_order.atomic_q.valid),
-    .atomic_thread(u_order.atomic_q.thread),
-    .atomic_pair(u_order.atomic_q.pair),
-    .order_mark(u_order.mark_q)
+    .head_lq_entry,
+    .head_sq_entry,
+    .mark_pending_o,
+    .pair_accept (port_accept && id_alloc_entry.pair),
+    .pair_from_sq(id_alloc_entry.from_sq),
+    .order_mark  (u_order.mark_q)
 );

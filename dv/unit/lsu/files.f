@@ -6,6 +6,7 @@ rtl/bsm_lsu_fwd.sv
 rtl/bsm_lsu_ids.sv
 rtl/bsm_lsu_lwp.sv
 rtl/bsm_lsu_order.sv
+rtl/bsm_lsu_pair.sv
 rtl/bsm_lsu_wb.sv
 rtl/bsm_lsu.sv
 dv/assert/bsm_lsu_checker.sv

@@ -497,6 +497,17 @@ module tb_lsu;
     end
   endtask
 
+  // Give each thread the PC of its oldest instruction
+  function automatic logic [XLEN-1:0] pc_of(int pidx);
+    return 64'h1000 + XLEN'(pidx * 4);
+  endfunction
+
+  task automatic drive_arch_pc();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      arch_pc_i[t] = rob_count[t] > 0 ? pc_of(rob[t][rob_head[t]].pidx) : pc_of(next_pidx[t]);
+    end
+  endtask
+
   // Drive this cycle's inputs
   task automatic drive_inputs();
     int dispatch_thread;
@@ -518,6 +529,7 @@ module tb_lsu;
       store_release_allow_i[t] = chance(phase.release_pct);
       rob_head_i[t] = rob_idx_of(t, rob_head[t]);
     end
+    drive_arch_pc();
 
     // Respond: a hit at exactly its due cycle, else the oldest overdue miss
     dmem_rsp_valid_i = 1'b0;
@@ -682,7 +694,7 @@ module tb_lsu;
       exec_i.payload.prd = entry.prd;
       exec_i.payload.rd_used = entry.rd_used;
       exec_i.payload.imm = imm;
-      exec_i.payload.pc = 64'h1000 + XLEN'(entry.pidx * 4);
+      exec_i.payload.pc = pc_of(entry.pidx);
       exec_i.payload.br_mask = entry.br_mask;
       exec_i.payload.lq_idx = entry.lq_idx;
       exec_i.payload.sq_idx = entry.sq_idx;
@@ -1381,6 +1393,7 @@ module tb_lsu;
     flush_i = '0;
     br_clear_i = '0;
     store_release_allow_i = '1;
+    arch_pc_i = '0;
     dmem_req_ready_i = 1'b1;
     dmem_rsp_valid_i = 1'b0;
     dmem_rsp_id_i = '0;

@@ -1,0 +1,174 @@
+// Head operations, pair checks and the store release gate
+
+module bsm_lsu_pair
+  import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  redundant_i,
+    input  logic                                  cfg_change_i,
+    input  flush_t    [NUM_THREADS-1:0]           flush_i,
+    input  logic      [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
+    input  logic      [NUM_THREADS-1:0]           sq_drained_i,
+    input  logic      [NUM_THREADS-1:0]           lq_head_valid_i,
+    input  lq_entry_t [NUM_THREADS-1:0]           lq_head_i,
+    input  logic      [NUM_THREADS-1:0]           sq_device_valid_i,
+    input  sq_entry_t [NUM_THREADS-1:0]           sq_device_i,
+    input  logic                                  resv_valid_i,
+    input  logic      [    DWORD_W-1:0]           resv_dword_i,
+    input  logic      [NUM_THREADS-1:0]           release_valid_i,
+    input  sq_entry_t [NUM_THREADS-1:0]           release_entry_i,
+    input  logic      [NUM_THREADS-1:0]           store_release_allow_i,
+    input  err_t                                  wb_err_i,
+    output logic      [NUM_THREADS-1:0]           head_ready_o,
+    output logic                                  head_thread_o,
+    output logic                                  head_is_sq_o,
+    output logic                                  sc_fail_o,
+    output logic      [NUM_THREADS-1:0]           release_ready_o,
+    output err_t                                  err_o
+);
+
+  logic [NUM_THREADS-1:0] present;
+  logic [NUM_THREADS-1:0] pc_ok;
+  logic pair_present;
+  logic pair_match;
+  logic pair_go;
+  logic pair_mismatch;
+  logic release_match;
+  logic release_mismatch;
+  logic pair_fault_q;
+  logic release_fault_q;
+  err_t own_err_q, own_err_d;
+
+  // Check each head access against the architectural PC
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      present[t] = lq_head_valid_i[t] || sq_device_valid_i[t];
+      pc_ok[t] = lq_head_valid_i[t] ? lq_head_i[t].pc == arch_pc_i[t] :
+          sq_device_i[t].pc == arch_pc_i[t];
+    end
+  end
+
+  // Compare the operands of the two copies
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    lq_entry_t first;
+    lq_entry_t second;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [XLEN-1:0] store_mask;
+    first = lq_head_i[0];
+    second = lq_head_i[1];
+    store_mask = strb_bits(sq_device_i[0].strb);
+    pair_present = present[0] && present[1];
+    if (lq_head_valid_i[0] != lq_head_valid_i[1]) begin
+      pair_match = 1'b0;
+    end else if (lq_head_valid_i[0]) begin
+      pair_match = first.addr == second.addr && first.size == second.size &&
+          first.strb == second.strb && first.is_amo == second.is_amo &&
+          first.device == second.device;
+      if (first.is_amo) begin
+        pair_match = pair_match && first.amo_op == second.amo_op &&
+            (first.amo_op == AMO_LR ||
+             (first.wdata & strb_bits(first.strb)) == (second.wdata & strb_bits(second.strb)));
+      end else begin
+        pair_match = pair_match && first.is_unsigned == second.is_unsigned;
+      end
+    end else begin
+      pair_match = sq_device_i[0].addr == sq_device_i[1].addr &&
+          sq_device_i[0].size == sq_device_i[1].size &&
+          sq_device_i[0].strb == sq_device_i[1].strb &&
+          (sq_device_i[0].data & store_mask) == (sq_device_i[1].data & store_mask);
+    end
+    pair_go = redundant_i && pair_present && &pc_ok && !pair_fault_q;
+    pair_mismatch = pair_go && !pair_match;
+  end
+
+  // Choose the head access that may take the port
+  always_comb begin
+    head_ready_o  = '0;
+    head_thread_o = 1'b0;
+    head_is_sq_o  = 1'b0;
+    sc_fail_o     = 1'b0;
+    if (redundant_i) begin
+      // The pair's reservation is thread 0's, so an SC that thread 0 no longer
+      // covers fails in both copies without a request
+      sc_fail_o = pair_go && pair_match && lq_head_valid_i[0] && lq_head_i[0].is_amo &&
+          lq_head_i[0].amo_op == AMO_SC &&
+          !(resv_valid_i && resv_dword_i == lq_head_i[0].addr[XLEN-1:LANE_OFS_W]);
+      head_ready_o[0] = pair_go && pair_match && !sc_fail_o && &sq_drained_i;
+      head_is_sq_o = !lq_head_valid_i[0];
+    end else begin
+      for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+        head_ready_o[t] = present[t] && pc_ok[t] && sq_drained_i[t];
+        if (head_ready_o[t]) begin
+          head_thread_o = t[0];
+          head_is_sq_o  = !lq_head_valid_i[t];
+        end
+      end
+    end
+  end
+
+  // Release the committed stores, in redundant mode only agreeing pairs of thread 0
+  always_comb begin
+    logic [XLEN-1:0] mask;
+    mask = strb_bits(release_entry_i[0].strb);
+    release_match = release_entry_i[0].addr == release_entry_i[1].addr &&
+        release_entry_i[0].size == release_entry_i[1].size &&
+        release_entry_i[0].strb == release_entry_i[1].strb &&
+        (release_entry_i[0].data & mask) == (release_entry_i[1].data & mask);
+    release_mismatch = redundant_i && &release_valid_i && !release_match && !release_fault_q;
+    if (redundant_i) begin
+      release_ready_o[0] = &release_valid_i && release_match && !release_fault_q &&
+          store_release_allow_i[0];
+      release_ready_o[1] = 1'b0;
+    end else begin
+      release_ready_o = release_valid_i & store_release_allow_i;
+    end
+  end
+
+  // Hold a fault until the flush that answers it; a release fault is fatal
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_fault_q <= 1'b0;
+      release_fault_q <= 1'b0;
+    end else begin
+      if (pair_mismatch) pair_fault_q <= 1'b1;
+      else if (cfg_change_i || (flush_i[0].valid && flush_i[0].kind != FLUSH_BRANCH) ||
+               (flush_i[1].valid && flush_i[1].kind != FLUSH_BRANCH)) begin
+        pair_fault_q <= 1'b0;
+      end
+      if (release_mismatch) release_fault_q <= 1'b1;
+    end
+  end
+
+  // Report a fault, after any store error report of the same cycle
+  always_comb begin
+    own_err_d = own_err_q;
+    if (own_err_q.valid && !wb_err_i.valid) own_err_d.valid = 1'b0;
+    if (pair_mismatch && !(own_err_q.valid && own_err_q.kind == ERR_STORE_RELEASE)) begin
+      own_err_d.valid = 1'b1;
+      own_err_d.kind = ERR_DIVERGENCE;
+      own_err_d.thread = 1'b0;
+      own_err_d.syndrome = lq_head_valid_i[0] ? lq_head_i[0].addr[SYNDROME_W-1:0] :
+          sq_device_i[0].addr[SYNDROME_W-1:0];
+    end
+    if (release_mismatch) begin
+      own_err_d.valid = 1'b1;
+      own_err_d.kind = ERR_STORE_RELEASE;
+      own_err_d.thread = 1'b0;
+      own_err_d.syndrome = release_entry_i[0].addr[SYNDROME_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_err_q <= '0;
+    end else begin
+      own_err_q <= own_err_d;
+    end
+  end
+
+  assign err_o = wb_err_i.valid ? wb_err_i : own_err_q;
+
+endmodule
