@@ -1370,6 +1370,884 @@ module tb_lsu;
     cycle++;
   endtask
 
+  // Directed cases: the unit is driven one cycle at a time and the memory
+  // model below answers every accepted request in order of acceptance
+  typedef struct {
+    longint          cycle;
+    dmem_op_e        op;
+    logic            hart;
+    logic            device;
+    logic [XLEN-1:0] addr;
+    logic [XLEN-1:0] wdata;
+  } d_request_t;
+
+  typedef struct {
+    longint               cycle;
+    logic                 thread;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [XLEN-1:0]      value;
+    logic                 exc_valid;
+  } d_completion_t;
+
+  d_request_t d_requests[$];
+  d_completion_t d_completions[$];
+  wb_t d_writes[$];
+  err_t d_errors[$];
+  refetch_t d_marks[$];
+  int d_rsp_id[$];
+  longint d_rsp_due[$];
+  logic [XLEN-1:0] d_rsp_data[$];
+  logic [XLEN-1:0] d_mem[logic [XLEN-4:0]];
+  logic [XLEN-1:0] d_device[logic [XLEN-1:0]];
+  logic [NUM_THREADS-1:0] d_resv_valid;
+  logic [NUM_THREADS-1:0][XLEN-4:0] d_resv_dword;
+  logic d_hold_responses;
+  int d_latency;
+  string d_name;
+  int d_errors_before;
+
+  function automatic logic [XLEN-1:0] d_read(logic [XLEN-1:0] addr);
+    if (d_mem.exists(addr[XLEN-1:3])) return d_mem[addr[XLEN-1:3]];
+    return {addr[31:0] ^ 32'h0bad_cafe, addr[31:0]};
+  endfunction
+
+  // Take an accepted request into the memory model
+  task automatic d_accept();
+    d_request_t request;
+    logic [XLEN-1:0] lane;
+    logic [XLEN-1:0] data;
+    logic [XLEN-1:0] mask;
+    request.cycle = cycle;
+    request.op = dmem_req_op_o;
+    request.hart = dmem_req_hart_o;
+    request.device = dmem_req_device_o;
+    request.addr = dmem_req_addr_o;
+    request.wdata = dmem_req_wdata_o;
+    d_requests.push_back(request);
+    lane = d_read(dmem_req_addr_o);
+    mask = strb_bits(dmem_req_strb_o);
+    data = lane;
+    if (dmem_req_device_o) begin
+      data = d_device.exists(dmem_req_addr_o) ? d_device[dmem_req_addr_o] : '0;
+      if (dmem_req_op_o == DOP_LOAD) d_device[dmem_req_addr_o] = data + 1;
+    end else begin
+      case (dmem_req_op_o)
+        DOP_STORE: d_mem[dmem_req_addr_o[XLEN-1:3]] = (lane & ~mask) | (dmem_req_wdata_o & mask);
+        DOP_AMO: begin
+          logic [XLEN-1:0] shift;
+          shift = {dmem_req_addr_o[2:0], 3'b000};
+          d_mem[dmem_req_addr_o[XLEN-1:3]] = (lane & ~mask) |
+              (mask & (amo_result(dmem_req_amo_o, lane >> shift, dmem_req_wdata_o >> shift,
+                                  dmem_req_size_o) << shift));
+        end
+        DOP_LR: begin
+          d_resv_valid[dmem_req_hart_o] = 1'b1;
+          d_resv_dword[dmem_req_hart_o] = dmem_req_addr_o[XLEN-1:3];
+        end
+        DOP_SC: begin
+          logic success;
+          success = d_resv_valid[dmem_req_hart_o] &&
+              d_resv_dword[dmem_req_hart_o] == dmem_req_addr_o[XLEN-1:3];
+          if (success) begin
+            d_mem[dmem_req_addr_o[XLEN-1:3]] = (lane & ~mask) | (dmem_req_wdata_o & mask);
+          end
+          d_resv_valid[dmem_req_hart_o] = 1'b0;
+          data = success ? '0 : XLEN'(1);
+        end
+        default:   ;
+      endcase
+    end
+    d_rsp_id.push_back(int'(dmem_req_id_o));
+    d_rsp_due.push_back(cycle + longint'(d_latency));
+    d_rsp_data.push_back(data);
+  endtask
+
+  // Clear the per-cycle inputs
+  task automatic d_idle();
+    dispatch_i = '0;
+    exec_i = '0;
+    retire_i = '0;
+    flush_i = '0;
+    br_clear_i = '0;
+    dmem_rsp_valid_i = 1'b0;
+    dmem_rsp_id_i = '0;
+    dmem_rsp_rdata_i = '0;
+    dmem_rsp_error_i = 1'b0;
+  endtask
+
+  // Run one cycle with the inputs set so far and record the outputs
+  task automatic d_step();
+    if (!d_hold_responses && d_rsp_id.size() > 0 && d_rsp_due[0] <= cycle) begin
+      dmem_rsp_valid_i = 1'b1;
+      dmem_rsp_id_i = DMEM_ID_W'(d_rsp_id.pop_front());
+      dmem_rsp_rdata_i = d_rsp_data.pop_front();
+      void'(d_rsp_due.pop_front());
+    end
+    #1;
+    if (dmem_req_valid_o && dmem_req_ready_i) d_accept();
+    for (int port = 0; port < 2; port++) begin
+      if (complete_o[port].valid) begin
+        d_completion_t completion;
+        completion.cycle = cycle;
+        completion.thread = complete_o[port].thread;
+        completion.rob_idx = complete_o[port].rob_idx;
+        completion.value = complete_o[port].value;
+        completion.exc_valid = complete_o[port].exc_valid;
+        d_completions.push_back(completion);
+      end
+    end
+    if (wb_o.valid) d_writes.push_back(wb_o);
+    if (err_o.valid) d_errors.push_back(err_o);
+    if (refetch_o.valid) d_marks.push_back(refetch_o);
+    @(negedge clk_i);
+    d_idle();
+    cycle++;
+  endtask
+
+  task automatic d_steps(int count);
+    repeat (count) d_step();
+  endtask
+
+  // Start a case from reset in the given configuration
+  task automatic d_start(string name, config_e config_value);
+    d_name = name;
+    phase.name = name;
+    d_errors_before = errors;
+    $display("[%0d] directed %s: start", cycle, name);
+    rst_ni = 1'b0;
+    d_idle();
+    cfg_i = config_value;
+    dmem_req_ready_i = 1'b1;
+    store_release_allow_i = '1;
+    arch_pc_i = '0;
+    rob_head_i = '0;
+    d_requests.delete();
+    d_completions.delete();
+    d_writes.delete();
+    d_errors.delete();
+    d_marks.delete();
+    d_rsp_id.delete();
+    d_rsp_due.delete();
+    d_rsp_data.delete();
+    d_resv_valid = '0;
+    d_hold_responses = 1'b0;
+    d_latency = DMEM_HIT_LATENCY;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    d_steps(2);
+  endtask
+
+  task automatic d_finish();
+    d_steps(4);
+    check(d_rsp_id.size() == 0, "a response is still owed at the end of the case");
+    if (errors == d_errors_before) tests_passed++;
+    else tests_failed++;
+    $display("[%0d] directed %s: %s, %0d requests", cycle, d_name,
+             errors == d_errors_before ? "pass" : "FAIL", d_requests.size());
+  endtask
+
+  // Drive one micro-op into dispatch and return its queue index
+  task automatic d_dispatch(int thread, int slot, op_kind_e kind, mem_size_e size, br_mask_t mask,
+                            output int index);
+    dispatch_i[0].valid = 1'b1;
+    dispatch_i[0].thread = thread[0];
+    dispatch_i[0].rob_idx = rob_idx_of(thread, slot);
+    dispatch_i[0].is_load = kind == OP_LOAD;
+    dispatch_i[0].is_store = kind == OP_STORE;
+    dispatch_i[0].is_amo = kind inside {OP_AMO, OP_LR, OP_SC};
+    dispatch_i[0].mem_size = size;
+    dispatch_i[0].br_mask = mask;
+    if (kind == OP_STORE) begin
+      index = int'(sq_alloc_idx_o[thread][0]);
+      dispatch_i[0].sq_idx = sq_alloc_idx_o[thread][0];
+    end else begin
+      index = int'(lq_alloc_idx_o[thread][0]);
+      dispatch_i[0].lq_idx = lq_alloc_idx_o[thread][0];
+    end
+    d_step();
+  endtask
+
+  // Set up the address stage of one micro-op for the next step
+  task automatic d_exec(int thread, int slot, op_kind_e kind, amo_op_e amo, int index,
+                        logic [XLEN-1:0] addr, logic [XLEN-1:0] data, mem_size_e size,
+                        br_mask_t mask, int prd);
+    exec_i.valid = 1'b1;
+    exec_i.payload.thread = thread[0];
+    exec_i.payload.rob_idx = rob_idx_of(thread, slot);
+    exec_i.payload.fu = kind == OP_LOAD ? FU_LOAD : kind == OP_STORE ? FU_STORE : FU_AMO;
+    exec_i.payload.op = kind == OP_LR ? AMO_LR : kind == OP_SC ? AMO_SC : amo;
+    exec_i.payload.prd = PREG_W'(prd);
+    exec_i.payload.rd_used = kind != OP_STORE;
+    exec_i.payload.imm = '0;
+    exec_i.payload.pc = pc_of(slot);
+    exec_i.payload.br_mask = mask;
+    exec_i.payload.lq_idx = LQ_IDX_W'(index);
+    exec_i.payload.sq_idx = SQ_IDX_W'(index);
+    exec_i.payload.mem_size = size;
+    exec_i.payload.head_only = kind inside {OP_AMO, OP_LR, OP_SC};
+    exec_i.src1 = addr;
+    exec_i.src2 = data;
+  endtask
+
+  task automatic d_retire(int thread, int slot, op_kind_e kind, int index);
+    retire_i[thread][0].valid = 1'b1;
+    retire_i[thread][0].rob_idx = rob_idx_of(thread, slot);
+    retire_i[thread][0].pc = pc_of(slot);
+    retire_i[thread][0].is_load = kind == OP_LOAD;
+    retire_i[thread][0].is_store = kind == OP_STORE;
+    retire_i[thread][0].lq_idx = LQ_IDX_W'(index);
+    retire_i[thread][0].sq_idx = SQ_IDX_W'(index);
+    retire_i[thread][0].fu = kind == OP_LOAD ? FU_LOAD : kind == OP_STORE ? FU_STORE : FU_AMO;
+  endtask
+
+  // Put the head of a thread at a ROB slot
+  task automatic d_head(int thread, int slot);
+    rob_head_i[thread] = rob_idx_of(thread, slot);
+    arch_pc_i[thread]  = pc_of(slot);
+  endtask
+
+  // Wait for the completion of a ROB entry and return its value
+  task automatic d_wait_completion(int thread, int slot, int limit, output logic found,
+                                   output logic [XLEN-1:0] value);
+    found = 1'b0;
+    value = '0;
+    for (int c = 0; c <= limit && !found; c++) begin
+      foreach (d_completions[i]) begin
+        if (!found && d_completions[i].thread == thread[0] &&
+            d_completions[i].rob_idx == rob_idx_of(
+                thread, slot
+            )) begin
+          found = 1'b1;
+          value = d_completions[i].value;
+          check(!d_completions[i].exc_valid, $sformatf(
+                "t%0d slot %0d completed with an exception", thread, slot));
+        end
+      end
+      if (!found) d_step();
+    end
+  endtask
+
+  function automatic int d_count_completions(int thread, int slot);
+    int count;
+    count = 0;
+    foreach (d_completions[i]) begin
+      if (d_completions[i].thread == thread[0] && d_completions[i].rob_idx == rob_idx_of(
+              thread, slot
+          )) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int d_count_writes(int prd, int from = 0);
+    int count;
+    count = 0;
+    for (int i = from; i < d_writes.size(); i++) if (int'(d_writes[i].prd) == prd) count++;
+    return count;
+  endfunction
+
+  function automatic int d_count_errors(err_kind_e kind);
+    int count;
+    count = 0;
+    foreach (d_errors[i]) if (d_errors[i].kind == kind) count++;
+    return count;
+  endfunction
+
+  function automatic int d_count_requests(dmem_op_e op);
+    int count;
+    count = 0;
+    foreach (d_requests[i]) if (d_requests[i].op == op) count++;
+    return count;
+  endfunction
+
+  function automatic dmem_op_e d_op_of(op_kind_e kind);
+    case (kind)
+      OP_AMO:   return DOP_AMO;
+      OP_LR:    return DOP_LR;
+      OP_SC:    return DOP_SC;
+      OP_STORE: return DOP_STORE;
+      default:  return DOP_LOAD;
+    endcase
+  endfunction
+
+  // Run one pair operation of redundant mode, the copies a gap apart, with a
+  // younger load of the first copy's thread issued in the gap
+  task automatic d_pair_run(op_kind_e kind, amo_op_e amo, logic [XLEN-1:0] addr,
+                            logic [XLEN-1:0] data, int first, int gap, int slot);
+    int index[NUM_THREADS];
+    int younger;
+    int second;
+    int requests_before;
+    int writes_before;
+    int ready_cycles;
+    int pair_requests;
+    logic found;
+    logic local_fail;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
+    logic [XLEN-1:0] expected_memory;
+    second = 1 - first;
+    requests_before = d_requests.size();
+    writes_before = d_writes.size();
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, slot, kind, SIZE_D, '0, index[t]);
+    d_dispatch(first, slot + 1, OP_LOAD, SIZE_D, '0, younger);
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, slot);
+
+    // Expected result from the memory model, taken before the access
+    local_fail = kind == OP_SC && !(dut.resv_q[0].valid && dut.resv_q[0].dword == addr[XLEN-1:3]);
+    expected_memory = d_read(addr);
+    case (kind)
+      OP_AMO: begin
+        expected = d_read(addr);
+        expected_memory = amo_result(amo, d_read(addr), data, SIZE_D);
+      end
+      OP_LR:   expected = d_read(addr);
+      OP_SC: begin
+        expected = !local_fail && d_resv_valid[0] && d_resv_dword[0] == addr[XLEN-1:3] ? '0 :
+            XLEN'(1);
+        if (expected == '0) expected_memory = data;
+      end
+      default: expected = d_device.exists(addr) ? d_device[addr] : '0;
+    endcase
+
+    // Issue the first copy, then other work, then the second copy
+    d_exec(first, slot, kind, amo, index[first], addr, data, SIZE_D, '0, 10 + first);
+    d_step();
+    ready_cycles = 0;
+    for (int c = 0; c < gap; c++) begin
+      if (ready_o) ready_cycles++;
+      if (c == 2) begin
+        d_exec(first, slot + 1, OP_LOAD, AMO_ADD, younger, REGION_BASE + 64'h200, '0, SIZE_D, '0,
+               20);
+      end
+      d_step();
+    end
+    check(ready_cycles > gap / 2, "queue M was held while a copy waited");
+    check(
+        d_requests.size() == requests_before + 1 && d_requests[$].op == DOP_LOAD &&
+              d_requests[$].hart == first[0] && d_requests[$].addr == REGION_BASE + 64'h200,
+        "the younger load did not go out alone while the first copy waited");
+    d_exec(second, slot, kind, amo, index[second], addr, data, SIZE_D, '0, 10 + second);
+    d_step();
+
+    // Both copies complete with one result, from one request or none
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_wait_completion(t, slot, 40, found, value);
+      check(found && value == expected, $sformatf(
+            "%s copy t%0d: found %0d value %h expected %h", d_name, t, found, value, expected));
+    end
+    d_steps(2);
+    pair_pending_check(!local_fail);
+    pair_requests = 0;
+    for (int i = requests_before + 1; i < d_requests.size(); i++) begin
+      check(d_requests[i].op == d_op_of(kind
+            ) && !d_requests[i].hart && d_requests[i].addr == addr &&
+                d_requests[i].device == is_device(
+            addr), $sformatf(
+            "%s: request op %0d hart %0d addr %h",
+            d_name,
+            d_requests[i].op,
+            d_requests[i].hart,
+            d_requests[i].addr
+            ));
+      pair_requests++;
+    end
+    check(pair_requests == (local_fail ? 0 : 1), $sformatf(
+          "%s: %0d requests for the pair", d_name, pair_requests));
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      check(d_count_completions(t, slot) == 1 && d_count_writes(10 + t, writes_before) == 1,
+            $sformatf(
+            "%s: copy t%0d completed %0d times, written %0d times",
+            d_name,
+            t,
+            d_count_completions(
+                t, slot
+            ),
+            d_count_writes(
+                10 + t, writes_before
+            )
+            ));
+    end
+    if (!is_device(addr)) begin
+      check(d_read(addr) == expected_memory, $sformatf(
+            "%s: memory %h expected %h", d_name, d_read(addr), expected_memory));
+    end
+
+    // Retire both copies together, with the refetch that follows an atomic
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_retire(t, slot, kind, index[t]);
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(3);
+    check(performed_pending_o == '0, "performed_pending still set after the pair retired");
+  endtask
+
+  // Check the pending state of a performed pair before it retires
+  task automatic pair_pending_check(logic performed);
+    if (performed) begin
+      check(performed_pending_o == '1, "performed_pending not set for both copies");
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        check(pending_preg_o[t].valid && int'(pending_preg_o[t].preg) == 10 + t, $sformatf(
+              "pending register of t%0d is p%0d", t, pending_preg_o[t].preg));
+      end
+    end else begin
+      check(performed_pending_o == '0, "performed_pending set without a request");
+    end
+  endtask
+
+  // Check that every queue of both threads is empty again
+  task automatic d_check_empty();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      check(lq_free_o[t] == lq_share(cfg_i, t[0]) && sq_free_o[t] == sq_share(cfg_i, t[0]),
+            $sformatf(
+            "%s: t%0d queues not empty (%0d, %0d free)", d_name, t, lq_free_o[t], sq_free_o[t]));
+    end
+  endtask
+
+  task automatic d_case_pairs();
+    d_start("pair amo, thread 0 first", CFG_REDUNDANT);
+    d_pair_run(OP_AMO, AMO_ADD, REGION_BASE + 64'h40, 64'd5, 0, 12, 0);
+    d_check_empty();
+    d_finish();
+
+    d_start("pair amo, thread 1 first", CFG_REDUNDANT);
+    d_pair_run(OP_AMO, AMO_SWAP, REGION_BASE + 64'h48, 64'h1234_5678_9abc_def0, 1, 25, 0);
+    d_check_empty();
+    d_finish();
+
+    d_start("pair lr then sc", CFG_REDUNDANT);
+    d_pair_run(OP_LR, AMO_LR, REGION_BASE + 64'h50, '0, 1, 9, 0);
+    d_pair_run(OP_SC, AMO_SC, REGION_BASE + 64'h50, 64'h77, 0, 15, 2);
+    check(d_read(REGION_BASE + 64'h50) == 64'h77, "the paired SC did not write");
+    d_check_empty();
+    d_finish();
+
+    d_start("pair sc without a reservation", CFG_REDUNDANT);
+    d_pair_run(OP_SC, AMO_SC, REGION_BASE + 64'h58, 64'h99, 1, 7, 0);
+    d_check_empty();
+    d_finish();
+
+    d_start("pair device load", CFG_REDUNDANT);
+    d_device[DEVICE_BASE+64'h10] = 64'd41;
+    d_pair_run(OP_LOAD, AMO_ADD, DEVICE_BASE + 64'h10, '0, 0, 18, 0);
+    d_pair_run(OP_LOAD, AMO_ADD, DEVICE_BASE + 64'h10, '0, 1, 6, 2);
+    check(d_device[DEVICE_BASE+64'h10] == 64'd43, "device register not read exactly twice");
+    d_check_empty();
+    d_finish();
+  endtask
+
+  task automatic d_case_mismatch();
+    int index[NUM_THREADS];
+    d_start("pair operand mismatch", CFG_REDUNDANT);
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_AMO, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+    d_exec(0, 0, OP_AMO, AMO_ADD, index[0], REGION_BASE + 64'h60, 64'd5, SIZE_D, '0, 10);
+    d_step();
+    d_steps(4);
+    d_exec(1, 0, OP_AMO, AMO_ADD, index[1], REGION_BASE + 64'h60, 64'd6, SIZE_D, '0, 11);
+    d_step();
+    d_steps(20);
+    check(d_requests.size() == 0, "a pair whose data differ was sent");
+    check(d_errors.size() == 1 && d_errors[0].kind == ERR_DIVERGENCE && !d_errors[0].thread,
+          $sformatf("%0d error reports for a data mismatch", d_errors.size()));
+    check(d_completions.size() == 0, "a copy of a mismatched pair completed");
+
+    // Recover, then try a device load pair whose addresses differ
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_RECOVERY;
+    end
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_LOAD, SIZE_D, '0, index[t]);
+    d_exec(1, 0, OP_LOAD, AMO_ADD, index[1], DEVICE_BASE + 64'h8, '0, SIZE_D, '0, 11);
+    d_step();
+    d_exec(0, 0, OP_LOAD, AMO_ADD, index[0], DEVICE_BASE + 64'h18, '0, SIZE_D, '0, 10);
+    d_step();
+    d_steps(15);
+    check(d_requests.size() == 0, "a device pair whose addresses differ was sent");
+    check(d_count_errors(ERR_DIVERGENCE) == 2, "no second divergence report");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_RECOVERY;
+    end
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // A flush removes a waiting copy, and the pair forms again with its refetch
+  task automatic d_case_flush_before();
+    int index[NUM_THREADS];
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
+    for (int gone = 0; gone < NUM_THREADS; gone++) begin
+      d_start($sformatf("pair flush of t%0d before the access", gone), CFG_REDUNDANT);
+      expected = d_read(REGION_BASE + 64'h68);
+      for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_AMO, SIZE_D, '0, index[t]);
+      for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+      d_exec(gone, 0, OP_AMO, AMO_ADD, index[gone], REGION_BASE + 64'h68, 64'd3, SIZE_D, '0,
+             10 + gone);
+      d_step();
+      d_steps(3);
+      flush_i[gone].valid = 1'b1;
+      flush_i[gone].kind  = FLUSH_THREAD;
+      d_step();
+      d_steps(2);
+      d_exec(1 - gone, 0, OP_AMO, AMO_ADD, index[1-gone], REGION_BASE + 64'h68, 64'd3, SIZE_D, '0,
+             11 - gone);
+      d_step();
+      d_steps(15);
+      check(d_requests.size() == 0, "a pair was sent with one copy flushed");
+      check(performed_pending_o == '0, "performed_pending set before the access");
+      d_dispatch(gone, 0, OP_AMO, SIZE_D, '0, index[gone]);
+      d_exec(gone, 0, OP_AMO, AMO_ADD, index[gone], REGION_BASE + 64'h68, 64'd3, SIZE_D, '0,
+             10 + gone);
+      d_step();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_wait_completion(t, 0, 40, found, value);
+        check(found && value == expected, $sformatf("t%0d copy after the refetch: %h", t, value));
+      end
+      check(d_count_requests(DOP_AMO) == 1, "the pair did not go out exactly once");
+      check(d_read(REGION_BASE + 64'h68) == expected + 3, "memory not updated exactly once");
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_retire(t, 0, OP_AMO, index[t]);
+        flush_i[t].valid = 1'b1;
+        flush_i[t].kind  = FLUSH_THREAD;
+      end
+      d_step();
+      d_steps(3);
+      d_check_empty();
+      d_finish();
+    end
+  endtask
+
+  // A recovery flush meets a performed pair, which keeps its response and retires
+  task automatic d_case_flush_after();
+    int index[NUM_THREADS];
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
+    for (int device = 0; device < 2; device++) begin
+      logic [XLEN-1:0] addr;
+      op_kind_e kind;
+      d_start(device ? "pair flush after a device load" : "pair flush after the access",
+              CFG_REDUNDANT);
+      addr = device ? DEVICE_BASE + 64'h20 : REGION_BASE + 64'h70;
+      kind = device ? OP_LOAD : OP_AMO;
+      expected = device ? '0 : d_read(addr);
+      d_hold_responses = 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, kind, SIZE_D, '0, index[t]);
+      for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+      d_exec(1, 0, kind, AMO_ADD, index[1], addr, 64'd9, SIZE_D, '0, 11);
+      d_step();
+      d_steps(3);
+      d_exec(0, 0, kind, AMO_ADD, index[0], addr, 64'd9, SIZE_D, '0, 10);
+      d_step();
+      d_steps(4);
+      check(d_requests.size() == 1, "the pair request did not go out");
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flush_i[t].valid = 1'b1;
+        flush_i[t].kind  = FLUSH_RECOVERY;
+      end
+      d_step();
+      d_steps(5);
+      pair_pending_check(1'b1);
+      d_hold_responses = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_wait_completion(t, 0, 40, found, value);
+        check(found && value == expected, $sformatf(
+              "t%0d kept copy: found %0d value %h", t, found, value));
+        check(d_count_writes(10 + t) == 1, $sformatf("t%0d kept copy not written once", t));
+      end
+      check(d_requests.size() == 1, "the pair was sent again after the flush");
+      pair_pending_check(1'b1);
+      for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 0, kind, index[t]);
+      d_step();
+      d_steps(3);
+      check(performed_pending_o == '0, "performed_pending still set after retirement");
+      d_check_empty();
+      d_finish();
+    end
+  endtask
+
+  // Head accesses leave only at the architectural PC of their thread
+  task automatic d_case_pc_check();
+    int index[NUM_THREADS];
+    int index_amo;
+    logic found;
+    logic [XLEN-1:0] value;
+    d_start("pc check of a wrong-path amo", CFG_SPLIT_BOTH);
+    d_dispatch(0, 0, OP_AMO, SIZE_D, br_mask_t'(1), index_amo);
+    rob_head_i[0] = rob_idx_of(0, 0);
+    arch_pc_i[0]  = pc_of(0) + 64'h40;
+    d_exec(0, 0, OP_AMO, AMO_ADD, index_amo, REGION_BASE + 64'h80, 64'd1, SIZE_D, br_mask_t'(1),
+           10);
+    d_step();
+    d_steps(6);
+    check(d_requests.size() == 0, "a wrong-path amo left before its kill");
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind = FLUSH_BRANCH;
+    flush_i[0].ckpt_id = '0;
+    d_step();
+    d_steps(6);
+    check(d_requests.size() == 0 && d_completions.size() == 0, "the killed amo left or completed");
+    d_check_empty();
+    d_finish();
+
+    d_start("pc check holds an amo and a device load", CFG_SPLIT_BOTH);
+    d_dispatch(0, 1, OP_AMO, SIZE_D, '0, index_amo);
+    d_dispatch(1, 0, OP_LOAD, SIZE_D, '0, index[1]);
+    d_head(0, 1);
+    d_head(1, 0);
+    arch_pc_i[0] = pc_of(0);
+    arch_pc_i[1] = pc_of(7);
+    d_exec(0, 1, OP_AMO, AMO_OR, index_amo, REGION_BASE + 64'h88, 64'h10, SIZE_D, '0, 10);
+    d_step();
+    d_exec(1, 0, OP_LOAD, AMO_ADD, index[1], DEVICE_BASE + 64'h28, '0, SIZE_D, '0, 11);
+    d_step();
+    d_steps(6);
+    check(d_requests.size() == 0, "a head access left before its PC was architectural");
+    arch_pc_i[0] = pc_of(1);
+    d_wait_completion(0, 1, 30, found, value);
+    check(found && d_count_requests(DOP_AMO) == 1 && d_requests[0].hart == 1'b0,
+          "the amo did not leave once its PC matched");
+    check(d_count_requests(DOP_LOAD) == 0, "the device load left with a stale PC");
+    arch_pc_i[1] = pc_of(0);
+    d_wait_completion(1, 0, 30, found, value);
+    check(found && value == '0 && d_count_requests(DOP_LOAD
+          ) == 1 && d_requests[1].hart && d_requests[1].device,
+          "the device load did not leave once its PC matched");
+    d_retire(0, 1, OP_AMO, index_amo);
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind  = FLUSH_THREAD;
+    d_retire(1, 0, OP_LOAD, index[1]);
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+
+    d_start("pc check of a pair", CFG_REDUNDANT);
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_AMO, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+    arch_pc_i[1] = pc_of(3);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_exec(t, 0, OP_AMO, AMO_ADD, index[t], REGION_BASE + 64'h90, 64'd2, SIZE_D, '0, 10 + t);
+      d_step();
+    end
+    d_steps(8);
+    check(d_requests.size() == 0 && d_errors.size() == 0,
+          "a pair left, or diverged, with one copy off its architectural PC");
+    arch_pc_i[1] = pc_of(0);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_wait_completion(t, 0, 30, found, value);
+      check(found, $sformatf("t%0d copy of the pair did not complete", t));
+    end
+    check(d_count_requests(DOP_AMO) == 1, "the pair did not leave exactly once");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_retire(t, 0, OP_AMO, index[t]);
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // Ordering marks of both threads take turns
+  task automatic d_case_marks();
+    int amo_index;
+    int load_index[3];
+    int store_index[2];
+    int b_store;
+    int b_load;
+    int first_mark;
+    logic [XLEN-1:0] addr_a;
+    logic [XLEN-1:0] addr_b;
+    logic [XLEN-1:0] addr_c;
+    logic [XLEN-1:0] addr_d;
+    logic [NUM_THREADS-1:0] pending_seen[$];
+    addr_a = REGION_BASE + 64'ha0;
+    addr_b = REGION_BASE + 64'hb0;
+    addr_c = REGION_BASE + 64'hc0;
+    addr_d = REGION_BASE + 64'hd0;
+    d_start("mark arbiter takes turns", CFG_SPLIT_BOTH);
+
+    // Thread 0: amo, load of its address, two stores, loads of their addresses
+    d_dispatch(0, 0, OP_AMO, SIZE_D, '0, amo_index);
+    d_dispatch(0, 1, OP_LOAD, SIZE_D, '0, load_index[0]);
+    d_dispatch(0, 2, OP_STORE, SIZE_D, '0, store_index[0]);
+    d_dispatch(0, 3, OP_STORE, SIZE_D, '0, store_index[1]);
+    d_dispatch(0, 4, OP_LOAD, SIZE_D, '0, load_index[1]);
+    d_dispatch(0, 5, OP_LOAD, SIZE_D, '0, load_index[2]);
+
+    // Thread 1: a store and a younger load of its address
+    d_dispatch(1, 0, OP_STORE, SIZE_D, '0, b_store);
+    d_dispatch(1, 1, OP_LOAD, SIZE_D, '0, b_load);
+    d_head(0, 0);
+    d_head(1, 0);
+    arch_pc_i[0] = pc_of(9);
+
+    // Run every load ahead of the accesses that overtake it
+    d_exec(0, 1, OP_LOAD, AMO_ADD, load_index[0], addr_a, '0, SIZE_D, '0, 21);
+    d_step();
+    d_exec(0, 4, OP_LOAD, AMO_ADD, load_index[1], addr_c, '0, SIZE_D, '0, 22);
+    d_step();
+    d_exec(0, 5, OP_LOAD, AMO_ADD, load_index[2], addr_d, '0, SIZE_D, '0, 23);
+    d_step();
+    d_exec(1, 1, OP_LOAD, AMO_ADD, b_load, addr_b, '0, SIZE_D, '0, 24);
+    d_step();
+    d_exec(0, 0, OP_AMO, AMO_ADD, amo_index, addr_a, 64'd1, SIZE_D, '0, 20);
+    d_step();
+    d_steps(6);
+    check(d_marks.size() == 0 && d_count_requests(DOP_AMO) == 0,
+          "a mark or the amo came before the test released them");
+
+    // Release the amo as thread 1's store executes, then two stores of thread 0
+    first_mark   = d_marks.size();
+    arch_pc_i[0] = pc_of(0);
+    d_exec(1, 0, OP_STORE, AMO_ADD, b_store, addr_b, 64'h5, SIZE_D, '0, 0);
+    d_step();
+    pending_seen.push_back(mark_pending_o);
+    d_exec(0, 2, OP_STORE, AMO_ADD, store_index[0], addr_c, 64'h6, SIZE_D, '0, 0);
+    d_step();
+    pending_seen.push_back(mark_pending_o);
+    d_exec(0, 3, OP_STORE, AMO_ADD, store_index[1], addr_d, 64'h7, SIZE_D, '0, 0);
+    d_step();
+    for (int c = 0; c < 6; c++) begin
+      pending_seen.push_back(mark_pending_o);
+      d_step();
+    end
+
+    // The model: thread 0's atomic mark and thread 1's store mark arrive
+    // together, thread 0 goes first, then thread 1 ahead of thread 0's next
+    check(d_marks.size() == first_mark + 3, $sformatf(
+          "%0d marks delivered, 3 expected", d_marks.size() - first_mark));
+    if (d_marks.size() == first_mark + 3) begin
+      check(!d_marks[first_mark].thread && d_marks[first_mark].rob_idx == rob_idx_of(0, 1),
+            "first mark is not thread 0's load of the amo address");
+      check(d_marks[first_mark+1].thread && d_marks[first_mark+1].rob_idx == rob_idx_of(1, 1),
+            "thread 1's mark did not follow the first thread 0 mark");
+      check(!d_marks[first_mark+2].thread && d_marks[first_mark+2].rob_idx == rob_idx_of(0, 4),
+            "last mark is not thread 0's oldest overtaken load");
+    end
+    foreach (pending_seen[i]) begin
+      if (i == 1) check(pending_seen[i] == 2'b11, "both marks were not pending together");
+    end
+    d_retire(0, 0, OP_AMO, amo_index);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(6);
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // A load or store of the wrong path runs in the cycle before its kill
+  task automatic d_case_wrong_path();
+    int index;
+    d_start("wrong-path load before its kill", CFG_SPLIT_BOTH);
+    d_dispatch(0, 0, OP_LOAD, SIZE_D, br_mask_t'(1), index);
+    d_head(0, 0);
+    d_exec(0, 0, OP_LOAD, AMO_ADD, index, REGION_BASE + 64'he0, '0, SIZE_D, br_mask_t'(1), 30);
+    d_step();
+    check(d_count_requests(DOP_LOAD) == 1, "the wrong-path load did not reach the port");
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind = FLUSH_BRANCH;
+    flush_i[0].ckpt_id = '0;
+    d_step();
+    d_steps(8);
+    check(d_completions.size() == 0 && d_count_writes(30) == 0,
+          "the killed load completed or wrote its register");
+    d_check_empty();
+    check(idle_o == '1, "the unit is not idle after the killed load's response");
+
+    d_dispatch(1, 0, OP_STORE, SIZE_D, br_mask_t'(2), index);
+    d_head(1, 0);
+    d_exec(1, 0, OP_STORE, AMO_ADD, index, REGION_BASE + 64'he8, 64'h55, SIZE_D, br_mask_t'(2), 0);
+    d_step();
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind = FLUSH_BRANCH;
+    flush_i[1].ckpt_id = CKPT_ID_W'(1);
+    d_step();
+    d_steps(8);
+    check(d_completions.size() == 0, "the killed store completed");
+    check(d_count_requests(DOP_STORE) == 0, "the killed store was released");
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // Stores of redundant mode leave once, from thread 0, after both copies agree
+  task automatic d_case_release();
+    int index[NUM_THREADS];
+    logic [XLEN-1:0] addr;
+    bsm_lsu_pkg::sq_entry_t [SQ_ENTRIES-1:0] corrupted;
+    addr = REGION_BASE + 64'hf0;
+    d_start("release gate", CFG_REDUNDANT);
+    store_release_allow_i = '0;
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_STORE, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_exec(t, 0, OP_STORE, AMO_ADD, index[t], addr, 64'hfeed_0001, SIZE_D, '0, 0);
+      d_step();
+    end
+    d_steps(3);
+    for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 0, OP_STORE, index[t]);
+    d_step();
+    d_steps(10);
+    check(d_requests.size() == 0, "a store left while its release was not allowed");
+    store_release_allow_i = 2'b01;
+    d_steps(6);
+    check(
+        d_requests.size() == 1 && d_requests[0].op == DOP_STORE && !d_requests[0].hart &&
+              d_requests[0].addr == addr,
+        "the agreeing pair was not released once by thread 0");
+    check(d_read(addr) == 64'hfeed_0001, "the released store did not write memory");
+    d_check_empty();
+
+    // Corrupt thread 0's copy in the first cycle after both copies retired,
+    // which is also the first cycle in which it could leave
+    store_release_allow_i = '1;
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 1, OP_STORE, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_exec(t, 1, OP_STORE, AMO_ADD, index[t], addr, 64'hfeed_0002, SIZE_D, '0, 0);
+      d_step();
+    end
+    d_steps(3);
+    for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 1, OP_STORE, index[t]);
+    d_step();
+    corrupted = dut.u_sq.entry_q;
+    corrupted[index[0]].data[8] = !corrupted[index[0]].data[8];
+    force dut.u_sq.entry_q = corrupted;
+    d_step();
+    release dut.u_sq.entry_q;
+    d_steps(20);
+    check(d_requests.size() == 1, "a store that disagrees after retirement was released");
+    check(d_count_errors(ERR_STORE_RELEASE) == 1 && d_errors.size() == 1 && !d_errors[0].thread,
+          $sformatf("%0d release faults reported", d_count_errors(ERR_STORE_RELEASE)));
+    check(d_read(addr) == 64'hfeed_0001, "memory changed after a blocked release");
+    d_finish();
+  endtask
+
+  task automatic run_directed();
+    d_case_release();
+    d_case_pairs();
+    d_case_mismatch();
+    d_case_flush_before();
+    d_case_flush_after();
+    d_case_pc_check();
+    d_case_marks();
+    d_case_wrong_path();
+  endtask
+
   initial begin
     phase_t p;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1624,6 +2502,7 @@ module tb_lsu;
         redundant: 0
     };
     run_phase(p);
+    run_directed();
 
     $display("tb_lsu: %0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
