@@ -131,6 +131,23 @@ accepted. Stores leave after retirement, in program order per thread. An
 AMO, LR or SC to the device region is sent with ``dmem_req_device_o``, and
 the device is expected to answer it with an error.
 
+In redundant mode the two copies of the program share the port as shown
+below. An access that is sent once goes out only after both copies have
+reached it, and a store only after both copies have retired it.
+
+==============================  ==================  ======================
+Access                          Requests per pair   ``dmem_req_hart_o``
+==============================  ==================  ======================
+Load outside the device region  Two, one per copy   Thread of the copy
+Store                           One                 0
+AMO, LR, SC                     One                 0
+Device load or store            One                 0
+==============================  ==================  ======================
+
+The memory system therefore sees every ordinary load twice, usually a few
+cycles apart. Memory written by another master between the two loads makes
+the copies diverge, and the replay that follows reads it again.
+
 An error response to a load, LR, AMO or SC gives a precise access fault on
 that instruction. A store's error response arrives after the store has
 retired, so it is reported as an event of class ``EVENT_STORE_ERROR`` with

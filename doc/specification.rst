@@ -207,6 +207,36 @@ after the comparator agreed. At release, thread 0's entry is compared again
 with thread 1's retained copy, and a mismatch blocks the store and stops the
 core with a fatal fault.
 
+In the load/store unit the pair operations are AMOs, LR, SC and every access
+to the device region. Each copy waits in its own load-queue or store-queue
+entry, so queue M keeps issuing while the first copy waits, and the copies may
+arrive any number of cycles apart and in either order. When both copies are at
+the head of their partitions, both store queues are drained and each copy's PC
+equals the architectural PC of its thread, the unit compares the address,
+size, operation, byte strobes and write data of the two copies. A pair that
+agrees is sent once, as thread 0's access, and its response writes both
+destination registers and completes both reorder-buffer entries, one copy per
+cycle on the load/store writeback port. A pair that disagrees is not sent,
+and ``err_o`` reports ``ERR_DIVERGENCE`` for thread 0 once, until the next
+thread or recovery flush. The LR reservation of the pair is thread 0's, and a
+paired SC that thread 0's reservation does not cover fails in both copies
+without a request.
+
+A flush removes the waiting copy of its own thread only. The other copy keeps
+waiting, and the pair forms again when the refetched copy arrives. From the
+cycle after the request of a pair is accepted, ``performed_pending`` of both
+threads is set until the pair retires. No flush removes either copy or drops
+the response in that time, so a recovery flush lets the access complete and
+retire.
+
+Thread 0's oldest committed store is released only when thread 1's oldest
+committed store is also present, the two agree on address, size, byte strobes
+and the strobed data, and ``store_release_allow_i[0]`` is high. Thread 1's
+copy is freed without a request when thread 0's copy is accepted, and thread 1
+never sends a store. If the copies disagree, the store stays in its queue,
+nothing behind it is released, and ``err_o`` reports ``ERR_STORE_RELEASE``
+once. That fault is fatal.
+
 Redundant mode, pair operations and the comparator are not built in this
 release.
 
@@ -359,7 +389,23 @@ Misaligned loads, stores and AMOs raise the misaligned exception.
 Stores leave for memory after retirement, in program order per thread.
 Device-region accesses are never speculative and are sent once. A store of
 one thread to the other thread's reserved doubleword clears that reservation,
-and the memory system decides every SC (see :doc:`interface`).
+and the memory system decides every SC (see :doc:`interface`). In redundant
+mode the two copies act as one hart with one reservation, thread 0's, so their
+stores never clear each other's.
+
+The load/store unit holds the oldest mark of each thread and writes one mark
+per cycle into the reorder buffer. When both threads have a mark, the two are
+taken in turn, so a stream of marks from one thread never holds back the
+other thread's mark for more than one delivery. ``mark_pending[t]`` is high
+while a mark of thread ``t`` waits, up to and including the cycle in which it
+is written, and the reorder buffer retires no load of that thread meanwhile.
+
+An AMO, SC or device access is sent only when its PC equals ``arch_pc`` of its
+thread. A wrong-path access whose kill is still on its way therefore waits
+until the kill removes it. Because the flush broadcast comes one cycle after
+its cause, a wrong-path load or store may execute, and a load may send its
+request, in the cycle before its kill. Such a micro-op is removed by its
+branch mask when the kill arrives, and the response of the load is dropped.
 
 Protocol models
 ---------------
