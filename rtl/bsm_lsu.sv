@@ -169,6 +169,7 @@ module bsm_lsu
   sq_entry_t [NUM_THREADS-1:0] head_sq_entry;
   sq_entry_t [NUM_THREADS-1:0] release_entry;
   logic [NUM_THREADS-1:0] release_ready;
+  logic pair_sc_check;
   logic pair_sc_fail;
   err_t wb_err;
   logic store_thread;
@@ -384,8 +385,10 @@ module bsm_lsu
       .arch_pc_i,
       .sq_drained_i     (sq_drained_o),
       .lq_head_valid_i  (lq_head_valid),
+      .lq_head_idx_i    (lq_head_idx),
       .lq_head_i        (head_lq_entry),
       .sq_device_valid_i(sq_device_valid),
+      .sq_device_idx_i  (sq_device_idx),
       .sq_device_i      (head_sq_entry),
       .resv_valid_i     (resv_q[0].valid),
       .resv_dword_i     (resv_q[0].dword),
@@ -396,9 +399,16 @@ module bsm_lsu
       .head_ready_o     (head_ready),
       .head_thread_o    (head_thread),
       .head_is_sq_o     (head_is_sq),
-      .sc_fail_o        (pair_sc_fail),
+      .sc_fail_o        (pair_sc_check),
       .release_ready_o  (release_ready),
       .err_o
+  );
+
+  // Fail a paired SC only while neither copy is being killed
+  assign pair_sc_fail = pair_sc_check && !killed_by(
+      flush_i, 1'b0, head_lq_entry[0].br_mask
+  ) && !killed_by(
+      flush_i, 1'b1, head_lq_entry[1].br_mask
   );
 
   // Pick the thread whose committed store goes next

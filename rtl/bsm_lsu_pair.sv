@@ -4,35 +4,45 @@ module bsm_lsu_pair
   import bsm_pkg::*;
   import bsm_lsu_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  redundant_i,
-    input  logic                                  cfg_change_i,
-    input  flush_t    [NUM_THREADS-1:0]           flush_i,
-    input  logic      [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
-    input  logic      [NUM_THREADS-1:0]           sq_drained_i,
-    input  logic      [NUM_THREADS-1:0]           lq_head_valid_i,
-    input  lq_entry_t [NUM_THREADS-1:0]           lq_head_i,
-    input  logic      [NUM_THREADS-1:0]           sq_device_valid_i,
-    input  sq_entry_t [NUM_THREADS-1:0]           sq_device_i,
-    input  logic                                  resv_valid_i,
-    input  logic      [    DWORD_W-1:0]           resv_dword_i,
-    input  logic      [NUM_THREADS-1:0]           release_valid_i,
-    input  sq_entry_t [NUM_THREADS-1:0]           release_entry_i,
-    input  logic      [NUM_THREADS-1:0]           store_release_allow_i,
-    input  err_t                                  wb_err_i,
-    output logic      [NUM_THREADS-1:0]           head_ready_o,
-    output logic                                  head_thread_o,
-    output logic                                  head_is_sq_o,
-    output logic                                  sc_fail_o,
-    output logic      [NUM_THREADS-1:0]           release_ready_o,
-    output err_t                                  err_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      redundant_i,
+    input  logic                                      cfg_change_i,
+    input  flush_t    [NUM_THREADS-1:0]               flush_i,
+    input  logic      [NUM_THREADS-1:0][    XLEN-1:0] arch_pc_i,
+    input  logic      [NUM_THREADS-1:0]               sq_drained_i,
+    input  logic      [NUM_THREADS-1:0]               lq_head_valid_i,
+    input  logic      [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_head_idx_i,
+    input  lq_entry_t [NUM_THREADS-1:0]               lq_head_i,
+    input  logic      [NUM_THREADS-1:0]               sq_device_valid_i,
+    input  logic      [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_device_idx_i,
+    input  sq_entry_t [NUM_THREADS-1:0]               sq_device_i,
+    input  logic                                      resv_valid_i,
+    input  logic      [    DWORD_W-1:0]               resv_dword_i,
+    input  logic      [NUM_THREADS-1:0]               release_valid_i,
+    input  sq_entry_t [NUM_THREADS-1:0]               release_entry_i,
+    input  logic      [NUM_THREADS-1:0]               store_release_allow_i,
+    input  err_t                                      wb_err_i,
+    output logic      [NUM_THREADS-1:0]               head_ready_o,
+    output logic                                      head_thread_o,
+    output logic                                      head_is_sq_o,
+    output logic                                      sc_fail_o,
+    output logic      [NUM_THREADS-1:0]               release_ready_o,
+    output err_t                                      err_o
 );
 
   logic [NUM_THREADS-1:0] present;
   logic [NUM_THREADS-1:0] pc_ok;
-  logic pair_present;
   logic pair_match;
+  logic sc_uncovered;
+  logic [NUM_THREADS-1:0] pc_ok_q;
+  logic pair_match_q;
+  logic sc_uncovered_q;
+  logic [NUM_THREADS-1:0] lq_valid_q;
+  logic [NUM_THREADS-1:0] sq_valid_q;
+  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_idx_q;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_idx_q;
+  logic [NUM_THREADS-1:0] checked;
   logic pair_go;
   logic pair_mismatch;
   logic release_match;
@@ -60,7 +70,6 @@ module bsm_lsu_pair
     first = lq_head_i[0];
     second = lq_head_i[1];
     store_mask = strb_bits(sq_device_i[0].strb);
-    pair_present = present[0] && present[1];
     if (lq_head_valid_i[0] != lq_head_valid_i[1]) begin
       pair_match = 1'b0;
     end else if (lq_head_valid_i[0]) begin
@@ -80,8 +89,45 @@ module bsm_lsu_pair
           sq_device_i[0].strb == sq_device_i[1].strb &&
           (sq_device_i[0].data & store_mask) == (sq_device_i[1].data & store_mask);
     end
-    pair_go = redundant_i && pair_present && &pc_ok && !pair_fault_q;
-    pair_mismatch = pair_go && !pair_match;
+
+    // The pair's reservation is thread 0's, so an SC that thread 0 no longer
+    // covers fails in both copies without a request
+    sc_uncovered = lq_head_valid_i[0] && first.is_amo && first.amo_op == AMO_SC &&
+        !(resv_valid_i && resv_dword_i == first.addr[XLEN-1:LANE_OFS_W]);
+  end
+
+  // Register the checks to keep the comparators off the port path. An access
+  // that waits at the head does not change, and the architectural PC moves off
+  // it only through a flush that also kills it, so a check one cycle old holds
+  // as long as the head indices stay the same.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_ok_q <= '0;
+      pair_match_q <= 1'b0;
+      sc_uncovered_q <= 1'b0;
+      lq_valid_q <= '0;
+      sq_valid_q <= '0;
+      lq_idx_q <= '0;
+      sq_idx_q <= '0;
+    end else begin
+      pc_ok_q <= pc_ok;
+      pair_match_q <= pair_match;
+      sc_uncovered_q <= sc_uncovered;
+      lq_valid_q <= lq_head_valid_i;
+      sq_valid_q <= sq_device_valid_i;
+      lq_idx_q <= lq_head_idx_i;
+      sq_idx_q <= sq_device_idx_i;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      checked[t] = present[t] && pc_ok_q[t] && lq_head_valid_i[t] == lq_valid_q[t] &&
+          sq_device_valid_i[t] == sq_valid_q[t] && lq_head_idx_i[t] == lq_idx_q[t] &&
+          sq_device_idx_i[t] == sq_idx_q[t];
+    end
+    pair_go = redundant_i && &checked && !pair_fault_q;
+    pair_mismatch = pair_go && !pair_match_q;
   end
 
   // Choose the head access that may take the port
@@ -91,16 +137,12 @@ module bsm_lsu_pair
     head_is_sq_o  = 1'b0;
     sc_fail_o     = 1'b0;
     if (redundant_i) begin
-      // The pair's reservation is thread 0's, so an SC that thread 0 no longer
-      // covers fails in both copies without a request
-      sc_fail_o = pair_go && pair_match && lq_head_valid_i[0] && lq_head_i[0].is_amo &&
-          lq_head_i[0].amo_op == AMO_SC &&
-          !(resv_valid_i && resv_dword_i == lq_head_i[0].addr[XLEN-1:LANE_OFS_W]);
-      head_ready_o[0] = pair_go && pair_match && !sc_fail_o && &sq_drained_i;
+      sc_fail_o = pair_go && pair_match_q && sc_uncovered_q;
+      head_ready_o[0] = pair_go && pair_match_q && !sc_uncovered_q && &sq_drained_i;
       head_is_sq_o = !lq_head_valid_i[0];
     end else begin
       for (int t = NUM_THREADS - 1; t >= 0; t--) begin
-        head_ready_o[t] = present[t] && pc_ok[t] && sq_drained_i[t];
+        head_ready_o[t] = checked[t] && sq_drained_i[t];
         if (head_ready_o[t]) begin
           head_thread_o = t[0];
           head_is_sq_o  = !lq_head_valid_i[t];
@@ -127,7 +169,7 @@ module bsm_lsu_pair
     end
   end
 
-  // Hold a fault until the flush that answers it; a release fault is fatal
+  // Hold a pair fault until a flush answers it, and a release fault until reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_fault_q <= 1'b0;

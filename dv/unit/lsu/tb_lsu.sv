@@ -1370,8 +1370,8 @@ module tb_lsu;
     cycle++;
   endtask
 
-  // Directed cases: the unit is driven one cycle at a time and the memory
-  // model below answers every accepted request in order of acceptance
+  // Record the directed cases, which drive the unit one cycle at a time. The
+  // memory model below answers the accepted requests in order of acceptance.
   typedef struct {
     longint          cycle;
     dmem_op_e        op;
@@ -2110,9 +2110,11 @@ module tb_lsu;
     check(d_marks.size() == 0 && d_count_requests(DOP_AMO) == 0,
           "a mark or the amo came before the test released them");
 
-    // Release the amo as thread 1's store executes, then two stores of thread 0
+    // Release the amo so that it leaves as thread 1's store executes, then run
+    // two stores of thread 0. The PC check takes one cycle.
     first_mark   = d_marks.size();
     arch_pc_i[0] = pc_of(0);
+    d_step();
     d_exec(1, 0, OP_STORE, AMO_ADD, b_store, addr_b, 64'h5, SIZE_D, '0, 0);
     d_step();
     pending_seen.push_back(mark_pending_o);
