@@ -170,6 +170,9 @@ module bsm_lsu
   sq_entry_t [NUM_THREADS-1:0] release_entry;
   logic [NUM_THREADS-1:0] release_ready;
   logic pair_sc_check;
+  logic pair_sc_check_q;
+  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] pair_sc_idx_q;
+  logic [LANE_OFS_W-1:0] pair_sc_offset_q;
   logic pair_sc_fail;
   err_t wb_err;
   logic store_thread;
@@ -254,8 +257,8 @@ module bsm_lsu
       .twin_send_valid_i (lq_twin_send),
       .twin_send_idx_i   (lq_head_idx[1]),
       .pair_fail_valid_i (pair_sc_fail),
-      .pair_fail_idx_i   (lq_head_idx),
-      .pair_fail_data_i  (XLEN'(1) << {head_lq_entry[0].addr[LANE_OFS_W-1:0], 3'b000}),
+      .pair_fail_idx_i   (pair_sc_idx_q),
+      .pair_fail_data_i  (XLEN'(1) << {pair_sc_offset_q, 3'b000}),
       .update_valid_i    (lq_update_valid),
       .update_idx_i      (lq_update_idx),
       .update_state_i    (lq_update_state),
@@ -404,11 +407,26 @@ module bsm_lsu
       .err_o
   );
 
-  // Fail a paired SC only while neither copy is being killed
-  assign pair_sc_fail = pair_sc_check && !killed_by(
-      flush_i, 1'b0, head_lq_entry[0].br_mask
+  // Fail a paired SC in the cycle after the check, which keeps the queue write
+  // off the pair logic. The check is ignored in that cycle, because both
+  // copies still wait at the head until the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_sc_check_q <= 1'b0;
+      pair_sc_idx_q <= '0;
+      pair_sc_offset_q <= '0;
+    end else begin
+      pair_sc_check_q <= pair_sc_check && !pair_sc_check_q;
+      pair_sc_idx_q <= lq_head_idx;
+      pair_sc_offset_q <= head_lq_entry[0].addr[LANE_OFS_W-1:0];
+    end
+  end
+
+  // Write the failure only while neither copy is being killed
+  assign pair_sc_fail = pair_sc_check_q && !killed_by(
+      flush_i, 1'b0, lq_pick(lq_entry, pair_sc_idx_q[0]).br_mask
   ) && !killed_by(
-      flush_i, 1'b1, head_lq_entry[1].br_mask
+      flush_i, 1'b1, lq_pick(lq_entry, pair_sc_idx_q[1]).br_mask
   );
 
   // Pick the thread whose committed store goes next

@@ -718,8 +718,9 @@ module tb_lsu;
         );
       // A micro-op removed in this cycle still reaches execute, and the unit must drop it
       if (!select_pipe[1].doomed) begin
-        // An SC decides against the reservation as it stood when it entered execute
-        rob[t][s].sc_success = resv_at_start[t] &&
+        // An SC decides against the reservation as it stood when it entered
+        // execute. A pair SC of redundant mode fails unless its request goes out.
+        rob[t][s].sc_success = resv_at_start[t] && !phase.redundant &&
             arch_resv_addr[t][XLEN-1:3] == entry.op.addr[XLEN-1:3];
         rob[t][s].issued = 1'b1;
         rob[t][s].flush_epoch = flush_epoch[t];
@@ -1034,8 +1035,12 @@ module tb_lsu;
             if (dmem_req_op_o == DOP_SC) begin
               success = mem_resv_valid[dmem_req_hart_o] &&
                   mem_resv_dword[dmem_req_hart_o] == dmem_req_addr_o[XLEN-1:3];
-              // A pair SC of redundant mode takes the outcome of the memory for both copies
+              // A pair SC of redundant mode goes out only under thread 0's
+              // reservation and takes the outcome of the memory for both copies
               if (cfg_i == CFG_REDUNDANT) begin
+                check(
+                    arch_resv_valid[0] && arch_resv_addr[0][XLEN-1:3] == dmem_req_addr_o[XLEN-1:3],
+                    "paired SC sent without thread 0's reservation");
                 for (int t = 0; t < NUM_THREADS; t++) begin
                   if (rob_count[t] > 0 && rob[t][rob_head[t]].op.kind == OP_SC) begin
                     rob[t][rob_head[t]].sc_success = success;
