@@ -26,6 +26,10 @@ TOP_DIRECTED := isa exceptions interrupts csr atomics store_amo irq_amo device w
 TOP_PAIRS := sort_crc matmul_listwalk
 TOP_RANDOM := $(addprefix random_,$(TOP_SEEDS))
 
+# Flush races and memory ordering between the harts
+TOP_FLUSH := flush_branches flush_trap flush_cross_amo flush_rob_cap
+TOP_DIRECTED += $(TOP_FLUSH)
+
 # Runs, each a program with its own settings
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 \
              store_amo_stall sort_stall reset_sort reset_random apb_isa initstate_isa \
@@ -50,6 +54,13 @@ TOP_ARGS_sort_stall := +IBACKPRESSURE=300 +IMISS=100 +DBACKPRESSURE=300 +DMISS=2
 TOP_ARGS_reset_sort := +RESET_AT=3000
 TOP_ARGS_reset_random := +RESET_AT=5000
 TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
+
+# Flush races that each run must hit (bit 0 same cycle, 1 and 2 consecutive
+# cycles with the lower or higher PC first, 3 with a thread flush of the same
+# thread, 4 with a trap of the other hart)
+TOP_ARGS_flush_branches := +FLUSH_COVER=6
+TOP_ARGS_flush_trap := +FLUSH_COVER=8
+TOP_ARGS_flush_cross_amo := +FLUSH_COVER=10 +DMISS=200
 
 # Every flop of the core starts from a random value before reset
 TOP_SIMOPTS_initstate_isa := $(call SIM_RANDOM_STATE,7,bsm_core)

@@ -76,6 +76,7 @@ module bsm_dmem_model
   longint unsigned accesses;
   longint unsigned misses;
   longint unsigned merges;
+  longint unsigned hart_accesses[NUM_THREADS];
 
   // Read knobs
   initial begin
@@ -100,6 +101,7 @@ module bsm_dmem_model
     accesses = 0;
     misses = 0;
     merges = 0;
+    for (int h = 0; h < NUM_THREADS; h++) hart_accesses[h] = 0;
   end
 
   function automatic logic [DMEM_STRB_W-1:0] size_strb(logic [XLEN-1:0] addr, mem_size_e size);
@@ -363,6 +365,7 @@ module bsm_dmem_model
 
         check_request();
         accesses++;
+        hart_accesses[req_hart_i]++;
         response.id = req_id_i;
         response.fixed = 1'b1;
         response.due = cycle + 64'(DMEM_HIT_LATENCY);

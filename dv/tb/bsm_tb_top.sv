@@ -197,6 +197,13 @@ module bsm_tb_top;
       .irq_level_o (irq_level)
   );
 
+  bsm_flush_cover u_flush_cover (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .resolve_i   (dut.resolve),
+      .tflush_req_i(dut.tflush_req)
+  );
+
   // Drive the interrupt wires from the device control register
   for (genvar h = 0; h < NUM_THREADS; h++) begin : g_irq
     assign irq_timer[h] = irq_level[3*h];
@@ -608,9 +615,16 @@ module bsm_tb_top;
              retired[0] + retired[1], cycle));
     $display("fetch: %0d requests, %0d misses; data: %0d accesses, %0d misses, %0d merged",
              u_imem.requests, u_imem.misses, u_dmem.accesses, u_dmem.misses, u_dmem.merges);
+    for (int h = 0; h < NUM_THREADS; h++) begin
+      $display("hart %0d ports: fetch %0d requests, %0d responses, %0d restarts; data %0d requests",
+               h, u_imem.thread_requests[h], u_imem.thread_responses[h],
+               u_imem.restart_requests[h], u_dmem.hart_accesses[h]);
+    end
+    $display("fetch: %0d responses ahead of an older request", u_imem.overtakes);
     $display("fault events: corrected %0d, recovery %0d, replay %0d, store error %0d",
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
+    failures += u_flush_cover.report();
     bsm_ref_pkg::sb.final_report();
 
     if (failures == 0) begin
