@@ -1,21 +1,69 @@
 #!/usr/bin/env bash
-# Report split-mode throughput against its target
+# Report throughput over the measurement window
+#
+# throughput.sh RUN_DIR                 runs every pair, both harts against the target
+# throughput.sh ipc RUN_DIR TEST...     reports runs of hart 0 alone
 set -u
-run_dir=$1
+if [ $# -eq 1 ]; then
+  mode=split
+  run_dir=$1
+  echo "throughput: running every pair of kernels"
+  ${MAKE:-make} --no-print-directory throughput-runs
+  set -- $(${MAKE:-make} --no-print-directory -s print-throughput-tests)
+else
+  mode=$1
+  run_dir=$2
+  shift 2
+fi
 target=1.5
-echo "throughput: split mode, two different kernels, whole run (target $target IPC in total)"
-for test in smt_sort_crc smt_matmul_listwalk; do
+missed=()
+broken=0
+
+if [ "$mode" = split ]; then
+  echo "throughput: split mode, both harts over the window, target $target IPC per pair"
+else
+  echo "throughput: single thread, hart 1 idle, hart 0 over the window"
+fi
+printf "  %-22s %-6s %8s %9s %7s\n" run result cycles retired IPC
+
+for test in "$@"; do
   log="$run_dir/$test.log"
-  if [ ! -f "$log" ]; then
-    echo "throughput: $test has no log, the figure could not be measured"
+  result=$(cat "$run_dir/$test.result" 2>/dev/null || echo FAIL)
+  line=$(grep -m1 '^window: .* cycles, .* retired' "$log" 2>/dev/null)
+  if [ "$mode" = split ]; then
+    figures=$(echo "$line" | sed -n 's/^window: \([0-9]*\) cycles, \([0-9]*\) retired, IPC \([0-9.]*\)$/\1 \2 \3/p')
+  else
+    cycles=$(echo "$line" | sed -n 's/^window: \([0-9]*\) cycles.*/\1/p')
+    hart=$(grep -m1 '^window hart 0: .* retired, IPC' "$log" 2>/dev/null |
+      sed -n 's/^window hart 0: \([0-9]*\) retired, IPC \([0-9.]*\),.*/\1 \2/p')
+    figures=$([ -n "$cycles" ] && [ -n "$hart" ] && echo "$cycles $hart")
+  fi
+  if [ -z "$figures" ]; then
+    printf "  %-22s %-6s %8s %9s %7s  no window figures, see %s\n" "$test" "$result" - - - "$log"
+    broken=$((broken + 1))
     continue
   fi
-  ipc=$(sed -n 's/^total: .* IPC \([0-9.]*\)$/\1/p' "$log" | tail -n 1)
-  if [ -z "$ipc" ]; then
-    echo "throughput: $test printed no IPC, the figure could not be measured"
-  elif awk -v ipc="$ipc" -v target="$target" 'BEGIN { exit !(ipc >= target) }'; then
-    echo "throughput: $test $ipc IPC, target met"
-  else
-    echo "throughput: $test $ipc IPC, target MISSED (a known issue)"
+  read -r cycles retired ipc <<< "$figures"
+  note=""
+  if [ "$result" != PASS ]; then
+    note="  run failed, see $log"
+    broken=$((broken + 1))
+  elif [ "$mode" = split ] && ! awk -v ipc="$ipc" -v target="$target" 'BEGIN { exit !(ipc >= target) }'; then
+    note="  below target"
+    missed+=("$test")
   fi
+  printf "  %-22s %-6s %8s %9s %7s%s\n" "$test" "$result" "$cycles" "$retired" "$ipc" "$note"
 done
+
+# A missed target is a known issue, a run that failed or gave no figure is not
+if [ "$mode" = split ]; then
+  if [ ${#missed[@]} -eq 0 ]; then
+    echo "throughput: every pair met $target IPC"
+  else
+    echo "throughput: ${#missed[@]} pairs below $target IPC (known issue): ${missed[*]}"
+  fi
+fi
+if [ $broken -ne 0 ]; then
+  echo "throughput: $broken runs failed or gave no figure"
+  exit 1
+fi

@@ -24,6 +24,7 @@ module bsm_imem_model
     logic [IFETCH_ID_W-1:0] id;
     longint unsigned due;
     logic miss;
+    int thread;
   } fetch_t;
 
   int unsigned miss_permille;
@@ -41,6 +42,7 @@ module bsm_imem_model
   int unsigned thread_outstanding[NUM_THREADS];
   logic [(1<<IFETCH_ID_W)-1:0] id_busy;
   fetch_t pending[$];
+  int response_thread;
 
   longint unsigned requests;
   longint unsigned misses;
@@ -94,6 +96,13 @@ module bsm_imem_model
 
   function automatic int id_thread(logic [IFETCH_ID_W-1:0] id);
     return int'(id[IFETCH_ID_W-1]);
+  endfunction
+
+  // Thread of a request for the counters. The in-order core drives a constant
+  // identifier, so there the thread is taken from the hart code region.
+  function automatic int request_thread(logic [XLEN-1:0] addr, logic [IFETCH_ID_W-1:0] id);
+    if (out_of_order && !$isunknown(id)) return id_thread(id);
+    return int'(addr[22]);
   endfunction
 
   function automatic void protocol_error(string message);
@@ -177,7 +186,7 @@ module bsm_imem_model
           id_busy[rsp_id_o] = 1'b0;
           thread_outstanding[id_thread(rsp_id_o)]--;
         end
-        thread_responses[id_thread(rsp_id_o)]++;
+        thread_responses[response_thread]++;
       end
 
       // Take a request
@@ -189,8 +198,8 @@ module bsm_imem_model
         latency = miss ? miss_latency + $urandom_range(miss_spread) : hit_latency;
         requests++;
         if (miss) misses++;
+        thread_requests[request_thread(req_addr_i, req_id_i)]++;
         if (!$isunknown(req_id_i)) begin
-          thread_requests[id_thread(req_id_i)]++;
           if (req_id_i[IFETCH_SLOT_W-1:0] == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
             restart_requests[id_thread(req_id_i)]++;
           end
@@ -199,7 +208,8 @@ module bsm_imem_model
             thread_outstanding[id_thread(req_id_i)]++;
           end
         end
-        pending.push_back('{addr: req_addr_i, id: req_id_i, due: cycle + 64'(latency), miss: miss});
+        pending.push_back('{addr: req_addr_i, id: req_id_i, due: cycle + 64'(latency), miss: miss,
+                            thread: request_thread(req_addr_i, req_id_i)});
         outstanding++;
         if (trace) begin
           $display("imem %0d: accept id %b addr %h %s due %0d", cycle, req_id_i, req_addr_i,
@@ -214,6 +224,7 @@ module bsm_imem_model
         head = pending[chosen];
         if (chosen > 0) overtakes++;
         pending.delete(chosen);
+        response_thread = head.thread;
         rsp_valid_o <= 1'b1;
         rsp_id_o    <= head.id;
         rsp_error_o <= fetch_error(head.addr);

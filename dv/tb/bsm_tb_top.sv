@@ -204,6 +204,16 @@ module bsm_tb_top;
       .tflush_req_i(dut.tflush_req)
   );
 
+  bsm_window_monitor u_window (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .window_open_i    (u_dmem.window_state == u_dmem.WINDOW_OPEN),
+      .commit_trace_i   (dut.commit_trace),
+      .fetch_requests_i ({u_imem.thread_requests[1], u_imem.thread_requests[0]}),
+      .fetch_responses_i({u_imem.thread_responses[1], u_imem.thread_responses[0]}),
+      .data_requests_i  ({u_dmem.hart_accesses[1], u_dmem.hart_accesses[0]})
+  );
+
   // Drive the interrupt wires from the device control register
   for (genvar h = 0; h < NUM_THREADS; h++) begin : g_irq
     assign irq_timer[h] = irq_level[3*h];
@@ -625,6 +635,7 @@ module bsm_tb_top;
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
     failures += u_flush_cover.report();
+    failures += u_window.report(u_dmem.window_cycles != 0);
     bsm_ref_pkg::sb.final_report();
 
     if (failures == 0) begin

@@ -30,26 +30,31 @@ int MAIN(void)
   static const unsigned char check_string[9] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
   unsigned int state = 1;
 
-  /* Build the table and the buffer */
+  /* Build the table */
   for (unsigned int i = 0; i < 256; i++) {
     unsigned int crc = i;
     for (int bit = 0; bit < 8; bit++) crc = (crc >> 1) ^ (POLYNOMIAL & -(crc & 1));
     table[i] = crc;
-  }
-  for (int i = 0; i < LENGTH; i++) {
-    state = state * 1103515245u + 12345u;
-    buffer[i] = state >> 16;
   }
 
   /* Known answer of the standard check string */
   if (crc_table(check_string, 9) != 0xcbf43926u) return 1;
 
   mark_region();
-  unsigned int fast = crc_table(buffer, LENGTH);
-  unsigned int slow = crc_bitwise(buffer, LENGTH / 4);
-  mark_region();
+  do {
+    /* Fill the buffer with fresh bytes */
+    for (int i = 0; i < LENGTH; i++) {
+      state = state * 1103515245u + 12345u;
+      buffer[i] = state >> 16;
+    }
 
-  if (slow != crc_table(buffer, LENGTH / 4)) return 2;
-  if (fast != crc_bitwise(buffer, LENGTH)) return 3;
+    unsigned int fast = crc_table(buffer, LENGTH);
+    unsigned int slow = crc_bitwise(buffer, LENGTH / 4);
+
+    /* Each method checks the other */
+    if (slow != crc_table(buffer, LENGTH / 4)) return 2;
+    if (fast != crc_bitwise(buffer, LENGTH)) return 3;
+  } while (!window_done());
+  mark_region();
   return 0;
 }

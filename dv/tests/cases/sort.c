@@ -40,37 +40,40 @@ static void insertion_sort(unsigned long *data, int count)
 int MAIN(void)
 {
   unsigned long state = 0x2545f4914f6cdd1dUL;
-  unsigned long sum = 0, parity = 0;
-
-  /* Fill with pseudo-random values */
-  for (int i = 0; i < COUNT; i++) {
-    state ^= state << 13;
-    state ^= state >> 7;
-    state ^= state << 17;
-    values[i] = state >> (i & 7);
-    sum += values[i];
-    parity ^= values[i];
-  }
-  for (int i = 0; i < COUNT / 4; i++) scratch[i] = values[i];
 
   mark_region();
-  merge_sort(values, scratch, COUNT);
-  mark_region();
+  do {
+    unsigned long sum = 0, parity = 0;
 
-  /* Check order and that the values are unchanged */
-  unsigned long check_sum = 0, check_parity = 0;
-  for (int i = 0; i < COUNT; i++) {
-    if (i > 0 && values[i - 1] > values[i]) return 1;
-    check_sum += values[i];
-    check_parity ^= values[i];
-  }
-  if (check_sum != sum || check_parity != parity) return 2;
+    /* Fill with fresh pseudo-random values */
+    for (int i = 0; i < COUNT; i++) {
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      values[i] = state >> (i & 7);
+      sum += values[i];
+      parity ^= values[i];
+    }
+    for (int i = 0; i < COUNT / 4; i++) scratch[i] = values[i];
+
+    merge_sort(values, scratch, COUNT);
+
+    /* Check order and that the values are unchanged */
+    unsigned long check_sum = 0, check_parity = 0;
+    for (int i = 0; i < COUNT; i++) {
+      if (i > 0 && values[i - 1] > values[i]) return 1;
+      check_sum += values[i];
+      check_parity ^= values[i];
+    }
+    if (check_sum != sum || check_parity != parity) return 2;
+  } while (!window_done());
+  mark_region();
 
   /* Compare with insertion sort on a run */
-  state = 12345;
+  unsigned long run = 12345;
   for (int i = 0; i < 48; i++) {
-    state = state * 6364136223846793005UL + 1442695040888963407UL;
-    scratch[i] = state >> 33;
+    run = run * 6364136223846793005UL + 1442695040888963407UL;
+    scratch[i] = run >> 33;
   }
   insertion_sort(scratch, 48);
   for (int i = 1; i < 48; i++)
