@@ -28,7 +28,8 @@ TOP_RANDOM := $(addprefix random_,$(TOP_SEEDS))
 
 # Flush races and memory ordering between the harts
 TOP_FLUSH := flush_branches flush_trap flush_cross_amo flush_rob_cap
-TOP_DIRECTED += $(TOP_FLUSH)
+TOP_SHARED := shared_mp shared_corr shared_lrsc
+TOP_DIRECTED += $(TOP_FLUSH) $(TOP_SHARED)
 
 # Runs, each a program with its own settings
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 \
@@ -61,6 +62,11 @@ TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
 TOP_ARGS_flush_branches := +FLUSH_COVER=6
 TOP_ARGS_flush_trap := +FLUSH_COVER=8
 TOP_ARGS_flush_cross_amo := +FLUSH_COVER=10 +DMISS=200
+
+# Shared-region programs with many misses, so that accesses overtake each other
+TOP_ARGS_shared_mp := +DMISS=300
+TOP_ARGS_shared_corr := +DMISS=300
+TOP_ARGS_shared_lrsc := +DMISS=100
 
 # Every flop of the core starts from a random value before reset
 TOP_SIMOPTS_initstate_isa := $(call SIM_RANDOM_STATE,7,bsm_core)
@@ -167,23 +173,6 @@ top-smoke:
 	@tail -n 20 $(TOP_BUILD)/run/$(TOP_SMOKE).log
 	@grep -q PASS $(TOP_BUILD)/run/$(TOP_SMOKE).result
 
-# Single-thread IPC of each kernel with hart 1 idle, over the marked region
-TOP_IPC_TESTS := $(TOP_KERNELS) wide
-
-ipc:
-	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS)))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
-	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS))) || true
-	@echo "single-thread IPC, hart 1 idle, marked region of hart 0"
-	@printf "  %-10s %-6s %10s %10s %7s\n" program result cycles retired IPC
-	@for test in $(TOP_IPC_TESTS); do \
-	  line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/$$test.log); \
-	  cycles=$$(echo "$$line" | sed -n 's/.*region: \([0-9]*\) cycles.*/\1/p'); \
-	  retired=$$(echo "$$line" | sed -n 's/.* \([0-9]*\) retired.*/\1/p'); \
-	  ipc=$$(echo "$$line" | sed -n 's/.*IPC \([0-9.]*\).*/\1/p'); \
-	  printf "  %-10s %-6s %10s %10s %7s\n" $$test $$(cat $(TOP_BUILD)/run/$$test.result) \
-	    "$${cycles:-n/a}" "$${retired:-n/a}" "$${ipc:-n/a}"; \
-	done
 
 # The same testbench under Verilator, for coverage, running one program
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
@@ -200,3 +189,51 @@ tb-verilator: $(TOP_BUILD)/prog/$(TOP_SMOKE).hex
 	status=$$?; tail -n 12 $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_VERILATOR_DIR)/$(TOP_SMOKE).log; then \
 	  echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi
+
+# Throughput windows
+#
+# A window opens when every running hart has marked the start of its kernel
+# and closes TOP_WINDOW cycles later. Each kernel loops on fresh input until
+# it reads the window as closed. Split-mode throughput runs every pair of
+# kernels, single-thread IPC runs each kernel with hart 1 idle.
+TOP_WINDOW ?= 100000
+TOP_TP_PAIRS := sort_crc sort_matmul sort_listwalk crc_matmul crc_listwalk matmul_listwalk
+TOP_TP_TESTS := $(addprefix tp_,$(TOP_TP_PAIRS))
+TOP_IPC_TESTS := $(addprefix ipc_,$(TOP_KERNELS))
+TOP_WINDOW_ARGS := +WINDOW=$(TOP_WINDOW) +MAX_CYCLES=$(shell echo $$(( $(TOP_WINDOW) * 4 + 200000 )))
+
+define top_pair_program
+$(TOP_BUILD)/prog/smt_$(1)_$(2).elf: $(TOP_BUILD)/obj/$(1)_hart0.o $(TOP_BUILD)/obj/$(2)_hart1.o \
+    $(TOP_STARTUP)
+	@mkdir -p $$(dir $$@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $$(filter %.o,$$^) -o $$@
+endef
+
+$(foreach pair,$(filter-out $(TOP_PAIRS),$(TOP_TP_PAIRS)),$(eval $(call top_pair_program,$(word \
+  1,$(subst _, ,$(pair))),$(word 2,$(subst _, ,$(pair))))))
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/smt_,$(addsuffix .hex,$(TOP_TP_PAIRS)))
+
+$(foreach pair,$(TOP_TP_PAIRS),$(eval TOP_PROGRAM_tp_$(pair) := smt_$(pair)))
+$(foreach pair,$(TOP_TP_PAIRS),$(eval TOP_ARGS_tp_$(pair) := $(TOP_WINDOW_ARGS)))
+$(foreach kernel,$(TOP_KERNELS),$(eval TOP_PROGRAM_ipc_$(kernel) := $(kernel)))
+$(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_ipc_$(kernel) := $(TOP_WINDOW_ARGS) +HARTS=1))
+
+.PHONY: throughput-runs print-throughput-tests
+
+print-throughput-tests:
+	@echo $(TOP_TP_TESTS)
+
+throughput-runs:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS))) || true
+
+# Single-thread IPC of each kernel over its window, and of wide over its region
+ipc:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide)) || true
+	@bash dv/scripts/throughput.sh ipc $(TOP_BUILD)/run $(TOP_IPC_TESTS)
+	@line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/wide.log); \
+	  echo "  wide, marked region: $${line#hart 0 region: } ($$(cat $(TOP_BUILD)/run/wide.result))"

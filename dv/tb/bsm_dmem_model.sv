@@ -78,6 +78,26 @@ module bsm_dmem_model
   longint unsigned merges;
   longint unsigned hart_accesses[NUM_THREADS];
 
+  // Throughput window, opened by the first mark of the last running hart
+  typedef enum int {
+    WINDOW_WAITING,
+    WINDOW_OPEN,
+    WINDOW_CLOSED
+  } window_state_e;
+
+  longint unsigned window_cycles;
+  logic [NUM_THREADS-1:0] window_harts;
+  logic [NUM_THREADS-1:0] window_marked;
+  window_state_e window_state;
+  longint unsigned window_end;
+
+  // Other bus master, armed through the device registers
+  logic master_armed;
+  logic [XLEN-1:0] master_addr;
+  logic [XLEN-1:0] master_data;
+  longint unsigned master_countdown;
+  longint unsigned other_writes;
+
   // Read knobs
   initial begin
     miss_permille = 50;
@@ -102,6 +122,11 @@ module bsm_dmem_model
     misses = 0;
     merges = 0;
     for (int h = 0; h < NUM_THREADS; h++) hart_accesses[h] = 0;
+    other_writes = 0;
+    window_cycles = 0;
+    window_harts = '1;
+    void'($value$plusargs("WINDOW=%d", window_cycles));
+    void'($value$plusargs("HARTS=%h", window_harts));
   end
 
   function automatic logic [DMEM_STRB_W-1:0] size_strb(logic [XLEN-1:0] addr, mem_size_e size);
@@ -222,7 +247,28 @@ module bsm_dmem_model
         end
       end
       DEV_MARK: begin
-        if (op == DOP_STORE) mark_seen[hart] = 1'b1;
+        if (op == DOP_STORE) begin
+          mark_seen[hart] = 1'b1;
+          window_marked[hart] = 1'b1;
+        end
+      end
+      DEV_MASTER_ADDR: begin
+        if (op == DOP_STORE) master_addr = store_value;
+      end
+      DEV_MASTER_DATA: begin
+        if (op == DOP_STORE) master_data = store_value;
+      end
+      DEV_MASTER_DELAY: begin
+        if (op == DOP_STORE) begin
+          master_armed = 1'b1;
+          master_countdown = store_value;
+        end
+      end
+      DEV_WINDOW: begin
+        if (op == DOP_LOAD) begin
+          rdata = XLEN'(window_cycles == 0 || window_state == WINDOW_CLOSED);
+          bsm_ref_pkg::sb.device_read(int'(hart), addr, rdata);
+        end
       end
       default: begin
         if (op == DOP_LOAD) bsm_ref_pkg::sb.device_read(int'(hart), addr, rdata);
@@ -237,26 +283,35 @@ module bsm_dmem_model
       logic [XLEN-1:0] wdata, logic [DMEM_STRB_W-1:0] strb, output logic [XLEN-1:0] rdata);
     logic [XLEN-1:0] old_dword;
     logic success;
+    logic shared;
 
     rdata = '0;
     if (!is_ram(addr)) return 1'b1;
     old_dword = read_dword(addr);
 
+    shared = bsm_ref_pkg::bsm_shared_memory::contains(addr);
     case (op)
       DOP_LOAD: rdata = old_dword;
       DOP_STORE: begin
         write_dword(addr, wdata, strb);
         clear_other_reservations(hart, addr);
+        if (shared) bsm_ref_pkg::sb.shared_write(int'(hart), addr, strb, old_dword, read_dword(addr),
+                                                 1'b0);
       end
       DOP_AMO: begin
         rdata = old_dword;
         write_dword(addr, amo_update(amo, old_dword, wdata, addr, size), '1);
         clear_other_reservations(hart, addr);
+        if (shared) begin
+          bsm_ref_pkg::sb.shared_write(int'(hart), addr, strb, old_dword, read_dword(addr), 1'b1);
+          bsm_ref_pkg::sb.shared_atomic(int'(hart), addr, old_dword, 1'b1, 1'b1);
+        end
       end
       DOP_LR: begin
         rdata = old_dword;
         reservation_valid[hart] = 1'b1;
         reservation_dword[hart] = addr >> 3;
+        if (shared) bsm_ref_pkg::sb.shared_atomic(int'(hart), addr, old_dword, 1'b0, 1'b1);
       end
       DOP_SC: begin
         success = reservation_valid[hart] && reservation_dword[hart] == (addr >> 3);
@@ -264,12 +319,35 @@ module bsm_dmem_model
         if (success) begin
           write_dword(addr, wdata, strb);
           clear_other_reservations(hart, addr);
+          if (shared) begin
+            bsm_ref_pkg::sb.shared_write(int'(hart), addr, strb, old_dword, read_dword(addr),
+                                         1'b1);
+          end
         end
+        if (shared) bsm_ref_pkg::sb.shared_atomic(int'(hart), addr, old_dword, success, success);
         rdata = XLEN'(!success);
       end
       default:  $error("dmem: unknown operation %0d", op);
     endcase
     return 1'b0;
+  endfunction
+
+  // Write of the other bus master, which clears every reservation on the
+  // doubleword
+  function automatic void other_master_write(logic [XLEN-1:0] addr, logic [XLEN-1:0] data);
+    logic [XLEN-1:0] old_dword;
+    old_dword = read_dword(addr);
+    write_dword(addr, data, '1);
+    for (int h = 0; h < NUM_THREADS; h++) begin
+      if (reservation_valid[h] && reservation_dword[h] == (addr >> 3)) begin
+        reservation_valid[h] = 1'b0;
+      end
+    end
+    other_writes++;
+    if (trace) $display("dmem %0d: other master writes %h to %h", cycle, data, addr);
+    if (bsm_ref_pkg::bsm_shared_memory::contains(addr)) begin
+      bsm_ref_pkg::sb.shared_write(bsm_ref_pkg::OTHER_MASTER, addr, '1, old_dword, data, 1'b0);
+    end
   endfunction
 
   // Check one request against the port rules
@@ -318,6 +396,13 @@ module bsm_dmem_model
         reservation_valid[h] = 1'b0;
         counter_reads[h] = 0;
       end
+      master_armed = 1'b0;
+      master_addr = '0;
+      master_data = '0;
+      master_countdown = 0;
+      window_marked = '0;
+      window_state = WINDOW_WAITING;
+      window_end = 0;
       counter_ticks = 0;
       irq_pending_level = '0;
       irq_update_pending = 1'b0;
@@ -344,6 +429,26 @@ module bsm_dmem_model
       // Free miss registers whose fill is done
       for (int m = 0; m < NUM_MISS_REGS; m++) begin
         if (miss_regs[m].valid && miss_regs[m].due <= cycle) miss_regs[m].valid = 1'b0;
+      end
+
+      // Write of the other master when its delay has run out
+      if (master_armed) begin
+        if (master_countdown == 0) begin
+          other_master_write({master_addr[XLEN-1:3], 3'b000}, master_data);
+          master_armed = 1'b0;
+        end else begin
+          master_countdown--;
+        end
+      end
+
+      // Open and close the throughput window
+      if (window_cycles != 0) begin
+        if (window_state == WINDOW_WAITING && (window_marked & window_harts) == window_harts) begin
+          window_state = WINDOW_OPEN;
+          window_end   = cycle + window_cycles;
+        end else if (window_state == WINDOW_OPEN && cycle >= window_end) begin
+          window_state = WINDOW_CLOSED;
+        end
       end
 
       // Apply a delayed interrupt control write

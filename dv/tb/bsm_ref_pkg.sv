@@ -63,6 +63,13 @@ package bsm_ref_pkg;
   // the two-flop synchronizers and the wait for a retirement boundary.
   localparam int unsigned IRQ_WINDOW = 8;
 
+  // Region that both harts share, checked against every allowed interleaving
+  localparam bit [63:0] SHARED_BASE = 64'h0000_0000_8080_0000;
+  localparam bit [63:0] SHARED_LAST = 64'h0000_0000_808f_ffff;
+
+  // Writer number of the other bus master in the shared history
+  localparam int unsigned OTHER_MASTER = NUM_THREADS;
+
   // Result of one instruction
   typedef struct {
     bit [63:0] pc;
@@ -861,8 +868,289 @@ package bsm_ref_pkg;
   endclass
 
   // Commit and trap checker around the model
+
+  // Shared region ordering
+  //
+  // The data model reports every write to the shared region in the order in
+  // which memory performed it, which gives each doubleword a history of
+  // values. A load that retires may return any value of that history that is
+  // not older than what its hart must already see: the newest value it read
+  // or wrote to the same doubleword (coherence), and after a fence, every
+  // write that came before a value the hart had read (message passing). A
+  // hart's own stores that have retired but not reached memory must be
+  // forwarded. AMO, LR and SC are matched with the access that memory
+  // performed, so their results are exact.
+  typedef struct {
+    bit [63:0] value;
+    longint unsigned seq;
+    int writer;
+  } shared_write_t;
+
+  typedef struct {
+    bit [63:0] key;
+    bit [7:0] strb;
+    bit [63:0] data;
+    int unsigned epoch;
+  } shared_store_t;
+
+  typedef struct {
+    bit [63:0] key;
+    int index;
+    bit written;
+    bit success;
+  } shared_atomic_t;
+
+  class bsm_shared_memory;
+    shared_write_t history[bit [63:0]][$];
+    bit [7:0] image[bit [63:0]];
+    longint unsigned seq;
+    longint unsigned observed[NUM_THREADS];
+    longint unsigned visible[NUM_THREADS];
+    int coherent[NUM_THREADS][bit [63:0]];
+    int reserved_index[NUM_THREADS];
+    bit [63:0] reserved_key[NUM_THREADS];
+    shared_store_t own_pending[NUM_THREADS][$];
+    shared_atomic_t atomics[NUM_THREADS][$];
+    int unsigned fence_epoch[NUM_THREADS];
+    longint unsigned loads_checked;
+    longint unsigned stale_loads;
+    longint unsigned writes;
+
+    function new();
+      seq = 0;
+      loads_checked = 0;
+      stale_loads = 0;
+      writes = 0;
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        observed[h] = 0;
+        visible[h] = 0;
+        fence_epoch[h] = 0;
+        reserved_index[h] = -1;
+        reserved_key[h] = '0;
+      end
+    endfunction
+
+    static function bit contains(bit [63:0] addr);
+      return addr >= SHARED_BASE && addr <= SHARED_LAST;
+    endfunction
+
+    // Keep the loaded image of the region, the value of every doubleword
+    // before its first write
+    function void capture_image(ref bit [7:0] mem[bit [63:0]]);
+      bit [63:0] addr;
+      if (mem.first(addr)) begin
+        do begin
+          if (contains(addr)) image[addr] = mem[addr];
+        end while (mem.next(addr));
+      end
+    endfunction
+
+    function bit [63:0] image_dword(bit [63:0] key);
+      bit [63:0] value;
+      value = '0;
+      for (int i = 0; i < 8; i++) begin
+        bit [63:0] addr;
+        addr = (key << 3) + 64'(i);
+        if (image.exists(addr)) value[8*i+:8] = image[addr];
+      end
+      return value;
+    endfunction
+
+    // Start a doubleword's history with its value before any write
+    function void touch(bit [63:0] key);
+      shared_write_t first;
+      if (history.exists(key)) return;
+      first.value = image_dword(key);
+      first.seq = 0;
+      first.writer = -1;
+      history[key].push_back(first);
+    endfunction
+
+    // Oldest index a load of the hart may read, from coherence and fences
+    function int floor_index(int h, bit [63:0] key);
+      int index;
+      index = coherent[h].exists(key) ? coherent[h][key] : 0;
+      for (int i = history[key].size() - 1; i > index; i--) begin
+        if (history[key][i].seq <= visible[h]) begin
+          index = i;
+          break;
+        end
+      end
+      return index;
+    endfunction
+
+    // Write performed by memory, from a hart or the other master
+    function string performed_write(int writer, bit [63:0] addr, bit [7:0] strb,
+                                    bit [63:0] old_dword, bit [63:0] new_dword, bit atomic);
+      shared_write_t entry;
+      bit [63:0] key;
+      string problem;
+      problem = "";
+      key = addr >> 3;
+      touch(key);
+      if (history[key][$].value != old_dword) begin
+        problem = $sformatf("shared %h: memory held %h, history %h", addr, old_dword,
+                            history[key][$].value);
+      end
+      seq++;
+      writes++;
+      entry.value = new_dword;
+      entry.seq = seq;
+      entry.writer = writer;
+      history[key].push_back(entry);
+      if (writer < NUM_THREADS) begin
+        coherent[writer][key] = history[key].size() - 1;
+        if (!atomic) begin
+          int found;
+          found = -1;
+          foreach (own_pending[writer][i]) begin
+            if (found < 0 && own_pending[writer][i].key == key &&
+                own_pending[writer][i].strb == strb) begin
+              found = i;
+            end
+          end
+          if (found < 0) begin
+            problem = $sformatf("hart %0d: shared store at %h reached memory before it retired",
+                                writer, addr);
+          end else begin
+            for (int i = 0; i < found; i++) begin
+              if (own_pending[writer][i].epoch < own_pending[writer][found].epoch) begin
+                problem = $sformatf(
+                    "hart %0d: shared store at %h passed an older store across a fence", writer,
+                    addr);
+              end
+            end
+            own_pending[writer].delete(found);
+          end
+        end
+      end
+      return problem;
+    endfunction
+
+    // Atomic access performed by memory, matched with its retirement later
+    function void performed_atomic(int h, bit [63:0] addr, bit [63:0] old_dword, bit written,
+                                   bit success);
+      shared_atomic_t record;
+      record.key = addr >> 3;
+      touch(record.key);
+      record.index = history[record.key].size() - 1;
+      record.written = written;
+      record.success = success;
+      if (written) record.index--;
+      atomics[h].push_back(record);
+    endfunction
+
+    // A retired store waits for memory
+    function void retired_store(int h, bit [63:0] addr, int bytes, bit [63:0] value);
+      shared_store_t store;
+      store.key = addr >> 3;
+      store.strb = 8'(((1 << bytes) - 1) << addr[2:0]);
+      store.data = value << (8 * addr[2:0]);
+      store.epoch = fence_epoch[h];
+      own_pending[h].push_back(store);
+    endfunction
+
+    function void retired_fence(int h);
+      visible[h] = observed[h];
+      fence_epoch[h]++;
+    endfunction
+
+    static function bit [63:0] extract(bit [63:0] dword, bit [63:0] addr, int bytes,
+                                       bit is_signed);
+      bit [63:0] value;
+      value = (dword >> (8 * addr[2:0])) & byte_mask(bytes);
+      return is_signed ? sext_bytes(value, bytes) : value;
+    endfunction
+
+    // Check a retired load, returns an empty string when the value is allowed
+    function string retired_load(int h, bit [63:0] addr, int bytes, bit is_signed,
+                                 bit [63:0] seen);
+      bit [63:0] key;
+      bit [7:0] strb;
+      int lowest;
+      string allowed;
+      key = addr >> 3;
+      strb = 8'(((1 << bytes) - 1) << addr[2:0]);
+      touch(key);
+      loads_checked++;
+
+      // The newest own store still waiting for memory must be forwarded
+      for (int i = own_pending[h].size() - 1; i >= 0; i--) begin
+        if (own_pending[h][i].key == key && (own_pending[h][i].strb & strb) != 0) begin
+          bit [63:0] forwarded;
+          if ((own_pending[h][i].strb & strb) != strb) return "";
+          forwarded = extract(own_pending[h][i].data, addr, bytes, is_signed);
+          if (forwarded == seen) return "";
+          return $sformatf("shared load at %h: %h seen, own retired store %h must be forwarded",
+                           addr, seen, forwarded);
+        end
+      end
+
+      lowest = floor_index(h, key);
+      for (int i = lowest; i < history[key].size(); i++) begin
+        if (extract(history[key][i].value, addr, bytes, is_signed) == seen) begin
+          if (i < history[key].size() - 1) stale_loads++;
+          coherent[h][key] = i;
+          if (history[key][i].seq > observed[h]) observed[h] = history[key][i].seq;
+          return "";
+        end
+      end
+      allowed = "";
+      for (int i = lowest; i < history[key].size(); i++) begin
+        allowed = {allowed, $sformatf(" %h", extract(history[key][i].value, addr, bytes, is_signed))};
+      end
+      return $sformatf("shared load at %h: %h seen, allowed%s", addr, seen, allowed);
+    endfunction
+
+    // Check a retired AMO, LR or SC against the access memory performed
+    function string retired_atomic(int h, bit [4:0] funct5, bit [63:0] addr, int bytes,
+                                   bit [63:0] seen, ref bit [63:0] expected);
+      shared_atomic_t record;
+      bit [63:0] prior;
+      if (atomics[h].size() == 0) return $sformatf("atomic at %h retired, memory saw none", addr);
+      record = atomics[h].pop_front();
+      if (record.key != addr >> 3) begin
+        return $sformatf("atomic at %h retired, memory performed one at %h", addr,
+                         record.key << 3);
+      end
+      prior = history[record.key][record.index].value;
+      if (funct5 == AMO_SC) begin
+        expected = record.success ? 64'd0 : 64'd1;
+        if (record.success &&
+            (reserved_index[h] != record.index || reserved_key[h] != record.key)) begin
+          reserved_index[h] = -1;
+          return $sformatf("sc at %h succeeded after another write to the reserved doubleword",
+                           addr);
+        end
+        reserved_index[h] = -1;
+        return "";
+      end
+      expected = extract(prior, addr, bytes, 1'b1);
+      if (funct5 == AMO_LR) begin
+        reserved_index[h] = record.index;
+        reserved_key[h] = record.key;
+      end
+      coherent[h][record.key] = record.written ? record.index + 1 : record.index;
+      if (history[record.key][record.index].seq > observed[h]) begin
+        observed[h] = history[record.key][record.index].seq;
+      end
+      return "";
+    endfunction
+
+    function void report();
+      $display("[ref] shared region: %0d writes, %0d loads checked, %0d returned an older value",
+               writes, loads_checked, stale_loads);
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        if (own_pending[h].size() != 0)
+          $display("[ref] hart %0d: %0d retired shared stores never reached memory", h,
+                   own_pending[h].size());
+      end
+    endfunction
+  endclass
+
   class bsm_scoreboard;
     bsm_ref_model model;
+    bsm_shared_memory shared;
     bit allow_access_faults;
     longint unsigned commit_count[NUM_THREADS];
     longint unsigned trap_count[NUM_THREADS];
@@ -870,6 +1158,7 @@ package bsm_ref_pkg;
 
     function new();
       model = new();
+      shared = new();
       allow_access_faults = 1'b0;
       for (int h = 0; h < NUM_THREADS; h++) begin
         commit_count[h] = 0;
@@ -880,6 +1169,60 @@ package bsm_ref_pkg;
 
     function void load_image(string path);
       model.load_image(path);
+      shared.capture_image(model.mem);
+    endfunction
+
+    // Shared region accesses as memory performed them
+    function void shared_write(int writer, bit [63:0] addr, bit [7:0] strb, bit [63:0] old_dword,
+                               bit [63:0] new_dword, bit atomic);
+      string problem;
+      problem = shared.performed_write(writer, addr, strb, old_dword, new_dword, atomic);
+      if (problem != "") model.fail(problem);
+    endfunction
+
+    function void shared_atomic(int hart, bit [63:0] addr, bit [63:0] old_dword, bit written,
+                                bit success);
+      shared.performed_atomic(hart, addr, old_dword, written, success);
+    endfunction
+
+    // Replace the model's result of a shared access by the design's when it
+    // is one that some allowed interleaving gives
+    function void check_shared(int h, bsm_pkg::commit_trace_t c, ref ref_step_t r);
+      bit [6:0] opcode;
+      bit [2:0] funct3;
+      string problem;
+      bit [63:0] expected;
+      opcode = r.instr[6:0];
+      funct3 = r.instr[14:12];
+      problem = "";
+      expected = c.rd_value;
+
+      if (opcode == OPC_MISC_MEM && funct3 == 3'd0) begin
+        shared.retired_fence(h);
+      end else if (r.atomic && (r.load || r.store)) begin
+        bit [63:0] addr;
+        addr = r.load ? r.load_addr : r.store_addr;
+        if (!shared.contains(addr)) return;
+        problem = shared.retired_atomic(h, r.instr[31:27], addr, (funct3 == 3'd3) ? 8 : 4,
+                                        c.rd_value, expected);
+        r.store = 1'b1;
+        r.store_addr = addr;
+      end else if (r.load && shared.contains(r.load_addr)) begin
+        if (!r.rd_we) return;
+        problem = shared.retired_load(h, r.load_addr, 1 << funct3[1:0], !funct3[2], c.rd_value);
+      end else if (r.store && shared.contains(r.store_addr)) begin
+        shared.retired_store(h, r.store_addr, 1 << r.store_size, r.store_data);
+        return;
+      end else begin
+        return;
+      end
+
+      if (problem != "") model.fail($sformatf("hart %0d pc %h: %s", h, c.pc, problem));
+      if (r.rd_we) begin
+        if (problem != "") expected = c.rd_value;
+        r.rd_value = expected;
+        model.xreg[h][r.rd] = expected;
+      end
     endfunction
 
     function void set_boot(int hart, bit [63:0] pc);
@@ -947,6 +1290,7 @@ package bsm_ref_pkg;
       if (c.instr != r.instr)
         model.fail($sformatf("hart %0d pc %h: instr expected %h, seen %h", h, c.pc, r.instr, c.instr
                    ));
+      check_shared(h, c, r);
 
       if (c.rd_we != r.rd_we) begin
         model.fail($sformatf(
@@ -1137,6 +1481,7 @@ package bsm_ref_pkg;
               "[ref] hart %0d: %0d device reads never consumed", h, model.device_queue[h].size()
           );
       end
+      shared.report();
       $display("[ref] %0d notes, %0d errors", model.note_count, model.error_count);
     endfunction
   endclass

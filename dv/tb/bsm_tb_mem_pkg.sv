@@ -16,6 +16,10 @@ package bsm_tb_mem_pkg;
   localparam logic [11:0] DEV_COUNTER = 12'h010;
   localparam logic [11:0] DEV_IRQ = 12'h018;
   localparam logic [11:0] DEV_MARK = 12'h020;
+  localparam logic [11:0] DEV_WINDOW = 12'h040;
+  localparam logic [11:0] DEV_MASTER_ADDR = 12'h048;
+  localparam logic [11:0] DEV_MASTER_DATA = 12'h050;
+  localparam logic [11:0] DEV_MASTER_DELAY = 12'h058;
 
   // Doublewords keyed by address bits 63:3, zero where never written
   logic [63:0] dwords[logic [63:0]];

@@ -9,6 +9,7 @@ MEMORY
   hart0_data (rw) : ORIGIN = 0x80200000, LENGTH = 2M
   hart1_text (rx) : ORIGIN = 0x80400000, LENGTH = 2M
   hart1_data (rw) : ORIGIN = 0x80600000, LENGTH = 2M
+  shared (rw) : ORIGIN = 0x80800000, LENGTH = 1M
 }
 
 /* The stacks grow down from the top of each data region. Random programs
@@ -45,6 +46,11 @@ SECTIONS
     *(.hart1.data .hart1.data.* .hart1.sdata .hart1.sdata.*)
     *(.hart1.sbss .hart1.sbss.* .hart1.bss .hart1.bss.*)
   } > hart1_data
+
+  .shared (NOLOAD) :
+  {
+    *(.shared .shared.*)
+  } > shared
 
   /DISCARD/ : { *(.comment) *(.riscv.attributes) *(.note*) *(.eh_frame*) }
 }

@@ -9,6 +9,10 @@
 #define DEVICE_COUNTER 0x010
 #define DEVICE_IRQ 0x018
 #define DEVICE_MARK 0x020
+#define DEVICE_WINDOW 0x040
+#define DEVICE_MASTER_ADDR 0x048
+#define DEVICE_MASTER_DATA 0x050
+#define DEVICE_MASTER_DELAY 0x058
 
 /* Interrupt control register fields */
 #define IRQ_TIMER(hart) (1 << (3 * (hart)))
@@ -52,6 +56,15 @@
 .Lexpect\@:
 .endm
 
+/* The same for code that runs on hart 1 in a two-hart program */
+.macro EXPECT1 reg, value, code
+  li t6, \value
+  beq \reg, t6, .Lexpect\@
+  li a0, \code
+  j finish1
+.Lexpect\@:
+.endm
+
 /* Fail with the code unless the last trap had the cause */
 .macro EXPECT_CAUSE cause, code
   csrr t5, mscratch
@@ -80,6 +93,13 @@ static inline unsigned long device_read(unsigned long offset)
 static inline void mark_region(void)
 {
   device_write(DEVICE_MARK, 0);
+}
+
+/* True once the measurement window has closed, and always outside a
+   throughput run, so that a kernel runs one pass by default */
+static inline int window_done(void)
+{
+  return device_read(DEVICE_WINDOW) != 0;
 }
 #endif
 
