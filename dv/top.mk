@@ -44,7 +44,7 @@ TOP_PROGRAM_apb_isa := isa
 TOP_PROGRAM_initstate_isa := isa
 TOP_PROGRAM_initstate_sort := sort
 
-TOP_ARGS_exceptions := +ACCESS_FAULTS +EXPECT_STORE_ERROR
+TOP_ARGS_exceptions := +EXPECT_STORE_ERROR
 TOP_ARGS_interrupts := +MAX_CYCLES=400000
 TOP_ARGS_interrupts_hart1 := +MAX_CYCLES=400000
 TOP_ARGS_irq_amo := +DMISS=1000
@@ -237,3 +237,16 @@ ipc:
 	@bash dv/scripts/throughput.sh ipc $(TOP_BUILD)/run $(TOP_IPC_TESTS)
 	@line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/wide.log); \
 	  echo "  wide, marked region: $${line#hart 0 region: } ($$(cat $(TOP_BUILD)/run/wide.result))"
+
+# Self-test of the shared-region checker on allowed and forbidden outcomes
+.PHONY: shared-selftest
+
+shared-selftest:
+	@mkdir -p $(TOP_BUILD)
+	@echo "shared-selftest: shared-region checker against known outcomes"
+	@$(SIM) rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_shared_selftest.sv $(SIM_TOP) \
+	  bsm_shared_selftest $(SIM_SEED) 1 > $(TOP_BUILD)/shared_selftest.log 2>&1 \
+	  || (cat $(TOP_BUILD)/shared_selftest.log; exit 1)
+	@tail -n 1 $(TOP_BUILD)/shared_selftest.log
+
+test-top: shared-selftest

@@ -63,6 +63,18 @@ package bsm_ref_pkg;
   // the two-flop synchronizers and the wait for a retirement boundary.
   localparam int unsigned IRQ_WINDOW = 8;
 
+  // An interrupt pending in mip and enabled must be taken within this many
+  // cycles. A level reaches mip two cycles after it changes.
+  localparam int unsigned IRQ_SYNC_CYCLES = 2;
+  localparam int unsigned IRQ_TAKE_BOUND = 64;
+
+  localparam int IRQ_CAUSES[3] = '{IRQ_M_EXTERNAL, IRQ_M_SOFTWARE, IRQ_M_TIMER};
+
+  // Memory of the environment, every other address outside the device
+  // region answers with an error
+  localparam bit [63:0] RAM_BASE = 64'h0000_0000_8000_0000;
+  localparam bit [63:0] RAM_LAST = 64'h0000_0000_80ff_ffff;
+
   // Region that both harts share, checked against every allowed interleaving
   localparam bit [63:0] SHARED_BASE = 64'h0000_0000_8080_0000;
   localparam bit [63:0] SHARED_LAST = 64'h0000_0000_808f_ffff;
@@ -341,6 +353,61 @@ package bsm_ref_pkg;
       return (addr & dev_mask) == (dev_base & dev_mask);
     endfunction
 
+    function bit is_ram(bit [63:0] addr);
+      return addr >= RAM_BASE && addr <= RAM_LAST;
+    endfunction
+
+    // Access fault of the instruction at the hart's pc, from the memory map.
+    // Misaligned and illegal forms are left to step, which ranks them first.
+    // Stores are not included, because their error response comes after
+    // retirement as an event.
+    function bit access_fault(int h, output bit [5:0] cause, output bit [63:0] tval);
+      bit [31:0] instr;
+      bit [2:0] funct3;
+      bit [4:0] funct5;
+      bit [63:0] addr;
+      int bytes;
+      cause = '0;
+      tval = '0;
+      if (!is_ram(pc[h])) begin
+        cause = EXC_INSTR_ACCESS;
+        tval  = pc[h];
+        return 1'b1;
+      end
+      instr = 32'(read_memory(pc[h], 4));
+      funct3 = instr[14:12];
+      funct5 = instr[31:27];
+      if (instr[6:0] == OPC_LOAD && funct3 != 3'd7) begin
+        addr  = xreg[h][instr[19:15]] + {{52{instr[31]}}, instr[31:20]};
+        bytes = 1 << funct3[1:0];
+        if ((addr & 64'(bytes - 1)) != 0 || is_ram(addr) || is_device(addr)) return 1'b0;
+        cause = EXC_LOAD_ACCESS;
+        tval  = addr;
+        return 1'b1;
+      end
+      if (instr[6:0] == OPC_AMO && (funct3 == 3'd2 || funct3 == 3'd3)) begin
+        addr  = xreg[h][instr[19:15]];
+        bytes = (funct3 == 3'd3) ? 8 : 4;
+        if ((addr & 64'(bytes - 1)) != 0 || (is_ram(addr) && !is_device(addr))) return 1'b0;
+        case (funct5)
+          AMO_LR: begin
+            if (instr[24:20] != 5'd0) return 1'b0;
+            cause = EXC_LOAD_ACCESS;
+          end
+          AMO_SC: begin
+            if (!resv_valid[h]) return 1'b0;
+            cause = EXC_STORE_ACCESS;
+          end
+          AMO_ADD, AMO_SWAP, AMO_XOR, AMO_OR, AMO_AND, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU:
+          cause = EXC_STORE_ACCESS;
+          default: return 1'b0;
+        endcase
+        tval = addr;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Interrupt lines, with a history so that synchronizer delay is tolerated
     function void set_irq(int h, bit timer, bit software, bit external);
       bit [63:0] level;
@@ -541,6 +608,22 @@ package bsm_ref_pkg;
       r = '{default: 0};
       r.pc = pc[h];
       r.priv_m = priv_m[h];
+
+      // Fetch outside memory, then the data access faults of the map. A
+      // misaligned or illegal form is found first by the decode below.
+      if (!is_ram(pc[h])) begin
+        raise(r, EXC_INSTR_ACCESS, pc[h]);
+        return r;
+      end
+      begin
+        bit [5:0] fault_cause;
+        bit [63:0] fault_tval;
+        if (access_fault(h, fault_cause, fault_tval)) begin
+          r.instr = 32'(read_memory(pc[h], 4));
+          raise(r, fault_cause, fault_tval);
+          return r;
+        end
+      end
       instr = 32'(read_memory(pc[h], 4));
       r.instr = instr;
       opcode = instr[6:0];
@@ -1003,7 +1086,7 @@ package bsm_ref_pkg;
         if (!atomic) begin
           int found;
           found = -1;
-          foreach (own_pending[writer][i]) begin
+          for (int i = 0; i < own_pending[writer].size(); i++) begin
             if (found < 0 && own_pending[writer][i].key == key &&
                 own_pending[writer][i].strb == strb) begin
               found = i;
@@ -1155,6 +1238,9 @@ package bsm_ref_pkg;
     longint unsigned commit_count[NUM_THREADS];
     longint unsigned trap_count[NUM_THREADS];
     longint unsigned interrupt_count[NUM_THREADS];
+    longint unsigned irq_waiting_since[NUM_THREADS];
+    bit irq_late[NUM_THREADS];
+    longint unsigned irq_longest;
 
     function new();
       model = new();
@@ -1164,7 +1250,10 @@ package bsm_ref_pkg;
         commit_count[h] = 0;
         trap_count[h] = 0;
         interrupt_count[h] = 0;
+        irq_waiting_since[h] = 0;
+        irq_late[h] = 1'b0;
       end
+      irq_longest = 0;
     endfunction
 
     function void load_image(string path);
@@ -1239,6 +1328,38 @@ package bsm_ref_pkg;
 
     function void clock_tick();
       model.tick();
+      check_interrupt_bound();
+    endfunction
+
+    // Fail once per episode when an interrupt stays pending in mip and
+    // enabled for longer than the bound
+    function void check_interrupt_bound();
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        bit waiting;
+        waiting = 1'b0;
+        if (model.booted[h]) begin
+          foreach (IRQ_CAUSES[i]) begin
+            if (model.irq_now[h][IRQ_CAUSES[i]] && model.irq_enabled(h, IRQ_CAUSES[i])) begin
+              waiting = 1'b1;
+            end
+          end
+        end
+        if (irq_waiting_since[h] != 0 && model.cycle - irq_waiting_since[h] > irq_longest) begin
+          irq_longest = model.cycle - irq_waiting_since[h];
+        end
+        if (!waiting) begin
+          irq_waiting_since[h] = 0;
+          irq_late[h] = 1'b0;
+        end else if (irq_waiting_since[h] == 0) begin
+          irq_waiting_since[h] = model.cycle;
+        end else if (!irq_late[h] &&
+                     model.cycle - irq_waiting_since[h] > 64'(IRQ_TAKE_BOUND + IRQ_SYNC_CYCLES)) begin
+          irq_late[h] = 1'b1;
+          model.fail($sformatf(
+                     "hart %0d pc %h: interrupt pending and enabled (mip %h mie %h) not taken in %0d cycles",
+                     h, model.pc[h], model.irq_now[h], model.mie[h], IRQ_TAKE_BOUND));
+        end
+      end
     endfunction
 
     // Bring the model to the design's pc after a reported mismatch
@@ -1416,13 +1537,21 @@ package bsm_ref_pkg;
       model.take_trap(h, 1'b1, t.cause, 64'h0);
     endfunction
 
+    function bit predicted_fault(int h, bsm_pkg::trap_trace_t t);
+      bit [5:0] cause;
+      bit [63:0] tval;
+      if (!model.access_fault(h, cause, tval)) return 1'b0;
+      return cause == t.cause && tval == t.tval;
+    endfunction
+
     function void check_exception(int h, bsm_pkg::trap_trace_t t);
       ref_step_t r;
       void'(check_pc(h, t.epc, "exception taken"));
 
-      // Injected access faults cannot be foreseen, so they are taken as reported
-      if (t.cause == EXC_INSTR_ACCESS || t.cause == EXC_LOAD_ACCESS
-          || t.cause == EXC_STORE_ACCESS) begin
+      // An access fault the memory map does not explain is taken as reported
+      // only where faults are injected
+      if ((t.cause == EXC_INSTR_ACCESS || t.cause == EXC_LOAD_ACCESS
+          || t.cause == EXC_STORE_ACCESS) && !predicted_fault(h, t)) begin
         if (allow_access_faults)
           model.note($sformatf(
                      "hart %0d pc %h: access fault %0d tval %h taken from the design",
@@ -1480,6 +1609,9 @@ package bsm_ref_pkg;
           $display(
               "[ref] hart %0d: %0d device reads never consumed", h, model.device_queue[h].size()
           );
+      end
+      if (irq_longest != 0) begin
+        $display("[ref] longest wait for an enabled, pending interrupt: %0d cycles", irq_longest);
       end
       shared.report();
       $display("[ref] %0d notes, %0d errors", model.note_count, model.error_count);
