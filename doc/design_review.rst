@@ -116,7 +116,8 @@ on the known-issues list of the README.
        in parallel, and consumers wake speculatively for a hit (four
        cycles).
      - ``dv/unit/issue_queue`` speculative wakeup and cancel,
-       ``dv/unit/lsu`` hit timing, ``make ipc``
+       ``dv/unit/lsu`` hit timing, ``make ipc``, ``make throughput``
+       (``tp_crc_listwalk``)
    * - BU-3
      - Checking payload parity before select put about 22 logic levels in the
        wakeup-select loop.
@@ -133,7 +134,8 @@ on the known-issues list of the README.
        always has a slot, and the bound counts the restart request being
        valid on the port.
      - ``dv/unit/fetch`` outstanding limit, recovery bound in
-       ``make test-upsets`` with every fetch missing
+       ``make test-upsets`` with every fetch missing, the fetch model's limit
+       of four outstanding requests in every top-level run
    * - BU-5
      - Two thousand separate upset runs would take most of an hour.
      - Medium
@@ -165,8 +167,8 @@ on the known-issues list of the README.
      - ``fence``, ``fence.i``, AMOs and LR with acquire retire with a
        refetch of the next instruction, and a load that executes after a
        younger load to overlapping bytes marks the younger one for refetch.
-     - Not yet covered. The refetch and load-load rules are built, but no
-       test shares memory between the two harts.
+     - Top-level ``shared_mp`` and ``shared_corr`` programs, checked by the
+       shared-region rules of the scoreboard
    * - R2-4
      - A mode-switch drain waited for a thread asleep in ``wfi`` and for
        redundant entries without partners, so it never ended.
@@ -189,6 +191,6 @@ on the known-issues list of the README.
      - High
      - LR and SC are operations of the data port, and the memory system
        decides the SC result.
-     - ``dv/unit/lsu`` atomics phase, top-level ``atomics`` program. A write
-       by another master between LR and SC is not yet tested at the top
-       level.
+     - ``dv/unit/lsu`` atomics phase, top-level ``atomics`` and
+       ``shared_lrsc`` programs (a store of the other hart and a write of a
+       second bus master between LR and SC)

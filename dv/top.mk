@@ -238,6 +238,28 @@ ipc:
 	@line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/wide.log); \
 	  echo "  wide, marked region: $${line#hart 0 region: } ($$(cat $(TOP_BUILD)/run/wide.result))"
 
+# Fetch responses in any order, outside test-top until the fetch unit takes
+# them
+TOP_OOO_TESTS := ooo_isa ooo_sort
+TOP_PROGRAM_ooo_isa := isa
+TOP_PROGRAM_ooo_sort := sort
+TOP_ARGS_ooo_isa := +IFETCH_OOO
+TOP_ARGS_ooo_sort := +IFETCH_OOO +IMISS=100
+
+.PHONY: test-fetch-ooo
+
+test-fetch-ooo:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_OOO_TESTS)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_OOO_TESTS))) || true
+	@passed=0; failed=0; \
+	for test in $(TOP_OOO_TESTS); do \
+	  result=$$(cat $(TOP_BUILD)/run/$$test.result 2>/dev/null || echo FAIL); \
+	  printf "  %-22s %s\n" $$test $$result; \
+	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "fetch-ooo: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
 # Self-test of the shared-region checker on allowed and forbidden outcomes
 .PHONY: shared-selftest
 
