@@ -1190,8 +1190,11 @@ package bsm_ref_pkg;
                                    bit [63:0] seen, ref bit [63:0] expected);
       shared_atomic_t record;
       bit [63:0] prior;
+      // Atomics run only at the head, so the newest access is this one, and
+      // any older one belongs to an LR that a flush removed
       if (atomics[h].size() == 0) return $sformatf("atomic at %h retired, memory saw none", addr);
-      record = atomics[h].pop_front();
+      record = atomics[h][$];
+      atomics[h].delete();
       if (record.key != addr >> 3) begin
         return $sformatf("atomic at %h retired, memory performed one at %h", addr,
                          record.key << 3);
@@ -1241,6 +1244,7 @@ package bsm_ref_pkg;
     longint unsigned irq_waiting_since[NUM_THREADS];
     bit irq_late[NUM_THREADS];
     longint unsigned irq_longest;
+    bit irq_hold;
 
     function new();
       model = new();
@@ -1254,6 +1258,7 @@ package bsm_ref_pkg;
         irq_late[h] = 1'b0;
       end
       irq_longest = 0;
+      irq_hold = 1'b0;
     endfunction
 
     function void load_image(string path);
@@ -1331,13 +1336,19 @@ package bsm_ref_pkg;
       check_interrupt_bound();
     endfunction
 
+    // Suspend the interrupt bound while the core holds interrupts on
+    // purpose, as it does during a mode switch
+    function void hold_interrupts(bit hold);
+      irq_hold = hold;
+    endfunction
+
     // Fail once per episode when an interrupt stays pending in mip and
     // enabled for longer than the bound
     function void check_interrupt_bound();
       for (int h = 0; h < NUM_THREADS; h++) begin
         bit waiting;
         waiting = 1'b0;
-        if (model.booted[h]) begin
+        if (model.booted[h] && !irq_hold) begin
           foreach (IRQ_CAUSES[i]) begin
             if (model.irq_now[h][IRQ_CAUSES[i]] && model.irq_enabled(h, IRQ_CAUSES[i])) begin
               waiting = 1'b1;

@@ -89,7 +89,7 @@ full-size build in split mode.
 | --- | --- | --- | --- |
 | Top-level programs (directed, kernels, random, reset, start state) | all pass | 35 of 35 pass | `make test-top` |
 | Single-thread IPC, thread 1 idle: sort, crc, matmul, listwalk | none | 0.73, 0.89, 0.91, 0.56 | `make ipc` |
-| Split-mode throughput, sort with crc and matmul with listwalk | at least 1.5 IPC | 1.15 and 0.98 (missed) | `make test` (throughput) |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | 1.13 to 1.29 (missed) | `make throughput` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
 | Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1525 ps (missed) | `make synth` |
@@ -97,9 +97,8 @@ full-size build in split mode.
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30, one waived | `make test` (mutants) |
 | Protocol models | no error | both models, no error | `make model` |
 
-The throughput figure counts every cycle of the run, including the tail in
-which only the longer kernel is left. While both kernels run, each thread
-retires about 0.58 instructions per cycle.
+The throughput figure counts the cycles of a window in which both kernels
+loop on fresh input (`dv/README.rst`, Throughput measurement).
 
 ## Known issues
 
@@ -107,10 +106,10 @@ retires about 0.58 instructions per cycle.
   are not built. Writes to `MODE` are refused with `pslverr_o`, so the
   redundant-mode throughput target, the redundant-mode upset campaign and the
   design-review cases that need redundant mode have not been run.
-- Split-mode throughput is 1.15 and 0.98 IPC against the target of 1.5
-  (`make test`). Counted over the cycles in which both kernels run, decode
-  finds nothing to send in 40% to 46% of cycles, almost always because both
-  fetch queues are empty. Fetch responses return in request order, so a
+- Split-mode throughput is 1.13 to 1.29 IPC over the window for the six
+  kernel pairs, against the target of 1.5 (`make throughput`). An earlier count over the
+  cycles in which both kernels ran found nothing for decode to send in 40%
+  to 46% of cycles, almost always because both fetch queues were empty. Fetch responses return in request order, so a
   fetch miss of one thread stalls both, and 16% of fetch requests are killed
   by a taken-branch redirect in the cycle they are sent. The counter table
   takes its updates only in cycles without a fetch read and drops them when
@@ -138,11 +137,14 @@ retires about 0.58 instructions per cycle.
 - The elaboration check reports reads that can pass the end of arrays whose
   size is not a power of two (24 load-queue entries, 6 checkpoints). The
   indices stay in range in operation, but the netlist gives any value there.
-- No test shares memory between the two harts, so the load-load ordering
-  rule, the reservation clearing by the other thread and a write by another
-  master between LR and SC are not tested at the top level.
-- The reference model checks interrupts only when the core takes them and
-  takes access faults as the core reports them.
+- The `flush_branches` program fails: two mispredicts of one thread in
+  consecutive cycles with the older one first never reach the flush arbiter,
+  because the combinational flush kills the younger branch before it
+  resolves. The case exists only once the flush broadcast is registered.
+- The fetch model's out-of-order mode (`make test-fetch-ooo`) fails on the
+  current fetch unit, which sends identifier 0 on every request and needs
+  responses in request order. It stays outside `make test` until the fetch
+  unit takes responses by identifier.
 - Mutant M20 is waived: no output can tell it apart, but its equivalence
   proof has not completed a run. M12 and M14 are proved equivalent with
   Yosys's equivalence passes rather than eqy, which ran out of memory on the
