@@ -304,14 +304,18 @@ module bsm_dmem_model
         clear_other_reservations(hart, addr);
         if (shared) begin
           bsm_ref_pkg::sb.shared_write(int'(hart), addr, strb, old_dword, read_dword(addr), 1'b1);
-          bsm_ref_pkg::sb.shared_atomic(int'(hart), addr, old_dword, 1'b1, 1'b1);
+          bsm_ref_pkg::sb.shared_atomic(int'(hart), bsm_ref_pkg::ATOMIC_AMO, addr, old_dword, 1'b1,
+                                        1'b1);
         end
       end
       DOP_LR: begin
         rdata = old_dword;
         reservation_valid[hart] = 1'b1;
         reservation_dword[hart] = addr >> 3;
-        if (shared) bsm_ref_pkg::sb.shared_atomic(int'(hart), addr, old_dword, 1'b0, 1'b1);
+        if (shared) begin
+          bsm_ref_pkg::sb.shared_atomic(int'(hart), bsm_ref_pkg::ATOMIC_LR, addr, old_dword, 1'b0,
+                                        1'b1);
+        end
       end
       DOP_SC: begin
         success = reservation_valid[hart] && reservation_dword[hart] == (addr >> 3);
@@ -324,7 +328,10 @@ module bsm_dmem_model
                                          1'b1);
           end
         end
-        if (shared) bsm_ref_pkg::sb.shared_atomic(int'(hart), addr, old_dword, success, success);
+        if (shared) begin
+          bsm_ref_pkg::sb.shared_atomic(int'(hart), bsm_ref_pkg::ATOMIC_SC, addr, old_dword, success,
+                                        success);
+        end
         rdata = XLEN'(!success);
       end
       default:  $error("dmem: unknown operation %0d", op);

@@ -976,7 +976,14 @@ package bsm_ref_pkg;
     int unsigned epoch;
   } shared_store_t;
 
+  typedef enum int {
+    ATOMIC_AMO,
+    ATOMIC_LR,
+    ATOMIC_SC
+  } atomic_kind_e;
+
   typedef struct {
+    atomic_kind_e kind;
     bit [63:0] key;
     int index;
     bit written;
@@ -1111,9 +1118,10 @@ package bsm_ref_pkg;
     endfunction
 
     // Atomic access performed by memory, matched with its retirement later
-    function void performed_atomic(int h, bit [63:0] addr, bit [63:0] old_dword, bit written,
-                                   bit success);
+    function void performed_atomic(int h, atomic_kind_e kind, bit [63:0] addr,
+                                   bit [63:0] old_dword, bit written, bit success);
       shared_atomic_t record;
+      record.kind = kind;
       record.key = addr >> 3;
       touch(record.key);
       record.index = history[record.key].size() - 1;
@@ -1191,7 +1199,14 @@ package bsm_ref_pkg;
       shared_atomic_t record;
       bit [63:0] prior;
       // Atomics run only at the head, so the newest access is this one, and
-      // any older one belongs to an LR that a flush removed
+      // any older one belongs to an LR that a flush removed. An SC whose
+      // reservation the core has already lost fails without a request.
+      if (funct5 == AMO_SC && (atomics[h].size() == 0 || atomics[h][$].kind != ATOMIC_SC)) begin
+        atomics[h].delete();
+        reserved_index[h] = -1;
+        expected = 64'd1;
+        return "";
+      end
       if (atomics[h].size() == 0) return $sformatf("atomic at %h retired, memory saw none", addr);
       record = atomics[h][$];
       atomics[h].delete();
@@ -1224,6 +1239,7 @@ package bsm_ref_pkg;
     endfunction
 
     function void report();
+      if (writes == 0 && loads_checked == 0) return;
       $display("[ref] shared region: %0d writes, %0d loads checked, %0d returned an older value",
                writes, loads_checked, stale_loads);
       for (int h = 0; h < NUM_THREADS; h++) begin
@@ -1274,9 +1290,9 @@ package bsm_ref_pkg;
       if (problem != "") model.fail(problem);
     endfunction
 
-    function void shared_atomic(int hart, bit [63:0] addr, bit [63:0] old_dword, bit written,
-                                bit success);
-      shared.performed_atomic(hart, addr, old_dword, written, success);
+    function void shared_atomic(int hart, atomic_kind_e kind, bit [63:0] addr,
+                                bit [63:0] old_dword, bit written, bit success);
+      shared.performed_atomic(hart, kind, addr, old_dword, written, success);
     endfunction
 
     // Replace the model's result of a shared access by the design's when it

@@ -90,25 +90,32 @@ module bsm_shared_selftest;
 
     // LR and SC against a write of the other master
     memory = new();
-    memory.performed_atomic(0, DATA, 64'd0, 1'b0, 1'b1);
+    memory.performed_atomic(0, ATOMIC_LR, DATA, 64'd0, 1'b0, 1'b1);
     void'(memory.retired_atomic(0, AMO_LR, DATA, 8, 64'd0, expected));
     void'(memory.performed_write(OTHER_MASTER, DATA, 8'hff, 64'd0, 64'd9, 1'b0));
     void'(memory.performed_write(0, DATA, 8'hff, 64'd9, 64'd1, 1'b1));
-    memory.performed_atomic(0, DATA, 64'd9, 1'b1, 1'b1);
+    memory.performed_atomic(0, ATOMIC_SC, DATA, 64'd9, 1'b1, 1'b1);
     expect_outcome("sc succeeds after a write of the other master", memory.retired_atomic(
                    0, AMO_SC, DATA, 8, 64'd0, expected), 1'b0);
     memory = new();
-    memory.performed_atomic(0, DATA, 64'd0, 1'b0, 1'b1);
+    memory.performed_atomic(0, ATOMIC_LR, DATA, 64'd0, 1'b0, 1'b1);
     void'(memory.retired_atomic(0, AMO_LR, DATA, 8, 64'd0, expected));
     void'(memory.performed_write(0, DATA, 8'hff, 64'd0, 64'd1, 1'b1));
-    memory.performed_atomic(0, DATA, 64'd0, 1'b1, 1'b1);
+    memory.performed_atomic(0, ATOMIC_SC, DATA, 64'd0, 1'b1, 1'b1);
     expect_outcome("sc succeeds with no write in between", memory.retired_atomic(
                    0, AMO_SC, DATA, 8, 64'd0, expected), 1'b1);
+
+    // SC that the core fails without a request
+    memory = new();
+    memory.performed_atomic(0, ATOMIC_LR, DATA, 64'd0, 1'b0, 1'b1);
+    void'(memory.retired_atomic(0, AMO_LR, DATA, 8, 64'd0, expected));
+    void'(memory.retired_atomic(0, AMO_SC, DATA, 8, 64'd1, expected));
+    expect_outcome("sc fails without a request", expected == 64'd1 ? "" : "wrong", 1'b1);
 
     // AMO result comes from the value just before its write
     memory = new();
     void'(memory.performed_write(1, DATA, 8'hff, 64'd0, 64'd3, 1'b1));
-    memory.performed_atomic(1, DATA, 64'd0, 1'b1, 1'b1);
+    memory.performed_atomic(1, ATOMIC_AMO, DATA, 64'd0, 1'b1, 1'b1);
     void'(memory.retired_atomic(1, AMO_ADD, DATA, 8, 64'd0, expected));
     expect_outcome("amo returns the value before its write", expected == 64'd0 ? "" : "wrong",
                    1'b1);
