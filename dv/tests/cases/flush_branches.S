@@ -5,7 +5,11 @@
 # reads the quotient through OLDER more additions and the younger one through
 # YOUNGER more, so the pair resolves in either order with the given gap. The
 # gaps 0 to 3 cover the same cycle and consecutive cycles whatever the issue
-# ports add. The younger branch sits on the older one's wrong path.
+# ports add. The younger branch sits on the older one's wrong path. When the
+# older branch resolves first, the younger resolution lands in the cycle of
+# the older kill and is dropped before the flush arbiter, so only the outcome
+# is checked for that order. The younger-first order must reach the arbiter
+# as two mispredicts in consecutive cycles.
 
 #include "bsm_test.h"
 

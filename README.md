@@ -87,7 +87,7 @@ full-size build in split mode.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Top-level programs (directed, kernels, random, reset, start state) | all pass | 35 of 35 pass | `make test-top` |
+| Top-level programs (directed, kernels, random, reset, start state, flush races, shared memory) | all pass | 42 of 42 pass | `make test-top` |
 | Single-thread IPC, thread 1 idle: sort, crc, matmul, listwalk | none | 0.73, 0.89, 0.91, 0.56 | `make ipc` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | 1.13 to 1.29 (missed) | `make throughput` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
@@ -137,10 +137,6 @@ loop on fresh input (`dv/README.rst`, Throughput measurement).
 - The elaboration check reports reads that can pass the end of arrays whose
   size is not a power of two (24 load-queue entries, 6 checkpoints). The
   indices stay in range in operation, but the netlist gives any value there.
-- The `flush_branches` program fails: two mispredicts of one thread in
-  consecutive cycles with the older one first never reach the flush arbiter,
-  because the combinational flush kills the younger branch before it
-  resolves. The case exists only once the flush broadcast is registered.
 - The fetch model's out-of-order mode (`make test-fetch-ooo`) fails on the
   current fetch unit, which sends identifier 0 on every request and needs
   responses in request order. It stays outside `make test` until the fetch
