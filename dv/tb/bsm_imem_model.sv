@@ -23,7 +23,6 @@ module bsm_imem_model
     logic [XLEN-1:0] addr;
     logic [IFETCH_ID_W-1:0] id;
     longint unsigned due;
-    logic miss;
     int thread;
   } fetch_t;
 
@@ -208,7 +207,7 @@ module bsm_imem_model
             thread_outstanding[id_thread(req_id_i)]++;
           end
         end
-        pending.push_back('{addr: req_addr_i, id: req_id_i, due: cycle + 64'(latency), miss: miss,
+        pending.push_back('{addr: req_addr_i, id: req_id_i, due: cycle + 64'(latency),
                             thread: request_thread(req_addr_i, req_id_i)});
         outstanding++;
         if (trace) begin
