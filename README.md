@@ -88,7 +88,7 @@ full-size build in split mode.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Top-level programs (directed, kernels, random, reset, start state, flush races, shared memory) | all pass | 42 of 42 pass | `make test-top` |
-| Single-thread IPC, thread 1 idle: sort, crc, matmul, listwalk | none | 0.73, 0.89, 0.91, 0.56 | `make ipc` |
+| Single-thread IPC over a 100,000-cycle window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.78, 0.98, 0.90, 0.74 | `make ipc` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | 1.13 to 1.29 (missed) | `make throughput` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
 | Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
