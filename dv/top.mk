@@ -11,6 +11,10 @@ TOP_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
 TOP_RANDOM_LENGTH ?= 1500
 TOP_SMOKE ?= isa
 
+# Fetch model arguments of every run. +IFETCH_OOO returns responses in any
+# order once the fetch unit takes them by identifier.
+TOP_FETCH_ARGS ?=
+
 TOP_CC := $(RISCV_PREFIX)gcc
 TOP_OBJCOPY := $(RISCV_PREFIX)objcopy
 TOP_CASES := dv/tests/cases
@@ -142,7 +146,7 @@ $(TOP_BUILD)/run/%.result: | top-programs
 	@echo "run: $* (program $(call top_program,$*))"
 	@$(SIM) $(TOP_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
-	  $(TOP_ARGS_$*) > $(TOP_BUILD)/run/$*.log 2>&1; \
+	  $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_BUILD)/run/$*.log; then \
 	  echo PASS > $@; else echo FAIL > $@; fi; \
