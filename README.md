@@ -107,9 +107,10 @@ loop on fresh input (`dv/README.rst`, Throughput measurement).
   redundant-mode throughput target, the redundant-mode upset campaign and the
   design-review cases that need redundant mode have not been run.
 - Split-mode throughput is 1.13 to 1.29 IPC over the window for the six
-  kernel pairs, against the target of 1.5 (`make throughput`). An earlier count over the
-  cycles in which both kernels ran found nothing for decode to send in 40%
-  to 46% of cycles, almost always because both fetch queues were empty. Fetch responses return in request order, so a
+  kernel pairs, against the target of 1.5 (`make throughput`). An earlier
+  count over the cycles in which both kernels ran found nothing for decode
+  to send in 40% to 46% of cycles, almost always because both fetch queues
+  were empty. Fetch responses return in request order, so a
   fetch miss of one thread stalls both, and 16% of fetch requests are killed
   by a taken-branch redirect in the cycle they are sent. The counter table
   takes its updates only in cycles without a fetch read and drops them when
