@@ -11,6 +11,10 @@ TOP_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
 TOP_RANDOM_LENGTH ?= 1500
 TOP_SMOKE ?= isa
 
+# Fetch model arguments of every run. +IFETCH_OOO returns responses in any
+# order once the fetch unit takes them by identifier.
+TOP_FETCH_ARGS ?=
+
 TOP_CC := $(RISCV_PREFIX)gcc
 TOP_OBJCOPY := $(RISCV_PREFIX)objcopy
 TOP_CASES := dv/tests/cases
@@ -26,6 +30,11 @@ TOP_DIRECTED := isa exceptions interrupts csr atomics store_amo irq_amo device w
 TOP_PAIRS := sort_crc matmul_listwalk
 TOP_RANDOM := $(addprefix random_,$(TOP_SEEDS))
 
+# Flush races and memory ordering between the harts
+TOP_FLUSH := flush_branches flush_trap flush_cross_amo flush_rob_cap
+TOP_SHARED := shared_mp shared_corr shared_lrsc
+TOP_DIRECTED += $(TOP_FLUSH) $(TOP_SHARED)
+
 # Runs, each a program with its own settings
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 \
              store_amo_stall sort_stall reset_sort reset_random apb_isa initstate_isa \
@@ -39,7 +48,7 @@ TOP_PROGRAM_apb_isa := isa
 TOP_PROGRAM_initstate_isa := isa
 TOP_PROGRAM_initstate_sort := sort
 
-TOP_ARGS_exceptions := +ACCESS_FAULTS +EXPECT_STORE_ERROR
+TOP_ARGS_exceptions := +EXPECT_STORE_ERROR
 TOP_ARGS_interrupts := +MAX_CYCLES=400000
 TOP_ARGS_interrupts_hart1 := +MAX_CYCLES=400000
 TOP_ARGS_irq_amo := +DMISS=1000
@@ -50,6 +59,18 @@ TOP_ARGS_sort_stall := +IBACKPRESSURE=300 +IMISS=100 +DBACKPRESSURE=300 +DMISS=2
 TOP_ARGS_reset_sort := +RESET_AT=3000
 TOP_ARGS_reset_random := +RESET_AT=5000
 TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
+
+# Flush races that each run must hit (bit 0 same cycle, 1 and 2 consecutive
+# cycles with the lower or higher PC first, 3 with a thread flush of the same
+# thread, 4 with a trap of the other hart)
+TOP_ARGS_flush_branches := +FLUSH_COVER=4
+TOP_ARGS_flush_trap := +FLUSH_COVER=8
+TOP_ARGS_flush_cross_amo := +FLUSH_COVER=10 +DMISS=200
+
+# Shared-region programs with many misses, so that accesses overtake each other
+TOP_ARGS_shared_mp := +DMISS=300
+TOP_ARGS_shared_corr := +DMISS=300
+TOP_ARGS_shared_lrsc := +DMISS=100
 
 # Every flop of the core starts from a random value before reset
 TOP_SIMOPTS_initstate_isa := $(call SIM_RANDOM_STATE,7,bsm_core)
@@ -227,7 +248,7 @@ $(TOP_BUILD)/run/%.result: | top-programs
 	@echo "run: $* (program $(call top_program,$*))"
 	@$(SIM) $(TOP_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
-	  $(TOP_ARGS_$*) > $(TOP_BUILD)/run/$*.log 2>&1; \
+	  $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_BUILD)/run/$*.log; then \
 	  echo PASS > $@; else echo FAIL > $@; fi; \
@@ -258,23 +279,6 @@ top-smoke:
 	@tail -n 20 $(TOP_BUILD)/run/$(TOP_SMOKE).log
 	@grep -q PASS $(TOP_BUILD)/run/$(TOP_SMOKE).result
 
-# Single-thread IPC of each kernel with hart 1 idle, over the marked region
-TOP_IPC_TESTS := $(TOP_KERNELS) wide
-
-ipc:
-	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS)))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
-	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS))) || true
-	@echo "single-thread IPC, hart 1 idle, marked region of hart 0"
-	@printf "  %-10s %-6s %10s %10s %7s\n" program result cycles retired IPC
-	@for test in $(TOP_IPC_TESTS); do \
-	  line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/$$test.log); \
-	  cycles=$$(echo "$$line" | sed -n 's/.*region: \([0-9]*\) cycles.*/\1/p'); \
-	  retired=$$(echo "$$line" | sed -n 's/.* \([0-9]*\) retired.*/\1/p'); \
-	  ipc=$$(echo "$$line" | sed -n 's/.*IPC \([0-9.]*\).*/\1/p'); \
-	  printf "  %-10s %-6s %10s %10s %7s\n" $$test $$(cat $(TOP_BUILD)/run/$$test.result) \
-	    "$${cycles:-n/a}" "$${retired:-n/a}" "$${ipc:-n/a}"; \
-	done
 
 # The same testbench under Verilator, for coverage, running one program
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
@@ -355,3 +359,85 @@ diverge-sweep:
 	done; \
 	echo "diverge sweep: $$passed of $(words $(TOP_MODE_SWEEP)) passed, $$meets meetings"; \
 	[ $$passed -eq $(words $(TOP_MODE_SWEEP)) ] && [ $$meets -gt 0 ]
+# Throughput windows
+#
+# A window opens when every running hart has marked the start of its kernel
+# and closes TOP_WINDOW cycles later. Each kernel loops on fresh input until
+# it reads the window as closed. Split-mode throughput runs every pair of
+# kernels, single-thread IPC runs each kernel with hart 1 idle.
+TOP_WINDOW ?= 100000
+TOP_TP_PAIRS := sort_crc sort_matmul sort_listwalk crc_matmul crc_listwalk matmul_listwalk
+TOP_TP_TESTS := $(addprefix tp_,$(TOP_TP_PAIRS))
+TOP_IPC_TESTS := $(addprefix ipc_,$(TOP_KERNELS))
+TOP_WINDOW_ARGS := +WINDOW=$(TOP_WINDOW) +MAX_CYCLES=$(shell echo $$(( $(TOP_WINDOW) * 4 + 200000 )))
+
+define top_pair_program
+$(TOP_BUILD)/prog/smt_$(1)_$(2).elf: $(TOP_BUILD)/obj/$(1)_hart0.o $(TOP_BUILD)/obj/$(2)_hart1.o \
+    $(TOP_STARTUP)
+	@mkdir -p $$(dir $$@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $$(filter %.o,$$^) -o $$@
+endef
+
+$(foreach pair,$(filter-out $(TOP_PAIRS),$(TOP_TP_PAIRS)),$(eval $(call top_pair_program,$(word \
+  1,$(subst _, ,$(pair))),$(word 2,$(subst _, ,$(pair))))))
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/smt_,$(addsuffix .hex,$(TOP_TP_PAIRS)))
+
+$(foreach pair,$(TOP_TP_PAIRS),$(eval TOP_PROGRAM_tp_$(pair) := smt_$(pair)))
+$(foreach pair,$(TOP_TP_PAIRS),$(eval TOP_ARGS_tp_$(pair) := $(TOP_WINDOW_ARGS)))
+$(foreach kernel,$(TOP_KERNELS),$(eval TOP_PROGRAM_ipc_$(kernel) := $(kernel)))
+$(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_ipc_$(kernel) := $(TOP_WINDOW_ARGS) +HARTS=1))
+
+.PHONY: throughput-runs print-throughput-tests
+
+print-throughput-tests:
+	@echo $(TOP_TP_TESTS)
+
+throughput-runs:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS))) || true
+
+# Single-thread IPC of each kernel over its window, and of wide over its region
+ipc:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide)) || true
+	@bash dv/scripts/throughput.sh ipc $(TOP_BUILD)/run $(TOP_IPC_TESTS)
+	@line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/wide.log); \
+	  echo "  wide, marked region: $${line#hart 0 region: } ($$(cat $(TOP_BUILD)/run/wide.result))"
+
+# Fetch responses in any order, outside test-top until the fetch unit takes
+# them
+TOP_OOO_TESTS := ooo_isa ooo_sort
+TOP_PROGRAM_ooo_isa := isa
+TOP_PROGRAM_ooo_sort := sort
+TOP_ARGS_ooo_isa := +IFETCH_OOO
+TOP_ARGS_ooo_sort := +IFETCH_OOO +IMISS=100
+
+.PHONY: test-fetch-ooo
+
+test-fetch-ooo:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_OOO_TESTS)))
+	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_OOO_TESTS))) || true
+	@passed=0; failed=0; \
+	for test in $(TOP_OOO_TESTS); do \
+	  result=$$(cat $(TOP_BUILD)/run/$$test.result 2>/dev/null || echo FAIL); \
+	  printf "  %-22s %s\n" $$test $$result; \
+	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "fetch-ooo: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Self-test of the shared-region checker on allowed and forbidden outcomes
+.PHONY: shared-selftest
+
+shared-selftest:
+	@mkdir -p $(TOP_BUILD)
+	@echo "shared-selftest: shared-region checker against known outcomes"
+	@$(SIM) rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_shared_selftest.sv $(SIM_TOP) \
+	  bsm_shared_selftest $(SIM_SEED) 1 > $(TOP_BUILD)/shared_selftest.log 2>&1 \
+	  || (cat $(TOP_BUILD)/shared_selftest.log; exit 1)
+	@tail -n 1 $(TOP_BUILD)/shared_selftest.log
+
+test-top: shared-selftest

@@ -63,6 +63,25 @@ package bsm_ref_pkg;
   // the two-flop synchronizers and the wait for a retirement boundary.
   localparam int unsigned IRQ_WINDOW = 8;
 
+  // An interrupt pending in mip and enabled must be taken within this many
+  // cycles. A level reaches mip two cycles after it changes.
+  localparam int unsigned IRQ_SYNC_CYCLES = 2;
+  localparam int unsigned IRQ_TAKE_BOUND = 64;
+
+  localparam int IRQ_CAUSES[3] = '{IRQ_M_EXTERNAL, IRQ_M_SOFTWARE, IRQ_M_TIMER};
+
+  // Memory of the environment, every other address outside the device
+  // region answers with an error
+  localparam bit [63:0] RAM_BASE = 64'h0000_0000_8000_0000;
+  localparam bit [63:0] RAM_LAST = 64'h0000_0000_80ff_ffff;
+
+  // Region that both harts share, checked against every allowed interleaving
+  localparam bit [63:0] SHARED_BASE = 64'h0000_0000_8080_0000;
+  localparam bit [63:0] SHARED_LAST = 64'h0000_0000_808f_ffff;
+
+  // Writer number of the other bus master in the shared history
+  localparam int unsigned OTHER_MASTER = NUM_THREADS;
+
   // Result of one instruction
   typedef struct {
     bit [63:0] pc;
@@ -357,6 +376,61 @@ package bsm_ref_pkg;
       return (addr & dev_mask) == (dev_base & dev_mask);
     endfunction
 
+    function bit is_ram(bit [63:0] addr);
+      return addr >= RAM_BASE && addr <= RAM_LAST;
+    endfunction
+
+    // Access fault of the instruction at the hart's pc, from the memory map.
+    // Misaligned and illegal forms are left to step, which ranks them first.
+    // Stores are not included, because their error response comes after
+    // retirement as an event.
+    function bit access_fault(int h, output bit [5:0] cause, output bit [63:0] tval);
+      bit [31:0] instr;
+      bit [2:0] funct3;
+      bit [4:0] funct5;
+      bit [63:0] addr;
+      int bytes;
+      cause = '0;
+      tval = '0;
+      if (!is_ram(pc[h])) begin
+        cause = EXC_INSTR_ACCESS;
+        tval  = pc[h];
+        return 1'b1;
+      end
+      instr = 32'(read_memory(pc[h], 4));
+      funct3 = instr[14:12];
+      funct5 = instr[31:27];
+      if (instr[6:0] == OPC_LOAD && funct3 != 3'd7) begin
+        addr  = xreg[h][instr[19:15]] + {{52{instr[31]}}, instr[31:20]};
+        bytes = 1 << funct3[1:0];
+        if ((addr & 64'(bytes - 1)) != 0 || is_ram(addr) || is_device(addr)) return 1'b0;
+        cause = EXC_LOAD_ACCESS;
+        tval  = addr;
+        return 1'b1;
+      end
+      if (instr[6:0] == OPC_AMO && (funct3 == 3'd2 || funct3 == 3'd3)) begin
+        addr  = xreg[h][instr[19:15]];
+        bytes = (funct3 == 3'd3) ? 8 : 4;
+        if ((addr & 64'(bytes - 1)) != 0 || (is_ram(addr) && !is_device(addr))) return 1'b0;
+        case (funct5)
+          AMO_LR: begin
+            if (instr[24:20] != 5'd0) return 1'b0;
+            cause = EXC_LOAD_ACCESS;
+          end
+          AMO_SC: begin
+            if (!resv_valid[h]) return 1'b0;
+            cause = EXC_STORE_ACCESS;
+          end
+          AMO_ADD, AMO_SWAP, AMO_XOR, AMO_OR, AMO_AND, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU:
+          cause = EXC_STORE_ACCESS;
+          default: return 1'b0;
+        endcase
+        tval = addr;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Interrupt lines, with a history so that synchronizer delay is tolerated
     function void set_irq(int h, bit timer, bit software, bit external);
       bit [63:0] level;
@@ -557,6 +631,22 @@ package bsm_ref_pkg;
       r = '{default: 0};
       r.pc = pc[h];
       r.priv_m = priv_m[h];
+
+      // Fetch outside memory, then the data access faults of the map. A
+      // misaligned or illegal form is found first by the decode below.
+      if (!is_ram(pc[h])) begin
+        raise(r, EXC_INSTR_ACCESS, pc[h]);
+        return r;
+      end
+      begin
+        bit [5:0] fault_cause;
+        bit [63:0] fault_tval;
+        if (access_fault(h, fault_cause, fault_tval)) begin
+          r.instr = 32'(read_memory(pc[h], 4));
+          raise(r, fault_cause, fault_tval);
+          return r;
+        end
+      end
       instr = 32'(read_memory(pc[h], 4));
       r.instr = instr;
       opcode = instr[6:0];
@@ -891,12 +981,316 @@ package bsm_ref_pkg;
   } store_record_t;
 
   // Commit and trap checker around the model
+
+  // Shared region ordering
+  //
+  // The data model reports every write to the shared region in the order in
+  // which memory performed it, which gives each doubleword a history of
+  // values. A load that retires may return any value of that history that is
+  // not older than what its hart must already see: the newest value it read
+  // or wrote to the same doubleword (coherence), and after a fence, every
+  // write that came before a value the hart had read (message passing). A
+  // hart's own stores that have retired but not reached memory must be
+  // forwarded. AMO, LR and SC are matched with the access that memory
+  // performed, so their results are exact.
+  typedef struct {
+    bit [63:0] value;
+    longint unsigned seq;
+    int writer;
+  } shared_write_t;
+
+  typedef struct {
+    bit [63:0] key;
+    bit [7:0] strb;
+    bit [63:0] data;
+    int unsigned epoch;
+  } shared_store_t;
+
+  typedef enum int {
+    ATOMIC_AMO,
+    ATOMIC_LR,
+    ATOMIC_SC
+  } atomic_kind_e;
+
+  typedef struct {
+    atomic_kind_e kind;
+    bit [63:0] key;
+    int index;
+    bit written;
+    bit success;
+  } shared_atomic_t;
+
+  class bsm_shared_memory;
+    shared_write_t history[bit [63:0]][$];
+    bit [7:0] image[bit [63:0]];
+    longint unsigned seq;
+    longint unsigned observed[NUM_THREADS];
+    longint unsigned visible[NUM_THREADS];
+    int coherent[NUM_THREADS][bit [63:0]];
+    int reserved_index[NUM_THREADS];
+    bit [63:0] reserved_key[NUM_THREADS];
+    shared_store_t own_pending[NUM_THREADS][$];
+    shared_atomic_t atomics[NUM_THREADS][$];
+    int unsigned fence_epoch[NUM_THREADS];
+    longint unsigned loads_checked;
+    longint unsigned stale_loads;
+    longint unsigned writes;
+
+    function new();
+      seq = 0;
+      loads_checked = 0;
+      stale_loads = 0;
+      writes = 0;
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        observed[h] = 0;
+        visible[h] = 0;
+        fence_epoch[h] = 0;
+        reserved_index[h] = -1;
+        reserved_key[h] = '0;
+      end
+    endfunction
+
+    static function bit contains(bit [63:0] addr);
+      return addr >= SHARED_BASE && addr <= SHARED_LAST;
+    endfunction
+
+    // Keep the loaded image of the region, the value of every doubleword
+    // before its first write
+    function void capture_image(ref bit [7:0] mem[bit [63:0]]);
+      bit [63:0] addr;
+      if (mem.first(addr)) begin
+        do begin
+          if (contains(addr)) image[addr] = mem[addr];
+        end while (mem.next(addr));
+      end
+    endfunction
+
+    function bit [63:0] image_dword(bit [63:0] key);
+      bit [63:0] value;
+      value = '0;
+      for (int i = 0; i < 8; i++) begin
+        bit [63:0] addr;
+        addr = (key << 3) + 64'(i);
+        if (image.exists(addr)) value[8*i+:8] = image[addr];
+      end
+      return value;
+    endfunction
+
+    // Start a doubleword's history with its value before any write
+    function void touch(bit [63:0] key);
+      shared_write_t first;
+      if (history.exists(key)) return;
+      first.value = image_dword(key);
+      first.seq = 0;
+      first.writer = -1;
+      history[key].push_back(first);
+    endfunction
+
+    // Oldest index a load of the hart may read, from coherence and fences
+    function int floor_index(int h, bit [63:0] key);
+      int index;
+      index = coherent[h].exists(key) ? coherent[h][key] : 0;
+      for (int i = history[key].size() - 1; i > index; i--) begin
+        if (history[key][i].seq <= visible[h]) begin
+          index = i;
+          break;
+        end
+      end
+      return index;
+    endfunction
+
+    // Write performed by memory, from a hart or the other master
+    function string performed_write(int writer, bit [63:0] addr, bit [7:0] strb,
+                                    bit [63:0] old_dword, bit [63:0] new_dword, bit atomic);
+      shared_write_t entry;
+      bit [63:0] key;
+      string problem;
+      problem = "";
+      key = addr >> 3;
+      touch(key);
+      if (history[key][$].value != old_dword) begin
+        problem = $sformatf("shared %h: memory held %h, history %h", addr, old_dword,
+                            history[key][$].value);
+      end
+      seq++;
+      writes++;
+      entry.value = new_dword;
+      entry.seq = seq;
+      entry.writer = writer;
+      history[key].push_back(entry);
+      if (writer < NUM_THREADS) begin
+        coherent[writer][key] = history[key].size() - 1;
+        if (!atomic) begin
+          int found;
+          found = -1;
+          for (int i = 0; i < own_pending[writer].size(); i++) begin
+            if (found < 0 && own_pending[writer][i].key == key &&
+                own_pending[writer][i].strb == strb) begin
+              found = i;
+            end
+          end
+          if (found < 0) begin
+            problem = $sformatf("hart %0d: shared store at %h reached memory before it retired",
+                                writer, addr);
+          end else begin
+            for (int i = 0; i < found; i++) begin
+              if (own_pending[writer][i].epoch < own_pending[writer][found].epoch) begin
+                problem = $sformatf(
+                    "hart %0d: shared store at %h passed an older store across a fence", writer,
+                    addr);
+              end
+            end
+            own_pending[writer].delete(found);
+          end
+        end
+      end
+      return problem;
+    endfunction
+
+    // Atomic access performed by memory, matched with its retirement later
+    function void performed_atomic(int h, atomic_kind_e kind, bit [63:0] addr,
+                                   bit [63:0] old_dword, bit written, bit success);
+      shared_atomic_t record;
+      record.kind = kind;
+      record.key = addr >> 3;
+      touch(record.key);
+      record.index = history[record.key].size() - 1;
+      record.written = written;
+      record.success = success;
+      if (written) record.index--;
+      atomics[h].push_back(record);
+    endfunction
+
+    // A retired store waits for memory
+    function void retired_store(int h, bit [63:0] addr, int bytes, bit [63:0] value);
+      shared_store_t store;
+      store.key = addr >> 3;
+      store.strb = 8'(((1 << bytes) - 1) << addr[2:0]);
+      store.data = value << (8 * addr[2:0]);
+      store.epoch = fence_epoch[h];
+      own_pending[h].push_back(store);
+    endfunction
+
+    function void retired_fence(int h);
+      visible[h] = observed[h];
+      fence_epoch[h]++;
+    endfunction
+
+    static function bit [63:0] extract(bit [63:0] dword, bit [63:0] addr, int bytes,
+                                       bit is_signed);
+      bit [63:0] value;
+      value = (dword >> (8 * addr[2:0])) & byte_mask(bytes);
+      return is_signed ? sext_bytes(value, bytes) : value;
+    endfunction
+
+    // Check a retired load, returns an empty string when the value is allowed
+    function string retired_load(int h, bit [63:0] addr, int bytes, bit is_signed,
+                                 bit [63:0] seen);
+      bit [63:0] key;
+      bit [7:0] strb;
+      int lowest;
+      string allowed;
+      key = addr >> 3;
+      strb = 8'(((1 << bytes) - 1) << addr[2:0]);
+      touch(key);
+      loads_checked++;
+
+      // The newest own store still waiting for memory must be forwarded
+      for (int i = own_pending[h].size() - 1; i >= 0; i--) begin
+        if (own_pending[h][i].key == key && (own_pending[h][i].strb & strb) != 0) begin
+          bit [63:0] forwarded;
+          if ((own_pending[h][i].strb & strb) != strb) return "";
+          forwarded = extract(own_pending[h][i].data, addr, bytes, is_signed);
+          if (forwarded == seen) return "";
+          return $sformatf("shared load at %h: %h seen, own retired store %h must be forwarded",
+                           addr, seen, forwarded);
+        end
+      end
+
+      lowest = floor_index(h, key);
+      for (int i = lowest; i < history[key].size(); i++) begin
+        if (extract(history[key][i].value, addr, bytes, is_signed) == seen) begin
+          if (i < history[key].size() - 1) stale_loads++;
+          coherent[h][key] = i;
+          if (history[key][i].seq > observed[h]) observed[h] = history[key][i].seq;
+          return "";
+        end
+      end
+      allowed = "";
+      for (int i = lowest; i < history[key].size(); i++) begin
+        allowed = {allowed, $sformatf(" %h", extract(history[key][i].value, addr, bytes, is_signed))};
+      end
+      return $sformatf("shared load at %h: %h seen, allowed%s", addr, seen, allowed);
+    endfunction
+
+    // Check a retired AMO, LR or SC against the access memory performed
+    function string retired_atomic(int h, bit [4:0] funct5, bit [63:0] addr, int bytes,
+                                   bit [63:0] seen, ref bit [63:0] expected);
+      shared_atomic_t record;
+      bit [63:0] prior;
+      // Atomics run only at the head, so the newest access is this one, and
+      // any older one belongs to an LR that a flush removed. An SC whose
+      // reservation the core has already lost fails without a request.
+      if (funct5 == AMO_SC && (atomics[h].size() == 0 || atomics[h][$].kind != ATOMIC_SC)) begin
+        atomics[h].delete();
+        reserved_index[h] = -1;
+        expected = 64'd1;
+        return "";
+      end
+      if (atomics[h].size() == 0) return $sformatf("atomic at %h retired, memory saw none", addr);
+      record = atomics[h][$];
+      atomics[h].delete();
+      if (record.key != addr >> 3) begin
+        return $sformatf("atomic at %h retired, memory performed one at %h", addr,
+                         record.key << 3);
+      end
+      prior = history[record.key][record.index].value;
+      if (funct5 == AMO_SC) begin
+        expected = record.success ? 64'd0 : 64'd1;
+        if (record.success &&
+            (reserved_index[h] != record.index || reserved_key[h] != record.key)) begin
+          reserved_index[h] = -1;
+          return $sformatf("sc at %h succeeded after another write to the reserved doubleword",
+                           addr);
+        end
+        reserved_index[h] = -1;
+        return "";
+      end
+      expected = extract(prior, addr, bytes, 1'b1);
+      if (funct5 == AMO_LR) begin
+        reserved_index[h] = record.index;
+        reserved_key[h] = record.key;
+      end
+      coherent[h][record.key] = record.written ? record.index + 1 : record.index;
+      if (history[record.key][record.index].seq > observed[h]) begin
+        observed[h] = history[record.key][record.index].seq;
+      end
+      return "";
+    endfunction
+
+    function void report();
+      if (writes == 0 && loads_checked == 0) return;
+      $display("[ref] shared region: %0d writes, %0d loads checked, %0d returned an older value",
+               writes, loads_checked, stale_loads);
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        if (own_pending[h].size() != 0)
+          $display("[ref] hart %0d: %0d retired shared stores never reached memory", h,
+                   own_pending[h].size());
+      end
+    endfunction
+  endclass
+
   class bsm_scoreboard;
     bsm_ref_model model;
+    bsm_shared_memory shared;
     bit allow_access_faults;
     longint unsigned commit_count[NUM_THREADS];
     longint unsigned trap_count[NUM_THREADS];
     longint unsigned interrupt_count[NUM_THREADS];
+    longint unsigned irq_waiting_since[NUM_THREADS];
+    bit irq_late[NUM_THREADS];
+    longint unsigned irq_longest;
+    bit irq_hold;
 
     // Redundant mode and the configuration changes seen so far
     bit redundant;
@@ -911,6 +1305,7 @@ package bsm_ref_pkg;
 
     function new();
       model = new();
+      shared = new();
       allow_access_faults = 1'b0;
       redundant = 1'b0;
       t1_vector = T1_VECTOR_RESET;
@@ -921,11 +1316,69 @@ package bsm_ref_pkg;
         commit_count[h] = 0;
         trap_count[h] = 0;
         interrupt_count[h] = 0;
+        irq_waiting_since[h] = 0;
+        irq_late[h] = 1'b0;
       end
+      irq_longest = 0;
+      irq_hold = 1'b0;
     endfunction
 
     function void load_image(string path);
       model.load_image(path);
+      shared.capture_image(model.mem);
+    endfunction
+
+    // Shared region accesses as memory performed them
+    function void shared_write(int writer, bit [63:0] addr, bit [7:0] strb, bit [63:0] old_dword,
+                               bit [63:0] new_dword, bit atomic);
+      string problem;
+      problem = shared.performed_write(writer, addr, strb, old_dword, new_dword, atomic);
+      if (problem != "") model.fail(problem);
+    endfunction
+
+    function void shared_atomic(int hart, atomic_kind_e kind, bit [63:0] addr,
+                                bit [63:0] old_dword, bit written, bit success);
+      shared.performed_atomic(hart, kind, addr, old_dword, written, success);
+    endfunction
+
+    // Replace the model's result of a shared access by the design's when it
+    // is one that some allowed interleaving gives
+    function void check_shared(int h, bsm_pkg::commit_trace_t c, ref ref_step_t r);
+      bit [6:0] opcode;
+      bit [2:0] funct3;
+      string problem;
+      bit [63:0] expected;
+      opcode = r.instr[6:0];
+      funct3 = r.instr[14:12];
+      problem = "";
+      expected = c.rd_value;
+
+      if (opcode == OPC_MISC_MEM && funct3 == 3'd0) begin
+        shared.retired_fence(h);
+      end else if (r.atomic && (r.load || r.store)) begin
+        bit [63:0] addr;
+        addr = r.load ? r.load_addr : r.store_addr;
+        if (!shared.contains(addr)) return;
+        problem = shared.retired_atomic(h, r.instr[31:27], addr, (funct3 == 3'd3) ? 8 : 4,
+                                        c.rd_value, expected);
+        r.store = 1'b1;
+        r.store_addr = addr;
+      end else if (r.load && shared.contains(r.load_addr)) begin
+        if (!r.rd_we) return;
+        problem = shared.retired_load(h, r.load_addr, 1 << funct3[1:0], !funct3[2], c.rd_value);
+      end else if (r.store && shared.contains(r.store_addr)) begin
+        shared.retired_store(h, r.store_addr, 1 << r.store_size, r.store_data);
+        return;
+      end else begin
+        return;
+      end
+
+      if (problem != "") model.fail($sformatf("hart %0d pc %h: %s", h, c.pc, problem));
+      if (r.rd_we) begin
+        if (problem != "") expected = c.rd_value;
+        r.rd_value = expected;
+        model.xreg[h][r.rd] = expected;
+      end
     endfunction
 
     function void set_boot(int hart, bit [63:0] pc);
@@ -942,6 +1395,44 @@ package bsm_ref_pkg;
 
     function void clock_tick();
       model.tick();
+      check_interrupt_bound();
+    endfunction
+
+    // Suspend the interrupt bound while the core holds interrupts on
+    // purpose, as it does during a mode switch
+    function void hold_interrupts(bit hold);
+      irq_hold = hold;
+    endfunction
+
+    // Fail once per episode when an interrupt stays pending in mip and
+    // enabled for longer than the bound
+    function void check_interrupt_bound();
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        bit waiting;
+        waiting = 1'b0;
+        if (model.booted[h] && !irq_hold) begin
+          foreach (IRQ_CAUSES[i]) begin
+            if (model.irq_now[h][IRQ_CAUSES[i]] && model.irq_enabled(h, IRQ_CAUSES[i])) begin
+              waiting = 1'b1;
+            end
+          end
+        end
+        if (irq_waiting_since[h] != 0 && model.cycle - irq_waiting_since[h] > irq_longest) begin
+          irq_longest = model.cycle - irq_waiting_since[h];
+        end
+        if (!waiting) begin
+          irq_waiting_since[h] = 0;
+          irq_late[h] = 1'b0;
+        end else if (irq_waiting_since[h] == 0) begin
+          irq_waiting_since[h] = model.cycle;
+        end else if (!irq_late[h] &&
+                     model.cycle - irq_waiting_since[h] > 64'(IRQ_TAKE_BOUND + IRQ_SYNC_CYCLES)) begin
+          irq_late[h] = 1'b1;
+          model.fail($sformatf(
+                     "hart %0d pc %h: interrupt pending and enabled (mip %h mie %h) not taken in %0d cycles",
+                     h, model.pc[h], model.irq_now[h], model.mie[h], IRQ_TAKE_BOUND));
+        end
+      end
     endfunction
 
     // Bring the model to the design's pc after a reported mismatch
@@ -993,6 +1484,7 @@ package bsm_ref_pkg;
       if (c.instr != r.instr)
         model.fail($sformatf("hart %0d pc %h: instr expected %h, seen %h", h, c.pc, r.instr, c.instr
                    ));
+      check_shared(h, c, r);
 
       if (c.rd_we != r.rd_we) begin
         model.fail($sformatf(
@@ -1128,13 +1620,21 @@ package bsm_ref_pkg;
       model.take_trap(h, 1'b1, t.cause, 64'h0);
     endfunction
 
+    function bit predicted_fault(int h, bsm_pkg::trap_trace_t t);
+      bit [5:0] cause;
+      bit [63:0] tval;
+      if (!model.access_fault(h, cause, tval)) return 1'b0;
+      return cause == t.cause && tval == t.tval;
+    endfunction
+
     function void check_exception(int h, bsm_pkg::trap_trace_t t);
       ref_step_t r;
       void'(check_pc(h, t.epc, "exception taken"));
 
-      // Injected access faults cannot be foreseen, so they are taken as reported
-      if (t.cause == EXC_INSTR_ACCESS || t.cause == EXC_LOAD_ACCESS
-          || t.cause == EXC_STORE_ACCESS) begin
+      // An access fault the memory map does not explain is taken as reported
+      // only where faults are injected
+      if ((t.cause == EXC_INSTR_ACCESS || t.cause == EXC_LOAD_ACCESS
+          || t.cause == EXC_STORE_ACCESS) && !predicted_fault(h, t)) begin
         if (allow_access_faults)
           model.note($sformatf(
                      "hart %0d pc %h: access fault %0d tval %h taken from the design",
@@ -1348,6 +1848,10 @@ package bsm_ref_pkg;
               "[ref] hart %0d: %0d device reads never consumed", h, model.device_queue[h].size()
           );
       end
+      if (irq_longest != 0) begin
+        $display("[ref] longest wait for an enabled, pending interrupt: %0d cycles", irq_longest);
+      end
+      shared.report();
       $display("[ref] %0d pairs, %0d switches, stores matched %0d / %0d", pair_count, switch_count,
                stores_matched[0], stores_matched[1]);
       $display("[ref] %0d notes, %0d errors", model.note_count, model.error_count);
