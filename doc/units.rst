@@ -27,7 +27,7 @@ Issue         ``_is``  Wakeup and select
 Register read ``_rf``  Payload and register read, payload parity check
 Execute       ``_ex``  ALU and branch, address generation, ``_ex1`` to ``_ex4``
                        for multiplies
-Writeback     ``_wb``  Register write, completion, branch redirect and kill
+Writeback     ``_wb``  Register write, completion, branch resolution
 Compare       ``_cm1`` Read of each partition's oldest entries
 Retire        ``_cm2`` Retirement, architectural updates, store release
 ============  =======  ==========================================================
@@ -177,9 +177,11 @@ when the instruction retires (``retire_t.fu == FU_CSR``), so a flush drops it.
 Branch resolution and flushes
 -----------------------------
 
-Each ALU drives ``br_resolve_t`` from its writeback stage. ``bsm_redundancy``
-turns the resolutions into flushes and checkpoint releases in the same cycle,
-without a register:
+Each ALU drives ``br_resolve_t`` from its writeback stage. The flush arbiter
+in ``bsm_redundancy`` turns the resolutions, the thread flush requests and the
+controller's own causes into flushes and checkpoint releases, and registers
+them. Every branch kill, flush and release is therefore broadcast from a flop
+in the cycle after its cause:
 
 - A mispredict becomes a branch kill ``flush_o[t]`` with ``kind ==
   FLUSH_BRANCH``, the branch's checkpoint, its ``ftq_idx``, the outcome and the
@@ -187,6 +189,17 @@ without a register:
   branch is older than another when the other's ``br_mask`` has its
   checkpoint bit set.
 - A correct branch with a checkpoint becomes ``br_clear_o``.
+
+A resolution whose micro-op is killed by the broadcast of its own cycle is
+ignored. The ALU already drops it, and the arbiter applies the same test to
+what it receives. When a thread mispredicts in two consecutive cycles, the
+younger branch first gives two kills with the older checkpoint last, while the
+older branch first gives one kill, which drops the younger resolution.
+
+The redirect of a mispredict reaches fetch in the cycle after the branch's
+writeback stage, so the mispredict penalty is one cycle longer than the
+pipeline table suggests. Wrong-path micro-ops can issue, execute and send a
+memory request in that extra cycle.
 
 Every holder of a micro-op applies, every cycle and also to what it writes in
 that cycle:
@@ -205,7 +218,14 @@ reservation, which every other thread flush, every recovery flush and every
 mode switch clears, so that an SC can follow its LR. The load/store unit
 recognises it by the atomic retiring in the same cycle.
 
-Flush priority is fatal, recovery flush, thread flush, branch kill, per thread.
+The broadcast has one channel per thread, and the priority among flush kinds
+applies within a thread only: fatal, recovery flush, drain flush or resume,
+thread flush, branch kill. A flush that loses is dropped with its redirect,
+and so is the release of a checkpoint of a thread that is flushed in the same
+cycle. A branch kill of one thread is never dropped for a flush of the other.
+A recovery or fatal flush fills both channels. A drain flush is a thread flush
+of both threads without a redirect. A resume is a thread flush of each
+running thread, with a redirect to ``resume_pc`` and ``clear_predictor`` set.
 A flush carries ``redirect`` and ``target`` when fetch must restart. A recovery
 flush is not issued while ``performed_pending`` of a thread is set, and starts
 in the cycle after the response arrives.
@@ -320,10 +340,8 @@ on them.
   result would collide with the divider's.
 - The execute stage registers come from flops in the bypass. A flush or
   release that arrives while a micro-op is in execute is applied by the
-  execution unit. The ALU resolution is not gated by a flush of the same
-  cycle, because the flush is formed from it, and the redundancy controller
-  ignores the resolution of a branch that an older branch kills in the same
-  cycle.
+  execution unit. The ALU gates its register write, completion and
+  resolution in writeback with the broadcast of that cycle.
 - ``performed_pending`` is set from the cycle after the request of an AMO,
   SC or device access is accepted until the access retires. The reorder
   buffer takes no interrupt while an incomplete AMO is at its head.
@@ -332,8 +350,9 @@ on them.
 - The reorder buffer retires a head-only instruction alone in slot 0 of its
   group. After a flush request or an error, a thread retires nothing until
   the flush arrives.
-- The redundancy controller issues a recovery flush in the cycle after the
-  detection and stops retirement in that cycle. Its fault event pulse is
+- The redundancy controller decides a recovery flush in the cycle after the
+  detection and stops retirement in that cycle. The flush is broadcast one
+  cycle later. Its fault event pulse is
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
   the detection.

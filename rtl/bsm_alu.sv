@@ -229,8 +229,8 @@ module bsm_alu
     end
   end
 
-  // Drop results of micro-ops killed while in writeback. Resolutions are not
-  // gated here, because the flush is formed from them in the same cycle.
+  // Drop results and resolutions of micro-ops killed while in writeback. The
+  // broadcast comes from flops, so gating the resolution forms no loop.
   always_comb begin
     logic live;
     live = wb_valid_q && !is_killed(flush_i, wb_thread_q, wb_mask_q);
@@ -238,12 +238,8 @@ module bsm_alu
     wb_o.valid = live && wb_q.valid;
     complete_o = complete_q;
     complete_o.valid = live && complete_q.valid;
-  end
-
-  // Resolve from flops alone, so that the flush formed from it does not loop back
-  always_comb begin
     resolve_o = resolve_q;
-    resolve_o.valid = wb_valid_q && resolve_q.valid;
+    resolve_o.valid = live && resolve_q.valid;
   end
 
 endmodule

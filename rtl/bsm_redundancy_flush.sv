@@ -27,17 +27,32 @@ module bsm_redundancy_flush
     return |(mask & (br_mask_t'(1) << ckpt_id));
   endfunction
 
-  logic [1:0] mispredict;
-  logic [1:0] kill_wins;
-  logic same_thread;
-  logic one_older;
-  logic [NUM_THREADS-1:0] higher_flush;
+  flush_t    [NUM_THREADS-1:0] flush_d;
+  flush_t    [NUM_THREADS-1:0] flush_q;
+  br_clear_t [            1:0] clear_d;
+  br_clear_t [            1:0] clear_q;
+
+  logic      [            1:0] live;
+  logic      [            1:0] mispredict;
+  logic      [            1:0] kill_wins;
+  logic                        same_thread;
+  logic                        one_older;
+  logic      [NUM_THREADS-1:0] higher_flush;
+
+  // Drop resolutions killed by the broadcast of their own cycle
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      logic thread;
+      thread = resolve_i[i].thread;
+      live[i] = resolve_i[i].valid
+              && !(flush_q[thread].valid && ((flush_q[thread].kind != FLUSH_BRANCH)
+                   || holds(resolve_i[i].br_mask, flush_q[thread].ckpt_id)));
+      mispredict[i] = live[i] && resolve_i[i].mispredict;
+    end
+  end
 
   // Pick the older mispredict of a thread
   always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      mispredict[i] = resolve_i[i].valid && resolve_i[i].mispredict;
-    end
     same_thread = resolve_i[0].thread == resolve_i[1].thread;
     one_older = holds(resolve_i[0].br_mask, resolve_i[1].ckpt_id);
     kill_wins[0] = mispredict[0] && !(mispredict[1] && same_thread && one_older);
@@ -47,33 +62,43 @@ module bsm_redundancy_flush
   // Merge the flush kinds per thread
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      flush_o[t] = '0;
-      higher_flush[t] = halted_i || fatal_i || recovery_i || tflush_req_i[t].valid;
+      flush_d[t] = '0;
+      higher_flush[t] = halted_i || fatal_i || recovery_i || drain_flush_i
+                      || (resume_i && thread_runs(cfg_i, t[0])) || tflush_req_i[t].valid;
       if (halted_i) begin
-        flush_o[t] = '0;
+        flush_d[t] = '0;
       end else if (fatal_i) begin
-        flush_o[t].valid = 1'b1;
-        flush_o[t].kind  = FLUSH_RECOVERY;
+        flush_d[t].valid = 1'b1;
+        flush_d[t].kind  = FLUSH_RECOVERY;
       end else if (recovery_i) begin
-        flush_o[t].valid = 1'b1;
-        flush_o[t].kind = FLUSH_RECOVERY;
-        flush_o[t].redirect = thread_runs(cfg_i, t[0]);
-        flush_o[t].target = arch_pc_i[t];
+        flush_d[t].valid = 1'b1;
+        flush_d[t].kind = FLUSH_RECOVERY;
+        flush_d[t].redirect = thread_runs(cfg_i, t[0]);
+        flush_d[t].target = arch_pc_i[t];
+      end else if (drain_flush_i) begin
+        flush_d[t].valid = 1'b1;
+        flush_d[t].kind  = FLUSH_THREAD;
+      end else if (resume_i && thread_runs(cfg_i, t[0])) begin
+        flush_d[t].valid = 1'b1;
+        flush_d[t].kind = FLUSH_THREAD;
+        flush_d[t].redirect = 1'b1;
+        flush_d[t].target = resume_pc_i[t];
+        flush_d[t].clear_predictor = 1'b1;
       end else if (tflush_req_i[t].valid) begin
-        flush_o[t].valid = 1'b1;
-        flush_o[t].kind = FLUSH_THREAD;
-        flush_o[t].redirect = 1'b1;
-        flush_o[t].target = tflush_req_i[t].target;
+        flush_d[t].valid = 1'b1;
+        flush_d[t].kind = FLUSH_THREAD;
+        flush_d[t].redirect = 1'b1;
+        flush_d[t].target = tflush_req_i[t].target;
       end else begin
         for (int i = 0; i < 2; i++) begin
           if (kill_wins[i] && (resolve_i[i].thread == t[0])) begin
-            flush_o[t].valid = 1'b1;
-            flush_o[t].kind = FLUSH_BRANCH;
-            flush_o[t].ckpt_id = resolve_i[i].ckpt_id;
-            flush_o[t].redirect = 1'b1;
-            flush_o[t].ftq_idx = resolve_i[i].ftq_idx;
-            flush_o[t].taken = resolve_i[i].taken;
-            flush_o[t].target = resolve_i[i].taken ? resolve_i[i].target
+            flush_d[t].valid = 1'b1;
+            flush_d[t].kind = FLUSH_BRANCH;
+            flush_d[t].ckpt_id = resolve_i[i].ckpt_id;
+            flush_d[t].redirect = 1'b1;
+            flush_d[t].ftq_idx = resolve_i[i].ftq_idx;
+            flush_d[t].taken = resolve_i[i].taken;
+            flush_d[t].target = resolve_i[i].taken ? resolve_i[i].target
                                                    : resolve_i[i].pc + INSTR_BYTES;
           end
         end
@@ -84,18 +109,29 @@ module bsm_redundancy_flush
   // Release checkpoints of correct branches that survive this cycle
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      br_clear_o[j].valid = resolve_i[j].valid && !resolve_i[j].mispredict
-                          && resolve_i[j].ckpt_valid
-                          && !higher_flush[resolve_i[j].thread]
-                          && !(mispredict[1-j] && same_thread
-                               && holds(resolve_i[j].br_mask, resolve_i[1-j].ckpt_id));
-      br_clear_o[j].thread = resolve_i[j].thread;
-      br_clear_o[j].ckpt_id = resolve_i[j].ckpt_id;
+      clear_d[j].valid = live[j] && !resolve_i[j].mispredict
+                       && resolve_i[j].ckpt_valid
+                       && !higher_flush[resolve_i[j].thread]
+                       && !(mispredict[1-j] && same_thread
+                            && holds(resolve_i[j].br_mask, resolve_i[1-j].ckpt_id));
+      clear_d[j].thread = resolve_i[j].thread;
+      clear_d[j].ckpt_id = resolve_i[j].ckpt_id;
     end
   end
 
-  // Mode switches and the flush register are not built yet
-  logic switch_unused;
-  assign switch_unused = ^{clk_i, rst_ni, drain_flush_i, resume_i, resume_pc_i};
+  // Register the broadcast. Every field is loaded and reset, so an idle
+  // channel reads as zero, as the units expect of a flush without valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+      clear_q <= '0;
+    end else begin
+      flush_q <= flush_d;
+      clear_q <= clear_d;
+    end
+  end
+
+  assign flush_o = flush_q;
+  assign br_clear_o = clear_q;
 
 endmodule

@@ -25,6 +25,14 @@ module bsm_redundancy_checker
 );
 
   logic retiring;
+  logic rebuild_start_q;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_q;
+
+  // Keep the causes of the registered flush
+  always_ff @(posedge clk_i) begin
+    rebuild_start_q <= rebuild_start_o;
+    arch_pc_q <= arch_pc_i;
+  end
 
   always_comb begin
     retiring = 1'b0;
@@ -39,7 +47,7 @@ module bsm_redundancy_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fault_fatal_o |-> (&fetch_stop_o) && (&dispatch_stop_o) && (&retire_stop_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fault_fatal_o |-> !flush_o[0].valid && !flush_o[1].valid);
+                   fault_fatal_o |=> !flush_o[0].valid && !flush_o[1].valid);
 
   // A recovery restarts both threads from a quiet retirement stage
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -47,12 +55,12 @@ module bsm_redundancy_checker
                                        && (&retire_stop_o) && (&dispatch_stop_o));
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rebuild_start_o |-> flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
+                     rebuild_start_o |=> flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
                                          && (!flush_o[t].redirect
-                                             || (flush_o[t].target == arch_pc_i[t])));
+                                             || (flush_o[t].target == arch_pc_q[t])));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
-                     |-> rebuild_start_o || !flush_o[t].redirect);
+                     |-> rebuild_start_q || !flush_o[t].redirect);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      flush_o[t].valid && (flush_o[t].kind == FLUSH_THREAD) |-> flush_o[t].redirect);
   end
@@ -68,7 +76,7 @@ module bsm_redundancy_checker
   // A pending recovery leaves as soon as no access is performed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    recovery_pending && (performed_pending_i == '0) && !fault_fatal_o
-                   |-> flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
+                   |=> flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
 
   // APB answers only in the access phase and never in reset
   assert property (@(posedge clk_i) pready_o |-> rst_ni && psel_i && penable_i);

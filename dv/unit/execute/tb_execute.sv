@@ -444,8 +444,7 @@ module tb_execute;
     live = !expect_op.killed_ex && !killed_by(flush, expect_op.payload.thread, expect_op.mask);
     check("ALU complete valid", alu_complete.valid == live);
     check("ALU wb valid", alu_wb.valid == (live && expect_op.wb_valid));
-    check("ALU resolve valid",
-          alu_resolve.valid == (!expect_op.killed_ex && expect_op.resolve_valid));
+    check("ALU resolve valid", alu_resolve.valid == (live && expect_op.resolve_valid));
     if (live && expect_op.wb_valid) begin
       check($sformatf(
             "ALU value op %0d word %0d got %h want %h",
@@ -465,7 +464,7 @@ module tb_execute;
       if (expect_op.exc_valid) check("ALU cause", alu_complete.exc_cause == expect_op.exc_cause);
       if (expect_op.next_pc_valid) check("ALU next pc", alu_complete.next_pc == expect_op.next_pc);
     end
-    if (!expect_op.killed_ex && expect_op.resolve_valid) begin
+    if (live && expect_op.resolve_valid) begin
       check($sformatf(
             "resolve op %0d taken %0d/%0d mispredict %0d/%0d",
             expect_op.payload.op,

@@ -147,5 +147,15 @@ retires about 0.58 instructions per cycle.
   proof has not completed a run. M12 and M14 are proved equivalent with
   Yosys's equivalence passes rather than eqy, which ran out of memory on the
   whole fetch unit.
+- The flush broadcast now leaves from a register, one cycle after its cause.
+  The load/store unit still keeps an LR reservation only when the atomic
+  retires in the cycle of the flush, so the reservation is cleared by the
+  thread flush that an LR retires with. The top-level `atomics`, `store_amo`
+  and `store_amo_stall` programs fail on their first SC until the load/store
+  unit takes the retiring atomic one cycle late.
+- The flush-arbitration tests of `dv/unit/redundancy` expect each flush and
+  checkpoint release in the cycle of its cause, so that testbench fails until
+  it follows the registered broadcast. `dv/unit/flush` tests the arbiter with
+  the new timing.
 - Coverage, formal proofs and layout are not built yet. The requirements add
   them once every unit, redundancy included, runs at the top level.
