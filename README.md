@@ -150,9 +150,12 @@ retires about 0.58 instructions per cycle.
 - The flush broadcast now leaves from a register, one cycle after its cause.
   The load/store unit still keeps an LR reservation only when the atomic
   retires in the cycle of the flush, so the reservation is cleared by the
-  thread flush that an LR retires with. The top-level `atomics`, `store_amo`
-  and `store_amo_stall` programs fail on their first SC until the load/store
-  unit takes the retiring atomic one cycle late.
+  thread flush that an LR retires with. The top-level programs `atomics`,
+  `store_amo`, `store_amo_stall`, `reset_random` and the twelve random
+  programs fail at their first SC after an LR until the load/store unit
+  takes the retiring atomic one cycle late. With that one-line change the
+  failing programs that were run (`atomics`, `store_amo`, `random_4`,
+  `random_6`) pass.
 - The flush-arbitration tests of `dv/unit/redundancy` expect each flush and
   checkpoint release in the cycle of its cause, so that testbench fails until
   it follows the registered broadcast. `dv/unit/flush` tests the arbiter with
