@@ -22,11 +22,15 @@ foreach line [split [read [open $file_list]] "\n"] {
 }
 set define_args [list]
 foreach define $defines { lappend define_args -define $define }
+# Keep every module as a group of cells for the per-unit counts. Logic is
+# still optimised across the module borders.
+set_keep_hierarchy -all -across
 read_rtl -top $top {*}$define_args {*}$sources
 link_design $top
 read_sdc $constraints
 
 synthesize
+report_worst_slack -max > $out_dir/worst_slack.rpt
 report_checks -path_delay max -group_count 10 > $out_dir/timing_max.rpt
 report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $out_dir/failing_endpoints.rpt
 report_cell_usage > $out_dir/cells.rpt
