@@ -78,4 +78,6 @@ clean:
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) $(TOP) $(RTL_F) syn/bsm_core.sdc $(BUILD)/synth BSM_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
-	@grep -A3 -i "slack" $(BUILD)/synth/timing_max.rpt | head -n 20
+	python3 syn/unit_cells.py $(BUILD)/synth/$(TOP).v $(TOP) > $(BUILD)/synth/units.rpt
+	@cat $(BUILD)/synth/units.rpt
+	@cat $(BUILD)/synth/worst_slack.rpt
