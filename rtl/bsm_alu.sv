@@ -28,6 +28,7 @@ module bsm_alu
   /* verilator lint_off UNUSEDSIGNAL */
   iq_payload_t            payload;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                   ex_request;
   logic                   ex_valid;
   logic        [XLEN-1:0] imm_ext;
   logic        [XLEN-1:0] operand1;
@@ -52,6 +53,7 @@ module bsm_alu
   wb_t                    wb_q;
   complete_t              complete_q;
   br_resolve_t            resolve_q;
+  logic        [XLEN-1:0] pred_next_pc_q;
 
   // One-hot mask bit of a checkpoint
   function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
@@ -78,9 +80,8 @@ module bsm_alu
   assign operand2 = payload.src2_imm ? imm_ext : exec_i.src2;
   assign is_branch = payload.fu == FU_BRANCH;
   assign is_csr = CSR_PORT && payload.fu == FU_CSR;
-  assign ex_valid = exec_i.valid && !is_killed(
-      flush_i, payload.thread, payload.br_mask
-  ) && (payload.fu inside {FU_ALU, FU_BRANCH} || is_csr);
+  assign ex_request = exec_i.valid && (payload.fu inside {FU_ALU, FU_BRANCH} || is_csr);
+  assign ex_valid = ex_request && !is_killed(flush_i, payload.thread, payload.br_mask);
 
   // Compute the arithmetic result
   always_comb begin
@@ -194,9 +195,10 @@ module bsm_alu
     end
   end
 
-  // Writeback data
+  // Writeback data. The enable leaves out the kill, which only the valid
+  // flop needs, to keep the flush broadcast off the data enables.
   always_ff @(posedge clk_i) begin
-    if (ex_valid) begin
+    if (ex_request) begin
       wb_thread_q <= payload.thread;
       wb_mask_q <= mask_ex;
 
@@ -220,8 +222,8 @@ module bsm_alu
       resolve_q.ctrl <= payload.ctrl;
       resolve_q.taken <= taken;
       resolve_q.target <= next_pc;
-      resolve_q.mispredict <= is_branch && br_op_e'(payload.op) != BR_JAL && !misaligned &&
-          next_pc != pred_next_pc;
+      resolve_q.mispredict <= is_branch && br_op_e'(payload.op) != BR_JAL && !misaligned;
+      pred_next_pc_q <= pred_next_pc;
       resolve_q.ftq_idx <= payload.ftq_idx;
       resolve_q.ckpt_valid <= payload.ckpt_valid;
       resolve_q.ckpt_id <= payload.ckpt_id;
@@ -240,6 +242,8 @@ module bsm_alu
     complete_o.valid = live && complete_q.valid;
     resolve_o = resolve_q;
     resolve_o.valid = live && resolve_q.valid;
+    // Compare with the prediction here, off the execute path
+    resolve_o.mispredict = resolve_q.mispredict && (resolve_q.target != pred_next_pc_q);
   end
 
 endmodule

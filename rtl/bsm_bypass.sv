@@ -83,7 +83,7 @@ module bsm_bypass
 
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < NUM_ISSUE_PORTS; port++) begin
-      if (ex_valid_d[port]) ex_q[port] <= ex_d[port];
+      if (issue_rf_i[port].valid) ex_q[port] <= ex_d[port];
     end
   end
 

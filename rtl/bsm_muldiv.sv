@@ -37,6 +37,7 @@ module bsm_muldiv
   /* verilator lint_off UNUSEDSIGNAL */
   iq_payload_t                   payload;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                          mul_request;
   logic                          mul_start;
   logic                          div_start;
   tag_t                          tag_ex;
@@ -95,9 +96,8 @@ module bsm_muldiv
           rd_used: payload.rd_used,
           br_mask: payload.br_mask
       };
-  assign mul_start = exec_i.valid && payload.fu == FU_MUL && !is_killed(
-      flush_i, tag_ex.thread, tag_ex.br_mask
-  );
+  assign mul_request = exec_i.valid && payload.fu == FU_MUL;
+  assign mul_start = mul_request && !is_killed(flush_i, tag_ex.thread, tag_ex.br_mask);
   assign div_start = exec_i.valid && payload.fu == FU_DIV && !is_killed(
       flush_i, tag_ex.thread, tag_ex.br_mask
   );
@@ -105,7 +105,7 @@ module bsm_muldiv
   // Multiply pipeline
   bsm_multiplier u_multiplier (
       .clk_i,
-      .valid_ex1_i   (mul_start),
+      .valid_ex1_i   (mul_request),
       .valid_ex2_i   (mul_valid_q[1]),
       .valid_ex3_i   (mul_valid_q[2]),
       .a_ex1_i       (exec_i.src1),
@@ -135,10 +135,11 @@ module bsm_muldiv
     end
   end
 
+  // Load the tags without the kill, which only the valid flops need
   always_ff @(posedge clk_i) begin
-    if (mul_start) mul_tag_q[1] <= cleared(tag_ex, br_clear_i);
+    if (mul_request) mul_tag_q[1] <= cleared(tag_ex, br_clear_i);
     for (int stage = 2; stage < MUL_STAGES; stage++) begin
-      if (mul_live[stage-1]) mul_tag_q[stage] <= cleared(mul_tag_q[stage-1], br_clear_i);
+      if (mul_valid_q[stage-1]) mul_tag_q[stage] <= cleared(mul_tag_q[stage-1], br_clear_i);
     end
   end
 
@@ -194,11 +195,13 @@ module bsm_muldiv
     end
   end
 
+  // A multiply never finishes in the divider's writeback cycle, so the
+  // kill can stay out of the data enables here too
   always_ff @(posedge clk_i) begin
-    if (mul_live[MUL_STAGES-1]) begin
+    if (mul_valid_q[MUL_STAGES-1]) begin
       wb_tag_q   <= cleared(mul_tag_q[MUL_STAGES-1], br_clear_i);
       wb_value_q <= mul_result;
-    end else if (div_done && !div_killed) begin
+    end else if (div_done) begin
       wb_tag_q   <= cleared(div_tag_q, br_clear_i);
       wb_value_q <= div_result;
     end
