@@ -67,8 +67,11 @@ select subtracts what the groups in ``_rn1``, ``_rn2`` and ``_ds`` will still
 take. Rename takes physical registers and checkpoints in ``_rn1``, and the
 reorder buffer, the load and store queues and the issue queues take their
 entries in ``_ds``. Each owner's count shows a take from the next clock edge.
-Free counts may lag a release by a cycle, which only delays a group. A group
-needs, per thread:
+Free counts may lag a release by a cycle, which only delays a group. Thread
+select registers the room that the owners' counts and the groups in flight
+leave, and takes off the group it chose in the last cycle, so it sees a
+release one cycle after the owner's count shows it. A group needs, per
+thread:
 
 - one reorder-buffer entry per micro-op,
 - one load-queue entry per load, one store-queue entry per store, and one

@@ -110,6 +110,10 @@ module bsm_thread_select
     return ROOM_W'(limit - used);
   endfunction
 
+  function automatic logic [SUM_W-1:0] left_of(logic [SUM_W-1:0] limit, logic [SUM_W-1:0] used);
+    return (used >= limit) ? '0 : limit - used;
+  endfunction
+
   group_take_t [NUM_STAGES-1:0] shadow_q;
   group_take_t [NUM_STAGES-1:0] shadow_d;
   group_take_t [NUM_THREADS-1:0] candidate;
@@ -154,23 +158,96 @@ module bsm_thread_select
     end
   end
 
-  // Room in each issue queue for each thread
-  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] iq_room;
+  // Room left by the owners' counts and the groups in flight. The room is
+  // registered and then reduced by the group chosen in the last cycle, which
+  // takes the resource sums off the path to the fetch-queue pops. The owners'
+  // counts therefore lag a release by one more cycle.
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_rob_d;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_lq_d;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_sq_d;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_preg_d;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_ckpt_d;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] cap_room_d;
+  logic [NUM_IQS-1:0][ROOM_W-1:0] queue_room_d;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_rob_q;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_lq_q;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_sq_q;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_preg_q;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_ckpt_q;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] cap_room_q;
+  logic [NUM_IQS-1:0][ROOM_W-1:0] queue_room_q;
 
   always_comb begin
     logic [SUM_W-1:0] total;
     logic [SUM_W-1:0] own;
-    logic signed [ROOM_W-1:0] cap_room;
-    logic signed [ROOM_W-1:0] queue_room;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      room_rob_d[t]  = left_of(SUM_W'(rob_free_i[t]), flight_rob[t]);
+      room_lq_d[t]   = left_of(SUM_W'(lq_free_i[t]), flight_lq[t]);
+      room_sq_d[t]   = left_of(SUM_W'(sq_free_i[t]), flight_sq[t]);
+      room_preg_d[t] = left_of(SUM_W'(freelist_count_i[t]), flight_preg[t]);
+      room_ckpt_d[t] = left_of(SUM_W'(ckpt_free_i[t]), flight_ckpt[t]);
+    end
     for (int q = 0; q < NUM_IQS; q++) begin
       total = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         total += SUM_W'(iq_count_i[q][t]) + flight_iq[q][t];
       end
-      queue_room = room_of(SUM_W'(IQ_ENTRIES), total);
+      queue_room_d[q] = room_of(SUM_W'(IQ_ENTRIES), total);
       for (int t = 0; t < NUM_THREADS; t++) begin
         own = SUM_W'(iq_count_i[q][t]) + flight_iq[q][t];
-        cap_room = room_of(SUM_W'(iq_cap(cfg_i, t[0])), own);
+        cap_room_d[q][t] = room_of(SUM_W'(iq_cap(cfg_i, t[0])), own);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_rob_q <= '0;
+      room_lq_q <= '0;
+      room_sq_q <= '0;
+      room_preg_q <= '0;
+      room_ckpt_q <= '0;
+      cap_room_q <= '0;
+      queue_room_q <= '0;
+    end else begin
+      room_rob_q <= room_rob_d;
+      room_lq_q <= room_lq_d;
+      room_sq_q <= room_sq_d;
+      room_preg_q <= room_preg_d;
+      room_ckpt_q <= room_ckpt_d;
+      cap_room_q <= cap_room_d;
+      queue_room_q <= queue_room_d;
+    end
+  end
+
+  // Take off what the last chosen group needs
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_rob;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_lq;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_sq;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_preg;
+  logic [NUM_THREADS-1:0][SUM_W-1:0] room_ckpt;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] iq_room;
+
+  always_comb begin
+    logic signed [ROOM_W-1:0] cap_room;
+    logic signed [ROOM_W-1:0] queue_room;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic own;
+      own = shadow_q[STAGE_RN1].valid && (shadow_q[STAGE_RN1].thread == t[0]);
+      room_rob[t] = own ? left_of(room_rob_q[t], widen(shadow_q[STAGE_RN1].uops)) : room_rob_q[t];
+      room_lq[t] = own ? left_of(room_lq_q[t], widen(shadow_q[STAGE_RN1].loads)) : room_lq_q[t];
+      room_sq[t] = own ? left_of(room_sq_q[t], widen(shadow_q[STAGE_RN1].stores)) : room_sq_q[t];
+      room_preg[t] = own ? left_of(room_preg_q[t], widen(shadow_q[STAGE_RN1].pregs)) :
+          room_preg_q[t];
+      room_ckpt[t] = own ? left_of(room_ckpt_q[t], widen(shadow_q[STAGE_RN1].ckpts)) :
+          room_ckpt_q[t];
+    end
+    for (int q = 0; q < NUM_IQS; q++) begin
+      queue_room = shadow_q[STAGE_RN1].valid ?
+          room_of(SUM_W'(queue_room_q[q]), widen(shadow_q[STAGE_RN1].iq_uops[q])) : queue_room_q[q];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        cap_room = (shadow_q[STAGE_RN1].valid && (shadow_q[STAGE_RN1].thread == t[0])) ? room_of(
+            SUM_W'(cap_room_q[q][t]), widen(shadow_q[STAGE_RN1].iq_uops[q])) : cap_room_q[q][t];
         iq_room[q][t] = (cap_room < queue_room) ? cap_room : queue_room;
       end
     end
@@ -191,11 +268,11 @@ module bsm_thread_select
       logic pref;
       iq_sel_e queue;
 
-      use_rob  = flight_rob[t];
-      use_lq   = flight_lq[t];
-      use_sq   = flight_sq[t];
-      use_preg = flight_preg[t];
-      use_ckpt = flight_ckpt[t];
+      use_rob  = '0;
+      use_lq   = '0;
+      use_sq   = '0;
+      use_preg = '0;
+      use_ckpt = '0;
       for (int q = 0; q < NUM_IQS; q++) left[q] = signed'(iq_room[q][t]);
       head_only_seen = '0;
       prefix_ok = thread_runs(cfg_i, t[0]);
@@ -237,11 +314,11 @@ module bsm_thread_select
 
         prefix_ok = prefix_ok
                   && (k < int'(fq_count_i[t]))
-                  && (use_rob <= SUM_W'(rob_free_i[t]))
-                  && (use_lq <= SUM_W'(lq_free_i[t]))
-                  && (use_sq <= SUM_W'(sq_free_i[t]))
-                  && (use_preg <= SUM_W'(freelist_count_i[t]))
-                  && (use_ckpt <= SUM_W'(ckpt_free_i[t]))
+                  && (use_rob <= room_rob[t])
+                  && (use_lq <= room_lq[t])
+                  && (use_sq <= room_sq[t])
+                  && (use_preg <= room_preg[t])
+                  && (use_ckpt <= room_ckpt[t])
                   && (left[IQ_A] >= 0)
                   && (left[IQ_B] >= 0)
                   && (left[IQ_M] >= 0)

@@ -279,7 +279,70 @@ module tb_thread_select;
     return sum;
   endfunction
 
-  // Expected group of one thread
+  function automatic int floor_zero(int value);
+    return (value < 0) ? 0 : value;
+  endfunction
+
+  // Room the unit registers from this cycle's counts and groups in flight
+  int base_rob[NUM_THREADS];
+  int base_lq[NUM_THREADS];
+  int base_sq[NUM_THREADS];
+  int base_preg[NUM_THREADS];
+  int base_ckpt[NUM_THREADS];
+  int base_cap[NUM_IQS][NUM_THREADS];
+  int base_queue[NUM_IQS];
+
+  task automatic sample_base();
+    int total;
+    int own;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      base_rob[t] = floor_zero(
+          int'(rob_share(
+              cfg, t[0]
+          )) - rob_used[t] - in_flight(
+              stage_rn1, t[0]
+          ) - in_flight(
+              stage_rn2, t[0]
+          ) - in_flight(
+              stage_ds, t[0])
+      );
+      base_lq[t] = floor_zero(
+          int'(lq_share(
+              cfg, t[0]
+          )) - lq_used[t] - group_sum(
+              stage_rn1, t[0], 0
+          ) - group_sum(
+              stage_rn2, t[0], 0
+          ) - group_sum(
+              stage_ds, t[0], 0)
+      );
+      base_sq[t] = floor_zero(
+          int'(sq_share(
+              cfg, t[0]
+          )) - sq_used[t] - group_sum(
+              stage_rn1, t[0], 1
+          ) - group_sum(
+              stage_rn2, t[0], 1
+          ) - group_sum(
+              stage_ds, t[0], 1)
+      );
+      base_preg[t] = floor_zero(preg_budget(t[0]) - preg_used[t] - group_sum(stage_rn1, t[0], 2));
+      base_ckpt[t] = floor_zero(NUM_CKPTS - ckpt_used[t] - group_sum(stage_rn1, t[0], 3));
+    end
+    for (int q = 0; q < NUM_IQS; q++) begin
+      total = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        own = iq_used[q][t] + group_sum(stage_rn1, t[0], 4 + q) +
+            group_sum(stage_rn2, t[0], 4 + q) + group_sum(stage_ds, t[0], 4 + q);
+        base_cap[q][t] = floor_zero(int'(iq_cap(cfg, t[0])) - own);
+        total += own;
+      end
+      base_queue[q] = floor_zero(IQ_ENTRIES - total);
+    end
+  endtask
+
+  // Expected group of one thread, from the room registered in the last cycle
+  // less what the group chosen then takes
   function automatic model_group_t expected_group(input logic thread, output logic pref_out);
     model_group_t group;
     int rob_room;
@@ -293,31 +356,19 @@ module tb_thread_select;
     int kind;
     iq_sel_e queue;
     int total;
-    int own;
     int cap;
 
     group = '0;
     group.thread = thread;
-    rob_room = int'(rob_share(cfg, thread)) - rob_used[thread] - in_flight(stage_rn1, thread) -
-        in_flight(stage_rn2, thread) - in_flight(stage_ds, thread);
-    lq_room = int'(lq_share(cfg, thread)) - lq_used[thread] - group_sum(stage_rn1, thread, 0) -
-        group_sum(stage_rn2, thread, 0) - group_sum(stage_ds, thread, 0);
-    sq_room = int'(sq_share(cfg, thread)) - sq_used[thread] - group_sum(stage_rn1, thread, 1) -
-        group_sum(stage_rn2, thread, 1) - group_sum(stage_ds, thread, 1);
-    preg_room = preg_budget(thread) - preg_used[thread] - group_sum(stage_rn1, thread, 2);
-    ckpt_room = NUM_CKPTS - ckpt_used[thread] - group_sum(stage_rn1, thread, 3);
+    rob_room = floor_zero(base_rob[thread] - in_flight(stage_rn1, thread));
+    lq_room = floor_zero(base_lq[thread] - group_sum(stage_rn1, thread, 0));
+    sq_room = floor_zero(base_sq[thread] - group_sum(stage_rn1, thread, 1));
+    preg_room = floor_zero(base_preg[thread] - group_sum(stage_rn1, thread, 2));
+    ckpt_room = floor_zero(base_ckpt[thread] - group_sum(stage_rn1, thread, 3));
     for (int q = 0; q < NUM_IQS; q++) begin
-      total = 0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        total += iq_used[q][t] + group_sum(stage_rn1, t[0], 4 + q) +
-            group_sum(stage_rn2, t[0], 4 + q) + group_sum(stage_ds, t[0], 4 + q);
-      end
-      own = iq_used[q][thread] + group_sum(stage_rn1, thread, 4 + q) +
-          group_sum(stage_rn2, thread, 4 + q) + group_sum(stage_ds, thread, 4 + q);
-      cap = int'(iq_cap(cfg, thread)) - own;
-      room[q] = IQ_ENTRIES - total;
-      if (cap < room[q]) room[q] = cap;
-      if (room[q] < 0) room[q] = 0;
+      total = floor_zero(base_queue[q] - group_sum(stage_rn1, stage_rn1.thread, 4 + q));
+      cap = floor_zero(base_cap[q][thread] - group_sum(stage_rn1, thread, 4 + q));
+      room[q] = (cap < total) ? cap : total;
     end
 
     heads = 0;
@@ -574,6 +625,7 @@ module tb_thread_select;
     int refill;
 
     check_dispatch(taken_rob, taken_lq, taken_sq, taken_iq);
+    sample_base();
     @(posedge clk);
 
     // Takes at the stage that owns each count
@@ -667,6 +719,7 @@ module tb_thread_select;
     rst_n = 1'b0;
     cfg   = config_value;
     clear_model();
+    sample_base();
     drive_inputs();
     repeat (2) @(negedge clk);
     #1;
