@@ -146,5 +146,18 @@ loop on fresh input (`dv/README.rst`, Throughput measurement).
   proof has not completed a run. M12 and M14 are proved equivalent with
   Yosys's equivalence passes rather than eqy, which ran out of memory on the
   whole fetch unit.
+- The flush broadcast now leaves from a register, one cycle after its cause.
+  The load/store unit still keeps an LR reservation only when the atomic
+  retires in the cycle of the flush, so the reservation is cleared by the
+  thread flush that an LR retires with. The top-level programs `atomics`,
+  `store_amo`, `store_amo_stall`, `reset_random` and the twelve random
+  programs fail at their first SC after an LR until the load/store unit
+  takes the retiring atomic one cycle late. With that one-line change the
+  failing programs that were run (`atomics`, `store_amo`, `random_4`,
+  `random_6`) pass.
+- The flush-arbitration tests of `dv/unit/redundancy` expect each flush and
+  checkpoint release in the cycle of its cause, so that testbench fails until
+  it follows the registered broadcast. `dv/unit/flush` tests the arbiter with
+  the new timing.
 - Coverage, formal proofs and layout are not built yet. The requirements add
   them once every unit, redundancy included, runs at the top level.
