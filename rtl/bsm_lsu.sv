@@ -219,6 +219,7 @@ module bsm_lsu
   store_stage_t store_s1_q, store_s1, store_s2_q, store_s2;
   // verilator lint_on UNUSEDSIGNAL
   reservation_t [NUM_THREADS-1:0] resv_q, resv_d;
+  logic [NUM_THREADS-1:0] atomic_retire_q;
   logic [NUM_THREADS-1:0] atomic_retire;
   logic [NUM_THREADS-1:0] retire_any;
 
@@ -1014,8 +1015,10 @@ module bsm_lsu
     if (pair_sc_fail) resv_d[0].valid = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       // Keep the reservation through a branch kill, which removes only younger
-      // micro-ops, and through the refetch that an atomic or LR retires with
-      if ((flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH && !atomic_retire[t]) ||
+      // micro-ops, and through the refetch that an atomic or LR retires with.
+      // That refetch is broadcast in the cycle after the retirement.
+      if ((flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH &&
+           !(flush_i[t].kind == FLUSH_THREAD && (atomic_retire[t] || atomic_retire_q[t]))) ||
           cfg_change) begin
         resv_d[t].valid = 1'b0;
       end
@@ -1025,8 +1028,10 @@ module bsm_lsu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_q <= '0;
+      atomic_retire_q <= '0;
     end else begin
       resv_q <= resv_d;
+      atomic_retire_q <= atomic_retire;
     end
   end
 
