@@ -84,6 +84,7 @@ package bsm_mode_model_pkg;
       if (stopped) return PREDICT_REFUSE;
       if (fatal) return PREDICT_UNKNOWN;
       if (switching && cycle - switch_cycle < MIN_SWITCH_CYCLES) return PREDICT_REFUSE;
+      if (!switching && normalize(value) == mode) return PREDICT_REFUSE;
       if (!switching) return PREDICT_ACCEPT;
       return PREDICT_UNKNOWN;
     endfunction
