@@ -319,10 +319,11 @@ only waits, and so does a store pair until both store views show it. The
 look-ahead read and the reread with one bubble work for pairs as in split mode,
 so three pairs can retire every cycle.
 
-A pair that is complete in both copies and disagrees is a divergence. Nothing
-of the group that holds it retires, the reorder buffer reports
-``ERR_DIVERGENCE`` on thread 0 and retires nothing more in either copy until
-the recovery flush arrives.
+A pair that is complete in both copies and disagrees is a divergence. The
+agreeing pairs ahead of it in its group retire, the divergent pair and
+everything behind it do not, and the reorder buffer reports ``ERR_DIVERGENCE``
+on thread 0 and retires nothing more in either copy until the recovery flush
+arrives. The replay therefore restarts at the divergent instruction.
 
 Traps, interrupts, ``mret``, ``wfi``, ``fence``, ``fence.i`` and the refetch
 after a CSR instruction or atomic are decided once for the pair, with thread

@@ -296,11 +296,10 @@ module bsm_rob_retire
       end
     end
 
-    // Retire nothing of a group that holds a divergent pair, and report it from the first copy
+    // Report a divergent pair from the first copy. The agreeing pairs ahead of it retire, so
+    // that the replay restarts at the divergent instruction itself and a fault that repeats
+    // there meets the replay limit without a retirement in between.
     if (diverge) begin
-      retire_slot = '0;
-      arch_pc_we_o = 1'b0;
-      arch_pc_o = arch_pc_i;
       if (!thread_i) begin
         err_o.valid = 1'b1;
         err_o.kind = ERR_DIVERGENCE;

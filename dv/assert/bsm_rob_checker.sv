@@ -161,11 +161,18 @@ module bsm_rob_checker
     else if (err_o.valid && err_o.kind == ERR_DIVERGENCE) diverged_q <= 1'b1;
   end
 
+  // The pairs ahead of a divergent pair may retire in the cycle of its report
   a_divergence_stops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (diverged_q || (err_o.valid && err_o.kind == ERR_DIVERGENCE)) |->
-      !retire_o[0][0].valid && !retire_o[1][0].valid)
+      diverged_q |-> !retire_o[0][0].valid && !retire_o[1][0].valid)
   else $error("retirement after a divergence report");
+
+  a_divergent_pair_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_o.valid && err_o.kind == ERR_DIVERGENCE |->
+      !retire_o[0][err_o.syndrome[SYND_DIV_SLOT_LSB+:2]].valid &&
+      !retire_o[1][err_o.syndrome[SYND_DIV_SLOT_LSB+:2]].valid)
+  else $error("a divergent pair retired");
 
   // Check dispatch takes the reported indices
   for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_dispatch

@@ -1546,7 +1546,8 @@ module tb_rob;
     auto_on = 1'b1;
   endtask
 
-  // Disagree in one slot of an aligned group and expect a report with nothing retired
+  // Disagree in one slot of an aligned group and expect a report with only the pairs ahead of
+  // it retired
   task automatic divergence_case(diverge_kind_e kind, int slot);
     model_instr_t first[$];
     model_instr_t second[$];
@@ -1581,7 +1582,7 @@ module tb_rob;
       end
       default: second[slot].store_data = second[slot].store_data ^ 64'h100;
     endcase
-    restart = first[0].pc;
+    restart = first[slot].pc;
     dispatch_pairs(first, second);
 
     // Complete both copies while retirement is held, so that the group is read whole
@@ -1606,19 +1607,20 @@ module tb_rob;
     check(last_err.syndrome == expected, $sformatf(
           "divergence syndrome %h, expected %h", last_err.syndrome, expected));
     check(
-        retired_total[0] == 0 && retired_total[1] == 0 && tflush_count[0] == 0 &&
+        retired_total[0] == slot && retired_total[1] == slot && tflush_count[0] == 0 &&
           tflush_count[1] == 0 && trap_count[0] == 0,
-        "nothing of the group retired or trapped");
+        "only the pairs ahead of the divergent one retired, nothing trapped");
 
     // Replay after the recovery flush
     flush_pair(FLUSH_RECOVERY, restart);
     expect_divergence = 1'b0;
-    check(arch_pc[0] == restart && arch_pc[1] == restart, "both copies restart at the group");
+    check(arch_pc[0] == restart && arch_pc[1] == restart,
+          "both copies restart at the divergent instruction");
     auto_on = 1'b1;
     dispatch_plain_pairs(GROUP_WIDTH, 1'b1);
     wait_drained(0);
     wait_drained(1);
-    check(retired_total[0] == GROUP_WIDTH && retired_total[1] == GROUP_WIDTH,
+    check(retired_total[0] == slot + GROUP_WIDTH && retired_total[1] == slot + GROUP_WIDTH,
           "the replayed group retired");
   endtask
 
