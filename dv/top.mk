@@ -97,8 +97,9 @@ TOP_MODE_VECTOR := +T1_VECTOR=80400000
 TOP_MODE_LIMIT := +MAX_CYCLES=60000
 $(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_red_$(kernel) := +MAX_CYCLES=400000))
 $(foreach kernel,$(TOP_KERNELS),$(eval TOP_ARGS_parked_$(kernel) := +MAX_CYCLES=400000))
-$(foreach test,$(filter-out switch_traffic switch_irq_drain,$(TOP_MODE_SWITCH)),$(eval TOP_ARGS_$(test) := \
+$(foreach test,$(filter-out switch_roundtrip switch_traffic switch_irq_drain,$(TOP_MODE_SWITCH)),$(eval TOP_ARGS_$(test) := \
   $(TOP_MODE_LIMIT)))
+TOP_ARGS_switch_roundtrip := +MAX_CYCLES=400000
 TOP_ARGS_switch_traffic := +DMISS=300 +IMISS=100 +DBACKPRESSURE=100 $(TOP_MODE_LIMIT)
 TOP_ARGS_switch_irq_drain := +DMISS=1000 $(TOP_MODE_LIMIT)
 TOP_PROGRAM_switch_tb_refused := sort
@@ -110,10 +111,13 @@ $(foreach seed,$(TOP_MODE_SEEDS),$(eval TOP_ARGS_red_random_$(seed) := $(TOP_MOD
   +MODE_WRITES=40:3 +HARTS=1))
 
 # Divergences of one copy in the work loop, once it runs in redundant mode
-TOP_MODE_AFTER := +DIVERGE_AFTER=1500 $(TOP_MODE_LIMIT)
+top_symbol = $$($(RISCV_PREFIX)nm $(TOP_BUILD)/prog/$(1).elf | awk '$$3 == "$(2)" {print $$1}')
+TOP_MODE_RANGE := +DIVERGE_FROM=$(call top_symbol,diverge_loop,work_begin) \
+                  +DIVERGE_TO=$(call top_symbol,diverge_loop,work_end)
+TOP_MODE_AFTER := +DIVERGE_AFTER=1500 $(TOP_MODE_LIMIT) $(TOP_MODE_RANGE)
 $(foreach unit,$(TOP_MODE_UNITS),$(eval TOP_PROGRAM_diverge_$(unit) := diverge_loop))
 $(foreach unit,$(TOP_MODE_UNITS),$(eval TOP_ARGS_diverge_$(unit) := +DIVERGE=$(unit):1 \
-  $(TOP_MODE_AFTER) $(TOP_MODE_LIMIT)))
+  $$(TOP_MODE_AFTER) $(TOP_MODE_LIMIT)))
 TOP_PROGRAM_diverge_persistent := diverge_loop
 TOP_ARGS_diverge_persistent := +DIVERGE=alu:1:persistent $(TOP_MODE_AFTER) +MODE_AFTER_FATAL=2
 TOP_PROGRAM_diverge_store_release := diverge_loop
@@ -122,17 +126,19 @@ TOP_ARGS_diverge_store_release := +DIVERGE=store:0 $(TOP_MODE_AFTER) +MODE_AFTER
 # Divergences at staggered cycles, for a mispredict that meets the recovery
 $(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_PROGRAM_diverge_sweep_$(step) := diverge_loop))
 $(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_ARGS_diverge_sweep_$(step) := +DIVERGE=alu:1 \
-  +DIVERGE_AFTER=$(shell echo $$((1500 + 53 * $(step)))) $(TOP_MODE_LIMIT)))
+  +DIVERGE_AFTER=$(shell echo $$((1500 + 53 * $(step)))) $(TOP_MODE_LIMIT) $$(TOP_MODE_RANGE)))
 
 # A divergence two cycles before the testbench asks to leave redundant mode
 TOP_PROGRAM_diverge_drain := diverge_loop
-TOP_ARGS_diverge_drain := +DIVERGE=alu:1 +DIVERGE_AFTER=2998 +MODE_WRITES=3000:2 $(TOP_MODE_LIMIT)
+TOP_ARGS_diverge_drain := +DIVERGE=alu:1 +DIVERGE_AFTER=2998 +MODE_WRITES=3000:2 $(TOP_MODE_LIMIT) \
+                          $(TOP_MODE_RANGE)
 TOP_PROGRAM_diverge_drain_persistent := diverge_loop
 TOP_ARGS_diverge_drain_persistent := +DIVERGE=alu:1:persistent +DIVERGE_AFTER=2998 \
-                                     +MODE_WRITES=3000:2 +MODE_AFTER_FATAL=2 $(TOP_MODE_LIMIT)
+                                     +MODE_WRITES=3000:2 +MODE_AFTER_FATAL=2 $(TOP_MODE_LIMIT) \
+                                     $(TOP_MODE_RANGE)
 
 # Pair operations across a replay, at the instruction that feeds them
-top_symbol = $$($(RISCV_PREFIX)nm $(TOP_BUILD)/prog/$(1).elf | awk '$$3 == "$(2)" {print $$1}')
+
 TOP_PROGRAM_diverge_pair_amo := diverge_pairops
 TOP_ARGS_diverge_pair_amo := $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DIVERGE_PC=$(call top_symbol,diverge_pairops,amo_operand)
 TOP_PROGRAM_diverge_pair_lrsc := diverge_pairops

@@ -37,6 +37,9 @@ module bsm_diverge_inject
   logic persistent;
   logic pc_given;
   logic [XLEN-1:0] target_pc;
+  logic range_given;
+  logic [XLEN-1:0] range_low;
+  logic [XLEN-1:0] range_high;
   logic [XLEN-1:0] flip_mask;
   longint unsigned after_cycle;
   longint unsigned cycle;
@@ -66,6 +69,9 @@ module bsm_diverge_inject
     persistent = 1'b0;
     pc_given = 1'b0;
     target_pc = '0;
+    range_given = 1'b0;
+    range_low = '0;
+    range_high = '0;
     flip_mask = 64'h1;
     after_cycle = 0;
     hits = 0;
@@ -95,6 +101,12 @@ module bsm_diverge_inject
       if (fields.size() > 1) target_thread = fields[1].atoi() != 0;
       if (fields.size() > 2) persistent = fields[2] == "persistent";
       if ($value$plusargs("DIVERGE_PC=%h", target_pc)) pc_given = 1'b1;
+      // Take the first target inside a range of code that retires, so that
+      // a wrong-path instruction past the range never becomes the target
+      if ($value$plusargs("DIVERGE_FROM=%h", range_low) &&
+          $value$plusargs("DIVERGE_TO=%h", range_high)) begin
+        range_given = 1'b1;
+      end
       void'($value$plusargs("DIVERGE_AFTER=%d", after_cycle));
       void'($value$plusargs("DIVERGE_MASK=%h", flip_mask));
       if (unit == UNIT_STORE) target_thread = 1'b0;
@@ -161,6 +173,7 @@ module bsm_diverge_inject
     fu = exec_fu[done.thread][done.rob_idx];
     pc = exec_pc[done.thread][done.rob_idx];
     if (pc_given && pc != target_pc) return 1'b0;
+    if (range_given && (pc < range_low || pc >= range_high)) return 1'b0;
     if (hits > 0 && pc != target_pc) return 1'b0;
     case (unit)
       UNIT_ALU: return port <= 1 && fu != FU_BRANCH && fu != FU_CSR;

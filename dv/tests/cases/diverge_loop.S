@@ -12,7 +12,11 @@ main0:
   SET_T1_VECTOR 0x10
   WAIT_FOR_HART1
   MODE_SWITCH MODE_REDUNDANT, 0x12
+  .globl work_begin
+work_begin:
   PAIR_WORK work_buffer, LOOP_COUNT, 0x20
+  .globl work_end
+work_end:
 
   # The testbench may have switched back already
   APB_READ APB_STATUS, 0x22
