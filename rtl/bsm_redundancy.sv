@@ -273,13 +273,15 @@ module bsm_redundancy
 
   // Hold a switch while a recovery runs or its instruction has not retired
   //
-  // A thread that sleeps in wfi or has no work may never retire, and the
-  // drain flush removes its wfi anyway, so it does not hold the switch. The
+  // A thread that sleeps in wfi may never retire, and the drain flush removes
+  // its wfi anyway, so it does not hold the switch. A thread without work
+  // still holds it, because its reorder buffer is empty right after every
+  // rebuild, before the replayed instruction has been dispatched again. The
   // wfi state is registered because it depends on retire_stop, which the
   // sequencer drives.
   always_comb begin
-    replay_waiting = has_work_i[replay_open_thread] && !wfi_wait_i[replay_open_thread];
-    if (redundant) replay_waiting = (|has_work_i) && !(&wfi_wait_i);
+    replay_waiting = !wfi_wait_i[replay_open_thread];
+    if (redundant) replay_waiting = !(&wfi_wait_i);
     recovery_active = replay_busy || (replay_open && replay_waiting_q);
   end
 
