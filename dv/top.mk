@@ -128,14 +128,13 @@ $(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_PROGRAM_diverge_sweep_$(step) := div
 $(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_ARGS_diverge_sweep_$(step) := +DIVERGE=alu:1 \
   +DIVERGE_AFTER=$(shell echo $$((1500 + 53 * $(step)))) $(TOP_MODE_LIMIT) $$(TOP_MODE_RANGE)))
 
-# A divergence two cycles before the testbench asks to leave redundant mode
+# A divergence detected in the cycle in which the testbench asks to leave
+# redundant mode
 TOP_PROGRAM_diverge_drain := diverge_loop
-TOP_ARGS_diverge_drain := +DIVERGE=alu:1 +DIVERGE_AFTER=2998 +MODE_WRITES=3000:2 $(TOP_MODE_LIMIT) \
-                          $(TOP_MODE_RANGE)
+TOP_ARGS_diverge_drain := +DIVERGE=alu:1 +DIVERGE_AFTER=2985 +MODE_WRITES=3000:2 $(TOP_MODE_LIMIT)
 TOP_PROGRAM_diverge_drain_persistent := diverge_loop
-TOP_ARGS_diverge_drain_persistent := +DIVERGE=alu:1:persistent +DIVERGE_AFTER=2998 \
-                                     +MODE_WRITES=3000:2 +MODE_AFTER_FATAL=2 $(TOP_MODE_LIMIT) \
-                                     $(TOP_MODE_RANGE)
+TOP_ARGS_diverge_drain_persistent := +DIVERGE=alu:1:persistent +DIVERGE_AFTER=2985 \
+                                     +MODE_WRITES=3000:2 +MODE_AFTER_FATAL=2 $(TOP_MODE_LIMIT)
 
 # Pair operations across a replay, at the instruction that feeds them
 
