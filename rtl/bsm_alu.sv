@@ -231,13 +231,15 @@ module bsm_alu
     end
   end
 
-  // Drop results and resolutions of micro-ops killed while in writeback. The
-  // broadcast comes from flops, so gating the resolution forms no loop.
+  // Drop completions and resolutions of micro-ops killed while in writeback.
+  // The register write is kept, so that the kill stays off the bypass path.
+  // Its register is free and read only by micro-ops that the same broadcast
+  // kills.
   always_comb begin
     logic live;
     live = wb_valid_q && !is_killed(flush_i, wb_thread_q, wb_mask_q);
     wb_o = wb_q;
-    wb_o.valid = live && wb_q.valid;
+    wb_o.valid = wb_valid_q && wb_q.valid;
     complete_o = complete_q;
     complete_o.valid = live && complete_q.valid;
     resolve_o = resolve_q;

@@ -207,12 +207,13 @@ module bsm_muldiv
     end
   end
 
-  // Drop results killed in writeback
+  // Drop completions killed in writeback. The register write is kept, as in
+  // the ALU, to keep the kill off the bypass path.
   always_comb begin
     logic live;
     live = wb_valid_q && !is_killed(flush_i, wb_tag_q.thread, wb_tag_q.br_mask);
     wb_o = '0;
-    wb_o.valid = live && wb_tag_q.rd_used;
+    wb_o.valid = wb_valid_q && wb_tag_q.rd_used;
     wb_o.prd = wb_tag_q.prd;
     wb_o.value = wb_value_q;
     complete_o = '0;

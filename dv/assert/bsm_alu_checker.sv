@@ -5,14 +5,15 @@ module bsm_alu_checker
 #(
     parameter bit CSR_PORT = 1'b0
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input exec_t       exec_i,
-    input logic        wb_valid_q,
-    input wb_t         wb_o,
-    input complete_t   complete_o,
-    input br_resolve_t resolve_o,
-    input csr_access_t csr_access_o
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input exec_t                         exec_i,
+    input flush_t      [NUM_THREADS-1:0] flush_i,
+    input logic                          wb_valid_q,
+    input wb_t                           wb_o,
+    input complete_t                     complete_o,
+    input br_resolve_t                   resolve_o,
+    input csr_access_t                   csr_access_o
 );
 
   a_accepted_unit :
@@ -24,8 +25,10 @@ module bsm_alu_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) !csr_access_o.valid);
   end
 
+  // A write without its completion only happens under a flush
   a_write_completes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_o.valid |-> complete_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_o.valid |-> complete_o.valid || flush_i[0].valid || flush_i[1].valid);
 
   a_resolve_from_writeback :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_o.valid |-> wb_valid_q);

@@ -28,8 +28,10 @@ module bsm_muldiv_checker
   a_divide_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy);
 
+  // A write without its completion only happens under a flush
   a_write_completes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_o.valid |-> complete_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_o.valid |-> complete_o.valid || any_flush);
 
   // A wakeup is followed by the result three cycles later unless a flush intervened
   a_wakeup_timing :

@@ -443,9 +443,10 @@ module tb_execute;
     end
     live = !expect_op.killed_ex && !killed_by(flush, expect_op.payload.thread, expect_op.mask);
     check("ALU complete valid", alu_complete.valid == live);
-    check("ALU wb valid", alu_wb.valid == (live && expect_op.wb_valid));
+    // A kill in writeback drops the completion but keeps the register write
+    check("ALU wb valid", alu_wb.valid == (!expect_op.killed_ex && expect_op.wb_valid));
     check("ALU resolve valid", alu_resolve.valid == (live && expect_op.resolve_valid));
-    if (live && expect_op.wb_valid) begin
+    if (!expect_op.killed_ex && expect_op.wb_valid) begin
       check($sformatf(
             "ALU value op %0d word %0d got %h want %h",
             expect_op.payload.op,
@@ -738,8 +739,20 @@ module tb_execute;
         md_table[index].valid = 1'b0;
         md_completed++;
       end
-    end else begin
-      check("muldiv wb without completion", !md_wb.valid);
+    end else if (md_wb.valid) begin
+      // Only a micro-op killed in writeback writes without completing
+      bit killed_here;
+      killed_here = 1'b0;
+      for (int index = 0; index < (1 << ROB_IDX_W); index++) begin
+        if (md_table[index].valid && md_table[index].prd == md_wb.prd &&
+            (md_table[index].killed ||
+             killed_by(
+                flush, md_table[index].thread, md_table[index].mask
+            ))) begin
+          killed_here = 1'b1;
+        end
+      end
+      check("muldiv wb without completion", killed_here);
     end
   endtask
 
