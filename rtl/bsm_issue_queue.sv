@@ -235,7 +235,11 @@ module bsm_issue_queue
     end
   end
 
-  // Broadcast single-cycle results at select
+  // Broadcast single-cycle results at select. The delayed wakeup of a
+  // confirmed load consumer leaves out the parity check and the kill of the
+  // issued payload, which would put the payload read on the wakeup path. A
+  // consumer it wakes is killed with it, or never retires before the
+  // recovery flush that the parity error raises.
   always_comb begin
     wakeup_o = '0;
     if (WAKES_AT_SELECT) begin
@@ -246,8 +250,7 @@ module bsm_issue_queue
       end
     end
     if (WAKES_AT_SELECT) wakeup_o[0].preg = select_prd[0];
-    if (WAKES_AT_SELECT && rf_valid_q[0] && rf_spec_q[0] && rf_confirm_hit[0] &&
-        rf_parity_ok[0] && !rf_killed[0] && rf_rd_used_q) begin
+    if (WAKES_AT_SELECT && rf_valid_q[0] && rf_spec_q[0] && rf_confirm_hit[0] && rf_rd_used_q) begin
       wakeup_o[1].valid = 1'b1;
       wakeup_o[1].preg  = rf_prd_q;
     end
@@ -358,16 +361,16 @@ module bsm_issue_queue
   // which keeps select and kills out of the count path. Dispatch only waits a
   // cycle longer for them.
   always_comb begin
-    count_d = '0;
-    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-      if (valid_q[entry]) begin
-        count_d[entry_payload_q[entry].thread] = count_d[entry_payload_q[entry].thread] + 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [ IQ_ENTRIES-1:0] held;
+      logic [GROUP_WIDTH-1:0] written;
+      for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+        held[entry] = valid_q[entry] && (entry_payload_q[entry].thread == t[0]);
       end
-    end
-    for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
-      if (write_request[slot]) begin
-        count_d[write_i[slot].payload.thread] = count_d[write_i[slot].payload.thread] + 1'b1;
+      for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+        written[slot] = write_request[slot] && (write_i[slot].payload.thread == t[0]);
       end
+      count_d[t] = IQ_CNT_W'($countones(held)) + IQ_CNT_W'($countones(written));
     end
   end
 

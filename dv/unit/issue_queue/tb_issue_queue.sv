@@ -306,7 +306,7 @@ module tb_issue_queue;
         end
         if (port == 0) begin
           logic want;
-          want = expect_rf_spec[0] && hit && live && payload.rd_used;
+          want = expect_rf_spec[0] && hit && payload.rd_used;
           check("delayed wakeup",
                 wakeup_out[1].valid == want && (!want || wakeup_out[1].preg == payload.prd));
         end
