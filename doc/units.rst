@@ -336,15 +336,21 @@ on them.
   its address stage gets no speculative wakeup. It is sent again and woken
   when its data arrives, in the cycle after the response, with the register
   write one cycle later.
-- Only port 0 of queues A and B drives the delayed wakeup bus.
+- Only port 0 of queues A and B drives the delayed wakeup bus. That wakeup is
+  not gated by the kill or the parity check of the issued payload. A
+  consumer that it wakes is either killed with the payload or held behind it
+  until the recovery flush of the parity error.
 - The divider has a fixed latency: its result is on the writeback bus 66
   cycles after its execute stage (34 for the W forms), and its wakeup comes
   three cycles before. The multiplier is held back only in the cycle whose
   result would collide with the divider's.
 - The execute stage registers come from flops in the bypass. A flush or
   release that arrives while a micro-op is in execute is applied by the
-  execution unit. The ALU gates its register write, completion and
-  resolution in writeback with the broadcast of that cycle.
+  execution unit. The ALU and the multiply and divide unit gate their
+  completion and resolution in writeback with the broadcast of that cycle,
+  but not their register write, which keeps the kill off the bypass path.
+  The register of a killed micro-op is free, and only micro-ops that the
+  same broadcast kills read it.
 - ``performed_pending`` is set from the cycle after the request of an AMO,
   SC or device access is accepted until the access retires. The reorder
   buffer takes no interrupt while an incomplete AMO is at its head.
