@@ -87,13 +87,13 @@ full-size build in split mode.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Top-level programs (directed, kernels, random, reset, start state) | all pass | 35 of 35 pass | `make test-top` |
+| Top-level programs (directed, kernels, random, reset, start state) | all pass | 19 of 35 pass (see the known issues) | `make test-top` |
 | Single-thread IPC, thread 1 idle: sort, crc, matmul, listwalk | none | 0.73, 0.89, 0.91, 0.56 | `make ipc` |
-| Split-mode throughput, sort with crc and matmul with listwalk | at least 1.5 IPC | 1.15 and 0.98 (missed) | `make test` (throughput) |
+| Split-mode throughput, sort with crc and matmul with listwalk | at least 1.5 IPC | 1.12 and 0.99 (missed) | `make test` (throughput) |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
 | Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1525 ps (missed) | `make synth` |
-| Cells and registers | none | 698,129 and 100,248 | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -732 ps (missed) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 698,731 and 100,641 | `make synth` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30, one waived | `make test` (mutants) |
 | Protocol models | no error | both models, no error | `make model` |
 
@@ -107,7 +107,7 @@ retires about 0.58 instructions per cycle.
   are not built. Writes to `MODE` are refused with `pslverr_o`, so the
   redundant-mode throughput target, the redundant-mode upset campaign and the
   design-review cases that need redundant mode have not been run.
-- Split-mode throughput is 1.15 and 0.98 IPC against the target of 1.5
+- Split-mode throughput is 1.12 and 0.99 IPC against the target of 1.5
   (`make test`). Counted over the cycles in which both kernels run, decode
   finds nothing to send in 40% to 46% of cycles, almost always because both
   fetch queues are empty. Fetch responses return in request order, so a
@@ -119,13 +119,16 @@ retires about 0.58 instructions per cycle.
   without fetch misses, worse with them) and suppressing the killed request
   (1.20 and 1.01, but it puts the redirect logic in front of the fetch
   port's valid output).
-- The core misses 425 MHz by 1525 ps of setup slack before layout
-  (`make synth`). The worst paths run from the retire stage and branch
-  resolution through the combinational flush broadcast into the kill logic of
-  every unit. Two rounds of fixes (the boot address and the replay
-  comparison, both registered) took it from -1907 ps. Registering the flush
-  broadcast is the next step. Layout, equivalence and hold timing have not
-  been run.
+- The core misses 425 MHz by 732 ps of setup slack before layout
+  (`make synth`). The flush broadcast now leaves from a register, the kill
+  no longer reaches the execute data enables or the bypass select, and
+  thread select works from a registered room. The worst paths left are the
+  sign fix of the divider's last cycle into the writeback register (-732 ps),
+  the thread choice into the fetch-queue shift (-615 ps), the data response
+  identifier through the load confirm into the issue-queue sources
+  (-595 ps), the cycle counter of the CSR unit (-493 ps) and the checkpoint
+  release into the issue-queue payload masks (-490 ps). Layout,
+  equivalence and hold timing have not been run.
 - A store's ordering mark is sent to the reorder buffer through a one-per-cycle
   arbiter that favours thread 0. A long burst of thread 0 marks could in
   principle delay a thread 1 mark past the retirement of the marked load,
