@@ -91,7 +91,7 @@ full-size build in split mode.
 | Single-thread IPC, thread 1 idle: sort, crc, matmul, listwalk | none | 0.73, 0.89, 0.91, 0.56 | `make ipc` |
 | Split-mode throughput, sort with crc and matmul with listwalk | at least 1.5 IPC | 1.12 and 0.99 (missed) | `make test` (throughput) |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
-| Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
+| Detection to restart fetch request | at most 24 cycles | at most 19 cycles (runs fail, see the known issues) | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -732 ps (missed) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 698,731 and 100,641 | `make synth` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30, one waived | `make test` (mutants) |
@@ -156,9 +156,14 @@ retires about 0.58 instructions per cycle.
   thread flush that an LR retires with. The top-level programs `atomics`,
   `store_amo`, `store_amo_stall`, `reset_random` and the twelve random
   programs fail at their first SC after an LR until the load/store unit
-  takes the retiring atomic one cycle late. With that one-line change the
-  failing programs that were run (`atomics`, `store_amo`, `random_4`,
-  `random_6`) pass.
+  takes the retiring atomic one cycle late. With that one-line change all
+  sixteen programs pass.
+- The recovery controller releases retirement in the cycle in which the
+  recovery flush is broadcast, so a thread can retire past a detected error
+  before the flush removes it. The CI upset sample (`make test-upsets`) fails
+  all five runs (0 of 5, 72% of 18 upsets ending with matching state). With
+  retirement held for one more cycle after the recovery, all five runs
+  pass.
 - The flush-arbitration tests of `dv/unit/redundancy` expect each flush and
   checkpoint release in the cycle of its cause, so that testbench fails until
   it follows the registered broadcast. `dv/unit/flush` tests the arbiter with
