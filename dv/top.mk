@@ -12,8 +12,8 @@ TOP_RANDOM_LENGTH ?= 1500
 TOP_SMOKE ?= isa
 
 # Fetch model arguments of every run. +IFETCH_OOO returns responses in any
-# order once the fetch unit takes them by identifier.
-TOP_FETCH_ARGS ?=
+# order, as the fetch port allows. TOP_FETCH_ARGS= runs the in-order model.
+TOP_FETCH_ARGS ?= +IFETCH_OOO
 
 TOP_CC := $(RISCV_PREFIX)gcc
 TOP_OBJCOPY := $(RISCV_PREFIX)objcopy
