@@ -128,6 +128,8 @@ any order. The core accepts a response in every cycle and never reuses an
 identifier until its response has arrived, so at most eight requests are
 outstanding. A hit must respond exactly three cycles after acceptance (the
 core times its load wakeup to it). Any later response is treated as a miss.
+No response may come earlier, not even one for an access that joins a miss
+already in progress.
 
 Data is lane-aligned: byte ``i`` of ``dmem_req_wdata_o``,
 ``dmem_req_strb_o`` and ``dmem_rsp_rdata_i`` belongs to address

@@ -40,8 +40,10 @@ module bsm_lsu_checker
 );
 
   localparam int MarkValid = LQ_IDX_W;
+  localparam int AGE_W = $clog2(DMEM_HIT_LATENCY + 1);
 
   logic [DMEM_IDS-1:0] outstanding_q;
+  logic [DMEM_IDS-1:0][AGE_W-1:0] age_q;
   logic any_flush;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
   logic [NUM_THREADS-1:0] mark_held;
@@ -49,13 +51,20 @@ module bsm_lsu_checker
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
-  // Track ids between request and response
+  // Track ids and their age between request and response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
+      age_q <= '0;
     end else begin
+      for (int i = 0; i < DMEM_IDS; i++) begin
+        if (age_q[i] != AGE_W'(DMEM_HIT_LATENCY)) age_q[i] <= age_q[i] + 1'b1;
+      end
       if (dmem_rsp_valid_i) outstanding_q[dmem_rsp_id_i] <= 1'b0;
-      if (dmem_req_valid_o && dmem_req_ready_i) outstanding_q[dmem_req_id_o] <= 1'b1;
+      if (dmem_req_valid_o && dmem_req_ready_i) begin
+        outstanding_q[dmem_req_id_o] <= 1'b1;
+        age_q[dmem_req_id_o] <= AGE_W'(1);
+      end
     end
   end
 
@@ -80,6 +89,12 @@ module bsm_lsu_checker
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dmem_rsp_valid_i |-> outstanding_q[dmem_rsp_id_i]);
+
+  // The load pipeline takes a response only from its hit stage on, and an
+  // earlier one would bypass the forwarding and hold decision of its load.
+  a_response_not_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dmem_rsp_valid_i |-> age_q[dmem_rsp_id_i] == AGE_W'(DMEM_HIT_LATENCY));
 
   // In redundant mode only thread 0 writes memory or reaches a device
   a_redundant_once :

@@ -520,9 +520,14 @@ module bsm_dmem_model
               if (!miss_regs[m].valid && free_reg < 0) free_reg = m;
             end
             if (merged_with >= 0) begin
+              // Answer no sooner than a hit, since the port allows no earlier
+              // response and the fill may end in the next cycle
               merges++;
               response.fixed = 1'b0;
               response.due   = miss_regs[merged_with].due;
+              if (response.due < cycle + 64'(DMEM_HIT_LATENCY)) begin
+                response.due = cycle + 64'(DMEM_HIT_LATENCY);
+              end
             end else if (free_reg >= 0 && $urandom_range(999) < miss_permille) begin
               misses++;
               response.fixed = 1'b0;
