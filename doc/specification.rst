@@ -339,7 +339,7 @@ nor a pair event follows from it. A load does not retire while an ordering mark
 of its thread waits in the load/store unit, or waited there in the cycle in
 which the load was read for retirement. In redundant mode a mark of either
 thread holds the load pair.
-=======
+
 In the load/store unit the pair operations are AMOs, LR, SC and every access
 to the device region. Each copy waits in its own load-queue or store-queue
 entry, so queue M keeps issuing while the first copy waits, and the copies may
