@@ -63,7 +63,8 @@ TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
 # Flush races that each run must hit (bit 0 same cycle, 1 and 2 consecutive
 # cycles with the lower or higher PC first, 3 with a thread flush of the same
 # thread, 4 with a trap of the other hart)
-TOP_ARGS_flush_branches := +FLUSH_COVER=4
+# The branch race is timed for fetch responses in request order
+TOP_ARGS_flush_branches := +FLUSH_COVER=4 +IFETCH_IN_ORDER
 TOP_ARGS_flush_trap := +FLUSH_COVER=8
 TOP_ARGS_flush_cross_amo := +FLUSH_COVER=10 +DMISS=200
 

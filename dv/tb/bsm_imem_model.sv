@@ -65,7 +65,7 @@ module bsm_imem_model
     end
     void'($value$plusargs("IHIT_LATENCY=%d", hit_latency));
     void'($value$plusargs("IMISS_LATENCY=%d", miss_latency));
-    out_of_order = $test$plusargs("IFETCH_OOO");
+    out_of_order = $test$plusargs("IFETCH_OOO") && !$test$plusargs("IFETCH_IN_ORDER");
     if (out_of_order) miss_spread = 16;
     void'($value$plusargs("IMISS_SPREAD=%d", miss_spread));
     trace = $test$plusargs("IFETCH_TRACE");
