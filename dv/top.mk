@@ -129,13 +129,13 @@ $(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_PROGRAM_diverge_sweep_$(step) := div
 $(foreach step,$(TOP_MODE_SWEEP),$(eval TOP_ARGS_diverge_sweep_$(step) := +DIVERGE=alu:1 \
   +DIVERGE_AFTER=$(shell echo $$((1500 + 53 * $(step)))) $(TOP_MODE_LIMIT) $$(TOP_MODE_RANGE)))
 
-# A divergence detected in the cycle in which the testbench asks to leave
-# redundant mode
+# A request to leave redundant mode that arrives while a replay runs: the
+# switch waits for the replayed instruction, and a persistent fault ends fatal
 TOP_PROGRAM_diverge_drain := diverge_loop
-TOP_ARGS_diverge_drain := +DIVERGE=alu:1 +DIVERGE_AFTER=2985 +MODE_WRITES=3000:2 $(TOP_MODE_LIMIT)
+TOP_ARGS_diverge_drain := +DIVERGE=alu:1 $(TOP_MODE_AFTER) +MODE_ON_REPLAY=2
 TOP_PROGRAM_diverge_drain_persistent := diverge_loop
-TOP_ARGS_diverge_drain_persistent := +DIVERGE=alu:1:persistent +DIVERGE_AFTER=2985 \
-                                     +MODE_WRITES=3000:2 +MODE_AFTER_FATAL=2 $(TOP_MODE_LIMIT)
+TOP_ARGS_diverge_drain_persistent := +DIVERGE=alu:1:persistent $(TOP_MODE_AFTER) +MODE_ON_REPLAY=2 \
+                                     +MODE_AFTER_FATAL=2
 
 # Pair operations across a replay, at the instruction that feeds them
 

@@ -631,6 +631,19 @@ module bsm_tb_top;
     end
   end
 
+  // Write MODE in the cycle after the first replay event, while the replay runs
+  initial begin
+    logic [APB_DATA_W-1:0] rdata;
+    logic [APB_DATA_W-1:0] value;
+    logic error;
+    if ($value$plusargs("MODE_ON_REPLAY=%h", value)) begin
+      do @(posedge clk); while (!(fault_event_valid === 1'b1 && fault_event_class == EVENT_REPLAY));
+      apb_transfer(1'b1, REG_MODE, value, rdata, error);
+      $display("testbench %0d: MODE write %h during a replay, pslverr %b", cycle, value, error);
+      apb_write_seen(REG_MODE, value, error);
+    end
+  end
+
   // Write MODE once the core has stopped on a fatal fault
   initial begin
     logic [APB_DATA_W-1:0] rdata;
