@@ -12,7 +12,8 @@ file mkdir $out_dir
 # Read the slow-corner cells of one threshold flavour, then the macros
 set libs [concat \
   [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
-  [list $lib_dir/fakeram_256x64.lib $lib_dir/fakeram7_256x32.lib]]
+  [list $lib_dir/fakeram_256x64.lib $lib_dir/fakeram7_256x32.lib \
+     $lib_dir/fakeregfile_128x64.lib]]
 read_liberty $libs
 
 set sources [list]
