@@ -11,8 +11,10 @@ VERILATOR      ?= verilator
 LINT_VERILATOR ?= $(VERILATOR) --lint-only -Wall -Wno-MULTITOP
 LINT_SLANG     ?= slang -Werror
 
-# Elaboration check for latches, loops and bad drivers
+# Elaboration check for latches, loops and bad drivers, then the synthesis
+# front end, which warns about reads that can pass the end of an array
 ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
+ELAB_READ      ?= gatesyn tools/elab.tcl
 
 # Synthesis, layout and equivalence
 SYNTH          ?= gatesyn
