@@ -32,7 +32,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP)"
 	$(ELAB_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
-	@$(ELAB_FINDINGS) $(BUILD)/elab/elab.log || echo "elab: no findings"
+	$(ELAB_READ) $(TOP) $(RTL_F) > $(BUILD)/elab/read.log 2>&1 || (cat $(BUILD)/elab/read.log; exit 1)
+	@if $(ELAB_FINDINGS) $(BUILD)/elab/elab.log $(BUILD)/elab/read.log; then \
+	  echo "elab: the findings above fail the check"; exit 1; \
+	else echo "elab: no findings"; fi
 
 # Unit tests, top-level tests and the mutants of units whose tests pass
 test: unit-tests spike-check test-top throughput test-upsets mutants
