@@ -4,10 +4,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults below, each with its failing case. A second reading of
-the plan added the cases R2-1 to R2-6. The table gives the fix that the
-specification now contains and the test or run that covers it. "Not yet
-covered" means that the covering test has not landed, and such a row is also
-on the known-issues list of the README.
+the plan added the cases R2-1 to R2-6, and a review of the revisions after
+the first full-size build added RV-1 to RV-7. The table gives the fix that the
+specification now contains and the test or run that covers it. Where a case is
+covered only in part, the row says which part is not, and the README's
+known-issues list has it too.
 
 .. list-table::
    :header-rows: 1
@@ -25,9 +26,9 @@ on the known-issues list of the README.
      - High
      - The compare stage reads at a look-ahead pointer that assumes full
        retirement and rereads with one bubble otherwise.
-     - ``dv/unit/rob`` (36 instructions retire in 12 cycles), top-level
-       ``wide`` program, ownership assertion in the rename checker. The
-       redundant-mode half is not yet covered.
+     - ``dv/unit/rob`` (36 instructions retire in 12 cycles, and back-to-back
+       three-wide pair groups), top-level ``wide`` program and the ``red_``
+       kernels, ownership assertion in the rename checker
    * - OP-2
      - A pair asleep in ``wfi`` retired nothing, the watchdog fired three
        times at one PC and the core stopped with a fatal fault.
@@ -37,8 +38,7 @@ on the known-issues list of the README.
      - ``dv/unit/redundancy`` watchdog with WFI, top-level ``interrupts``
        program (a ``wfi`` longer than the watchdog limit) and
        ``switch_irq_redundant`` (the pair in ``wfi`` for many watchdog
-       periods). The redundant-mode test fails until mode switching is
-       built.
+       periods)
    * - OP-3
      - ``sw`` then ``amoadd`` to one address: the AMO reached memory while the
        retired store still sat in the store queue and read the old value.
@@ -53,9 +53,10 @@ on the known-issues list of the README.
      - High
      - Pair operations: the first copy waits in its unit, the second is
        compared with it, the operation is done once and written to both.
-     - Top-level ``diverge_pair_amo``, ``diverge_pair_lrsc`` and
-       ``diverge_pair_device``, and every ``red_`` run. They fail until
-       redundant mode is built.
+     - ``dv/unit/lsu`` pair cases with the copies far apart in both orders,
+       ``dv/unit/csr`` pair accesses, top-level ``diverge_pair_amo``,
+       ``diverge_pair_lrsc`` and ``diverge_pair_device`` and every ``red_``
+       run
    * - OP-5
      - Only one copy issued a load ahead of an older store with an unknown
        address, so its refetch made the pair disagree on every replay and the
@@ -63,9 +64,10 @@ on the known-issues list of the README.
      - High
      - Refetch marks are handled in each copy by a thread flush of that copy
        before comparison.
-     - Exercised only by the loads and stores of the ``red_`` kernels and
-       ``red_random_`` runs, which fail until redundant mode is built. No
-       test forces a violation in one copy only.
+     - ``dv/unit/rob`` (a refetch mark on one copy flushes that copy only).
+       At the top level only the loads and stores of the ``red_`` kernels and
+       ``red_random_`` runs exercise it, and no test forces a violation in
+       one copy only.
    * - ER-1
      - An interrupt or recovery flush after an AMO's request was accepted
        removed the AMO, and it ran a second time after the handler.
@@ -99,23 +101,25 @@ on the known-issues list of the README.
      - A device region whose accesses execute at the head, are never
        speculative and are sent once.
      - Top-level ``device`` program, and ``diverge_pair_device`` for a
-       device read across a replay (fails until redundant mode is built).
+       device read across a replay
    * - ER-5
      - Finishing a mode switch after a replay re-ran the divergent pair on
        one thread unchecked, and waiting for the drain broke the replay bound.
      - Medium
      - The replay runs in the current mode within the bound, the switch stays
        pending, and the drain starts again once the pair has retired.
-     - Top-level ``diverge_drain`` and ``diverge_drain_persistent``. They
-       fail until mode switching is built.
+     - ``dv/unit/redundancy`` (a recovery during the drain, a persistent
+       divergence during the drain), top-level ``diverge_drain`` and
+       ``diverge_drain_persistent`` (a switch request that meets a running
+       replay)
    * - BU-1
      - Estimates gave a redundant pair 46% of single-thread throughput on
        matrix multiply, short of the 65% target.
      - High
      - Speculative load wakeup and a data model whose misses merge. The ratio
        is measured on every kernel once redundant mode runs.
-     - ``make red-ipc`` (``red_`` against ``parked_`` kernels). Not yet
-       measured, because redundant mode is not built.
+     - ``make red-ipc`` (``red_`` against ``parked_`` kernels), figures in
+       the README
    * - BU-2
      - Waking load consumers on data return gave a six-cycle load-to-use
        path and about 1.35 IPC for a list walk paired with CRC.
@@ -133,7 +137,7 @@ on the known-issues list of the README.
      - The parity error is registered per entry and the issued payload is
        checked again in register read.
      - ``dv/unit/issue_queue`` parity blocking, ``make synth`` (the core
-       does not meet its clock yet, see the README)
+       does not meet its clock, see the README)
    * - BU-4
      - With four sequential fetch requests outstanding and a 30-cycle miss,
        a restart request could not leave within the replay bound.
@@ -141,9 +145,9 @@ on the known-issues list of the README.
      - At most three sequential requests are outstanding, so a redirect
        always has a slot, and the bound counts the restart request being
        valid on the port.
-     - ``dv/unit/fetch`` outstanding limit, recovery bound in
-       ``make test-upsets`` with every fetch missing, the fetch model's limit
-       of four outstanding requests in every top-level run
+     - ``dv/unit/fetch`` outstanding limits and restart slot, recovery bound
+       in ``make test-upsets`` with every fetch missing, the fetch model's
+       identifier checks in every top-level run
    * - BU-5
      - Two thousand separate upset runs would take most of an hour.
      - Medium
@@ -167,8 +171,7 @@ on the known-issues list of the README.
      - High
      - The comparator also compares each pair's next PC, so a control
        transfer retires only when both copies agree on its outcome.
-     - Top-level ``diverge_branch``, which fails until the comparator is
-       built.
+     - ``dv/unit/rob`` next-PC divergence, top-level ``diverge_branch``
    * - R2-3
      - ``lw flag; fence; lw data`` with the second load executed early and
        kept stale data after another hart's stores.
@@ -185,8 +188,8 @@ on the known-issues list of the README.
      - The drain stops retirement at a boundary, flushes every unretired
        instruction of both threads, and waits only for committed stores and
        outstanding data requests.
-     - Top-level ``switch_wfi`` and ``switch_traffic``, which fail until
-       mode switching is built.
+     - ``dv/unit/redundancy`` sequencer cases, top-level ``switch_wfi`` and
+       ``switch_traffic``
    * - R2-5
      - An upset in thread 0's store-queue entry after the pair agreed sent a
        value that the copies never agreed on.
@@ -194,8 +197,8 @@ on the known-issues list of the README.
      - At release, thread 0's entry is compared with thread 1's retained
        copy. A mismatch blocks the store and stops the core with a fatal
        fault.
-     - Top-level ``diverge_store_release``, which fails until redundant mode
-       is built.
+     - ``dv/unit/lsu`` release-gate cases, top-level
+       ``diverge_store_release``
    * - R2-6
      - Another master wrote a reserved lock location, and SC still succeeded
        because only the core tracked the reservation.
@@ -205,3 +208,69 @@ on the known-issues list of the README.
      - ``dv/unit/lsu`` atomics phase, top-level ``atomics`` and
        ``shared_lrsc`` programs (a store of the other hart and a write of a
        second bus master between LR and SC)
+   * - RV-1
+     - Thread 1's ``ecall`` flush and thread 0's mispredict were registered
+       in one cycle. Ranking flush kinds across threads dropped thread 0's
+       kill, so a wrong-path AMO reached the head and was performed.
+     - High
+     - One broadcast channel per thread with priority inside a thread only,
+       and a head-only access checks its PC against the architectural PC
+       before its request leaves.
+     - ``dv/unit/flush`` (a trap of one thread in the cycle of the other's
+       mispredict), ``dv/unit/lsu`` PC check, top-level ``flush_cross_amo``
+       (memory shows the wrong-path AMO never performed)
+   * - RV-2
+     - Two fetch misses of a thread outstanding at a recovery held both of
+       its identifiers, so the restart request waited about 29 cycles.
+     - High
+     - Each thread has a restart identifier that only the first request
+       after a flush may take, and the port states its largest outstanding
+       count.
+     - ``dv/unit/fetch`` (recoveries while both of a thread's requests miss,
+       restart request within the bound), ``make test-upsets`` recovery bound
+       with every fetch missing
+   * - RV-3
+     - An AMO accepted in the cycle of a recovery was kept, but the rebuild
+       read committed maps without its destination and freed its register.
+     - High
+     - A recovery flush is not issued while an AMO, SC or device access
+       waits for its response. The access retires with its response first,
+       so the committed maps hold its destination when the rebuild reads
+       them. The replay bound then counts from the response, which the
+       README lists.
+     - ``dv/unit/redundancy`` (a recovery held while an access is
+       performed), ``dv/unit/lsu`` (a pair flushed after its access was
+       performed), top-level ``irq_amo``. No top-level test raises a recovery
+       in the cycle an AMO is accepted.
+   * - RV-4
+     - A mark written into the reorder buffer in the cycle of the ``_cm1``
+       read was missed by that read, while the load/store unit's gate had
+       cleared, so the marked load retired with stale data.
+     - High
+     - A load does not retire while a mark of its thread waits in the
+       load/store unit or waited there in the ``_cm1`` read cycle, and the
+       mark arbiter alternates between threads.
+     - ``dv/unit/rob`` mark gate, ``dv/unit/lsu`` (a burst of thread 0 marks
+       with a thread 1 mark waiting), mark assertion in the LSU checker
+   * - RV-5
+     - A wrong-path correction queued a map write-back that landed in the
+       cycle of the delayed checkpoint restore and installed a freed
+       register again.
+     - High
+     - A broadcast that restores or flushes a thread's maps cancels that
+       thread's pending write-backs in the same cycle.
+     - ``dv/unit/rename`` (the write-back racing the restore in both
+       timings)
+   * - RV-6
+     - Two branches in one counter row trained from stale copies of the row
+       and undid each other's update every iteration.
+     - Low
+     - Training writes only its own counter through the macro's write mask.
+     - ``dv/unit/fetch`` (two branches of one row trained from one stale
+       copy) and the read-during-write test of ``bsm_ram_1r1w``
+   * - RV-7
+     - A second pass of ``sort`` sorted its own output, so later windows
+       measured an easy kernel.
+     - Low
+     - Every pass of a kernel starts from fresh input generated from a seed.
+     - ``make throughput`` and ``make ipc`` windows

@@ -201,6 +201,15 @@ globally enabled (``mstatus.MIE`` in M mode, always in U mode). External has
 priority over software, and software over timer. No interrupt is taken while
 an AMO, SC or device access of the thread waits for its response.
 
+An interrupt that is pending in ``mip`` and enabled is taken within 64 cycles
+of the cycle in which it appears in ``mip``, except while a mode switch or a
+fatal stop holds interrupts. The bound covers a
+30-cycle data miss of an AMO, SC or device access. In redundant mode the pair
+takes an interrupt on thread 0's lines, both copies at the same instruction.
+During a mode switch no interrupt is taken, and an interrupt that is pending
+then is taken after the switch by the thread or pair that owns it in the new
+configuration.
+
 Fault report
 ------------
 
