@@ -5,6 +5,7 @@ bind bsm_core bsm_upset_inject u_upset_inject (
     .rst_ni             (rst_ni),
     .ifetch_req_valid_i (ifetch_req_valid_o),
     .ifetch_req_addr_i  (ifetch_req_addr_o),
+    .ifetch_req_id_i    (ifetch_req_id_o),
     .fault_fatal_i      (fault_fatal_o),
     .fault_event_valid_i(fault_event_valid_o),
     .fault_event_class_i(fault_event_class_o),

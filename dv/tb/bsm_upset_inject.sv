@@ -7,6 +7,7 @@ module bsm_upset_inject
     input logic                                             rst_ni,
     input logic                                             ifetch_req_valid_i,
     input logic          [       XLEN-1:0]                  ifetch_req_addr_i,
+    input logic          [IFETCH_ID_W-1:0]                  ifetch_req_id_i,
     input logic                                             fault_fatal_i,
     input logic                                             fault_event_valid_i,
     input event_class_e                                     fault_event_class_i,
@@ -846,14 +847,19 @@ module bsm_upset_inject
         if (verbose) begin
           $display("recovery flush at cycle %0d, detected at %0d", cycle, detect_cycle);
         end
-      end else if (recovery_active && cycle > recovery_cycle && ifetch_req_valid_i === 1'b1) begin
+      end
+
+      // The flush leaves from a register, so fetch can send the restart request
+      // in the cycle of the flush itself
+      if (recovery_active && cycle >= recovery_cycle && ifetch_req_valid_i === 1'b1) begin
         if (verbose) begin
           $display("recovery fetch at cycle %0d: %h, restart blocks %h %h", cycle,
                    ifetch_req_addr_i, restart_block(0), restart_block(1));
         end
         // Restart fetch of each thread
         for (int t = 0; t < NUM_THREADS; t++) begin
-          if (!restart_seen[t] && ifetch_req_addr_i == restart_block(t)) begin
+          if (!restart_seen[t] && ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
+              ifetch_req_addr_i == restart_block(t)) begin
             restart_seen[t] = 1'b1;
             latency = cycle - bound_start_cycle;
             if (latency > worst_thread_restart) worst_thread_restart = latency;
