@@ -219,7 +219,8 @@ that cycle:
 The thread flush with which an AMO, LR or SC retires keeps the LR
 reservation, which every other thread flush, every recovery flush and every
 mode switch clears, so that an SC can follow its LR. The load/store unit
-recognises it by the atomic retiring in the same cycle.
+recognises it by the atomic retiring in the cycle before the broadcast, or in
+the cycle of the broadcast.
 
 The broadcast has one channel per thread, and the priority among flush kinds
 applies within a thread only: fatal, recovery flush, drain flush or resume,
