@@ -51,6 +51,7 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         pc_q;
   logic        [ NUM_THREADS-1:0][     GHIST_W-1:0]                         ghist_q;
   logic        [ NUM_THREADS-1:0]                                           restart_q;
+  logic        [ NUM_THREADS-1:0]                                           recover_q;
   logic        [ NUM_THREADS-1:0]                                           idle_q;
   logic                                                                     boot_q;
   logic                                                                     tie_q;
@@ -187,13 +188,18 @@ module bsm_fetch
     end
   end
 
-  // Find a slot: the restart slot for the first request after a flush, else
-  // the lowest free sequential slot
+  // Find a slot: the restart slot for the first request after a thread or
+  // recovery flush, else the lowest free sequential slot
+  //
+  // A branch kill never takes the restart slot. Mispredicts come often enough
+  // that a killed restart request could still wait for a miss in that slot when
+  // a recovery follows, and the recovery's restart would then miss the replay
+  // bound.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       slot_found[t] = 1'b0;
       slot_pick[t]  = SLOT_W'(IFETCH_RESTART_SLOT);
-      if (!(restart_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT])
+      if (!(recover_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT])
           && (seq_count < SEQ_CNT_W'(SEQ_LIMIT))) begin
         for (int s = SEQ_SLOTS - 1; s >= 0; s--) begin
           if (!slot_taken[t][s]) begin
@@ -202,7 +208,7 @@ module bsm_fetch
           end
         end
       end
-      if (restart_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT]) slot_found[t] = 1'b1;
+      if (recover_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT]) slot_found[t] = 1'b1;
     end
   end
 
@@ -658,12 +664,14 @@ module bsm_fetch
       if (!rst_ni) begin
         pc_q[t] <= '0;
         restart_q[t] <= 1'b0;
+        recover_q[t] <= 1'b0;
         idle_q[t] <= 1'b0;
       end else if (boot_q) begin
         pc_q[t] <= boot_addr_i[t];
       end else if (flush_i[t].valid) begin
         if (flush_i[t].redirect) pc_q[t] <= flush_i[t].target;
         restart_q[t] <= flush_i[t].redirect;
+        recover_q[t] <= flush_i[t].redirect && (flush_i[t].kind != FLUSH_BRANCH);
         idle_q[t] <= !flush_i[t].redirect;
       end else begin
         if (own_f3) begin
@@ -673,7 +681,10 @@ module bsm_fetch
         end else if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
           pc_q[t] <= {pc_f1[XLEN-1:BLOCK_W] + 1'b1, BLOCK_W'(0)};
         end
-        if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) restart_q[t] <= 1'b0;
+        if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
+          restart_q[t] <= 1'b0;
+          recover_q[t] <= 1'b0;
+        end
       end
     end
   end
