@@ -81,8 +81,9 @@ may return in any order. The core accepts a response in every cycle.
 
 The identifier holds the thread in bit 2 and a slot in bits 1:0. Slots 0
 and 1 carry sequential fetch, and slot 2 is taken only by the first request
-of a thread after a flush of that thread (a branch kill, thread flush or
-recovery). The core sends an identifier again only after
+of a thread after a thread flush or recovery flush of that thread. The first
+request after a branch kill takes a sequential slot. The core sends an
+identifier again only after
 its response has arrived, so the limits below follow.
 
 =====================================  =====
@@ -95,9 +96,9 @@ Both threads                           6
 =====================================  =====
 
 Because each thread has its own slots, a miss of one thread never stops
-the other thread's fetch, and a restart after a flush never waits for the
-response of a request that the flush killed. The restart request can be
-valid on the port from the cycle after the flush. It waits only behind a
+the other thread's fetch, and a restart after a thread or recovery flush
+never waits for the response of a request that the flush killed. The restart
+request can be valid on the port in the cycle of the flush. It waits only behind a
 stalled request already on the port and, for one cycle, behind the restart
 of the other thread. When the restart slot still waits for the response of
 an earlier restart, the restart takes a free sequential slot instead.

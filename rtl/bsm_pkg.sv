@@ -21,7 +21,8 @@ package bsm_pkg;
   localparam int unsigned IFETCH_MAX_SEQUENTIAL = 3;
 
   // Fetch request identifier: thread in the top bit, then the slot. Slots 0
-  // and 1 carry sequential fetch, slot 2 only the first request after a flush.
+  // and 1 carry sequential fetch, slot 2 only the first request after a thread
+  // or recovery flush.
   localparam int unsigned IFETCH_SLOTS = 3;
   localparam int unsigned IFETCH_SLOT_W = 2;
   localparam int unsigned IFETCH_RESTART_SLOT = 2;
