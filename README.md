@@ -3,34 +3,53 @@
 Boyle-SMT is a two-thread out-of-order RV64IMA_Zicsr_Zifencei execution core
 with M and U modes for automotive safety processors. It renames three
 instructions per cycle into 128 physical registers and tracks them in a
-96-entry reorder buffer. Its threads run as two harts (split mode) or, in a
-later release, as a redundant pair whose results a commit comparator checks
-before they retire.
+96-entry reorder buffer. Its threads run as two harts (split mode) or as a
+redundant pair whose results a commit comparator checks before they retire,
+and software switches between the two through an APB register without a
+reset.
 
 ```
             +-------------------------- bsm_core ---------------------------+
  fetch  <-->| bsm_fetch --> bsm_thread_select/bsm_decode --> bsm_rename     |
  port       |  BTB, gshare,        (_de)                  (_rn1, _rn2)       |
-            |  return stacks                                  |              |
+ (ids)      |  return stacks                            maps, free lists     |
             |                                                 v (_ds)        |
             |        +---------------+----------------+----------------+     |
             |        | bsm_rob       | bsm_issue_queue A, B, M          |     |
-            |        | (96 entries)  +----------------+----------------+     |
-            |        |               | bsm_regfile + bsm_bypass (_rf)   |     |
+            |        | (96 entries,  +----------------+----------------+     |
+            |        |  comparator)  | bsm_regfile + bsm_bypass (_rf)   |     |
             |        |               +------+--------+--------+--------+     |
             |        |               | ALU0 | ALU1   | muldiv | bsm_lsu|<--> data
-            |        |<-- complete --+------+--------+--------+--------+     port
-            |        +--> retire --> rename, LSU, CSR, fetch                 |
-            | bsm_csr (M/U per thread)   bsm_redundancy + bsm_apb_regs <---->| APB,
-            +----------------------------------------------------------------+ faults
+            |        |<-- complete --+------+--------+--------+ release|     port
+            |        +--> retire --> rename, LSU, CSR, fetch    gate   |     |
+            | bsm_csr (M/U per thread)   bsm_redundancy: flush, replay,  <-->| APB,
+            |                            mode switch, bsm_apb_regs       |   | faults
+            +----------------------------------------------------------------+
 ```
 
 ## Features
 
+- Split mode with two harts, split mode with thread 1 parked (thread 0 takes
+  every resource), and redundant mode, in which both threads run one program
+  as two copies with their own mappings and physical registers.
+- A commit comparator in the reorder buffer that retires up to three pairs
+  per cycle only when both copies agree on PC, next PC, destination and value,
+  exception and, for stores, address, size and data. A divergence flushes both
+  threads and replays from the last agreed state. The second failed replay of
+  one instruction stops the core with a latched, dual-rail fatal output.
+- A store release gate: in redundant mode only thread 0's copy of a store
+  leaves, after agreement, and it is compared again with thread 1's retained
+  copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair
+  operations, compared and performed once.
+- Mode switches without reset: split to redundant (thread 0's registers and
+  CSRs are copied to thread 1), redundant to split (thread 1 restarts at a
+  programmed vector), parking and starting thread 1. No interrupt is lost and
+  no store is sent twice, and `mode_redundant_o` changes in one cycle.
 - Two threads with per-thread PC, 512-entry BTB, gshare with a 12-bit history
-  per thread, 8-entry return stacks and ICOUNT fetch choice.
-- Three-wide decode, rename and retirement, 96-entry reorder buffer in
-  per-thread partitions, precise exceptions and interrupts.
+  per thread in a two-port counter table, 8-entry return stacks, ICOUNT fetch
+  choice and a fetch port with request identifiers and responses in any order.
+- Three-wide decode, rename and retirement, precise exceptions and
+  interrupts.
 - Duplicated rename map tables with SECDED on every entry and copy comparison,
   free lists with parity and allocated bits, six checkpoints per thread, and
   a rebuild engine that recovers both threads.
@@ -41,14 +60,15 @@ before they retire.
 - Load/store unit with a 24-entry load queue, a 16-entry store queue,
   store-to-load forwarding, ordering-violation replay, LR/SC and AMOs on the
   data port, and a device region whose accesses are sent once.
-- Recovery flush, replay counting with a fatal stop, retirement watchdog and
-  an APB register block for status, error syndromes and counters.
+- A flush broadcast that leaves from a register, one channel per thread.
+- Retirement watchdog, fault event output and an APB register block for mode,
+  status, error syndromes and counters, with a C header in `sw/bsm_regs.h`.
 
 ## Documents
 
 | Document | Content |
 | --- | --- |
-| `doc/specification.rst` | Behaviour of the core, error handling, protocol models |
+| `doc/specification.rst` | Behaviour of the core, redundant mode, error handling, mode switches, protocol models |
 | `doc/interface.rst` | Ports, protocols and APB registers |
 | `doc/units.rst` | Interfaces and timing between the units |
 | `doc/design_review.rst` | Review findings and their fixes and tests |
@@ -58,23 +78,24 @@ before they retire.
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab` and
-`make test`. `.ci/run` installs the cross assembler and runs it. The tool
-commands are defined in `tools/tools.mk`.
+`make test`. `.ci/run` installs the cross assembler, the device-tree compiler
+and Spike, and runs it. The tool commands are defined in `tools/tools.mk`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/bsm_core.f`, waivers in `rtl/bsm_lint.vlt` |
 | `make elab` | Checks the elaborated core for latches, loops and driver faults |
-| `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the throughput report, a small upset sample and the mutants |
-| `make test-top` | Every top-level program (`dv/README.rst`) |
-| `make ipc` | Single-thread IPC of each kernel |
-| `make upsets` | The full upset campaign |
-| `make synth` | Synthesis and timing of the full-size core at the slow corner |
+| `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the split-mode throughput report, a small upset sample and the mutants |
+| `make test-top` | Every top-level program, split and redundant (`dv/README.rst`) |
+| `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
+| `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
+| `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
+| `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit |
 | `make model` | The two protocol models (outside CI) |
 
 Spike is taken from the Python package `spike` (version 0.0.5.dev20), which
 carries a Spike binary. The device-tree compiler it needs and the cross
-compiler are Debian packages. `.ci/run` installs all three.
+compiler are Debian packages.
 
 The mutant table `dv/mutants/mutants.tsv` lists 30 deliberate test bugs.
 Each is applied to a copy of the tree and run against its unit's test, which
@@ -83,81 +104,61 @@ must fail.
 ## Measured results
 
 Each figure was measured with the make target named beside it, on the
-full-size build in split mode.
+full-size build.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Top-level programs (directed, kernels, random, reset, start state, flush races, shared memory) | all pass | 42 of 42 pass | `make test-top` |
-| Single-thread IPC over a 100,000-cycle window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.78, 0.98, 0.90, 0.74 | `make ipc` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | 1.13 to 1.29 (missed) | `make throughput` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 | 100% of 2,020, split mode | `make upsets` |
-| Detection to restart fetch request | at most 24 cycles | at most 16 cycles | `make test-upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1525 ps (missed) | `make synth` |
-| Cells and registers | none | 698,129 and 100,248 | `make synth` |
-| Mutants killed or proved equivalent | all but at most two waived | 29 of 30, one waived | `make test` (mutants) |
-| Protocol models | no error | both models, no error | `make model` |
+| Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
+| Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences) | all pass | 84 of 84 pass | `make test-top` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.56, sort+matmul 1.53, sort+listwalk 1.44 (missed), crc+matmul 1.66, crc+listwalk 1.58, matmul+listwalk 1.55 | `make throughput` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.85, 0.97, 0.91, 0.77 | `make ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.66 against 0.82 (80%), 0.82 against 1.16 (70%), 0.76 against 1.07 (71%), 0.65 against 0.73 (89%) | `make red-ipc` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state, redundant mode | at least 99% of 2,000 | 100% of 2,020 | `make upsets UPSET_MODE=redundant` |
+| The same, split mode | at least 99% of 2,000 | 100% of 2,020 | `make upsets` |
+| Detection to restart fetch request of every thread | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both campaigns | `make upsets` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1803 ps (missed) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 744,815 and 104,824 | `make synth` |
+| Mutants killed or proved equivalent | all but at most two waived | 28 of 30, M13 and M32 waived | `make test` (mutants) |
 
 The throughput figure counts the cycles of a window in which both kernels
-loop on fresh input (`dv/README.rst`, Throughput measurement).
+loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
+models (`make model`) were not run again after the redundant-mode RTL was
+built.
 
 ## Known issues
 
-- Redundant mode, the commit comparator, pair operations and mode switching
-  are not built. Writes to `MODE` are refused with `pslverr_o`, so the
-  redundant-mode throughput target, the redundant-mode upset campaign and the
-  design-review cases that need redundant mode have not been run.
-- Split-mode throughput is 1.13 to 1.29 IPC over the window for the six
-  kernel pairs, against the target of 1.5 (`make throughput`). An earlier
-  count over the cycles in which both kernels ran found nothing for decode
-  to send in 40% to 46% of cycles, almost always because both fetch queues
-  were empty. Fetch responses return in request order, so a
-  fetch miss of one thread stalls both, and 16% of fetch requests are killed
-  by a taken-branch redirect in the cycle they are sent. The counter table
-  takes its updates only in cycles without a fetch read and drops them when
-  its queue is full, so a busy fetch loses most branch training. Two changes
-  were tried and not taken: holding fetch to drain the update queue (better
-  without fetch misses, worse with them) and suppressing the killed request
-  (1.20 and 1.01, but it puts the redirect logic in front of the fetch
-  port's valid output).
-- The core misses 425 MHz by 1525 ps of setup slack before layout
-  (`make synth`). The worst paths run from the retire stage and branch
-  resolution through the combinational flush broadcast into the kill logic of
-  every unit. Two rounds of fixes (the boot address and the replay
-  comparison, both registered) took it from -1907 ps. Registering the flush
-  broadcast is the next step. Layout, equivalence and hold timing have not
-  been run.
-- A store's ordering mark is sent to the reorder buffer through a one-per-cycle
-  arbiter that favours thread 0. A long burst of thread 0 marks could in
-  principle delay a thread 1 mark past the retirement of the marked load,
-  which would then retire with stale data. No test has shown it.
-- When an AMO, SC or device access waits for its response, a recovery flush
-  waits too, so the 24-cycle replay bound then counts from the response. The
-  bound holds for the first restart request. The second thread's restart
-  request has come up to 30 cycles after the detection (`make upsets`),
-  because a restart waits behind a fetch miss of the other thread.
-- The elaboration check reports reads that can pass the end of arrays whose
-  size is not a power of two (24 load-queue entries, 6 checkpoints). The
-  indices stay in range in operation, but the netlist gives any value there.
-- The fetch model's out-of-order mode (`make test-fetch-ooo`) fails on the
-  current fetch unit, which sends identifier 0 on every request and needs
-  responses in request order. It stays outside `make test` until the fetch
-  unit takes responses by identifier.
-- Mutant M20 is waived: no output can tell it apart, but its equivalence
-  proof has not completed a run. M12 and M14 are proved equivalent with
-  Yosys's equivalence passes rather than eqy, which ran out of memory on the
-  whole fetch unit.
-- The flush broadcast now leaves from a register, one cycle after its cause.
-  The load/store unit still keeps an LR reservation only when the atomic
-  retires in the cycle of the flush, so the reservation is cleared by the
-  thread flush that an LR retires with. The top-level programs `atomics`,
-  `store_amo`, `store_amo_stall`, `reset_random` and the twelve random
-  programs fail at their first SC after an LR until the load/store unit
-  takes the retiring atomic one cycle late. With that one-line change the
-  failing programs that were run (`atomics`, `store_amo`, `random_4`,
-  `random_6`) pass.
-- The flush-arbitration tests of `dv/unit/redundancy` expect each flush and
-  checkpoint release in the cycle of its cause, so that testbench fails until
-  it follows the registered broadcast. `dv/unit/flush` tests the arbiter with
-  the new timing.
-- Coverage, formal proofs and layout are not built yet. The requirements add
-  them once every unit, redundancy included, runs at the top level.
+- Split-mode throughput of sort with listwalk is 1.44 IPC against the target
+  of 1.5 (`make throughput`), while the other five kernel pairs meet it. Sort
+  and listwalk have the lowest single-thread IPC of the four kernels
+  (`make ipc`). The BTB, which has one port, still drops updates when its
+  update queue is full.
+- The core misses 425 MHz by 1803 ps of setup slack before layout
+  (`make synth`), after two rounds of timing fixes. Registering the flush
+  broadcast and the fixes in issue, execution and thread select took the
+  split-mode core from -1525 ps to -732 ps. The redundant-mode logic then
+  added new paths. The worst ends at the data pins of the counter table's
+  register-file macro, where one gate drives 32 macro pins and the estimate
+  before layout has no buffering. The next are from the store-queue head
+  through the release gate into rename's error register, the load queue and
+  the flush arbiter (-1101 ps), from the fetch slot order into the fetch
+  queue write (-957 ps), and from rename's second stage into the checkpoint
+  copies (-538 ps). Layout (`make pnr`), netlist equivalence and hold timing
+  have not been run.
+- A recovery flush is not issued while an AMO, SC or device access waits for
+  its response, so in that case the replay bound counts from the response.
+  The rule of the architecture's revision, which restarts fetch within the
+  bound and delays only the rebuild, is not built.
+- No test forces an ordering violation in one copy of a redundant pair only,
+  and no top-level test raises a recovery in the cycle in which an AMO is
+  accepted.
+- Line and branch coverage, the formal proofs and the full mutant set are not
+  built. The requirements add them to CI now that every unit, redundancy
+  included, runs at the top level.
+- Mutants M13 and M32 are waived (`dv/mutants/waivers.tsv` gives the
+  reasons). Neither has an equivalence proof.
+- The checkpoint-bit and kill helpers are still written again in several
+  units, and the load and store queues repeat part of their index code.
+  `rtl/bsm_rename.sv` (about 820 lines) and `rtl/bsm_lsu.sv` (about 1,040)
+  are past the size at which a module is split.
+- The protocol models were not run again after redundant mode was built.
