@@ -117,8 +117,8 @@ full-size build.
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state, redundant mode | at least 99% of 2,000 | 100% of 2,020 | `make upsets UPSET_MODE=redundant` |
 | The same, split mode | at least 99% of 2,000 | 100% of 2,020 | `make upsets` |
 | Detection to restart fetch request of every thread | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both campaigns | `make upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1803 ps (missed) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 744,815 and 104,824 | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1802 ps (missed) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 745,636 and 104,826 | `make synth` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30, M13 and M32 waived | `make test` (mutants) |
 
 The throughput figure counts the cycles of a window in which both kernels
@@ -133,18 +133,18 @@ built.
   and listwalk have the lowest single-thread IPC of the four kernels
   (`make ipc`). The BTB, which has one port, still drops updates when its
   update queue is full.
-- The core misses 425 MHz by 1803 ps of setup slack before layout
+- The core misses 425 MHz by 1802 ps of setup slack before layout
   (`make synth`), after two rounds of timing fixes. Registering the flush
   broadcast and the fixes in issue, execution and thread select took the
-  split-mode core from -1525 ps to -732 ps. The redundant-mode logic then
+  split-mode core from -1525 ps to -732 ps, and the redundant-mode logic then
   added new paths. The worst ends at the data pins of the counter table's
   register-file macro, where one gate drives 32 macro pins and the estimate
-  before layout has no buffering. The next are from the store-queue head
-  through the release gate into rename's error register, the load queue and
-  the flush arbiter (-1101 ps), from the fetch slot order into the fetch
-  queue write (-957 ps), and from rename's second stage into the checkpoint
-  copies (-538 ps). Layout (`make pnr`), netlist equivalence and hold timing
-  have not been run.
+  before layout has no buffering. The next start at the fetch slot order and
+  end in the fetch queue write (-1249 ps), run from the data response
+  identifier into issue queue B's operands (-921 ps), through the saturating
+  APB counters (-901 ps), and from the store-queue head through retirement
+  into `minstret` (-879 ps). Layout (`make pnr`), netlist equivalence and
+  hold timing have not been run.
 - A recovery flush is not issued while an AMO, SC or device access waits for
   its response, so in that case the replay bound counts from the response.
   The rule of the architecture's revision, which restarts fetch within the
