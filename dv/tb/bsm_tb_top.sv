@@ -374,6 +374,15 @@ module bsm_tb_top;
     if (bsm_ref_pkg::sb != null) bsm_ref_pkg::sb.t1_vector = t1_vector;
   endfunction
 
+  // Write MODE from the testbench and tell the models
+  task automatic testbench_mode_write(input logic [APB_DATA_W-1:0] value, input string when);
+    logic [APB_DATA_W-1:0] rdata;
+    logic error;
+    apb_transfer(1'b1, REG_MODE, value, rdata, error);
+    $display("testbench %0d: MODE write %h%s, pslverr %b", cycle, value, when, error);
+    apb_write_seen(REG_MODE, value, error);
+  endtask
+
   // Load the image into the memory models and a fresh scoreboard
   function automatic void load_program();
     int loaded;
@@ -625,37 +634,26 @@ module bsm_tb_top;
     end
     for (int i = 0; i < int'(mode_write_count); i++) begin
       while (cycle < mode_write_cycle[i]) @(posedge clk);
-      apb_transfer(1'b1, REG_MODE, mode_write_value[i], rdata, error);
-      $display("testbench %0d: MODE write %h pslverr %b", cycle, mode_write_value[i], error);
-      apb_write_seen(REG_MODE, mode_write_value[i], error);
+      testbench_mode_write(mode_write_value[i], "");
     end
   end
 
   // Write MODE in the cycle after the first replay event, while the replay runs
   initial begin
-    logic [APB_DATA_W-1:0] rdata;
     logic [APB_DATA_W-1:0] value;
-    logic error;
     if ($value$plusargs("MODE_ON_REPLAY=%h", value)) begin
       do @(posedge clk); while (!(fault_event_valid === 1'b1 && fault_event_class == EVENT_REPLAY));
-      apb_transfer(1'b1, REG_MODE, value, rdata, error);
-      $display("testbench %0d: MODE write %h during a replay, pslverr %b", cycle, value, error);
-      apb_write_seen(REG_MODE, value, error);
+      testbench_mode_write(value, " during a replay");
     end
   end
 
   // Write MODE once the core has stopped on a fatal fault
   initial begin
-    logic [APB_DATA_W-1:0] rdata;
     logic [APB_DATA_W-1:0] value;
-    logic error;
     if ($value$plusargs("MODE_AFTER_FATAL=%h", value)) begin
       wait (fatal_seen === 1'b1);
       repeat (8) @(posedge clk);
-      apb_transfer(1'b1, REG_MODE, value, rdata, error);
-      $display("testbench %0d: MODE write %h after the fatal stop, pslverr %b", cycle, value,
-               error);
-      apb_write_seen(REG_MODE, value, error);
+      testbench_mode_write(value, " after the fatal stop");
     end
   end
 
