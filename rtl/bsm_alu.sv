@@ -55,20 +55,6 @@ module bsm_alu
   br_resolve_t            resolve_q;
   logic        [XLEN-1:0] pred_next_pc_q;
 
-  // One-hot mask bit of a checkpoint
-  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
-    br_mask_t bits;
-    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
-    return bits;
-  endfunction
-
-  // Kill test against this cycle's flushes
-  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
-    if (!flush[thread].valid) return 1'b0;
-    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
-    return 1'b1;
-  endfunction
-
   function automatic logic [XLEN-1:0] sext_word(logic [WORD_W-1:0] value);
     return {{(XLEN - WORD_W) {value[WORD_W-1]}}, value};
   endfunction
@@ -177,14 +163,7 @@ module bsm_alu
   end
 
   // Release checkpoints in what moves to writeback
-  always_comb begin
-    mask_ex = payload.br_mask;
-    for (int clear = 0; clear < 2; clear++) begin
-      if (br_clear_i[clear].valid && br_clear_i[clear].thread == payload.thread) begin
-        mask_ex = mask_ex & ~ckpt_bit(br_clear_i[clear].ckpt_id);
-      end
-    end
-  end
+  assign mask_ex = mask_cleared(br_clear_i, payload.thread, payload.br_mask);
 
   // Writeback control
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -21,20 +21,6 @@ module bsm_bypass
   exec_t [NUM_ISSUE_PORTS-1:0] ex_d;
   logic  [NUM_ISSUE_PORTS-1:0] ex_valid_d;
 
-  // One-hot mask bit of a checkpoint
-  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
-    br_mask_t bits;
-    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
-    return bits;
-  endfunction
-
-  // Kill test against this cycle's flushes
-  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
-    if (!flush[thread].valid) return 1'b0;
-    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
-    return 1'b1;
-  endfunction
-
   // Take a matching writeback bus in place of the given value
   function automatic logic [XLEN-1:0] forward(logic used, logic [PREG_W-1:0] preg,
                                               logic [XLEN-1:0] value, wb_t [NUM_WB_PORTS-1:0] wb);
@@ -59,11 +45,7 @@ module bsm_bypass
     for (int port = 0; port < NUM_ISSUE_PORTS; port++) begin
       iq_payload_t payload;
       payload = issue_rf_i[port].payload;
-      for (int clear = 0; clear < 2; clear++) begin
-        if (br_clear_i[clear].valid && br_clear_i[clear].thread == payload.thread) begin
-          payload.br_mask = payload.br_mask & ~ckpt_bit(br_clear_i[clear].ckpt_id);
-        end
-      end
+      payload.br_mask = mask_cleared(br_clear_i, payload.thread, payload.br_mask);
       ex_valid_d[port] = issue_rf_i[port].valid &&
           !is_killed(flush_i, issue_rf_i[port].payload.thread, issue_rf_i[port].payload.br_mask);
       ex_d[port].valid = ex_valid_d[port];

@@ -38,10 +38,6 @@ module bsm_fetch_train
   train_t [NUM_RESOLVE-1:0] train_q;
   logic   [NUM_RESOLVE-1:0] train_live;
 
-  function automatic logic holds(br_mask_t mask, logic [CKPT_ID_W-1:0] ckpt_id);
-    return |(mask & (br_mask_t'(1) << ckpt_id));
-  endfunction
-
   // Keep resolutions that a same-cycle kill of their thread does not remove
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,7 +74,7 @@ module bsm_fetch_train
       if (flush_i[train_q[k].thread].valid) begin
         if (flush_i[train_q[k].thread].kind != FLUSH_BRANCH) begin
           train_live[k] = 1'b0;
-        end else if (holds(
+        end else if (ckpt_held(
                 train_q[k].br_mask, flush_i[train_q[k].thread].ckpt_id
             ) && !(train_q[k].ckpt_valid &&
                    (train_q[k].ckpt_id == flush_i[train_q[k].thread].ckpt_id))) begin

@@ -100,20 +100,6 @@ module bsm_issue_queue
   err_t                                          err_q;
   err_t                                          err_d;
 
-  // One-hot mask bit of a checkpoint
-  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
-    br_mask_t bits;
-    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
-    return bits;
-  endfunction
-
-  // Kill test against this cycle's flushes
-  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
-    if (!flush[thread].valid) return 1'b0;
-    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
-    return 1'b1;
-  endfunction
-
   // Next state of one source from the wakeup buses and the load confirm
   function automatic src_state_t update_src(src_state_t state, logic [PREG_W-1:0] preg,
                                             wakeup_t [NUM_WAKEUP-1:0] wakeup,
@@ -147,14 +133,8 @@ module bsm_issue_queue
 
   // Collect checkpoint releases per thread
   always_comb begin
-    clear_mask = '0;
-    for (int port = 0; port < 2; port++) begin
-      if (br_clear_i[port].valid) begin
-        clear_mask[br_clear_i[port].thread] = clear_mask[br_clear_i[port].thread] |
-            ckpt_bit(br_clear_i[port].ckpt_id);
-      end
-    end
     for (int thread = 0; thread < NUM_THREADS; thread++) begin
+      clear_mask[thread]   = ~mask_cleared(br_clear_i, thread[0], '1);
       thread_clear[thread] = |clear_mask[thread];
     end
   end

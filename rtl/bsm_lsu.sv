@@ -346,7 +346,7 @@ module bsm_lsu
 
   // Generate the address and classify the access
   assign ex_payload = exec_i.payload;
-  assign ex_valid = exec_i.valid && !killed_by(flush_i, ex_payload.thread, ex_payload.br_mask);
+  assign ex_valid = exec_i.valid && !is_killed(flush_i, ex_payload.thread, ex_payload.br_mask);
   assign ex_addr = exec_i.src1 + {{(XLEN - 32) {ex_payload.imm[31]}}, ex_payload.imm};
   assign ex_offset = ex_addr[LANE_OFS_W-1:0];
   assign ex_is_load = ex_payload.fu == FU_LOAD;
@@ -424,9 +424,9 @@ module bsm_lsu
   end
 
   // Write the failure only while neither copy is being killed
-  assign pair_sc_fail = pair_sc_check_q && !killed_by(
+  assign pair_sc_fail = pair_sc_check_q && !is_killed(
       flush_i, 1'b0, lq_pick(lq_entry, pair_sc_idx_q[0]).br_mask
-  ) && !killed_by(
+  ) && !is_killed(
       flush_i, 1'b1, lq_pick(lq_entry, pair_sc_idx_q[1]).br_mask
   );
 
@@ -489,7 +489,7 @@ module bsm_lsu
       end
       SRC_HEAD_LQ: begin
         port_thread = head_thread;
-        port_killed = killed_by(flush_i, head_entry.thread, head_entry.br_mask);
+        port_killed = is_killed(flush_i, head_entry.thread, head_entry.br_mask);
         dmem_req_op_o = !head_entry.is_amo ? DOP_LOAD : head_entry.amo_op == AMO_LR ? DOP_LR :
             head_entry.amo_op == AMO_SC ? DOP_SC : DOP_AMO;
         dmem_req_amo_o = amo_op_e'(head_entry.amo_op);
@@ -501,7 +501,7 @@ module bsm_lsu
       end
       SRC_RESEND: begin
         port_thread = resend_entry.thread;
-        port_killed = killed_by(flush_i, resend_entry.thread, resend_entry.br_mask);
+        port_killed = is_killed(flush_i, resend_entry.thread, resend_entry.br_mask);
         dmem_req_addr_o = resend_entry.addr;
         dmem_req_size_o = resend_entry.size;
         dmem_req_strb_o = resend_entry.strb;
@@ -509,7 +509,7 @@ module bsm_lsu
       SRC_HEAD_SQ, SRC_STORE: begin
         port_thread = port_src == SRC_HEAD_SQ ? head_thread : store_thread;
         port_killed = port_src == SRC_HEAD_SQ &&
-            killed_by(flush_i, store_entry.thread, store_entry.br_mask);
+            is_killed(flush_i, store_entry.thread, store_entry.br_mask);
         dmem_req_op_o = DOP_STORE;
         dmem_req_device_o = port_src == SRC_HEAD_SQ;
         dmem_req_addr_o = store_entry.addr;
@@ -520,10 +520,10 @@ module bsm_lsu
       default: ;
     endcase
     if (redundant && port_src == SRC_HEAD_LQ) begin
-      port_killed = port_killed || killed_by(flush_i, 1'b1, head_lq_entry[1].br_mask);
+      port_killed = port_killed || is_killed(flush_i, 1'b1, head_lq_entry[1].br_mask);
     end
     if (redundant && port_src == SRC_HEAD_SQ) begin
-      port_killed = port_killed || killed_by(flush_i, 1'b1, head_sq_entry[1].br_mask);
+      port_killed = port_killed || is_killed(flush_i, 1'b1, head_sq_entry[1].br_mask);
     end
     dmem_req_hart_o  = port_thread;
     dmem_req_valid_o = rst_ni && port_src != SRC_NONE && id_free_valid && !port_killed;
@@ -702,7 +702,7 @@ module bsm_lsu
                                          br_clear_t [1:0] br_clear);
     token_t result;
     result = token;
-    if (killed_by(flush, token.thread, token.br_mask)) result.valid = 1'b0;
+    if (is_killed(flush, token.thread, token.br_mask)) result.valid = 1'b0;
     result.br_mask = mask_cleared(br_clear, token.thread, token.br_mask);
     return result;
   endfunction
@@ -915,10 +915,10 @@ module bsm_lsu
   // Carry stores to completion
   always_comb begin
     store_s1 = store_s1_q;
-    if (killed_by(flush_i, store_s1_q.thread, store_s1_q.br_mask)) store_s1.valid = 1'b0;
+    if (is_killed(flush_i, store_s1_q.thread, store_s1_q.br_mask)) store_s1.valid = 1'b0;
     store_s1.br_mask = mask_cleared(br_clear_i, store_s1_q.thread, store_s1_q.br_mask);
     store_s2 = store_s2_q;
-    if (killed_by(flush_i, store_s2_q.thread, store_s2_q.br_mask)) store_s2.valid = 1'b0;
+    if (is_killed(flush_i, store_s2_q.thread, store_s2_q.br_mask)) store_s2.valid = 1'b0;
     store_s2.br_mask = mask_cleared(br_clear_i, store_s2_q.thread, store_s2_q.br_mask);
   end
 

@@ -41,7 +41,7 @@ module bsm_lsu_ids
 
     // Drop responses of removed loads
     for (int i = 0; i < DMEM_IDS; i++) begin
-      if (entry_q[i].valid && entry_q[i].kind != REQ_STORE && !entry_q[i].performed && killed_by(
+      if (entry_q[i].valid && entry_q[i].kind != REQ_STORE && !entry_q[i].performed && is_killed(
               flush_i, entry_q[i].thread, entry_q[i].br_mask
           )) begin
         entry_d[i].drop = 1'b1;
@@ -60,7 +60,7 @@ module bsm_lsu_ids
       entry_d[free_id_o].valid = 1'b1;
       entry_d[free_id_o].br_mask =
           mask_cleared(br_clear_i, alloc_entry_i.thread, alloc_entry_i.br_mask);
-      if (alloc_entry_i.kind != REQ_STORE && !alloc_entry_i.performed && killed_by(
+      if (alloc_entry_i.kind != REQ_STORE && !alloc_entry_i.performed && is_killed(
               flush_i, alloc_entry_i.thread, alloc_entry_i.br_mask
           )) begin
         entry_d[free_id_o].drop = 1'b1;

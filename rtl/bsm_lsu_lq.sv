@@ -209,7 +209,7 @@ module bsm_lsu_lq
         entry_d[e].valid = 1'b0;
       end else if (entry_q[e].valid && !performed_kept(
               flush_i, entry_q[e].thread, entry_q[e].performed, entry_q[e].state != LQ_MISS
-          ) && killed_by(
+          ) && is_killed(
               flush_i, entry_q[e].thread, entry_q[e].br_mask
           )) begin
         entry_d[e].valid = 1'b0;

@@ -168,7 +168,7 @@ module bsm_lsu_order
     marked = lq_pick(lq_entry_i, mark_q[pick].lq_idx);
     refetch_o = '0;
     refetch_o.valid = mark_q[pick].valid && marked.valid &&
-        !killed_by(flush_i, pick, marked.br_mask);
+        !is_killed(flush_i, pick, marked.br_mask);
     refetch_o.thread = pick;
     refetch_o.rob_idx = marked.rob_idx;
     for (int t = 0; t < NUM_THREADS; t++) mark_pending_o[t] = mark_q[t].valid;

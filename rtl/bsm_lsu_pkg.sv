@@ -188,31 +188,11 @@ package bsm_lsu_pkg;
     return bits;
   endfunction
 
-  // Kill test of one micro-op against this cycle's flushes
-  function automatic logic killed_by(flush_t [NUM_THREADS-1:0] flush, logic thread,
-                                     br_mask_t br_mask);
-    if (!flush[thread].valid) return 1'b0;
-    if (flush[thread].kind != FLUSH_BRANCH) return 1'b1;
-    return |(br_mask & (br_mask_t'(1) << flush[thread].ckpt_id));
-  endfunction
-
   // Keep a performed access through flushes until its response is in, and
   // after that through everything but the thread flush of a trap on it
   function automatic logic performed_kept(flush_t [NUM_THREADS-1:0] flush, logic thread,
                                           logic performed, logic responded);
     return performed && (!responded || flush[thread].kind != FLUSH_THREAD);
-  endfunction
-
-  function automatic br_mask_t mask_cleared(br_clear_t [1:0] br_clear, logic thread,
-                                            br_mask_t br_mask);
-    br_mask_t result;
-    result = br_mask;
-    for (int c = 0; c < 2; c++) begin
-      if (br_clear[c].valid && br_clear[c].thread == thread) begin
-        result = result & ~(br_mask_t'(1) << br_clear[c].ckpt_id);
-      end
-    end
-    return result;
   endfunction
 
 endpackage

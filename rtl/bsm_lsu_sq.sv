@@ -199,7 +199,7 @@ module bsm_lsu_sq
       // removes it, since no other thread flush meets it at the head.
       if (entry_q[s].valid && !entry_q[s].committed && !retiring && !performed_kept(
               flush_i, entry_q[s].thread, entry_q[s].performed, 1'b1
-          ) && killed_by(
+          ) && is_killed(
               flush_i, entry_q[s].thread, entry_q[s].br_mask
           )) begin
         entry_d[s].valid = 1'b0;

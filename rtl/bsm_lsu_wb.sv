@@ -73,7 +73,7 @@ module bsm_lsu_wb
     end else begin
       late_valid_q <= dmem_rsp_valid_i && !rsp_consumed_i && !id_rsp_entry_i.drop &&
           id_rsp_entry_i.kind != REQ_STORE && (id_rsp_entry_i.performed ||
-          !killed_by(
+          !is_killed(
           flush_i, id_rsp_entry_i.thread, id_rsp_entry_i.br_mask
       ));
       late_entry_q <= id_rsp_entry_i;
@@ -172,7 +172,7 @@ module bsm_lsu_wb
                                           br_clear_t [1:0] br_clear);
     wb_slot_t result;
     result = slot;
-    if (!slot.keep && killed_by(flush, slot.thread, slot.br_mask)) result.valid = 1'b0;
+    if (!slot.keep && is_killed(flush, slot.thread, slot.br_mask)) result.valid = 1'b0;
     result.br_mask = mask_cleared(br_clear, slot.thread, slot.br_mask);
     return result;
   endfunction
@@ -295,7 +295,7 @@ module bsm_lsu_wb
   assign pending_preg_o = pending_preg_q;
 
   // Write the register and complete
-  assign wb_killed = !wb_slot_q.keep && killed_by(flush_i, wb_slot_q.thread, wb_slot_q.br_mask);
+  assign wb_killed = !wb_slot_q.keep && is_killed(flush_i, wb_slot_q.thread, wb_slot_q.br_mask);
 
   always_comb begin
     wb_o = '0;

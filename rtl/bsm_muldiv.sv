@@ -61,29 +61,11 @@ module bsm_muldiv
   tag_t                          wb_tag_q;
   logic        [       XLEN-1:0] wb_value_q;
 
-  // One-hot mask bit of a checkpoint
-  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
-    br_mask_t bits;
-    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
-    return bits;
-  endfunction
-
-  // Kill test against this cycle's flushes
-  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
-    if (!flush[thread].valid) return 1'b0;
-    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
-    return 1'b1;
-  endfunction
-
   // Release this cycle's checkpoints from a tag
   function automatic tag_t cleared(tag_t tag, br_clear_t [1:0] clear);
     tag_t result;
     result = tag;
-    for (int port = 0; port < 2; port++) begin
-      if (clear[port].valid && clear[port].thread == tag.thread) begin
-        result.br_mask = result.br_mask & ~ckpt_bit(clear[port].ckpt_id);
-      end
-    end
+    result.br_mask = mask_cleared(clear, tag.thread, tag.br_mask);
     return result;
   endfunction
 

@@ -516,6 +516,38 @@ package bsm_pkg;
     logic        clear_predictor;
   } flush_t;
 
+  // One-hot mask bit of a checkpoint, zero past the last checkpoint
+  function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
+    br_mask_t bits;
+    for (int ckpt = 0; ckpt < NUM_CKPTS; ckpt++) bits[ckpt] = ckpt_id == CKPT_ID_W'(ckpt);
+    return bits;
+  endfunction
+
+  // Test one checkpoint bit of a mask
+  function automatic logic ckpt_held(br_mask_t mask, logic [CKPT_ID_W-1:0] ckpt_id);
+    return |(mask & ckpt_bit(ckpt_id));
+  endfunction
+
+  // Kill test against this cycle's flushes
+  function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
+    if (!flush[thread].valid) return 1'b0;
+    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
+    return 1'b1;
+  endfunction
+
+  // Release this cycle's checkpoints from a mask
+  function automatic br_mask_t mask_cleared(br_clear_t [1:0] br_clear, logic thread,
+                                            br_mask_t mask);
+    br_mask_t result;
+    result = mask;
+    for (int clear = 0; clear < 2; clear++) begin
+      if (br_clear[clear].valid && br_clear[clear].thread == thread) begin
+        result = result & ~ckpt_bit(br_clear[clear].ckpt_id);
+      end
+    end
+    return result;
+  endfunction
+
   // Thread flush request from retirement
   typedef enum logic [1:0] {
     TFLUSH_TRAP = 2'd0,

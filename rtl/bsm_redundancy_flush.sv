@@ -21,12 +21,6 @@ module bsm_redundancy_flush
 
   localparam logic [XLEN-1:0] INSTR_BYTES = XLEN'(4);
 
-  // Test a checkpoint bit. The shift gives 0 for an identifier past the last
-  // checkpoint instead of an out-of-range select.
-  function automatic logic holds(br_mask_t mask, logic [CKPT_ID_W-1:0] ckpt_id);
-    return |(mask & (br_mask_t'(1) << ckpt_id));
-  endfunction
-
   flush_t    [NUM_THREADS-1:0] flush_d;
   flush_t    [NUM_THREADS-1:0] flush_q;
   br_clear_t [            1:0] clear_d;
@@ -46,7 +40,7 @@ module bsm_redundancy_flush
       thread = resolve_i[i].thread;
       live[i] = resolve_i[i].valid
               && !(flush_q[thread].valid && ((flush_q[thread].kind != FLUSH_BRANCH)
-                   || holds(resolve_i[i].br_mask, flush_q[thread].ckpt_id)));
+                   || ckpt_held(resolve_i[i].br_mask, flush_q[thread].ckpt_id)));
       mispredict[i] = live[i] && resolve_i[i].mispredict;
     end
   end
@@ -54,7 +48,7 @@ module bsm_redundancy_flush
   // Pick the older mispredict of a thread
   always_comb begin
     same_thread = resolve_i[0].thread == resolve_i[1].thread;
-    one_older = holds(resolve_i[0].br_mask, resolve_i[1].ckpt_id);
+    one_older = ckpt_held(resolve_i[0].br_mask, resolve_i[1].ckpt_id);
     kill_wins[0] = mispredict[0] && !(mispredict[1] && same_thread && one_older);
     kill_wins[1] = mispredict[1] && !(mispredict[0] && same_thread && !one_older);
   end
@@ -113,7 +107,7 @@ module bsm_redundancy_flush
                        && resolve_i[j].ckpt_valid
                        && !higher_flush[resolve_i[j].thread]
                        && !(mispredict[1-j] && same_thread
-                            && holds(resolve_i[j].br_mask, resolve_i[1-j].ckpt_id));
+                            && ckpt_held(resolve_i[j].br_mask, resolve_i[1-j].ckpt_id));
       clear_d[j].thread = resolve_i[j].thread;
       clear_d[j].ckpt_id = resolve_i[j].ckpt_id;
     end

@@ -239,15 +239,6 @@ module bsm_rename
     return value;
   endfunction
 
-  function automatic logic ckpt_bit(br_mask_t mask, logic [CKPT_ID_W-1:0] id);
-    logic value;
-    value = 1'b0;
-    for (int c = 0; c < NUM_CKPTS; c++) begin
-      if (id == CKPT_ID_W'(c)) value = mask[c];
-    end
-    return value;
-  endfunction
-
   function automatic map_t ckpt_map(map_t [NUM_CKPTS-1:0] maps, logic [CKPT_ID_W-1:0] id);
     map_t map;
     map = '0;
@@ -285,7 +276,7 @@ module bsm_rename
       if (branch_flush[t]) begin
         release_mask[t][flush_i[t].ckpt_id] = 1'b1;
         for (int c = 0; c < NUM_CKPTS; c++) begin
-          if (ckpt_bit(ckpt_older_q[t][c], flush_i[t].ckpt_id)) release_mask[t][c] = 1'b1;
+          if (ckpt_held(ckpt_older_q[t][c], flush_i[t].ckpt_id)) release_mask[t][c] = 1'b1;
         end
       end
       if (thread_flush[t]) release_mask[t] = '1;

@@ -133,8 +133,8 @@ module bsm_rob_array
       refetch_hit = refetch_i.valid && valid_q && refetch_i.thread == owner[e] &&
           refetch_i.rob_idx == ROB_IDX_W'(e);
       flush_all = flush_i[owner[e]].valid && flush_i[owner[e]].kind != FLUSH_BRANCH;
-      kill[e] = valid_q && flush_i[owner[e]].valid && flush_i[owner[e]].kind == FLUSH_BRANCH &&
-          |(entry_q.info.br_mask & (br_mask_t'(1) << flush_i[owner[e]].ckpt_id));
+      kill[e] = valid_q && flush_i[owner[e]].kind == FLUSH_BRANCH &&
+          is_killed(flush_i, owner[e], entry_q.info.br_mask);
 
       entry_d = entry_q;
       info_we = 1'b0;

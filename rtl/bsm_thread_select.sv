@@ -413,14 +413,7 @@ module bsm_thread_select
   br_mask_t ds_clear_mask;
 
   // Collect same-cycle checkpoint releases of the dispatching thread
-  always_comb begin
-    ds_clear_mask = '0;
-    for (int c = 0; c < 2; c++) begin
-      if (br_clear_i[c].valid && (br_clear_i[c].thread == ds_thread_i)) begin
-        ds_clear_mask |= br_mask_t'(1) << br_clear_i[c].ckpt_id;
-      end
-    end
-  end
+  assign ds_clear_mask = ~mask_cleared(br_clear_i, ds_thread_i, '1);
 
   // Gate on flush and hold, and pick each target
   always_comb begin
