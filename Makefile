@@ -10,7 +10,7 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants formal model synth clean
 
 all: ci
 
@@ -45,6 +45,12 @@ unit-tests:
 
 mutants:
 	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv dv/mutants/ci_units.txt
+
+# Formal proofs at the small size, one folder per proof
+FORMAL_PROOFS ?= $(sort $(patsubst dv/formal/%/,%,$(dir $(wildcard dv/formal/*/*.sby))))
+
+formal:
+	@bash dv/scripts/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
 # Reference model against Spike on the model's own test programs
 SPIKE_VENV    ?= $(BUILD)/spike-venv
