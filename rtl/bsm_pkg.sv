@@ -111,41 +111,46 @@ package bsm_pkg;
     CFG_REDUNDANT = 2'd2
   } config_e;
 
+  // Entries of a halved structure that a thread owns, and the first of them.
+  // Thread 1's share goes to thread 0 while it is parked.
+  function automatic int unsigned thread_share(config_e cfg, logic thread, int unsigned entries);
+    if (cfg == CFG_SPLIT_PARKED) return thread ? 0 : entries;
+    return entries >> 1;
+  endfunction
+
+  function automatic int unsigned thread_base(config_e cfg, logic thread, int unsigned entries);
+    if (cfg == CFG_SPLIT_PARKED || !thread) return 0;
+    return entries >> 1;
+  endfunction
+
   // Per-thread shares of each configuration
   function automatic logic [ROB_CNT_W-1:0] rob_share(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : ROB_CNT_W'(ROB_ENTRIES);
-    return ROB_CNT_W'(ROB_ENTRIES / 2);
+    return ROB_CNT_W'(thread_share(cfg, thread, ROB_ENTRIES));
   endfunction
 
   function automatic logic [ROB_IDX_W-1:0] rob_base(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED || !thread) return '0;
-    return ROB_IDX_W'(ROB_ENTRIES / 2);
+    return ROB_IDX_W'(thread_base(cfg, thread, ROB_ENTRIES));
   endfunction
 
   function automatic logic [LQ_CNT_W-1:0] lq_share(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : LQ_CNT_W'(LQ_ENTRIES);
-    return LQ_CNT_W'(LQ_ENTRIES / 2);
+    return LQ_CNT_W'(thread_share(cfg, thread, LQ_ENTRIES));
   endfunction
 
   function automatic logic [LQ_IDX_W-1:0] lq_base(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED || !thread) return '0;
-    return LQ_IDX_W'(LQ_ENTRIES / 2);
+    return LQ_IDX_W'(thread_base(cfg, thread, LQ_ENTRIES));
   endfunction
 
   function automatic logic [SQ_CNT_W-1:0] sq_share(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : SQ_CNT_W'(SQ_ENTRIES);
-    return SQ_CNT_W'(SQ_ENTRIES / 2);
+    return SQ_CNT_W'(thread_share(cfg, thread, SQ_ENTRIES));
   endfunction
 
   function automatic logic [SQ_IDX_W-1:0] sq_base(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED || !thread) return '0;
-    return SQ_IDX_W'(SQ_ENTRIES / 2);
+    return SQ_IDX_W'(thread_base(cfg, thread, SQ_ENTRIES));
   endfunction
 
   // Physical registers a thread owns, its 31 architectural ones included
   function automatic logic [PREG_CNT_W-1:0] preg_share(config_e cfg, logic thread);
-    if (cfg == CFG_SPLIT_PARKED) return thread ? '0 : PREG_CNT_W'(NUM_PREGS);
-    return PREG_CNT_W'(NUM_PREGS / 2);
+    return PREG_CNT_W'(thread_share(cfg, thread, NUM_PREGS));
   endfunction
 
   function automatic logic [IQ_CNT_W-1:0] iq_cap(config_e cfg, logic thread);

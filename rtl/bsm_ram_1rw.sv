@@ -13,8 +13,13 @@ module bsm_ram_1rw #(
 );
 
 `ifdef BSM_ASAP7_MACROS
+  localparam bit USE_MACROS = 1'b1;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
   // Map to the PDK macro of the same shape
-  if (DEPTH == 256 && WIDTH == 64) begin : g_macro_256x64
+  if (USE_MACROS && DEPTH == 256 && WIDTH == 64) begin : g_macro_256x64
     fakeram_256x64 u_macro (
       .clk     (clk_i),
       .ce_in   (req_i),
@@ -23,7 +28,7 @@ module bsm_ram_1rw #(
       .wd_in   (wdata_i),
       .rd_out  (rdata_o)
     );
-  end else if (DEPTH == 256 && WIDTH == 32) begin : g_macro_256x32
+  end else if (USE_MACROS && DEPTH == 256 && WIDTH == 32) begin : g_macro_256x32
     fakeram7_256x32 u_macro (
       .clk     (clk_i),
       .ce_in   (req_i),
@@ -45,18 +50,5 @@ module bsm_ram_1rw #(
       .rdata_o
     );
   end
-`else
-  bsm_ram_1rw_model #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
-  ) u_model (
-    .clk_i,
-    .req_i,
-    .we_i,
-    .addr_i,
-    .wdata_i,
-    .rdata_o
-  );
-`endif
 
 endmodule
