@@ -16,7 +16,7 @@ UPSET_SIM_FILES := -f $(TOP_RTL_FILES) -f $(TOP_TB_FILES) $(UPSET_TB_FILES)
 UPSET_CI_COUNT ?= 60
 UPSET_CI_RUNS ?= 4
 UPSET_CI_PROGRAM ?= smt_matmul_listwalk
-UPSET_CI_GAP ?= 3500
+UPSET_CI_GAP ?= 2800
 
 # Full campaign
 UPSET_COUNT ?= 2000
@@ -56,7 +56,7 @@ define upset_run
 	@$(SIM) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(UPSET_MAX_CYCLES) \
 	  +ALLOW_FAULT_EVENTS +UPSETS=$(4) +UPSET_SEED=$(2) +UPSET_GAP=$(5) \
-	  +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) > $(basename $@).log 2>&1; \
+	  +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) $(TOP_FETCH_ARGS) > $(basename $@).log 2>&1; \
 	status=$$?; log=$(basename $@).log; \
 	result=$$(grep -m1 '^upset result:' $$log); \
 	bound=$$(grep -m1 '^recovery bound:' $$log); \
