@@ -29,6 +29,7 @@ rtl/bsm_lsu_lq.sv
 rtl/bsm_lsu_lwp.sv
 rtl/bsm_lsu_order.sv
 rtl/bsm_lsu_pair.sv
+rtl/bsm_lsu_ring.sv
 rtl/bsm_lsu_sq.sv
 rtl/bsm_lsu_wb.sv
 rtl/bsm_muldiv.sv

@@ -48,35 +48,58 @@ module bsm_lsu_lq
     output logic          [NUM_THREADS-1:0][   LQ_IDX_W-1:0]               head_idx_o
 );
 
+  localparam logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] ResetBase = {
+    lq_base(CFG_SPLIT_BOTH, 1'b1), lq_base(CFG_SPLIT_BOTH, 1'b0)
+  };
+  localparam logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] ResetShare = {
+    lq_share(CFG_SPLIT_BOTH, 1'b1), lq_share(CFG_SPLIT_BOTH, 1'b0)
+  };
+
   lq_entry_t [LQ_ENTRIES-1:0] entry_q, entry_d;
-  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] head_q, head_d;
-  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] count_q, count_d;
-  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] free_q, free_d;
-  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] tail;
+  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] base;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] share;
   logic [NUM_THREADS-1:0] dispatch_kill;
   logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] alloc_count;
-  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] kill_count;
   logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] retire_count;
-  logic [NUM_THREADS-1:0][LQ_ENTRIES-1:0] killed, killed_q;
+  logic [NUM_THREADS-1:0][LQ_ENTRIES-1:0] killed;
   logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] retire_count_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] count;
+  // verilator lint_on UNUSEDSIGNAL
   logic [LQ_ENTRIES-1:0] retiring;
   logic [SQ_ENTRIES-1:0] sq_addr_known;
   logic [NUM_THREADS-1:0] head_found, head_found_q;
   logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] head_found_idx, head_found_idx_q;
 
-  function automatic logic [LQ_IDX_W-1:0] wrap(int unsigned index, config_e cfg, logic thread);
-    return LQ_IDX_W'(ring_wrap(index, int'(lq_base(cfg, thread)), int'(lq_share(cfg, thread))));
-  endfunction
-
-  // Compute allocation indices
+  // Keep the partitions and allocation indices
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      tail[t] = wrap(int'(head_q[t]) + int'(count_q[t]), cfg_i, t[0]);
-      for (int k = 0; k < GROUP_WIDTH; k++) begin
-        alloc_idx_o[t][k] = wrap(int'(tail[t]) + k, cfg_i, t[0]);
-      end
+      base[t]  = lq_base(cfg_i, t[0]);
+      share[t] = lq_share(cfg_i, t[0]);
     end
   end
+
+  bsm_lsu_ring #(
+      .ENTRIES    (LQ_ENTRIES),
+      .IDX_W      (LQ_IDX_W),
+      .CNT_W      (LQ_CNT_W),
+      .RESET_BASE (ResetBase),
+      .RESET_SHARE(ResetShare)
+  ) u_ring (
+      .clk_i,
+      .rst_ni,
+      .cfg_change_i,
+      .base_i       (base),
+      .share_i      (share),
+      .alloc_count_i(alloc_count),
+      .killed_i     (killed),
+      .step_i       (retire_count_q),
+      .removed_i    (retire_count_q),
+      .alloc_idx_o,
+      .head_o,
+      .count_o      (count),
+      .free_o
+  );
 
   // Pick a load to send again and the access waiting at each head
   always_comb begin
@@ -118,15 +141,8 @@ module bsm_lsu_lq
     fresh = '0;
     older_now = '0;
     entry_d = entry_q;
-    head_d = head_q;
-    count_d = count_q;
-    free_d = free_q;
     alloc_count = '0;
-    kill_count = '0;
     killed = '0;
-    for (int e = 0; e < LQ_ENTRIES; e++) begin
-      for (int t = 0; t < NUM_THREADS; t++) kill_count[t] = kill_count[t] + killed_q[t][e];
-    end
     retire_count = '0;
     retiring = '0;
 
@@ -138,7 +154,6 @@ module bsm_lsu_lq
           retire_count[t] = retire_count[t] + 1'b1;
         end
       end
-      head_d[t] = wrap(int'(head_q[t]) + int'(retire_count_q[t]), cfg_i, t[0]);
     end
 
     // Write the address stage result
@@ -244,40 +259,19 @@ module bsm_lsu_lq
       end
     end
 
-    // Count killed and retired entries a cycle late to keep them off the timing path.
-    // The free count then lags, and a flushed thread dispatches nothing in the next cycle.
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      count_d[t] = count_q[t] + alloc_count[t] - kill_count[t] - retire_count_q[t];
-      free_d[t]  = lq_share(cfg_i, t[0]) - count_q[t] - alloc_count[t];
-    end
-
-    // Restart the partitions on a configuration change
+    // Empty the queue on a configuration change
     if (cfg_change_i) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_d[t]  = lq_base(cfg_i, t[0]);
-        count_d[t] = '0;
-        free_d[t]  = lq_share(cfg_i, t[0]);
-      end
       for (int e = 0; e < LQ_ENTRIES; e++) entry_d[e].valid = 1'b0;
     end
   end
 
+  // Count retired entries a cycle late, as the ring counts kills
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_q[t] <= lq_base(CFG_SPLIT_BOTH, t[0]);
-        free_q[t] <= lq_share(CFG_SPLIT_BOTH, t[0]);
-      end
-      count_q <= '0;
-      killed_q <= '0;
       retire_count_q <= '0;
     end else begin
       entry_q <= entry_d;
-      head_q <= head_d;
-      count_q <= count_d;
-      free_q <= free_d;
-      killed_q <= cfg_change_i ? '0 : killed;
       retire_count_q <= cfg_change_i ? '0 : retire_count;
     end
   end
@@ -306,7 +300,5 @@ module bsm_lsu_lq
   end
 
   assign entry_o = entry_q;
-  assign head_o  = head_q;
-  assign free_o  = free_q;
 
 endmodule

@@ -39,38 +39,62 @@ module bsm_lsu_sq
     output store_view_t   [NUM_THREADS-1:0]                                store_view_o
 );
 
+  localparam logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] ResetBase = {
+    sq_base(CFG_SPLIT_BOTH, 1'b1), sq_base(CFG_SPLIT_BOTH, 1'b0)
+  };
+  localparam logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] ResetShare = {
+    sq_share(CFG_SPLIT_BOTH, 1'b1), sq_share(CFG_SPLIT_BOTH, 1'b0)
+  };
+
   sq_entry_t [SQ_ENTRIES-1:0] entry_q, entry_d;
-  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] head_q, head_d;
-  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] count_q, count_d;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] base;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] share;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] head_q;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] count_q;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_q, committed_d;
-  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] free_q, free_d;
-  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] tail;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_idx;
   logic [NUM_THREADS-1:0] device_found, device_found_q;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] device_found_idx, device_found_idx_q;
   logic [NUM_THREADS-1:0] dispatch_kill;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] alloc_count;
-  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] kill_count;
-  logic [NUM_THREADS-1:0][SQ_ENTRIES-1:0] killed, killed_q;
+  logic [NUM_THREADS-1:0][SQ_ENTRIES-1:0] killed;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] free_count;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] head_step;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] commit_count;
   logic [NUM_THREADS-1:0] retire_commit;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] retire_idx;
 
-  function automatic logic [SQ_IDX_W-1:0] wrap(int unsigned index, config_e cfg, logic thread);
-    return SQ_IDX_W'(ring_wrap(index, int'(sq_base(cfg, thread)), int'(sq_share(cfg, thread))));
-  endfunction
-
-  // Compute allocation indices
+  // Keep the partitions and allocation indices
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      tail[t] = wrap(int'(head_q[t]) + int'(count_q[t]), cfg_i, t[0]);
-      for (int k = 0; k < GROUP_WIDTH; k++) begin
-        alloc_idx_o[t][k] = wrap(int'(tail[t]) + k, cfg_i, t[0]);
-      end
-      view_idx[t] = wrap(int'(head_q[t]) + int'(committed_q[t]), cfg_i, t[0]);
+      base[t] = sq_base(cfg_i, t[0]);
+      share[t] = sq_share(cfg_i, t[0]);
+      view_idx[t] = SQ_IDX_W
+          '(ring_wrap(int'(head_q[t]) + int'(committed_q[t]), int'(base[t]), int'(share[t])));
     end
   end
+
+  bsm_lsu_ring #(
+      .ENTRIES    (SQ_ENTRIES),
+      .IDX_W      (SQ_IDX_W),
+      .CNT_W      (SQ_CNT_W),
+      .RESET_BASE (ResetBase),
+      .RESET_SHARE(ResetShare)
+  ) u_ring (
+      .clk_i,
+      .rst_ni,
+      .cfg_change_i,
+      .base_i       (base),
+      .share_i      (share),
+      .alloc_count_i(alloc_count),
+      .killed_i     (killed),
+      .step_i       (head_step),
+      .removed_i    (free_count),
+      .alloc_idx_o,
+      .head_o       (head_q),
+      .count_o      (count_q),
+      .free_o
+  );
 
   // Find committed stores and device stores ready to leave
   always_comb begin
@@ -114,17 +138,10 @@ module bsm_lsu_sq
     sq_entry_t fresh;
     fresh = '0;
     entry_d = entry_q;
-    head_d = head_q;
-    count_d = count_q;
     committed_d = committed_q;
-    free_d = free_q;
     freed_o = '0;
     alloc_count = '0;
-    kill_count = '0;
     killed = '0;
-    for (int s = 0; s < SQ_ENTRIES; s++) begin
-      for (int t = 0; t < NUM_THREADS; t++) kill_count[t] = kill_count[t] + killed_q[t][s];
-    end
     free_count = '0;
     commit_count = '0;
     retire_commit = '0;
@@ -147,7 +164,6 @@ module bsm_lsu_sq
           entry_d[retire_idx[t]].valid = 1'b0;
           freed_o[retire_idx[t]] = 1'b1;
           free_count[t] = free_count[t] + 1'b1;
-          head_d[t] = wrap(int'(head_d[t]) + 1, cfg_i, t[0]);
         end else begin
           entry_d[retire_idx[t]].committed = 1'b1;
           commit_count[t] = commit_count[t] + 1'b1;
@@ -164,10 +180,12 @@ module bsm_lsu_sq
           entry_d[head_q[t]].valid = 1'b0;
           freed_o[head_q[t]] = 1'b1;
           free_count[t] = free_count[t] + 1'b1;
-          head_d[t] = wrap(int'(head_q[t]) + 1, cfg_i, t[0]);
         end
       end
     end
+
+    // Step the head by one entry when a store leaves it
+    for (int t = 0; t < NUM_THREADS; t++) head_step[t] = SQ_CNT_W'(free_count[t] != '0);
 
     // Mark a device store as performed
     if (twin_accept_i) begin
@@ -224,25 +242,17 @@ module bsm_lsu_sq
       end
     end
 
-    // Count removed entries a cycle late to keep the kill off the timing path.
-    // The free count then lags, and a flushed thread dispatches nothing in the next cycle.
+    // Count committed stores
     for (int t = 0; t < NUM_THREADS; t++) begin
-      count_d[t] = count_q[t] + alloc_count[t] - kill_count[t] - free_count[t];
       committed_d[t] = committed_q[t] + commit_count[t] -
           ((release_accept_i && (release_thread_i == t[0] ||
                                  (cfg_i == CFG_REDUNDANT && t == 1 && committed_q[t] != '0)))
            ? SQ_CNT_W'(1) : SQ_CNT_W'(0));
-      free_d[t] = sq_share(cfg_i, t[0]) - count_q[t] - alloc_count[t];
     end
 
-    // Restart the partitions on a configuration change
+    // Empty the queue on a configuration change
     if (cfg_change_i) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_d[t] = sq_base(cfg_i, t[0]);
-        count_d[t] = '0;
-        committed_d[t] = '0;
-        free_d[t] = sq_share(cfg_i, t[0]);
-      end
+      committed_d = '0;
       for (int s = 0; s < SQ_ENTRIES; s++) entry_d[s].valid = 1'b0;
     end
   end
@@ -250,20 +260,10 @@ module bsm_lsu_sq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_q[t] <= sq_base(CFG_SPLIT_BOTH, t[0]);
-        free_q[t] <= sq_share(CFG_SPLIT_BOTH, t[0]);
-      end
-      count_q <= '0;
       committed_q <= '0;
-      killed_q <= '0;
     end else begin
       entry_q <= entry_d;
-      head_q <= head_d;
-      count_q <= count_d;
       committed_q <= committed_d;
-      free_q <= free_d;
-      killed_q <= cfg_change_i ? '0 : killed;
     end
   end
 
@@ -280,6 +280,5 @@ module bsm_lsu_sq
 
   assign entry_o = entry_q;
   assign head_o  = head_q;
-  assign free_o  = free_q;
 
 endmodule
