@@ -23,12 +23,16 @@ rtl/bsm_iq_age.sv
 rtl/bsm_iq_alloc.sv
 rtl/bsm_issue_queue.sv
 rtl/bsm_lsu.sv
+rtl/bsm_lsu_agen.sv
 rtl/bsm_lsu_fwd.sv
 rtl/bsm_lsu_ids.sv
 rtl/bsm_lsu_lq.sv
+rtl/bsm_lsu_load.sv
 rtl/bsm_lsu_lwp.sv
 rtl/bsm_lsu_order.sv
 rtl/bsm_lsu_pair.sv
+rtl/bsm_lsu_port.sv
+rtl/bsm_lsu_resv.sv
 rtl/bsm_lsu_ring.sv
 rtl/bsm_lsu_sq.sv
 rtl/bsm_lsu_wb.sv

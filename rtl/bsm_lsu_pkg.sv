@@ -113,6 +113,25 @@ package bsm_lsu_pkg;
     logic [XLEN-1:0]        value;
   } token_t;
 
+  // LR reservation of one thread
+  typedef struct packed {
+    logic               valid;
+    logic [DWORD_W-1:0] dword;
+  } reservation_t;
+
+  // Store after the address stage
+  typedef struct packed {
+    logic                   valid;
+    logic                   thread;
+    logic [ROB_IDX_W-1:0]   rob_idx;
+    br_mask_t               br_mask;
+    logic [SQ_IDX_W-1:0]    sq_idx;
+    logic [XLEN-1:0]        addr;
+    logic [DMEM_STRB_W-1:0] strb;
+    logic                   exc_valid;
+    logic                   device;
+  } store_stage_t;
+
   // Register write and completion in writeback
   typedef struct packed {
     logic                 valid;

@@ -1356,11 +1356,12 @@ module tb_lsu;
 
   // Count the cases a phase must reach; the values are never used as expected results
   task automatic count_coverage();
-    if (dut.token_l3.valid && dut.token_l3.search && dut.l3_forward_q && !dut.l3_hold_q) begin
+    if (dut.u_load.token_l3.valid && dut.u_load.token_l3.search && dut.u_load.l3_forward_q &&
+        !dut.u_load.l3_hold_q) begin
       forwarded_seen++;
     end
-    if (dut.l2_hold && dut.fwd_partial) partial_holds++;
-    if (dut.l2_hold && !dut.fwd_partial) predicted_holds++;
+    if (dut.u_load.l2_hold && dut.u_load.fwd_partial) partial_holds++;
+    if (dut.u_load.l2_hold && !dut.u_load.fwd_partial) predicted_holds++;
     if (load_confirm_o.valid && !load_confirm_o.hit) cancels++;
   endtask
 
@@ -1700,7 +1701,8 @@ module tb_lsu;
     for (int t = 0; t < NUM_THREADS; t++) d_head(t, slot);
 
     // Expected result from the memory model, taken before the access
-    local_fail = kind == OP_SC && !(dut.resv_q[0].valid && dut.resv_q[0].dword == addr[XLEN-1:3]);
+    local_fail = kind == OP_SC &&
+        !(dut.u_resv.resv_q[0].valid && dut.u_resv.resv_q[0].dword == addr[XLEN-1:3]);
     expected_memory = d_read(addr);
     case (kind)
       OP_AMO: begin
