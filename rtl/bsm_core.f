@@ -24,6 +24,7 @@ rtl/bsm_iq_alloc.sv
 rtl/bsm_issue_queue.sv
 rtl/bsm_lsu.sv
 rtl/bsm_lsu_agen.sv
+rtl/bsm_lsu_find.sv
 rtl/bsm_lsu_fwd.sv
 rtl/bsm_lsu_ids.sv
 rtl/bsm_lsu_lq.sv

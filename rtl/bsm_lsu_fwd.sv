@@ -59,6 +59,15 @@ module bsm_lsu_fwd
     end
   end
 
+  function automatic logic [SQ_IDX_W-1:0] last_set(logic [SQ_ENTRIES-1:0] bits);
+    logic [SQ_IDX_W-1:0] index;
+    index = '0;
+    for (int s = 0; s < SQ_ENTRIES; s++) begin
+      if (bits[s]) index = SQ_IDX_W'(s);
+    end
+    return index;
+  endfunction
+
   // Find the youngest overlapping store. Entries below the head wrapped
   // around the partition, so they are younger than those at or above it.
   always_comb begin
@@ -66,20 +75,8 @@ module bsm_lsu_fwd
       upper[s] = overlap_q[s] && SQ_IDX_W'(s) >= head_q;
       lower[s] = overlap_q[s] && SQ_IDX_W'(s) < head_q;
     end
-    youngest_valid = 1'b0;
-    youngest = '0;
-    for (int s = 0; s < SQ_ENTRIES; s++) begin
-      if (upper[s]) begin
-        youngest_valid = 1'b1;
-        youngest = SQ_IDX_W'(s);
-      end
-    end
-    for (int s = 0; s < SQ_ENTRIES; s++) begin
-      if (lower[s]) begin
-        youngest_valid = 1'b1;
-        youngest = SQ_IDX_W'(s);
-      end
-    end
+    youngest_valid = |upper || |lower;
+    youngest = |lower ? last_set(lower) : last_set(upper);
   end
 
   assign forward_o = youngest_valid && cover_q[youngest];

@@ -68,8 +68,10 @@ module bsm_lsu_lq
   // verilator lint_on UNUSEDSIGNAL
   logic [LQ_ENTRIES-1:0] retiring;
   logic [SQ_ENTRIES-1:0] sq_addr_known;
-  logic [NUM_THREADS-1:0] head_found, head_found_q;
-  logic [NUM_THREADS-1:0][LQ_IDX_W-1:0] head_found_idx, head_found_idx_q;
+  logic [LQ_ENTRIES-1:0] head_waiting;
+  logic [LQ_ENTRIES-1:0] entry_thread;
+  logic [LQ_ENTRIES-1:0][ROB_IDX_W-1:0] entry_rob_idx;
+  logic [NUM_THREADS-1:0] head_found;
 
   // Keep the partitions and allocation indices
   always_comb begin
@@ -101,7 +103,7 @@ module bsm_lsu_lq
       .free_o
   );
 
-  // Pick a load to send again and the access waiting at each head
+  // Pick a load to send again
   always_comb begin
     resend_valid_o = 1'b0;
     resend_idx_o   = '0;
@@ -111,18 +113,31 @@ module bsm_lsu_lq
         resend_idx_o   = LQ_IDX_W'(e);
       end
     end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      head_found[t] = 1'b0;
-      head_found_idx[t] = '0;
-      for (int e = 0; e < LQ_ENTRIES; e++) begin
-        if (entry_q[e].valid && entry_q[e].state == LQ_HEAD && entry_q[e].thread == t[0] &&
-            entry_q[e].rob_idx == rob_head_i[t]) begin
-          head_found[t] = 1'b1;
-          head_found_idx[t] = LQ_IDX_W'(e);
-        end
-      end
+  end
+
+  // Find the access at each head a cycle ahead. An access stays at the head
+  // until it is done.
+  always_comb begin
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      head_waiting[e]  = entry_q[e].valid && entry_q[e].state == LQ_HEAD;
+      entry_thread[e]  = entry_q[e].thread;
+      entry_rob_idx[e] = entry_q[e].rob_idx;
     end
   end
+
+  bsm_lsu_find #(
+      .ENTRIES(LQ_ENTRIES),
+      .IDX_W  (LQ_IDX_W)
+  ) u_find (
+      .clk_i,
+      .rst_ni,
+      .waiting_i(head_waiting),
+      .thread_i (entry_thread),
+      .rob_idx_i(entry_rob_idx),
+      .rob_head_i,
+      .found_o  (head_found),
+      .idx_o    (head_idx_o)
+  );
 
   always_comb begin
     for (int s = 0; s < SQ_ENTRIES; s++) sq_addr_known[s] = sq_entry_i[s].addr_valid;
@@ -276,26 +291,13 @@ module bsm_lsu_lq
     end
   end
 
-  // Find the access at each head a cycle ahead, which keeps the head
-  // pointer off the port path. An access stays at the head until it is done.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_found_q <= '0;
-      head_found_idx_q <= '0;
-    end else begin
-      head_found_q <= head_found;
-      head_found_idx_q <= head_found_idx;
-    end
-  end
-
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       // verilator lint_off UNUSEDSIGNAL
       lq_entry_t head_entry;
       // verilator lint_on UNUSEDSIGNAL
-      head_entry = lq_pick(entry_q, head_found_idx_q[t]);
-      head_idx_o[t] = head_found_idx_q[t];
-      head_valid_o[t] = head_found_q[t] && head_entry.valid && head_entry.state == LQ_HEAD;
+      head_entry = lq_pick(entry_q, head_idx_o[t]);
+      head_valid_o[t] = head_found[t] && head_entry.valid && head_entry.state == LQ_HEAD;
     end
   end
 

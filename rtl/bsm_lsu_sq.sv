@@ -53,8 +53,10 @@ module bsm_lsu_sq
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] count_q;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_q, committed_d;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_idx;
-  logic [NUM_THREADS-1:0] device_found, device_found_q;
-  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] device_found_idx, device_found_idx_q;
+  logic [SQ_ENTRIES-1:0] device_waiting;
+  logic [SQ_ENTRIES-1:0] entry_thread;
+  logic [SQ_ENTRIES-1:0][ROB_IDX_W-1:0] entry_rob_idx;
+  logic [NUM_THREADS-1:0] device_found;
   logic [NUM_THREADS-1:0] dispatch_kill;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] alloc_count;
   logic [NUM_THREADS-1:0][SQ_ENTRIES-1:0] killed;
@@ -96,24 +98,37 @@ module bsm_lsu_sq
       .free_o
   );
 
+  // Find the device store at each head a cycle ahead
+  always_comb begin
+    for (int s = 0; s < SQ_ENTRIES; s++) begin
+      device_waiting[s] = entry_q[s].valid && entry_q[s].dev_wait;
+      entry_thread[s]   = entry_q[s].thread;
+      entry_rob_idx[s]  = entry_q[s].rob_idx;
+    end
+  end
+
+  bsm_lsu_find #(
+      .ENTRIES(SQ_ENTRIES),
+      .IDX_W  (SQ_IDX_W)
+  ) u_find (
+      .clk_i,
+      .rst_ni,
+      .waiting_i(device_waiting),
+      .thread_i (entry_thread),
+      .rob_idx_i(entry_rob_idx),
+      .rob_head_i,
+      .found_o  (device_found),
+      .idx_o    (device_idx_o)
+  );
+
   // Find committed stores and device stores ready to leave
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       release_valid_o[t] = entry_q[head_q[t]].valid && entry_q[head_q[t]].committed &&
           !entry_q[head_q[t]].performed && committed_q[t] != '0;
       committed_any_o[t] = committed_q[t] != '0;
-      device_found[t] = 1'b0;
-      device_found_idx[t] = '0;
-      for (int s = 0; s < SQ_ENTRIES; s++) begin
-        if (entry_q[s].valid && entry_q[s].dev_wait && entry_q[s].thread == t[0] &&
-            entry_q[s].rob_idx == rob_head_i[t]) begin
-          device_found[t] = 1'b1;
-          device_found_idx[t] = SQ_IDX_W'(s);
-        end
-      end
-      device_idx_o[t] = device_found_idx_q[t];
-      device_valid_o[t] = device_found_q[t] && entry_q[device_found_idx_q[t]].valid &&
-          entry_q[device_found_idx_q[t]].dev_wait;
+      device_valid_o[t] = device_found[t] && entry_q[device_idx_o[t]].valid &&
+          entry_q[device_idx_o[t]].dev_wait;
     end
   end
 
@@ -264,17 +279,6 @@ module bsm_lsu_sq
     end else begin
       entry_q <= entry_d;
       committed_q <= committed_d;
-    end
-  end
-
-  // Find the device store at each head a cycle ahead, off the port path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      device_found_q <= '0;
-      device_found_idx_q <= '0;
-    end else begin
-      device_found_q <= device_found;
-      device_found_idx_q <= device_found_idx;
     end
   end
 

@@ -1,5 +1,6 @@
 rtl/bsm_pkg.sv
 rtl/bsm_lsu_pkg.sv
+rtl/bsm_lsu_find.sv
 rtl/bsm_lsu_ring.sv
 rtl/bsm_lsu_lq.sv
 rtl/bsm_lsu_sq.sv
