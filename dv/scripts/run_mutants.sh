@@ -5,6 +5,13 @@ out=$1
 table=$2
 units_file=$3
 export waivers=dv/mutants/waivers.tsv
+
+# Refuse to run without the simulator, which would make every mutant look killed
+if [ -z "${SIM:-}" ] || ! command -v ${SIM%% *} >/dev/null; then
+  echo "mutants: the simulator command (SIM) is not set or not found"
+  echo "mutants: 0 passed, 1 failed"
+  exit 1
+fi
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 export out
@@ -37,7 +44,9 @@ PY
     status=$?
     [ "$status" -eq 0 ] && ! grep -Eq '^[0-9]+ passed, 0 failed' "$log" && status=1
   fi
-  if [ "$status" -ne 0 ] && grep -Eqi "syntax error|compil.*error|elaborat.*error|parse error" "$log"; then
+  if [ "$status" -eq 126 ] || [ "$status" -eq 127 ]; then
+    echo "mutant $id ($file:$line): its test could not be started, which is no kill" | tee "$out/$id.result"
+  elif [ "$status" -ne 0 ] && grep -Eqi "syntax error|compil.*error|elaborat.*error|parse error" "$log"; then
     echo "mutant $id ($file:$line): does not build, which is no kill" | tee "$out/$id.result"
   elif [ "$status" -ne 0 ]; then
     echo "mutant $id ($file:$line): killed by $test" | tee "$out/$id.result"
