@@ -2,6 +2,7 @@ rtl/bsm_pkg.sv
 rtl/bsm_fetch_pkg.sv
 rtl/bsm_lsu_pkg.sv
 rtl/bsm_rob_pkg.sv
+rtl/bsm_rename_pkg.sv
 rtl/bsm_alu.sv
 rtl/bsm_apb_regs.sv
 rtl/bsm_bypass.sv
@@ -46,8 +47,11 @@ rtl/bsm_redundancy_watchdog.sv
 rtl/bsm_regfile.sv
 rtl/bsm_rf_copy.sv
 rtl/bsm_rename.sv
+rtl/bsm_rename_ckpt.sv
+rtl/bsm_rename_errors.sv
 rtl/bsm_rename_freelist.sv
 rtl/bsm_rename_lookup.sv
+rtl/bsm_rename_maps.sv
 rtl/bsm_rename_rebuild.sv
 rtl/bsm_rename_regstate.sv
 rtl/bsm_rob.sv

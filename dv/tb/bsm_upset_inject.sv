@@ -341,12 +341,12 @@ module bsm_upset_inject
     case (u.target)
       TARGET_MAP: begin
         case (u.array)
-          MAP_SPEC_A: return WORD_W'(u_rename.spec_a_q[u.thread][u.index]);
-          MAP_SPEC_B: return WORD_W'(u_rename.spec_b_q[u.thread][u.index]);
-          MAP_COMM_A: return WORD_W'(u_rename.comm_a_q[u.thread][u.index]);
-          MAP_COMM_B: return WORD_W'(u_rename.comm_b_q[u.thread][u.index]);
-          MAP_CKPT_A: return WORD_W'(u_rename.ckpt_a_q[u.thread][u.slot][u.index]);
-          default: return WORD_W'(u_rename.ckpt_b_q[u.thread][u.slot][u.index]);
+          MAP_SPEC_A: return WORD_W'(u_rename.u_maps.spec_a_q[u.thread][u.index]);
+          MAP_SPEC_B: return WORD_W'(u_rename.u_maps.spec_b_q[u.thread][u.index]);
+          MAP_COMM_A: return WORD_W'(u_rename.u_maps.comm_a_q[u.thread][u.index]);
+          MAP_COMM_B: return WORD_W'(u_rename.u_maps.comm_b_q[u.thread][u.index]);
+          MAP_CKPT_A: return WORD_W'(u_rename.u_ckpt.map_a_q[u.thread][u.slot][u.index]);
+          default: return WORD_W'(u_rename.u_ckpt.map_b_q[u.thread][u.slot][u.index]);
         endcase
       end
       TARGET_FREELIST: begin
@@ -372,7 +372,7 @@ module bsm_upset_inject
     logic [PREG_W:0] count;
     logic [IQ_ENTRIES-1:0] valid;
     case (u.target)
-      TARGET_MAP: return u.array < MAP_CKPT_A || u_rename.ckpt_busy_q[u.thread][u.slot];
+      TARGET_MAP: return u.array < MAP_CKPT_A || u_rename.u_ckpt.busy_q[u.thread][u.slot];
       TARGET_FREELIST: begin
         if (u.array != FL_ENTRY) return 1'b1;
         count = fl_tail[u.thread][PREG_W:0] - fl_commit[u.thread][PREG_W:0];
@@ -431,7 +431,7 @@ module bsm_upset_inject
               list.push_back(u);
             end
             for (int c = 0; c < NUM_CKPTS; c++) begin
-              if (u_rename.ckpt_busy_q[t][c]) begin
+              if (u_rename.u_ckpt.busy_q[t][c]) begin
                 u.slot  = c;
                 u.array = MAP_CKPT_A;
                 list.push_back(u);
@@ -541,41 +541,41 @@ module bsm_upset_inject
       TARGET_MAP: begin
         if (u.array >= MAP_CKPT_A) begin
           base = ((u.thread * NUM_CKPTS + u.slot) * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
-          ckpt_value = u.array == MAP_CKPT_A ? u_rename.ckpt_a_q : u_rename.ckpt_b_q;
+          ckpt_value = u.array == MAP_CKPT_A ? u_rename.u_ckpt.map_a_q : u_rename.u_ckpt.map_b_q;
           ckpt_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
           if (u.array == MAP_CKPT_A) begin
-            force u_rename.ckpt_a_q = ckpt_value;
-            #1 release u_rename.ckpt_a_q;
+            force u_rename.u_ckpt.map_a_q = ckpt_value;
+            #1 release u_rename.u_ckpt.map_a_q;
           end else begin
-            force u_rename.ckpt_b_q = ckpt_value;
-            #1 release u_rename.ckpt_b_q;
+            force u_rename.u_ckpt.map_b_q = ckpt_value;
+            #1 release u_rename.u_ckpt.map_b_q;
           end
         end else begin
           base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
           case (u.array)
             MAP_SPEC_A: begin
-              map_value = u_rename.spec_a_q;
+              map_value = u_rename.u_maps.spec_a_q;
               map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.spec_a_q = map_value;
-              #1 release u_rename.spec_a_q;
+              force u_rename.u_maps.spec_a_q = map_value;
+              #1 release u_rename.u_maps.spec_a_q;
             end
             MAP_SPEC_B: begin
-              map_value = u_rename.spec_b_q;
+              map_value = u_rename.u_maps.spec_b_q;
               map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.spec_b_q = map_value;
-              #1 release u_rename.spec_b_q;
+              force u_rename.u_maps.spec_b_q = map_value;
+              #1 release u_rename.u_maps.spec_b_q;
             end
             MAP_COMM_A: begin
-              map_value = u_rename.comm_a_q;
+              map_value = u_rename.u_maps.comm_a_q;
               map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.comm_a_q = map_value;
-              #1 release u_rename.comm_a_q;
+              force u_rename.u_maps.comm_a_q = map_value;
+              #1 release u_rename.u_maps.comm_a_q;
             end
             default: begin
-              map_value = u_rename.comm_b_q;
+              map_value = u_rename.u_maps.comm_b_q;
               map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.comm_b_q = map_value;
-              #1 release u_rename.comm_b_q;
+              force u_rename.u_maps.comm_b_q = map_value;
+              #1 release u_rename.u_maps.comm_b_q;
             end
           endcase
         end

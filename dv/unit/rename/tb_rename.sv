@@ -924,17 +924,17 @@ module tb_rename;
     int position;
     position = t * MAP_BITS + (areg - 1) * MAP_CODE_W + bit_index;
     if (copy == 0) begin
-      value = dut.spec_a_q;
+      value = dut.u_maps.spec_a_q;
       value[position] = ~value[position];
       force_map = value;
-      force dut.spec_a_q = force_map;
-      #1 release dut.spec_a_q;
+      force dut.u_maps.spec_a_q = force_map;
+      #1 release dut.u_maps.spec_a_q;
     end else begin
-      value = dut.spec_b_q;
+      value = dut.u_maps.spec_b_q;
       value[position] = ~value[position];
       force_map = value;
-      force dut.spec_b_q = force_map;
-      #1 release dut.spec_b_q;
+      force dut.u_maps.spec_b_q = force_map;
+      #1 release dut.u_maps.spec_b_q;
     end
   endtask
 
@@ -943,17 +943,17 @@ module tb_rename;
     int position;
     position = t * MAP_BITS + (areg - 1) * MAP_CODE_W;
     if (copy == 0) begin
-      value = dut.spec_a_q;
+      value = dut.u_maps.spec_a_q;
       value[position+:MAP_CODE_W] = code;
       force_map = value;
-      force dut.spec_a_q = force_map;
-      #1 release dut.spec_a_q;
+      force dut.u_maps.spec_a_q = force_map;
+      #1 release dut.u_maps.spec_a_q;
     end else begin
-      value = dut.spec_b_q;
+      value = dut.u_maps.spec_b_q;
       value[position+:MAP_CODE_W] = code;
       force_map = value;
-      force dut.spec_b_q = force_map;
-      #1 release dut.spec_b_q;
+      force dut.u_maps.spec_b_q = force_map;
+      #1 release dut.u_maps.spec_b_q;
     end
   endtask
 
@@ -962,29 +962,29 @@ module tb_rename;
     int position;
     position = t * MAP_BITS + (areg - 1) * MAP_CODE_W + bit_index;
     if (copy == 0) begin
-      value = dut.comm_a_q;
+      value = dut.u_maps.comm_a_q;
       value[position] = ~value[position];
       force_map = value;
-      force dut.comm_a_q = force_map;
-      #1 release dut.comm_a_q;
+      force dut.u_maps.comm_a_q = force_map;
+      #1 release dut.u_maps.comm_a_q;
     end else begin
-      value = dut.comm_b_q;
+      value = dut.u_maps.comm_b_q;
       value[position] = ~value[position];
       force_map = value;
-      force dut.comm_b_q = force_map;
-      #1 release dut.comm_b_q;
+      force dut.u_maps.comm_b_q = force_map;
+      #1 release dut.u_maps.comm_b_q;
     end
   endtask
 
   function automatic logic [MAP_CODE_W-1:0] spec_code(int copy, int t, int areg);
     logic [NUM_THREADS*MAP_BITS-1:0] value;
-    value = copy == 0 ? dut.spec_a_q : dut.spec_b_q;
+    value = copy == 0 ? dut.u_maps.spec_a_q : dut.u_maps.spec_b_q;
     return value[t*MAP_BITS+(areg-1)*MAP_CODE_W+:MAP_CODE_W];
   endfunction
 
   function automatic logic [MAP_CODE_W-1:0] comm_code(int copy, int t, int areg);
     logic [NUM_THREADS*MAP_BITS-1:0] value;
-    value = copy == 0 ? dut.comm_a_q : dut.comm_b_q;
+    value = copy == 0 ? dut.u_maps.comm_a_q : dut.u_maps.comm_b_q;
     return value[t*MAP_BITS+(areg-1)*MAP_CODE_W+:MAP_CODE_W];
   endfunction
 
@@ -1024,17 +1024,17 @@ module tb_rename;
   endtask
 
   task automatic flip_ckpt(int c, int areg, int bit_index);
-    force_ckpt = dut.ckpt_a_q;
+    force_ckpt = dut.u_ckpt.map_a_q;
     force_ckpt[c*MAP_BITS+(areg-1)*MAP_CODE_W+bit_index] ^= 1'b1;
-    force dut.ckpt_a_q = force_ckpt;
-    #1 release dut.ckpt_a_q;
+    force dut.u_ckpt.map_a_q = force_ckpt;
+    #1 release dut.u_ckpt.map_a_q;
   endtask
 
   task automatic flip_ckpt_ptr(int c);
-    force_ckpt_ptr = dut.ckpt_ptr_q;
+    force_ckpt_ptr = dut.u_ckpt.ptr_q;
     force_ckpt_ptr[c*(FL_PTR_W+1)+FL_PTR_W] ^= 1'b1;
-    force dut.ckpt_ptr_q = force_ckpt_ptr;
-    #1 release dut.ckpt_ptr_q;
+    force dut.u_ckpt.ptr_q = force_ckpt_ptr;
+    #1 release dut.u_ckpt.ptr_q;
   endtask
 
   // Send one chosen group on thread 0
