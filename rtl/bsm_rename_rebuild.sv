@@ -2,6 +2,7 @@
 
 module bsm_rename_rebuild
   import bsm_pkg::*;
+  import bsm_rename_pkg::*;
 (
     input  logic                                                            clk_i,
     input  logic                                                            rst_ni,
@@ -27,13 +28,6 @@ module bsm_rename_rebuild
 );
 
   localparam int unsigned ARCH_REGS = NUM_AREGS - 1;
-  localparam int unsigned LOOKUP_W = 2;
-  localparam int unsigned SYN_AREG = 0;
-  localparam int unsigned SYN_FLAGS = 5;
-  localparam int unsigned SYN_DOUBLE_MAP = 10;
-  localparam int unsigned SYN_LOOKUP = 13;
-  localparam logic [LOOKUP_W-1:0] SYN_LOOKUP_SCRUB = 2'd3;
-
   localparam int unsigned COPY_INDEX_W = AREG_W + 1;
 
   typedef enum logic [2:0] {
@@ -62,7 +56,7 @@ module bsm_rename_rebuild
   logic                                              scrub_fix;
   logic                                              scrub_bad;
   logic                                              scrub_double;
-  logic           [             4:0]                 scrub_flags;
+  lookup_flags_t                                     scrub_flags;
   logic           [  MAP_CODE_W-1:0]                 scrub_code;
   logic           [  MAP_CODE_W-1:0]                 walk_code;
   logic                                              walk_free;
@@ -78,20 +72,9 @@ module bsm_rename_rebuild
   logic           [NUM_WB_PORTS-1:0]                 copy_in_range;
   logic           [NUM_WB_PORTS-1:0]                 copy_src_bad;
   logic           [NUM_WB_PORTS-1:0]                 copy_dst_bad;
-  logic           [NUM_WB_PORTS-1:0][           4:0] copy_src_flags;
-  logic           [NUM_WB_PORTS-1:0][           4:0] copy_dst_flags;
+  lookup_flags_t  [NUM_WB_PORTS-1:0]                 copy_src_flags;
+  lookup_flags_t  [NUM_WB_PORTS-1:0]                 copy_dst_flags;
   err_t                                              scrub_err;
-
-  // Select one map entry without reading past either end of the map
-  function automatic logic [MAP_CODE_W-1:0] map_entry(logic [NUM_AREGS-1:1][MAP_CODE_W-1:0] map,
-                                                      logic [AREG_W-1:0] areg);
-    logic [MAP_CODE_W-1:0] code;
-    code = '0;
-    for (int a = 1; a < NUM_AREGS; a++) begin
-      if (areg == AREG_W'(a)) code = map[a];
-    end
-    return code;
-  endfunction
 
   assign busy_o = state_q != REBUILD_IDLE;
 
@@ -198,7 +181,7 @@ module bsm_rename_rebuild
     scrub_err = '0;
     scrub_err.thread = thread_q;
     scrub_err.syndrome[SYN_AREG+:AREG_W] = scrub_areg;
-    scrub_err.syndrome[SYN_FLAGS+:5] = scrub_flags;
+    scrub_err.syndrome[SYN_FLAGS+:LOOKUP_FLAGS_W] = scrub_flags;
     scrub_err.syndrome[SYN_DOUBLE_MAP] = scrub_double;
     scrub_err.syndrome[SYN_LOOKUP+:LOOKUP_W] = SYN_LOOKUP_SCRUB;
     if (scrub && (scrub_bad || scrub_double)) begin
@@ -270,7 +253,8 @@ module bsm_rename_rebuild
         copy_err.kind = ERR_MAP_COMMITTED;
         copy_err.thread = !copy_src_bad[k];
         copy_err.syndrome[SYN_AREG+:AREG_W] = copy_areg[k];
-        copy_err.syndrome[SYN_FLAGS+:5] = copy_src_bad[k] ? copy_src_flags[k] : copy_dst_flags[k];
+        copy_err.syndrome[SYN_FLAGS+:LOOKUP_FLAGS_W] = copy_src_bad[k] ? copy_src_flags[k]
+                                                                       : copy_dst_flags[k];
         copy_err.syndrome[SYN_LOOKUP+:LOOKUP_W] = SYN_LOOKUP_SCRUB;
       end
     end
