@@ -132,7 +132,10 @@ module bsm_rename
   endfunction
 
   // Decode flushes
-  assign rebuild_start = rebuild_start_i || switch_i.valid
+  //
+  // rebuild_start_i is not used. The controller raises it only with a
+  // recovery broadcast on channel 0, which starts the rebuild here anyway.
+  assign rebuild_start = switch_i.valid
       || (flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
       || (flush_i[1].valid && flush_i[1].kind == FLUSH_RECOVERY);
 

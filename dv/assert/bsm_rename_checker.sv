@@ -27,7 +27,9 @@ module bsm_rename_checker
     input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_tail,
     input logic     [   NUM_PREGS-1:0]                            alloc,
     input rf_copy_t [NUM_WB_PORTS-1:0]                            rf_copy_o,
-    input switch_t                                                switch_i
+    input switch_t                                                switch_i,
+    input flush_t   [ NUM_THREADS-1:0]                            flush_i,
+    input logic                                                   rebuild_start_i
 );
 
   // Cleared by the testbench while an upset sits in a structure this checks
@@ -175,6 +177,11 @@ module bsm_rename_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) switch_i.valid |=> busy_o)
   else $error("mode switch did not start the rebuild");
 
+  // Rename ignores the controller's start, which must come with a recovery broadcast
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rebuild_start_i |-> flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
+  else $error("rebuild start without a recovery broadcast");
+
   for (genvar k = 0; k < NUM_WB_PORTS; k++) begin : g_copy_port
     assert property (@(posedge clk_i) disable iff (!rst_ni) rf_copy_o[k].valid |-> busy_o)
     else $error("register copy on port %0d outside the rebuild", k);
@@ -237,7 +244,9 @@ bind bsm_rename bsm_rename_checker u_checker (
     .fl_tail  ({g_freelist[1].u_freelist.tail_q, g_freelist[0].u_freelist.tail_q}),
     .alloc    (alloc),
     .rf_copy_o,
-    .switch_i
+    .switch_i,
+    .flush_i,
+    .rebuild_start_i
 );
 
 // verilator coverage_on
