@@ -775,5 +775,98 @@ package bsm_pkg;
     logic [PREG_W-1:0] preg;
   } pending_preg_t;
 
+  // Base opcodes and function codes
+  localparam logic [6:0] OPC_LOAD = 7'b0000011;
+  localparam logic [6:0] OPC_MISC_MEM = 7'b0001111;
+  localparam logic [6:0] OPC_OP_IMM = 7'b0010011;
+  localparam logic [6:0] OPC_AUIPC = 7'b0010111;
+  localparam logic [6:0] OPC_OP_IMM_32 = 7'b0011011;
+  localparam logic [6:0] OPC_STORE = 7'b0100011;
+  localparam logic [6:0] OPC_AMO = 7'b0101111;
+  localparam logic [6:0] OPC_OP = 7'b0110011;
+  localparam logic [6:0] OPC_LUI = 7'b0110111;
+  localparam logic [6:0] OPC_OP_32 = 7'b0111011;
+  localparam logic [6:0] OPC_BRANCH = 7'b1100011;
+  localparam logic [6:0] OPC_JALR = 7'b1100111;
+  localparam logic [6:0] OPC_JAL = 7'b1101111;
+  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
+
+  localparam logic [6:0] FUNCT7_BASE = 7'b0000000;
+  localparam logic [6:0] FUNCT7_ALT = 7'b0100000;
+  localparam logic [6:0] FUNCT7_MULDIV = 7'b0000001;
+
+  // Whole instruction words of the system instructions without operands
+  localparam logic [ILEN-1:0] ECALL_WORD = 32'h0000_0073;
+  localparam logic [ILEN-1:0] EBREAK_WORD = 32'h0010_0073;
+  localparam logic [ILEN-1:0] MRET_WORD = 32'h3020_0073;
+  localparam logic [ILEN-1:0] WFI_WORD = 32'h1050_0073;
+
+  // Legal encodings of the core's instruction set, for decode and predecode
+  function automatic logic instr_legal(logic [ILEN-1:0] instr);
+    logic [2:0] funct3;
+    logic [6:0] funct7;
+    logic       legal;
+
+    funct3 = instr[14:12];
+    funct7 = instr[31:25];
+    legal  = 1'b0;
+    if (instr[1:0] == 2'b11) begin
+      case (instr[6:0])
+        OPC_LUI, OPC_AUIPC, OPC_JAL: legal = 1'b1;
+        OPC_JALR: legal = (funct3 == 3'd0);
+        OPC_BRANCH: legal = (funct3 != 3'd2) && (funct3 != 3'd3);
+        OPC_LOAD: legal = (funct3 != 3'd7);
+        OPC_STORE: legal = (funct3[2] == 1'b0);
+        OPC_AMO: begin
+          case (instr[31:27])
+            AMO_ADD, AMO_SWAP, AMO_SC, AMO_XOR, AMO_OR, AMO_AND, AMO_MIN, AMO_MAX, AMO_MINU,
+                AMO_MAXU:
+            legal = 1'b1;
+            AMO_LR: legal = (instr[24:20] == '0);
+            default: legal = 1'b0;
+          endcase
+          if (funct3 != 3'd2 && funct3 != 3'd3) legal = 1'b0;
+        end
+        OPC_OP_IMM: begin
+          case (funct3)
+            3'd1: legal = (instr[31:26] == 6'b000000);
+            3'd5: legal = (instr[31:26] == 6'b000000) || (instr[31:26] == 6'b010000);
+            default: legal = 1'b1;
+          endcase
+        end
+        OPC_OP_IMM_32: begin
+          case (funct3)
+            3'd0: legal = 1'b1;
+            3'd1: legal = (funct7 == FUNCT7_BASE);
+            3'd5: legal = (funct7 == FUNCT7_BASE) || (funct7 == FUNCT7_ALT);
+            default: legal = 1'b0;
+          endcase
+        end
+        OPC_OP: begin
+          legal = (funct7 == FUNCT7_BASE) || (funct7 == FUNCT7_MULDIV)
+                || ((funct7 == FUNCT7_ALT) && (funct3 == 3'd0 || funct3 == 3'd5));
+        end
+        OPC_OP_32: begin
+          case (funct7)
+            FUNCT7_BASE: legal = (funct3 == 3'd0) || (funct3 == 3'd1) || (funct3 == 3'd5);
+            FUNCT7_ALT: legal = (funct3 == 3'd0) || (funct3 == 3'd5);
+            FUNCT7_MULDIV: legal = (funct3 == 3'd0) || funct3[2];
+            default: legal = 1'b0;
+          endcase
+        end
+        OPC_MISC_MEM: legal = (funct3 == 3'd0) || (funct3 == 3'd1);
+        OPC_SYSTEM: begin
+          if (funct3 == 3'd0) begin
+            legal = (instr == ECALL_WORD) || (instr == EBREAK_WORD) || (instr == MRET_WORD)
+                  || (instr == WFI_WORD);
+          end else begin
+            legal = (funct3 != 3'd4);
+          end
+        end
+        default: legal = 1'b0;
+      endcase
+    end
+    return legal;
+  endfunction
 
 endpackage
