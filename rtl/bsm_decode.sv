@@ -14,29 +14,19 @@ module bsm_decode
     output logic                        rn1_thread_o
 );
 
-  localparam logic [6:0] OPC_LOAD = 7'b0000011;
-  localparam logic [6:0] OPC_MISC_MEM = 7'b0001111;
-  localparam logic [6:0] OPC_OP_IMM = 7'b0010011;
-  localparam logic [6:0] OPC_AUIPC = 7'b0010111;
-  localparam logic [6:0] OPC_OP_IMM_32 = 7'b0011011;
-  localparam logic [6:0] OPC_STORE = 7'b0100011;
-  localparam logic [6:0] OPC_AMO = 7'b0101111;
-  localparam logic [6:0] OPC_OP = 7'b0110011;
-  localparam logic [6:0] OPC_LUI = 7'b0110111;
-  localparam logic [6:0] OPC_OP_32 = 7'b0111011;
-  localparam logic [6:0] OPC_BRANCH = 7'b1100011;
-  localparam logic [6:0] OPC_JALR = 7'b1100111;
-  localparam logic [6:0] OPC_JAL = 7'b1101111;
-  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
-
-  localparam logic [6:0] FUNCT7_BASE = 7'b0000000;
-  localparam logic [6:0] FUNCT7_ALT = 7'b0100000;
-  localparam logic [6:0] FUNCT7_MULDIV = 7'b0000001;
-
-  localparam logic [ILEN-1:0] INSTR_ECALL = 32'h0000_0073;
-  localparam logic [ILEN-1:0] INSTR_EBREAK = 32'h0010_0073;
-  localparam logic [ILEN-1:0] INSTR_MRET = 32'h3020_0073;
-  localparam logic [ILEN-1:0] INSTR_WFI = 32'h1050_0073;
+  // ALU operation of the register and immediate forms, W forms included
+  function automatic logic [OP_W-1:0] alu_op(logic [2:0] funct3, logic alt, logic register_form);
+    case (funct3)
+      3'd0: return (register_form && alt) ? ALU_SUB : ALU_ADD;
+      3'd1: return ALU_SLL;
+      3'd2: return ALU_SLT;
+      3'd3: return ALU_SLTU;
+      3'd4: return ALU_XOR;
+      3'd5: return alt ? ALU_SRA : ALU_SRL;
+      3'd6: return ALU_OR;
+      default: return ALU_AND;
+    endcase
+  endfunction
 
   // Decode one instruction. The resource bits of predecode are for thread select.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,12 +69,11 @@ module bsm_decode
     uop.rs2 = instr[24:20];
     uop.rd = instr[11:7];
     uop.exc_cause = EXC_ILLEGAL;
-    legal = 1'b0;
+    legal = instr_legal(instr);
 
     if (instr[1:0] == 2'b11) begin
       case (opcode)
         OPC_LUI: begin
-          legal = 1'b1;
           uop.fu = FU_ALU;
           uop.op = ALU_LUI;
           uop.rd_used = 1'b1;
@@ -92,7 +81,6 @@ module bsm_decode
           uop.imm = imm_u;
         end
         OPC_AUIPC: begin
-          legal = 1'b1;
           uop.fu = FU_ALU;
           uop.op = ALU_ADD;
           uop.rd_used = 1'b1;
@@ -101,7 +89,6 @@ module bsm_decode
           uop.imm = imm_u;
         end
         OPC_JAL: begin
-          legal = 1'b1;
           uop.fu = FU_BRANCH;
           uop.op = BR_JAL;
           uop.rd_used = 1'b1;
@@ -110,7 +97,6 @@ module bsm_decode
           uop.imm = imm_j;
         end
         OPC_JALR: begin
-          legal = (funct3 == 3'd0);
           uop.fu = FU_BRANCH;
           uop.op = BR_JALR;
           uop.rs1_used = 1'b1;
@@ -119,7 +105,6 @@ module bsm_decode
           uop.imm = imm_i;
         end
         OPC_BRANCH: begin
-          legal = (funct3 != 3'd2) && (funct3 != 3'd3);
           uop.fu = FU_BRANCH;
           uop.op = OP_W'(funct3);
           uop.rs1_used = 1'b1;
@@ -127,7 +112,6 @@ module bsm_decode
           uop.imm = imm_b;
         end
         OPC_LOAD: begin
-          legal = (funct3 != 3'd7);
           uop.fu = FU_LOAD;
           uop.rs1_used = 1'b1;
           uop.rd_used = 1'b1;
@@ -137,7 +121,6 @@ module bsm_decode
           uop.mem_unsigned = funct3[2];
         end
         OPC_STORE: begin
-          legal = (funct3[2] == 1'b0);
           uop.fu = FU_STORE;
           uop.rs1_used = 1'b1;
           uop.rs2_used = 1'b1;
@@ -146,14 +129,6 @@ module bsm_decode
           uop.mem_size = mem_size_e'(funct3[1:0]);
         end
         OPC_AMO: begin
-          case (funct5)
-            AMO_ADD, AMO_SWAP, AMO_SC, AMO_XOR, AMO_OR, AMO_AND, AMO_MIN, AMO_MAX, AMO_MINU,
-                AMO_MAXU:
-            legal = 1'b1;
-            AMO_LR: legal = (instr[24:20] == '0);
-            default: legal = 1'b0;
-          endcase
-          if (funct3 != 3'd2 && funct3 != 3'd3) legal = 1'b0;
           uop.fu = FU_AMO;
           uop.op = OP_W'(funct5);
           uop.rs1_used = 1'b1;
@@ -164,46 +139,14 @@ module bsm_decode
           uop.head_only = 1'b1;
           uop.mem_size = funct3[0] ? SIZE_D : SIZE_W;
         end
-        OPC_OP_IMM: begin
-          case (funct3)
-            3'd1: legal = (instr[31:26] == 6'b000000);
-            3'd5: legal = (instr[31:26] == 6'b000000) || (instr[31:26] == 6'b010000);
-            default: legal = 1'b1;
-          endcase
+        OPC_OP_IMM, OPC_OP_IMM_32: begin
           uop.fu = FU_ALU;
+          uop.op = alu_op(funct3, instr[30], 1'b0);
+          uop.word = (opcode == OPC_OP_IMM_32);
           uop.rs1_used = 1'b1;
           uop.rd_used = 1'b1;
           uop.src2_imm = 1'b1;
           uop.imm = imm_i;
-          case (funct3)
-            3'd0: uop.op = ALU_ADD;
-            3'd1: uop.op = ALU_SLL;
-            3'd2: uop.op = ALU_SLT;
-            3'd3: uop.op = ALU_SLTU;
-            3'd4: uop.op = ALU_XOR;
-            3'd5: uop.op = instr[30] ? ALU_SRA : ALU_SRL;
-            3'd6: uop.op = ALU_OR;
-            default: uop.op = ALU_AND;
-          endcase
-        end
-        OPC_OP_IMM_32: begin
-          case (funct3)
-            3'd0: legal = 1'b1;
-            3'd1: legal = (funct7 == FUNCT7_BASE);
-            3'd5: legal = (funct7 == FUNCT7_BASE) || (funct7 == FUNCT7_ALT);
-            default: legal = 1'b0;
-          endcase
-          uop.fu = FU_ALU;
-          uop.word = 1'b1;
-          uop.rs1_used = 1'b1;
-          uop.rd_used = 1'b1;
-          uop.src2_imm = 1'b1;
-          uop.imm = imm_i;
-          case (funct3)
-            3'd1: uop.op = ALU_SLL;
-            3'd5: uop.op = instr[30] ? ALU_SRA : ALU_SRL;
-            default: uop.op = ALU_ADD;
-          endcase
         end
         OPC_OP, OPC_OP_32: begin
           uop.word = (opcode == OPC_OP_32);
@@ -211,32 +154,14 @@ module bsm_decode
           uop.rs2_used = 1'b1;
           uop.rd_used = 1'b1;
           if (funct7 == FUNCT7_MULDIV) begin
-            legal  = !uop.word || (funct3 == 3'd0) || funct3[2];
             uop.fu = funct3[2] ? FU_DIV : FU_MUL;
             uop.op = OP_W'(funct3);
           end else begin
             uop.fu = FU_ALU;
-            if (uop.word) begin
-              legal = ((funct7 == FUNCT7_BASE) && (funct3 == 3'd0 || funct3 == 3'd1 || funct3 == 3'd5))
-                    || ((funct7 == FUNCT7_ALT) && (funct3 == 3'd0 || funct3 == 3'd5));
-            end else begin
-              legal = (funct7 == FUNCT7_BASE)
-                    || ((funct7 == FUNCT7_ALT) && (funct3 == 3'd0 || funct3 == 3'd5));
-            end
-            case (funct3)
-              3'd0: uop.op = instr[30] ? ALU_SUB : ALU_ADD;
-              3'd1: uop.op = ALU_SLL;
-              3'd2: uop.op = ALU_SLT;
-              3'd3: uop.op = ALU_SLTU;
-              3'd4: uop.op = ALU_XOR;
-              3'd5: uop.op = instr[30] ? ALU_SRA : ALU_SRL;
-              3'd6: uop.op = ALU_OR;
-              default: uop.op = ALU_AND;
-            endcase
+            uop.op = alu_op(funct3, instr[30], 1'b1);
           end
         end
         OPC_MISC_MEM: begin
-          legal = (funct3 == 3'd0) || (funct3 == 3'd1);
           uop.fu = FU_SYSTEM;
           uop.op = funct3[0] ? SYS_FENCE_I : SYS_FENCE;
           uop.head_only = 1'b1;
@@ -245,17 +170,15 @@ module bsm_decode
           if (funct3 == 3'd0) begin
             uop.fu = FU_SYSTEM;
             uop.head_only = 1'b1;
-            legal = 1'b1;
             case (instr)
-              INSTR_ECALL: uop.op = SYS_ECALL;
-              INSTR_EBREAK: uop.op = SYS_EBREAK;
-              INSTR_MRET: uop.op = SYS_MRET;
-              INSTR_WFI: uop.op = SYS_WFI;
-              default: legal = 1'b0;
+              ECALL_WORD: uop.op = SYS_ECALL;
+              EBREAK_WORD: uop.op = SYS_EBREAK;
+              MRET_WORD: uop.op = SYS_MRET;
+              WFI_WORD: uop.op = SYS_WFI;
+              default: ;
             endcase
           end else begin
             // Immediate forms carry zimm in the rs1 field and in imm[16:12]
-            legal = (funct3 != 3'd4);
             uop.fu = FU_CSR;
             uop.op = OP_W'(funct3);
             uop.rs1_used = !funct3[2];
@@ -265,7 +188,7 @@ module bsm_decode
             if (funct3[2]) uop.imm[16:12] = instr[19:15];
           end
         end
-        default: legal = 1'b0;
+        default: ;
       endcase
     end
 
