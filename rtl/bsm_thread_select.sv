@@ -41,11 +41,6 @@ module bsm_thread_select
   localparam int unsigned STAGE_RN1 = 0;
   localparam int unsigned STAGE_DS = 2;
 
-  // Major opcodes of head-only instructions
-  localparam logic [6:0] OPC_MISC_MEM = 7'b0001111;
-  localparam logic [6:0] OPC_AMO = 7'b0101111;
-  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
-
   typedef enum logic [1:0] {
     CLASS_NONE = 2'd0,
     CLASS_ALU  = 2'd1,
