@@ -4,21 +4,21 @@ module bsm_rename_errors
   import bsm_pkg::*;
   import bsm_rename_pkg::*;
 (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-    input  rn2_slot_t     [GROUP_WIDTH-1:0]                               rn2_slot_i,
-    input  logic          [GROUP_WIDTH-1:0]                               rn2_live_i,
-    input  logic                                                          rn2_thread_i,
-    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0]  rn2_areg_i,
-    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]              rn2_fix_i,
-    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]              rn2_bad_i,
-    input  lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]              rn2_flags_i,
-    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]              retire_i,
-    input  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]              free_i,
-    input  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]              free_alloc_err_i,
-    input  logic          [NUM_THREADS-1:0]                               free_ptr_err_i,
-    input  err_t                                                          rebuild_err_i,
-    output err_t                                                          err_o
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  rn2_slot_t     [GROUP_WIDTH-1:0]                              rn2_slot_i,
+    input  logic          [GROUP_WIDTH-1:0]                              rn2_live_i,
+    input  logic                                                         rn2_thread_i,
+    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] rn2_areg_i,
+    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_fix_i,
+    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_bad_i,
+    input  lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_flags_i,
+    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             retire_i,
+    input  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_i,
+    input  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_alloc_err_i,
+    input  logic          [NUM_THREADS-1:0]                              free_ptr_err_i,
+    input  err_t                                                         rebuild_err_i,
+    output err_t                                                         err_o
 );
 
   // Corrected entries of the last group, kept with a zero bit for x0

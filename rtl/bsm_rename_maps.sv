@@ -4,43 +4,43 @@ module bsm_rename_maps
   import bsm_pkg::*;
   import bsm_rename_pkg::*;
 (
-    input  logic                                                          clk_i,
-    output map_t          [NUM_THREADS-1:0]                               spec_a_o,
-    output map_t          [NUM_THREADS-1:0]                               spec_b_o,
-    output map_t          [NUM_THREADS-1:0]                               comm_a_o,
-    output map_t          [NUM_THREADS-1:0]                               comm_b_o,
-    input  rn2_slot_t     [GROUP_WIDTH-1:0]                               rn2_slot_i,
-    input  logic          [GROUP_WIDTH-1:0]                               rn2_live_i,
-    input  logic                                                          rn2_thread_i,
-    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0]  rn2_areg_i,
-    output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][PREG_W-1:0]  rn2_value_o,
-    output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]              rn2_fix_o,
-    output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]              rn2_bad_o,
-    output lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]              rn2_flags_o,
-    output map_t          [GROUP_WIDTH-1:0]                               rn2_image_a_o,
-    output map_t          [GROUP_WIDTH-1:0]                               rn2_image_b_o,
-    input  logic          [NUM_THREADS-1:0]                               thread_flush_i,
-    input  logic          [NUM_THREADS-1:0]                               branch_flush_i,
-    input  map_t          [NUM_THREADS-1:0]                               restore_a_i,
-    input  map_t          [NUM_THREADS-1:0]                               restore_b_i,
-    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]              retire_i,
-    input  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]              commit_i,
-    input  logic                                                          rebuild_we_i,
-    input  logic                                                          rebuild_thread_i,
-    input  logic          [     AREG_W-1:0]                               rebuild_areg_i,
-    input  code_t                                                         rebuild_code_i
+    input  logic                                                         clk_i,
+    output map_t          [NUM_THREADS-1:0]                              spec_a_o,
+    output map_t          [NUM_THREADS-1:0]                              spec_b_o,
+    output map_t          [NUM_THREADS-1:0]                              comm_a_o,
+    output map_t          [NUM_THREADS-1:0]                              comm_b_o,
+    input  rn2_slot_t     [GROUP_WIDTH-1:0]                              rn2_slot_i,
+    input  logic          [GROUP_WIDTH-1:0]                              rn2_live_i,
+    input  logic                                                         rn2_thread_i,
+    input  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] rn2_areg_i,
+    output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][PREG_W-1:0] rn2_value_o,
+    output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_fix_o,
+    output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_bad_o,
+    output lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_flags_o,
+    output map_t          [GROUP_WIDTH-1:0]                              rn2_image_a_o,
+    output map_t          [GROUP_WIDTH-1:0]                              rn2_image_b_o,
+    input  logic          [NUM_THREADS-1:0]                              thread_flush_i,
+    input  logic          [NUM_THREADS-1:0]                              branch_flush_i,
+    input  map_t          [NUM_THREADS-1:0]                              restore_a_i,
+    input  map_t          [NUM_THREADS-1:0]                              restore_b_i,
+    input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             retire_i,
+    input  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             commit_i,
+    input  logic                                                         rebuild_we_i,
+    input  logic                                                         rebuild_thread_i,
+    input  logic          [     AREG_W-1:0]                              rebuild_areg_i,
+    input  code_t                                                        rebuild_code_i
 );
 
-  map_t  [NUM_THREADS-1:0]                                  spec_a_q;
-  map_t  [NUM_THREADS-1:0]                                  spec_b_q;
-  map_t  [NUM_THREADS-1:0]                                  comm_a_q;
-  map_t  [NUM_THREADS-1:0]                                  comm_b_q;
-  map_t  [NUM_THREADS-1:0]                                  comm_a_next;
-  map_t  [NUM_THREADS-1:0]                                  comm_b_next;
-  code_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0]                 ret_code;
-  logic  [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][    PREG_W-1:0] map_value;
-  code_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]                 fix_code;
-  code_t [GROUP_WIDTH-1:0]                                  prd_code;
+  map_t  [NUM_THREADS-1:0]                              spec_a_q;
+  map_t  [NUM_THREADS-1:0]                              spec_b_q;
+  map_t  [NUM_THREADS-1:0]                              comm_a_q;
+  map_t  [NUM_THREADS-1:0]                              comm_b_q;
+  map_t  [NUM_THREADS-1:0]                              comm_a_next;
+  map_t  [NUM_THREADS-1:0]                              comm_b_next;
+  code_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             ret_code;
+  logic  [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][PREG_W-1:0] map_value;
+  code_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             fix_code;
+  code_t [GROUP_WIDTH-1:0]                              prd_code;
 
   assign spec_a_o = spec_a_q;
   assign spec_b_o = spec_b_q;
