@@ -1,0 +1,240 @@
+// Replay restart proof harness
+
+module bsm_replay_restart_formal
+  import bsm_pkg::*;
+#(
+    parameter int unsigned RESTART_BOUND = 8,
+    parameter int unsigned STALL_LIMIT   = 2,
+    parameter int unsigned LATENCY_LIMIT = 6
+) (
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input config_e                                            cfg_i,
+    input logic        [ NUM_THREADS-1:0][        XLEN-1:0]   boot_addr_i,
+    input logic        [ NUM_THREADS-1:0]                     fetch_stop_i,
+    input logic        [ NUM_THREADS-1:0][    ICOUNT_W-1:0]   icount_i,
+    input flush_t      [ NUM_THREADS-1:0]                     flush_i,
+    input br_resolve_t [             1:0]                     resolve_i,
+    input retire_t     [ NUM_THREADS-1:0][ GROUP_WIDTH-1:0]   retire_i,
+    input logic                                               ifetch_req_ready_i,
+    input logic                                               ifetch_rsp_valid_i,
+    input logic        [FETCH_DATA_W-1:0]                     ifetch_rsp_data_i,
+    input logic        [ IFETCH_ID_W-1:0]                     ifetch_rsp_id_i,
+    input logic                                               ifetch_rsp_error_i,
+    input logic        [ NUM_THREADS-1:0][ GROUP_CNT_W-1:0]   fq_pop_i
+);
+
+  localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned BLOCK_OFS_W = $clog2(FETCH_BYTES);
+
+  logic ifetch_req_valid;
+  logic [XLEN-1:0] ifetch_req_addr;
+  logic [IFETCH_ID_W-1:0] ifetch_req_id;
+  logic [NUM_THREADS-1:0][FQ_CNT_W-1:0] fq_count;
+  logic [NUM_THREADS-1:0] recovery_flush;
+  logic [NUM_THREADS-1:0] restart_now;
+  logic [NUM_THREADS-1:0] restart_seen;
+  logic [NUM_THREADS-1:0] restart_open_q;
+  logic [NUM_THREADS-1:0][COUNT_W-1:0] restart_count_q;
+  logic [NUM_THREADS-1:0][XLEN-1:0] restart_target_q;
+
+  bsm_fetch u_fetch (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .boot_addr_i,
+      .fetch_stop_i,
+      .icount_i,
+      .flush_i,
+      .resolve_i,
+      .retire_i,
+      .ifetch_req_valid_o(ifetch_req_valid),
+      .ifetch_req_ready_i,
+      .ifetch_req_addr_o (ifetch_req_addr),
+      .ifetch_req_id_o   (ifetch_req_id),
+      .ifetch_rsp_valid_i,
+      .ifetch_rsp_data_i,
+      .ifetch_rsp_id_i,
+      .ifetch_rsp_error_i,
+      .fq_head_o         (),
+      .fq_count_o        (fq_count),
+      .fq_pop_i
+  );
+
+  // Start from reset and stay out of it, in one configuration
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+    else assume (rst_ni);
+    assume (cfg_i inside {CFG_SPLIT_BOTH, CFG_SPLIT_PARKED, CFG_REDUNDANT});
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) assume (cfg_i == $past(cfg_i));
+  end
+
+  // Flush nothing before the first request, because no unit holds an
+  // instruction before then
+  logic fetched_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fetched_q <= 1'b0;
+    else if (ifetch_req_valid) fetched_q <= 1'b1;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!fetched_q) assume (!flush_i[t].valid);
+    end
+  end
+
+  // Send a recovery flush on the channel of every thread, with a redirect for
+  // each running one, and no flush after it until the restarts have left,
+  // because it removes every instruction of both threads
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (flush_i[t].valid && (flush_i[t].kind == FLUSH_RECOVERY)) begin
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          assume (flush_i[u].valid && (flush_i[u].kind == FLUSH_RECOVERY));
+          assume (flush_i[u].redirect == thread_runs(cfg_i, u[0]));
+        end
+      end
+      if (restart_open_q != '0) assume (!flush_i[t].valid);
+    end
+  end
+
+  // Pop only what the fetch queue holds, at most a group
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      assume (fq_pop_i[t] <= GROUP_CNT_W'(GROUP_WIDTH));
+      assume (FQ_CNT_W'(fq_pop_i[t]) <= fq_count[t]);
+    end
+  end
+
+  // Model the fetch memory: one answer per accepted request, for an
+  // outstanding identifier only, within LATENCY_LIMIT cycles, and a stalled
+  // request taken within STALL_LIMIT cycles
+  logic [FETCH_IDS-1:0] outstanding_q;
+  logic [FETCH_IDS-1:0][COUNT_W-1:0] age_q;
+  logic [COUNT_W-1:0] stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      age_q <= '0;
+      stall_q <= '0;
+    end else begin
+      for (int i = 0; i < FETCH_IDS; i++) begin
+        if (outstanding_q[i]) age_q[i] <= age_q[i] + 1'b1;
+      end
+      if (ifetch_rsp_valid_i) outstanding_q[ifetch_rsp_id_i] <= 1'b0;
+      if (ifetch_req_valid && ifetch_req_ready_i) begin
+        outstanding_q[ifetch_req_id] <= 1'b1;
+        age_q[ifetch_req_id] <= '0;
+      end
+      if (ifetch_req_valid && !ifetch_req_ready_i) stall_q <= stall_q + 1'b1;
+      else stall_q <= '0;
+    end
+  end
+
+  always_comb begin
+    if (ifetch_rsp_valid_i) assume (outstanding_q[ifetch_rsp_id_i]);
+    for (int i = 0; i < FETCH_IDS; i++) begin
+      if (outstanding_q[i] && (age_q[i] >= COUNT_W'(LATENCY_LIMIT - 1))) begin
+        assume (ifetch_rsp_valid_i && (ifetch_rsp_id_i == IFETCH_ID_W'(i)));
+      end
+    end
+    if (stall_q >= COUNT_W'(STALL_LIMIT)) assume (ifetch_req_ready_i);
+  end
+
+  // Follow each thread from its recovery flush to its restart request. Any
+  // later flush of the thread replaces the obligation with its own.
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      recovery_flush[t] = flush_i[t].valid && (flush_i[t].kind == FLUSH_RECOVERY)
+                        && flush_i[t].redirect;
+      restart_now[t] = ifetch_req_valid && (ifetch_req_id[IFETCH_ID_W-1] == t[0])
+                     && (ifetch_req_addr[XLEN-1:BLOCK_OFS_W]
+                         == flush_i[t].target[XLEN-1:BLOCK_OFS_W]);
+      restart_seen[t] = ifetch_req_valid && (ifetch_req_id[IFETCH_ID_W-1] == t[0])
+                      && (ifetch_req_addr[XLEN-1:BLOCK_OFS_W]
+                          == restart_target_q[t][XLEN-1:BLOCK_OFS_W]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_open_q <= '0;
+      restart_count_q <= '0;
+      restart_target_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (recovery_flush[t]) begin
+          restart_open_q[t] <= !restart_now[t];
+          restart_count_q[t] <= COUNT_W'(1);
+          restart_target_q[t] <= flush_i[t].target;
+        end else if (flush_i[t].valid || restart_seen[t]) begin
+          restart_open_q[t] <= 1'b0;
+        end else begin
+          restart_count_q[t] <= restart_count_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep fetch running while a restart waits, as the controller does. The
+  // thread has nothing left to retire after its recovery flush.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (restart_open_q[t]) begin
+        assume (!fetch_stop_i[t]);
+        for (int k = 0; k < GROUP_WIDTH; k++) assume (!retire_i[t][k].valid);
+      end
+    end
+  end
+
+  // Send each identifier again only after its response
+  always_comb begin
+    if (rst_ni && ifetch_req_valid) begin
+      assert (ifetch_req_id[IFETCH_SLOT_W-1:0] != IFETCH_SLOT_W'(3));
+      assert (!outstanding_q[ifetch_req_id]);
+    end
+  end
+
+  // Tie the harness to the fetch unit's state, so that induction starts
+  // only from states that reset can reach
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_fetch.hold_q == (stall_q != '0));
+      if (fetched_q) assert (!u_fetch.boot_q && !u_fetch.btb_busy && !u_fetch.pht_busy);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int s = 0; s < IFETCH_SLOTS; s++) begin
+          assert (u_fetch.u_slots.busy_q[t][s] == outstanding_q[t*(1<<IFETCH_SLOT_W)+s]);
+        end
+        assert (!outstanding_q[t*(1<<IFETCH_SLOT_W)+3]);
+        if (restart_open_q[t]) begin
+          assert (fetched_q);
+          assert (u_fetch.pc_q[t] == restart_target_q[t]);
+          assert (u_fetch.restart_q[t] && u_fetch.recover_q[t] && !u_fetch.idle_q[t]);
+          assert ((u_fetch.ftq_count[t] == '0) && (u_fetch.fq_count[t] == '0));
+          assert (u_fetch.inflight[t] == '0);
+        end
+      end
+    end
+  end
+
+  // Recovery flush to the restart request of each thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (rst_ni && restart_open_q[t] && !restart_seen[t]) begin
+        assert (restart_count_q[t] < COUNT_W'(RESTART_BOUND));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,361 @@
+// Store release proof harness
+
+module bsm_store_release_formal
+  import bsm_pkg::*;
+(
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input lsu_dispatch_t [GROUP_WIDTH-1:0]              dispatch_i,
+    input exec_t                                        exec_i,
+    input retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
+    input logic          [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head_i,
+    input logic          [NUM_THREADS-1:0][     XLEN-1:0] arch_pc_i,
+    input flush_t        [NUM_THREADS-1:0]              flush_i,
+    input br_clear_t     [            1:0]              br_clear_i,
+    input logic          [NUM_THREADS-1:0]              store_release_allow_i,
+    input logic                                         dmem_req_ready_i,
+    input logic                                         dmem_rsp_valid_i,
+    input logic          [DMEM_ID_W-1:0]                dmem_rsp_id_i,
+    input logic          [     XLEN-1:0]                dmem_rsp_rdata_i,
+    input logic                                         dmem_rsp_error_i
+);
+
+  localparam int unsigned LANE_W = $clog2(DMEM_STRB_W);
+  localparam int unsigned AGREED_DEPTH = 4;
+  localparam int unsigned AGREED_IDX_W = $clog2(AGREED_DEPTH);
+  localparam int unsigned AGE_W = 3;
+  localparam int unsigned FLUSH_GAP = 3;
+  localparam int unsigned ADDR_LIMIT = 64;
+  localparam int unsigned DATA_LIMIT = 256;
+  localparam logic [XLEN-1:0] DEVICE_BASE = XLEN'(32);
+  localparam logic [XLEN-1:0] DEVICE_MASK = ~XLEN'(31);
+
+  typedef struct packed {
+    logic [XLEN-1:0] addr;
+    mem_size_e       size;
+    logic [XLEN-1:0] data;
+  } agreed_t;
+
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][LQ_IDX_W-1:0] lq_alloc_idx;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] sq_alloc_idx;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_free;
+  logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free;
+  store_view_t [NUM_THREADS-1:0] store_view;
+  logic dmem_req_valid;
+  logic [DMEM_ID_W-1:0] dmem_req_id;
+  dmem_op_e dmem_req_op;
+  logic dmem_req_hart;
+  logic dmem_req_device;
+  logic [XLEN-1:0] dmem_req_addr;
+  mem_size_e dmem_req_size;
+  logic [XLEN-1:0] dmem_req_wdata;
+  logic [DMEM_STRB_W-1:0] dmem_req_strb;
+
+  bsm_lsu u_lsu (
+      .clk_i,
+      .rst_ni,
+      .cfg_i                (CFG_REDUNDANT),
+      .dispatch_i,
+      .lq_alloc_idx_o       (lq_alloc_idx),
+      .sq_alloc_idx_o       (sq_alloc_idx),
+      .lq_free_o            (lq_free),
+      .sq_free_o            (sq_free),
+      .exec_i,
+      .ready_o              (),
+      .wakeup_o             (),
+      .load_confirm_o       (),
+      .wb_o                 (),
+      .complete_o           (),
+      .refetch_o            (),
+      .retire_i,
+      .rob_head_i,
+      .arch_pc_i,
+      .mark_pending_o       (),
+      .flush_i,
+      .br_clear_i,
+      .store_release_allow_i,
+      .dev_base_i           (DEVICE_BASE),
+      .dev_mask_i           (DEVICE_MASK),
+      .sq_drained_o         (),
+      .idle_o               (),
+      .performed_pending_o  (),
+      .pending_preg_o       (),
+      .store_view_o         (store_view),
+      .store_err_addr_o     (),
+      .err_o                (),
+      .dmem_req_valid_o     (dmem_req_valid),
+      .dmem_req_ready_i,
+      .dmem_req_id_o        (dmem_req_id),
+      .dmem_req_op_o        (dmem_req_op),
+      .dmem_req_amo_o       (),
+      .dmem_req_hart_o      (dmem_req_hart),
+      .dmem_req_device_o    (dmem_req_device),
+      .dmem_req_addr_o      (dmem_req_addr),
+      .dmem_req_size_o      (dmem_req_size),
+      .dmem_req_wdata_o     (dmem_req_wdata),
+      .dmem_req_strb_o      (dmem_req_strb),
+      .dmem_rsp_valid_i,
+      .dmem_rsp_id_i,
+      .dmem_rsp_rdata_i,
+      .dmem_rsp_error_i
+  );
+
+  // Take the stored bytes of a lane-aligned write, right-aligned
+  function automatic logic [XLEN-1:0] stored_value(logic [XLEN-1:0] lane,
+                                                   logic [LANE_W-1:0] offset, mem_size_e size);
+    logic [XLEN-1:0] shifted;
+    shifted = lane >> {offset, 3'b000};
+    case (size)
+      SIZE_B:  return {56'b0, shifted[7:0]};
+      SIZE_H:  return {48'b0, shifted[15:0]};
+      SIZE_W:  return {32'b0, shifted[31:0]};
+      default: return shifted;
+    endcase
+  endfunction
+
+  // Start from reset and stay out of it
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+    else assume (rst_ni);
+  end
+
+  // Dispatch one thread per group into the indices the queues offered
+  always_comb begin
+    int stores;
+    int loads;
+    logic thread;
+    stores = 0;
+    loads = 0;
+    thread = dispatch_i[0].thread;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (dispatch_i[k].valid) begin
+        assume (dispatch_i[k].thread == thread);
+        assume (dispatch_i[k].is_load + dispatch_i[k].is_store <= 1);
+        if (dispatch_i[k].is_store && !dispatch_i[k].is_amo) begin
+          assume (dispatch_i[k].sq_idx == sq_alloc_idx[thread][stores]);
+          stores++;
+        end
+        if (dispatch_i[k].is_load || dispatch_i[k].is_amo) begin
+          assume (dispatch_i[k].lq_idx == lq_alloc_idx[thread][loads]);
+          loads++;
+        end
+        for (int j = 0; j < k; j++) begin
+          if (dispatch_i[j].valid) assume (dispatch_i[j].rob_idx != dispatch_i[k].rob_idx);
+        end
+      end
+    end
+    assume (SQ_CNT_W'(stores) <= sq_free[thread]);
+    assume (LQ_CNT_W'(loads) <= lq_free[thread]);
+  end
+
+  // Remember the queue index of each dispatched store by its reorder-buffer
+  // entry, and which entries are live and executed
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0][SQ_IDX_W-1:0] store_index_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] live_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] executed_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] plain_store_q;
+  logic [NUM_THREADS-1:0][FLUSH_GAP-1:0] flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_index_q <= '0;
+      live_q <= '0;
+      executed_q <= '0;
+      plain_store_q <= '0;
+      flushed_q <= '1;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flushed_q[t] <= {flushed_q[t][FLUSH_GAP-2:0], flush_i[t].valid};
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if (retire_i[t][k].valid) live_q[t][retire_i[t][k].rob_idx] <= 1'b0;
+        end
+        if (flush_i[t].valid) live_q[t] <= '0;
+      end
+      if (exec_i.valid) executed_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid) begin
+          live_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b1;
+          executed_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
+          plain_store_q[dispatch_i[k].thread][dispatch_i[k].rob_idx]
+              <= dispatch_i[k].is_store && !dispatch_i[k].is_amo;
+          store_index_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].sq_idx;
+        end
+      end
+    end
+  end
+
+  // Execute each live micro-op once, a store in its own queue entry, and use
+  // thread and recovery flushes only. A flushed thread dispatches nothing for
+  // FLUSH_GAP cycles, the time its next group takes from decode, and nothing
+  // is dispatched in the first FLUSH_GAP cycles after reset. A store reaches
+  // the head of the reorder buffer only as its thread's oldest uncommitted one.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (flush_i[t].valid) assume (flush_i[t].kind != FLUSH_BRANCH);
+    end
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (dispatch_i[k].valid) begin
+        assume (!live_q[dispatch_i[k].thread][dispatch_i[k].rob_idx]);
+        assume (flushed_q[dispatch_i[k].thread] == '0);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (live_q[t][rob_head_i[t]] && plain_store_q[t][rob_head_i[t]]) begin
+        assume (store_view[t].valid && (store_view[t].rob_idx == rob_head_i[t]));
+      end
+    end
+    if (exec_i.valid) begin
+      assume (exec_i.src1 < XLEN'(ADDR_LIMIT));
+      assume (exec_i.payload.imm == '0);
+      assume (exec_i.src2 < XLEN'(DATA_LIMIT));
+      assume (live_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      assume (!executed_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      assume ((exec_i.payload.fu == FU_STORE)
+              == plain_store_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      if (exec_i.payload.fu == FU_STORE) begin
+        assume (exec_i.payload.sq_idx
+                == store_index_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      end
+    end
+  end
+
+  // Retire both copies of each instruction together, a store pair only when
+  // both store views show it and agree, at most one store per thread
+  logic pair_store;
+
+  always_comb begin
+    pair_store = 1'b0;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      assume (retire_i[0][k].valid == retire_i[1][k].valid);
+      assume (retire_i[0][k].is_store == retire_i[1][k].is_store);
+      assume (retire_i[0][k].fu == retire_i[1][k].fu);
+      if (retire_i[0][k].valid && retire_i[0][k].is_store && (retire_i[0][k].fu != FU_AMO)) begin
+        pair_store = 1'b1;
+        for (int j = 0; j < k; j++) begin
+          assume (!(retire_i[0][j].valid && retire_i[0][j].is_store));
+        end
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          assume (store_view[t].valid && store_view[t].addr_valid);
+          assume (retire_i[t][k].rob_idx == store_view[t].rob_idx);
+          assume (live_q[t][store_view[t].rob_idx] && executed_q[t][store_view[t].rob_idx]);
+          assume (retire_i[t][k].sq_idx == store_index_q[t][store_view[t].rob_idx]);
+          assume (!flush_i[t].valid);
+        end
+        assume (store_view[0].addr == store_view[1].addr);
+        assume (store_view[0].size == store_view[1].size);
+        assume (store_view[0].data == store_view[1].data);
+      end
+    end
+  end
+
+  // Answer only outstanding requests, none before the hit latency
+  logic [DMEM_IDS-1:0] outstanding_q;
+  logic [DMEM_IDS-1:0][AGE_W-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      age_q <= '0;
+    end else begin
+      for (int i = 0; i < DMEM_IDS; i++) begin
+        if (outstanding_q[i] && (age_q[i] != '1)) age_q[i] <= age_q[i] + 1'b1;
+      end
+      if (dmem_rsp_valid_i) outstanding_q[dmem_rsp_id_i] <= 1'b0;
+      if (dmem_req_valid && dmem_req_ready_i) begin
+        outstanding_q[dmem_req_id] <= 1'b1;
+        age_q[dmem_req_id] <= AGE_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (dmem_rsp_valid_i) begin
+      assume (outstanding_q[dmem_rsp_id_i]);
+      assume (age_q[dmem_rsp_id_i] >= AGE_W'(DMEM_HIT_LATENCY));
+    end
+  end
+
+  // Queue the agreed store pairs in retirement order
+  agreed_t [AGREED_DEPTH-1:0] agreed_q;
+  logic [AGREED_IDX_W:0] agreed_count_q;
+  logic store_sent;
+  logic write_on_port;
+  agreed_t oldest;
+
+  assign store_sent = dmem_req_valid && dmem_req_ready_i && (dmem_req_op == DOP_STORE)
+                    && !dmem_req_device;
+  assign write_on_port = dmem_req_valid && (dmem_req_op inside {DOP_STORE, DOP_AMO, DOP_SC});
+  assign oldest = agreed_q[0];
+
+  // Skip the retirement of a device store, which has already left
+  logic device_retire;
+
+  assign device_retire = (store_view[0].addr & DEVICE_MASK) == (DEVICE_BASE & DEVICE_MASK);
+
+  // Retire a device store only after it was sent, with its response
+  logic device_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) device_sent_q <= 1'b0;
+    else if (dmem_req_valid && dmem_req_ready_i && (dmem_req_op == DOP_STORE) && dmem_req_device)
+      device_sent_q <= 1'b1;
+    else if (pair_store) device_sent_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (pair_store && device_retire) assume (device_sent_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agreed_q <= '0;
+      agreed_count_q <= '0;
+    end else begin
+      agreed_t [AGREED_DEPTH-1:0] queue;
+      logic [AGREED_IDX_W:0] count;
+      queue = agreed_q;
+      count = agreed_count_q;
+      if (store_sent && (count != '0)) begin
+        for (int i = 0; i < AGREED_DEPTH - 1; i++) queue[i] = queue[i+1];
+        count = count - 1'b1;
+      end
+      if (pair_store && !device_retire && (count != (AGREED_IDX_W + 1)'(AGREED_DEPTH))) begin
+        queue[count[AGREED_IDX_W-1:0]].addr = store_view[0].addr;
+        queue[count[AGREED_IDX_W-1:0]].size = store_view[0].size;
+        queue[count[AGREED_IDX_W-1:0]].data = store_view[0].data;
+        count = count + 1'b1;
+      end
+      agreed_q <= queue;
+      agreed_count_q <= count;
+    end
+  end
+
+  // Only thread 0's copy of a write leaves
+  always_comb begin
+    if (rst_ni && write_on_port) assert (!dmem_req_hart);
+  end
+
+  // A store leaves only as the oldest agreed pair not yet sent
+  always_comb begin
+    if (rst_ni && dmem_req_valid && (dmem_req_op == DOP_STORE) && !dmem_req_device) begin
+      assert (agreed_count_q != '0);
+      assert (dmem_req_addr == oldest.addr);
+      assert (dmem_req_size == oldest.size);
+      assert (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
+              == stored_value(oldest.data, '0, oldest.size));
+    end
+  end
+
+  // Never overflow the agreed queue
+  always_comb begin
+    if (rst_ni) assert (!(pair_store && !device_retire && !store_sent
+                          && (agreed_count_q == (AGREED_IDX_W + 1)'(AGREED_DEPTH))));
+  end
+
+endmodule
