@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 10
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
