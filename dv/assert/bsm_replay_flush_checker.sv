@@ -15,6 +15,7 @@ module bsm_replay_flush_checker
     input err_t                                 lsu_err_i,
     input err_t                                 csr_err_i,
     input logic    [NUM_THREADS-1:0]            performed_pending_i,
+    input logic    [NUM_THREADS-1:0]            watchdog_expire,
     input logic                                 rename_busy_i,
     input logic                                 rebuild_start_o,
     input flush_t  [NUM_THREADS-1:0]            flush_o,
@@ -37,11 +38,12 @@ module bsm_replay_flush_checker
   logic wait_ended;
   logic [NUM_THREADS-1:0] recovery_flush;
 
-  // Find the reports that start a recovery
+  // Find the reports that start a recovery, the watchdog's expiry included
   always_comb begin
     reported = starts_recovery(rename_err_i) || starts_recovery(rob_err_i)
              || starts_recovery(lsu_err_i) || starts_recovery(csr_err_i);
     for (int q = 0; q < NUM_IQS; q++) reported |= starts_recovery(iq_err_i[q]);
+    reported |= watchdog_expire != '0;
     quiet = performed_pending_i == '0;
     detect_start = reported && !rebuilding_q && !detect_open_q && !fault_fatal_o;
     wait_ended = detect_open_q && quiet && !quiet_q;
@@ -100,6 +102,7 @@ bind bsm_redundancy bsm_replay_flush_checker u_replay_flush_checker (
     .lsu_err_i,
     .csr_err_i,
     .performed_pending_i,
+    .watchdog_expire,
     .rename_busy_i,
     .rebuild_start_o,
     .flush_o,

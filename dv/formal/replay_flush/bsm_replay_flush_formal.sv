@@ -118,6 +118,7 @@ module bsm_replay_flush_formal
     reported = starts_recovery(rename_err_i) || starts_recovery(rob_err_i)
              || starts_recovery(lsu_err_i) || starts_recovery(csr_err_i);
     for (int q = 0; q < NUM_IQS; q++) reported |= starts_recovery(iq_err_i[q]);
+    reported |= u_redundancy.watchdog_expire != '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       recovery_flush[t] = flush[t].valid && (flush[t].kind == FLUSH_RECOVERY) && flush[t].redirect;
     end
