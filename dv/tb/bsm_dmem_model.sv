@@ -31,6 +31,7 @@ module bsm_dmem_model
   localparam int unsigned NUM_MISS_REGS = 4;
   localparam int unsigned LINE_SHIFT = 6;
   localparam int unsigned MAX_OUTSTANDING = 8;
+  localparam int unsigned MAX_SLOW = 8;
 
   typedef struct {
     logic [DMEM_ID_W-1:0] id;
@@ -47,6 +48,9 @@ module bsm_dmem_model
   } miss_reg_t;
 
   int unsigned miss_permille;
+  int unsigned slow_count;
+  logic slow_hart[MAX_SLOW];
+  logic [XLEN-1:0] slow_dword[MAX_SLOW];
   int unsigned backpressure_permille;
   int unsigned miss_latency;
   int unsigned tick_period;
@@ -114,6 +118,7 @@ module bsm_dmem_model
     trace = $test$plusargs("DMEM_TRACE");
     if (miss_latency <= DMEM_HIT_LATENCY) miss_latency = DMEM_HIT_LATENCY + 1;
     if (tick_period == 0) tick_period = 1;
+    read_slow_accesses();
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     seeded = 1'b0;
@@ -128,6 +133,39 @@ module bsm_dmem_model
     void'($value$plusargs("WINDOW=%d", window_cycles));
     void'($value$plusargs("HARTS=%h", window_harts));
   end
+
+  // Doublewords that one hart always misses on, as +DSLOW=hart:addr,... with
+  // the address in hex
+  function automatic void read_slow_accesses();
+    string text;
+    int position;
+    logic [XLEN-1:0] address;
+    slow_count = 0;
+    if (!$value$plusargs("DSLOW=%s", text)) return;
+    position = 0;
+    while (position < text.len() && slow_count < MAX_SLOW) begin
+      string item;
+      int stop;
+      stop = position;
+      while (stop < text.len() && text.getc(stop) != ",") stop++;
+      item = text.substr(position, stop - 1);
+      if (item.len() < 3 || item.getc(1) != ":") $fatal(1, "+DSLOW item %s is not hart:addr", item);
+      slow_hart[slow_count] = item.substr(0, 0).atoi() != 0;
+      void'($sscanf(item.substr(2, item.len() - 1), "%h", address));
+      slow_dword[slow_count] = address >> 3;
+      $display("dmem: hart %0d misses on every access to %h", slow_hart[slow_count],
+               slow_dword[slow_count] << 3);
+      slow_count++;
+      position = stop + 1;
+    end
+  endfunction
+
+  function automatic logic slow_access(logic hart, logic [XLEN-1:0] addr);
+    for (int i = 0; i < int'(slow_count); i++) begin
+      if (slow_hart[i] == hart && slow_dword[i] == (addr >> 3)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic logic [DMEM_STRB_W-1:0] size_strb(logic [XLEN-1:0] addr, mem_size_e size);
     logic [DMEM_STRB_W-1:0] mask;
@@ -281,6 +319,9 @@ module bsm_dmem_model
           rdata = bsm_apb_mailbox_pkg::result();
           bsm_ref_pkg::sb.device_read(int'(hart), addr, rdata);
         end
+      end
+      bsm_ref_pkg::DEVICE_ERROR_ADDR[11:0]: begin
+        if (op == DOP_LOAD) return 1'b1;
       end
       default: begin
         if (op == DOP_LOAD) bsm_ref_pkg::sb.device_read(int'(hart), addr, rdata);
@@ -498,6 +539,14 @@ module bsm_dmem_model
         if (is_device(req_addr_i)) begin
           response.error = device_access(req_hart_i, req_op_i, req_addr_i, req_wdata_i, req_strb_i,
                                          response.rdata);
+
+          // The error register and a steered device access answer as late as
+          // a miss
+          if ({req_addr_i[XLEN-1:3], 3'b000} == bsm_ref_pkg::DEVICE_ERROR_ADDR ||
+              slow_access(req_hart_i, req_addr_i)) begin
+            response.fixed = 1'b0;
+            response.due = cycle + 64'(miss_latency);
+          end
         end else begin
           response.error = memory_access(
             req_hart_i,
@@ -510,8 +559,14 @@ module bsm_dmem_model
             response.rdata
           );
 
-          // Merge with an outstanding miss to the line, or miss at random
-          if (!response.error) begin
+          // A steered miss takes no miss register, so that the other hart's
+          // accesses to the line still hit
+          if (!response.error && slow_access(req_hart_i, req_addr_i)) begin
+            misses++;
+            response.fixed = 1'b0;
+            response.due = cycle + 64'(miss_latency);
+          end else if (!response.error) begin
+            // Merge with an outstanding miss to the line, or miss at random
             line = req_addr_i >> LINE_SHIFT;
             merged_with = -1;
             free_reg = -1;

@@ -75,6 +75,9 @@ package bsm_ref_pkg;
   localparam bit [63:0] RAM_BASE = 64'h0000_0000_8000_0000;
   localparam bit [63:0] RAM_LAST = 64'h0000_0000_80ff_ffff;
 
+  // Device register whose loads get an error response
+  localparam bit [63:0] DEVICE_ERROR_ADDR = 64'h0000_0000_1000_0060;
+
   // Region that both harts share, checked against every allowed interleaving
   localparam bit [63:0] SHARED_BASE = 64'h0000_0000_8080_0000;
   localparam bit [63:0] SHARED_LAST = 64'h0000_0000_808f_ffff;
@@ -403,7 +406,8 @@ package bsm_ref_pkg;
       if (instr[6:0] == OPC_LOAD && funct3 != 3'd7) begin
         addr  = xreg[h][instr[19:15]] + {{52{instr[31]}}, instr[31:20]};
         bytes = 1 << funct3[1:0];
-        if ((addr & 64'(bytes - 1)) != 0 || is_ram(addr) || is_device(addr)) return 1'b0;
+        if ((addr & 64'(bytes - 1)) != 0 || is_ram(addr)) return 1'b0;
+        if (is_device(addr) && addr[63:3] != DEVICE_ERROR_ADDR[63:3]) return 1'b0;
         cause = EXC_LOAD_ACCESS;
         tval  = addr;
         return 1'b1;
@@ -933,6 +937,13 @@ package bsm_ref_pkg;
       endcase
 
       if (r.exc) return r;
+
+      // The refetch of a fence, fence.i, CSR instruction or mret clears the
+      // reservation, as the core's own does. Only an atomic's refetch keeps it.
+      if (opcode == OPC_MISC_MEM || (opcode == OPC_SYSTEM && funct3 != 3'd0) ||
+          instr == INSTR_MRET) begin
+        resv_valid[h] = 1'b0;
+      end
 
       // Retire
       r.rd = rd;
