@@ -14,5 +14,6 @@ bind bsm_core bsm_diverge_inject u_diverge_inject (
     .resolve_i          (resolve),
     .rob_err_i          (rob_err),
     .lsu_err_i          (lsu_err),
-    .csr_err_i          (csr_err)
+    .csr_err_i          (csr_err),
+    .flush_i            (flush)
 );

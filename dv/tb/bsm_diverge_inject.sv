@@ -17,7 +17,8 @@ module bsm_diverge_inject
     input br_resolve_t  [                1:0] resolve_i,
     input err_t                               rob_err_i,
     input err_t                               lsu_err_i,
-    input err_t                               csr_err_i
+    input err_t                               csr_err_i,
+    input flush_t       [    NUM_THREADS-1:0] flush_i
 );
 
   typedef enum int {
@@ -54,6 +55,11 @@ module bsm_diverge_inject
   // that the branch kill and the recovery flush meet in one broadcast
   int unsigned mispredict_meets;
 
+  // Divergences reported after a MODE write and before its drain flush
+  int unsigned switch_meets;
+  logic drain_seen;
+  logic switching_last;
+
   // Store under corruption
   logic store_active;
   int unsigned store_index;
@@ -77,6 +83,9 @@ module bsm_diverge_inject
     hits = 0;
     confirmed = 1'b0;
     mispredict_meets = 0;
+    switch_meets = 0;
+    drain_seen = 1'b0;
+    switching_last = 1'b0;
     cycle = 0;
     store_active = 1'b0;
     if ($value$plusargs("DIVERGE=%s", text)) begin
@@ -158,10 +167,36 @@ module bsm_diverge_inject
     end
   end
 
+  // Count divergences reported while a switch waits for its drain flush. The
+  // drain flush is a thread flush of both threads without a redirect.
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && bsm_mode_model_pkg::model != null) begin
+      logic switching;
+      logic divergence;
+      switching = bsm_mode_model_pkg::model.switching;
+      if (switching && !switching_last) drain_seen = 1'b0;
+      switching_last = switching;
+      divergence = (rob_err_i.valid === 1'b1 && rob_err_i.kind == ERR_DIVERGENCE) ||
+          (lsu_err_i.valid === 1'b1 && lsu_err_i.kind == ERR_DIVERGENCE) ||
+          (csr_err_i.valid === 1'b1 && csr_err_i.kind == ERR_DIVERGENCE);
+      if (switching && !drain_seen && divergence) begin
+        switch_meets++;
+        $display("diverge %0d: a divergence is reported while a switch waits for its drain",
+                 cycle);
+      end
+      if (flush_i[0].valid === 1'b1 && flush_i[0].kind == FLUSH_THREAD && !flush_i[0].redirect &&
+          flush_i[1].valid === 1'b1 && flush_i[1].kind == FLUSH_THREAD && !flush_i[1].redirect) begin
+        if (switching && !drain_seen) $display("diverge %0d: drain flush", cycle);
+        drain_seen = 1'b1;
+      end
+    end
+  end
+
   final begin
     if (unit != UNIT_NONE) begin
       $display("diverge: %0d hits, %0d mispredicts met a divergence report", hits,
                mispredict_meets);
+      $display("diverge: %0d divergences reported during a switch", switch_meets);
     end
   end
 

@@ -88,6 +88,7 @@ module bsm_tb_top;
   logic trace_commits;
   logic expect_store_error;
   logic allow_fault_events;
+  logic [3:0] expect_events;
   int unsigned mode_write_count;
   longint unsigned mode_write_cycle[MAX_MODE_WRITES];
   logic [APB_DATA_W-1:0] mode_write_value[MAX_MODE_WRITES];
@@ -450,6 +451,8 @@ module bsm_tb_top;
     trace_commits = $test$plusargs("COMMIT_TRACE");
     expect_store_error = $test$plusargs("EXPECT_STORE_ERROR");
     allow_fault_events = $test$plusargs("ALLOW_FAULT_EVENTS");
+    expect_events = '0;
+    void'($value$plusargs("EXPECT_EVENTS=%h", expect_events));
     expect_triple = 0;
     void'($value$plusargs("EXPECT_TRIPLE=%d", expect_triple));
     read_mode_writes();
@@ -647,6 +650,25 @@ module bsm_tb_top;
     end
   end
 
+  // Write MODE a given number of cycles after the first injected divergence,
+  // as +MODE_AFTER_INJECTION=cycles:value
+  initial begin
+    string text;
+    int colon;
+    int delay;
+    logic [APB_DATA_W-1:0] value;
+    if ($value$plusargs("MODE_AFTER_INJECTION=%s", text)) begin
+      colon = -1;
+      for (int i = 0; i < text.len(); i++) if (text.getc(i) == ":") colon = i;
+      if (colon <= 0) $fatal(1, "+MODE_AFTER_INJECTION=%s is not cycles:value", text);
+      delay = text.substr(0, colon - 1).atoi();
+      value = text.substr(colon + 1, text.len() - 1).atohex();
+      wait (bsm_mode_model_pkg::model != null && bsm_mode_model_pkg::model.injections > 0);
+      repeat (delay) @(posedge clk);
+      testbench_mode_write(value, " after the injection");
+    end
+  end
+
   // Write MODE once the core has stopped on a fatal fault
   initial begin
     logic [APB_DATA_W-1:0] value;
@@ -791,6 +813,10 @@ module bsm_tb_top;
       end
     end
     bsm_ref_pkg::sb.check_stores_final(fatal_seen);
+    if ($test$plusargs("DIVERGE_IN_SWITCH") && dut.u_diverge_inject.switch_meets == 0) begin
+      $display("CHECK FAILED: no divergence was reported while a switch waited for its drain");
+      failures++;
+    end
     if ($test$plusargs("DIVERGE=") && bsm_mode_model_pkg::model.injections == 0) begin
       $display("CHECK FAILED: the requested divergence was never injected");
       failures++;
@@ -825,6 +851,16 @@ module bsm_tb_top;
       failures++;
     end
 
+    // Event classes that the injected faults must have raised
+    for (int c = 0; c < 4; c++) begin
+      event_class_e kind;
+      kind = event_class_e'(c);
+      if (expect_events[c] && fault_events[c] == 0) begin
+        $display("CHECK FAILED: no %s event was reported", kind.name());
+        failures++;
+      end
+    end
+
     // Statistics per hart
     for (int h = 0; h < NUM_THREADS; h++) begin
       longint unsigned cycles;
@@ -856,6 +892,8 @@ module bsm_tb_top;
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
     failures += u_flush_cover.report();
+    failures += dut.u_rob.u_rob_monitor.report();
+    failures += dut.u_recover_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     bsm_ref_pkg::sb.final_report();
 

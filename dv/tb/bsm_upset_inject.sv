@@ -105,6 +105,8 @@ module bsm_upset_inject
   int unsigned upsets_requested;
   longint unsigned gap;
   int unsigned burst;
+  logic both_copies;
+  logic speculative_only;
   longint unsigned start_cycle;
   logic [NUM_TARGETS-1:0] enabled;
   logic verbose;
@@ -426,12 +428,12 @@ module bsm_upset_inject
           for (int r = 1; r <= MAP_ENTRIES; r++) begin
             u.thread = t;
             u.index  = r;
-            for (int a = MAP_SPEC_A; a <= MAP_COMM_B; a++) begin
+            for (int a = MAP_SPEC_A; a <= (speculative_only ? MAP_SPEC_B : MAP_COMM_B); a++) begin
               u.array = a;
               list.push_back(u);
             end
             for (int c = 0; c < NUM_CKPTS; c++) begin
-              if (u_rename.ckpt_busy_q[t][c]) begin
+              if (u_rename.ckpt_busy_q[t][c] && !speculative_only) begin
                 u.slot  = c;
                 u.array = MAP_CKPT_A;
                 list.push_back(u);
@@ -530,6 +532,44 @@ module bsm_upset_inject
     return mask;
   endfunction
 
+  // Flip the same bits of one map entry in copy A and copy B in one time step
+  task automatic flip_both_copies(upset_t u, logic [WORD_W-1:0] mask);
+    int unsigned base;
+    logic [MAP_BITS-1:0] map_b;
+    logic [CKPT_MAP_BITS-1:0] ckpt_b;
+    if (u.array >= MAP_CKPT_A) begin
+      base = ((u.thread * NUM_CKPTS + u.slot) * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
+      ckpt_value = u_rename.ckpt_a_q;
+      ckpt_b = u_rename.ckpt_b_q;
+      ckpt_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+      ckpt_b[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+      force u_rename.ckpt_a_q = ckpt_value;
+      force u_rename.ckpt_b_q = ckpt_b;
+      #1 release u_rename.ckpt_a_q;
+      release u_rename.ckpt_b_q;
+    end else if (u.array <= MAP_SPEC_B) begin
+      base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
+      map_value = u_rename.spec_a_q;
+      map_b = u_rename.spec_b_q;
+      map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+      map_b[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+      force u_rename.spec_a_q = map_value;
+      force u_rename.spec_b_q = map_b;
+      #1 release u_rename.spec_a_q;
+      release u_rename.spec_b_q;
+    end else begin
+      base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
+      map_value = u_rename.comm_a_q;
+      map_b = u_rename.comm_b_q;
+      map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+      map_b[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
+      force u_rename.comm_a_q = map_value;
+      force u_rename.comm_b_q = map_b;
+      #1 release u_rename.comm_a_q;
+      release u_rename.comm_b_q;
+    end
+  endtask
+
   // Flip the chosen bits after the falling edge, so that the next rising
   // edge stores normally. The force lasts one time step and the variable
   // keeps the flipped value until the design writes it again.
@@ -539,7 +579,9 @@ module bsm_upset_inject
     mask = upset_mask(u);
     case (u.target)
       TARGET_MAP: begin
-        if (u.array >= MAP_CKPT_A) begin
+        if (both_copies) begin
+          flip_both_copies(u, mask);
+        end else if (u.array >= MAP_CKPT_A) begin
           base = ((u.thread * NUM_CKPTS + u.slot) * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
           ckpt_value = u.array == MAP_CKPT_A ? u_rename.ckpt_a_q : u_rename.ckpt_b_q;
           ckpt_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
@@ -915,6 +957,8 @@ module bsm_upset_inject
     void'($value$plusargs("UPSET_START=%d", start_cycle));
     burst = 1;
     void'($value$plusargs("UPSET_BITS=%d", burst));
+    both_copies = $test$plusargs("UPSET_BOTH_COPIES");
+    speculative_only = $test$plusargs("UPSET_SPECULATIVE_MAP");
     targets = "map,freelist,rob,iq";
     void'($value$plusargs("UPSET_TARGETS=%s", targets));
     enabled   = parse_targets(targets);

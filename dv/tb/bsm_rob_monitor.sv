@@ -1,0 +1,109 @@
+// Reorder-buffer port monitor
+
+module bsm_rob_monitor
+  import bsm_pkg::*;
+(
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input config_e                               cfg_i,
+    input logic        [NUM_THREADS-1:0][ROB_CNT_W-1:0] free_count_i,
+    input flush_t      [NUM_THREADS-1:0]         flush_i,
+    input refetch_t                              refetch_i,
+    input tflush_req_t [NUM_THREADS-1:0]         tflush_req_i,
+    input logic        [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i
+);
+
+  longint unsigned marks[NUM_THREADS];
+  longint unsigned refetches[NUM_THREADS];
+  longint unsigned pair_marks[NUM_THREADS];
+  longint unsigned pair_refetches[NUM_THREADS];
+  int only_thread;
+  logic cap_required;
+  longint unsigned cap_meets[NUM_THREADS];
+  longint unsigned cycle;
+
+  initial begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      marks[t] = 0;
+      refetches[t] = 0;
+      pair_marks[t] = 0;
+      pair_refetches[t] = 0;
+    end
+    cycle = 0;
+    only_thread = -1;
+    void'($value$plusargs("MARKS_ONLY=%d", only_thread));
+    cap_required = $test$plusargs("CAP_COVER");
+    for (int t = 0; t < NUM_THREADS; t++) cap_meets[t] = 0;
+  end
+
+  // Count marks written into the reorder buffer, and the refetches of a
+  // marked load, which restart at the thread's own architectural PC. The
+  // counts of redundant mode are kept apart.
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1) begin
+      cycle++;
+      if (refetch_i.valid === 1'b1) begin
+        marks[refetch_i.thread]++;
+        if (cfg_i == CFG_REDUNDANT) pair_marks[refetch_i.thread]++;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (tflush_req_i[t].valid === 1'b1 && tflush_req_i[t].reason == TFLUSH_REFETCH &&
+            tflush_req_i[t].target == arch_pc_i[t]) begin
+          refetches[t]++;
+          if (cfg_i == CFG_REDUNDANT) pair_refetches[t]++;
+          if (only_thread >= 0) begin
+            $display("marks %0d: thread %0d refetches its load at %h", cycle, t, arch_pc_i[t]);
+          end
+        end
+      end
+    end
+  end
+
+  // Count branch kills of one thread in cycles in which the other thread's
+  // partition has no free entry
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && cfg_i == CFG_SPLIT_BOTH) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (free_count_i[t] == '0 && flush_i[1-t].valid === 1'b1 &&
+            flush_i[1-t].kind == FLUSH_BRANCH) begin
+          cap_meets[t]++;
+        end
+      end
+    end
+  end
+
+  // Print the counts, and with +MARKS_ONLY=t fail unless thread t refetched a
+  // marked load in redundant mode and the other copy had no mark there. With
+  // +CAP_COVER fail unless a thread at its cap met a kill of the other.
+  function automatic int unsigned report();
+    int unsigned failed;
+    failed = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      $display("rob cap: %0d branch kills of thread %0d while thread %0d had no free entry",
+               cap_meets[t], 1 - t, t);
+    end
+    if (cap_required && cap_meets[0] + cap_meets[1] == 0) begin
+      $display("CHECK FAILED: no branch kill met a thread at its reorder buffer cap");
+      failed++;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      $display("ordering marks: thread %0d %0d marks, %0d refetches, in redundant mode %0d and %0d",
+               t, marks[t], refetches[t], pair_marks[t], pair_refetches[t]);
+    end
+    if (only_thread >= 0) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (t == only_thread && pair_refetches[t] == 0) begin
+          $display("CHECK FAILED: thread %0d never refetched a marked load", t);
+          failed++;
+        end
+        if (t != only_thread && (pair_refetches[t] != 0 || pair_marks[t] != 0)) begin
+          $display("CHECK FAILED: thread %0d has %0d marks and %0d refetches, none expected", t,
+                   pair_marks[t], pair_refetches[t]);
+          failed++;
+        end
+      end
+    end
+    return failed;
+  endfunction
+
+endmodule
