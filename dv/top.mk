@@ -69,7 +69,7 @@ TOP_ARGS_flush_trap := +FLUSH_COVER=8
 TOP_ARGS_flush_cross_amo := +FLUSH_COVER=10 +DMISS=200
 
 # Hart 1's branch kills must meet hart 0 at its reorder buffer cap
-TOP_ARGS_flush_rob_cap := +CAP_COVER
+TOP_ARGS_flush_rob_cap := +CAP_COVER=0
 
 # Shared-region programs with many misses, so that accesses overtake each other
 TOP_ARGS_shared_mp := +DMISS=300

@@ -8,6 +8,7 @@ module bsm_rob_monitor
     input config_e                               cfg_i,
     input logic        [NUM_THREADS-1:0][ROB_CNT_W-1:0] free_count_i,
     input flush_t      [NUM_THREADS-1:0]         flush_i,
+    input logic        [NUM_THREADS-1:0]         wfi_wait_i,
     input refetch_t                              refetch_i,
     input tflush_req_t [NUM_THREADS-1:0]         tflush_req_i,
     input logic        [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i
@@ -18,7 +19,7 @@ module bsm_rob_monitor
   longint unsigned pair_marks[NUM_THREADS];
   longint unsigned pair_refetches[NUM_THREADS];
   int only_thread;
-  logic cap_required;
+  int cap_thread;
   longint unsigned cap_meets[NUM_THREADS];
   longint unsigned cycle;
 
@@ -32,7 +33,8 @@ module bsm_rob_monitor
     cycle = 0;
     only_thread = -1;
     void'($value$plusargs("MARKS_ONLY=%d", only_thread));
-    cap_required = $test$plusargs("CAP_COVER");
+    cap_thread = -1;
+    void'($value$plusargs("CAP_COVER=%d", cap_thread));
     for (int t = 0; t < NUM_THREADS; t++) cap_meets[t] = 0;
   end
 
@@ -60,11 +62,12 @@ module bsm_rob_monitor
   end
 
   // Count branch kills of one thread in cycles in which the other thread's
-  // partition has no free entry
+  // partition has no free entry. A thread asleep in wfi fills its partition
+  // with its wait loop, so it does not count.
   always @(posedge clk_i) begin
     if (rst_ni === 1'b1 && cfg_i == CFG_SPLIT_BOTH) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (free_count_i[t] == '0 && flush_i[1-t].valid === 1'b1 &&
+        if (free_count_i[t] == '0 && wfi_wait_i[t] !== 1'b1 && flush_i[1-t].valid === 1'b1 &&
             flush_i[1-t].kind == FLUSH_BRANCH) begin
           cap_meets[t]++;
         end
@@ -74,7 +77,7 @@ module bsm_rob_monitor
 
   // Print the counts, and with +MARKS_ONLY=t fail unless thread t refetched a
   // marked load in redundant mode and the other copy had no mark there. With
-  // +CAP_COVER fail unless a thread at its cap met a kill of the other.
+  // +CAP_COVER=t fail unless thread t at its cap met a kill of the other.
   function automatic int unsigned report();
     int unsigned failed;
     failed = 0;
@@ -82,8 +85,8 @@ module bsm_rob_monitor
       $display("rob cap: %0d branch kills of thread %0d while thread %0d had no free entry",
                cap_meets[t], 1 - t, t);
     end
-    if (cap_required && cap_meets[0] + cap_meets[1] == 0) begin
-      $display("CHECK FAILED: no branch kill met a thread at its reorder buffer cap");
+    if (cap_thread >= 0 && cap_meets[cap_thread] == 0) begin
+      $display("CHECK FAILED: no branch kill met thread %0d at its reorder buffer cap", cap_thread);
       failed++;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin

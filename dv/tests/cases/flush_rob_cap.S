@@ -1,11 +1,12 @@
 # One thread at its reorder buffer cap while the other mispredicts often
 
-# Hart 0 runs chains of dependent divides with independent additions behind
-# each one, so its partition of the reorder buffer fills and dispatch stalls
-# at the cap for most of the run. Hart 1 runs a loop whose branch follows a
-# pseudo-random bit and mispredicts about every other pass, so its flushes
-# land while hart 0 holds every entry it may take. Both harts check their
-# own results.
+# Hart 0 runs chains of dependent divides with independent additions and
+# nops behind each one, so its partition of the reorder buffer fills and
+# dispatch stalls at the cap for most of the run. The nops write no register,
+# so the thread reaches its reorder buffer cap before its register quota.
+# Hart 1 runs a loop whose branch follows a pseudo-random bit and mispredicts
+# about every other pass, so its flushes land while hart 0 holds every entry
+# it may take. Both harts check their own results.
 
 #include "bsm_test.h"
 
@@ -27,17 +28,29 @@ main0:
   .rept 12
   addi s2, s2, 1
   .endr
-  div t0, t0, t1
-  .rept 12
-  addi s2, s2, 1
+  .rept 36
+  nop
   .endr
   div t0, t0, t1
   .rept 12
   addi s2, s2, 1
   .endr
+  .rept 36
+  nop
+  .endr
   div t0, t0, t1
   .rept 12
   addi s2, s2, 1
+  .endr
+  .rept 36
+  nop
+  .endr
+  div t0, t0, t1
+  .rept 12
+  addi s2, s2, 1
+  .endr
+  .rept 36
+  nop
   .endr
   add s5, s5, t0
   addi s1, s1, -1
