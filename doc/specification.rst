@@ -298,7 +298,7 @@ oldest stores. A slot is compared only when both copies are complete, carry no
 refetch mark and pass their parity check. The fields fall into the groups
 below, which the divergence syndrome names.
 
-=================  =======================================================
+=================  ==============================================================
 Field group        Fields compared
 =================  ==============================================================
 Instruction        PC and instruction word
@@ -612,36 +612,56 @@ pipeline. ``make model`` runs them outside CI.
 
 ``release_protocol.m`` models the messages between two copies, the
 comparator, the release gate and memory, at two stores to one address, with a
-replay, a mode-switch drain and an interrupt. The environment chooses no
-fault, a transient fault, a permanent fault or an upset in a queued store. It
-checks that memory receives each agreed store exactly once and in order, that
-no store leaves before agreement, that a transient fault never ends fatal, that
-a permanent fault ends fatal rather than hanging, that the mode changes only
-with no store in flight, and that no pair that diverged retires unchecked. A
-message that a state does not expect is an error. Writing it required two
-decisions that are now rules of this specification: the comparator takes each
-copy's results in pair order, and a switch requested while a replayed pair
-has not yet retired waits for that retirement. The model found the second
-rule: without it, a mode write right after a divergence drained at once and
-ran the diverged pair on one copy unchecked. That counterexample is a case of
-the mode-switch test plan.
+replay, a switch to split mode and an interrupt. The environment chooses no
+fault, a transient fault, a permanent fault or an upset in a queued store. The
+switch runs the stop step, in which the pairs in flight still retire, then the
+drain flush and the drain. The interrupt is taken by both copies at one pair
+and never during a switch. Its thread flush clears the failed-replay count,
+and committed stores keep leaving meanwhile. The model checks that memory
+receives each agreed store exactly once and in order, that no store leaves
+before agreement, that a transient fault never ends fatal, that a permanent
+fault ends fatal rather than hanging, that the mode changes only with no store
+in flight, that nothing retires after the drain flush, and that no pair that
+diverged retires unchecked. A message that a state does not expect is an
+error. Writing it required two decisions that are now rules of this
+specification: the comparator takes each copy's results in pair order, and a
+switch requested while a replayed pair has not yet retired waits for that
+retirement. The model found the second rule: without it, a mode write right
+after a divergence drained at once and ran the diverged pair on one copy
+unchecked. That counterexample is a case of the mode-switch test plan.
+
+The model restarts a waiting switch only when the replayed pair retires. The
+rules of Recovery during a switch also restart it once the thread has taken a
+trap. With
+that rule added, the model finds a transient divergence, a mode write that
+waits, an interrupt taken before the replay retires and a drain, after which
+the replayed pair retires in split mode on one copy, unchecked. The two rules
+disagree, and the model keeps the stricter one.
 
 ``retire_pipeline.m`` models the compare and retire stages cycle by cycle,
-with partitions of four entries, groups of two pairs, five instructions of
-which two are stores, completion in any order, one upset and store release
-under backpressure. It checks that every group is read at the head, that each
-instruction retires exactly once and in order, that the partitions stay
-aligned, that no store leaves before retirement, and that one upset costs one
-recovery. Reading the compare group at the old head instead of the
+with partitions of four entries, groups of two pairs, four instructions of
+which two are stores, completion in any order, one upset in thread 1's copy,
+one ordering mark on a load of thread 0's copy and store release under
+backpressure. A marked oldest entry takes a thread flush of its
+own copy, which then dispatches again from the retired instruction while the
+other copy waits. The model checks that every group is read at the head, that
+each instruction retires exactly once and in order, that no marked load
+retires, that every entry holds the instruction at its offset from the head,
+so that entry ``i`` of one partition pairs with entry ``i`` of the other, that
+no store leaves before retirement, that one upset costs one recovery and that
+a mark costs none. Reading the compare group at the old head instead of the
 look-ahead pointer makes it fail, which is the double retirement of the
-review.
+review, and so does retiring a marked load.
 
-=======================  ========  ===============  ==================
-Model                    States    Rules fired      Result
-=======================  ========  ===============  ==================
-``release_protocol.m``   11,926    33,845           No error
-``retire_pipeline.m``    22,071    4,413,603        No error
-=======================  ========  ===============  ==================
+=======================  ========  ===============  ==================  ==========
+Model                    States    Rules fired      Result              Run time
+=======================  ========  ===============  ==================  ==========
+``release_protocol.m``   13,056    39,156           No error            1 s
+``retire_pipeline.m``    43,343    13,000,209       No error            235 s
+=======================  ========  ===============  ==================  ==========
+
+The run times were measured on a shared eight-core machine under load, and
+``make model`` stops a model after five minutes.
 
 The models leave out the issue, execution and memory latencies, which they
 replace by free interleaving, and the second thread's work in split mode.

@@ -12,7 +12,7 @@ type
   value_t: 0..3;
   fault_t: enum { FAULT_NONE, FAULT_TRANSIENT, FAULT_PERMANENT, FAULT_QUEUE_UPSET };
   mode_t: enum { MODE_REDUNDANT, MODE_SPLIT };
-  switch_t: enum { SWITCH_NONE, SWITCH_PENDING, SWITCH_DRAIN, SWITCH_DONE };
+  switch_t: enum { SWITCH_NONE, SWITCH_PENDING, SWITCH_STOP, SWITCH_DRAIN, SWITCH_DONE };
   msg_kind_t: enum { MSG_RESULT, MSG_STORE, MSG_ACK };
 
   msg_t: record
@@ -173,7 +173,7 @@ endruleset;
 ruleset c: copy_t do
   rule "copy executes"
     !fatal & issue_seq[c] < NUM_STORES & issue_seq[c] < retired + WINDOW
-    & switch_state != SWITCH_DRAIN
+    & switch_state != SWITCH_STOP & switch_state != SWITCH_DRAIN
     & (mode = MODE_REDUNDANT | c = 0)
   ==>
   var v: value_t;
@@ -210,9 +210,9 @@ ruleset i: 0..CHANNEL_SLOTS - 1 do
   end;
 endruleset;
 
--- Retire or replay the oldest pair
+-- Retire or replay the oldest pair. Nothing retires after the drain flush.
 rule "comparator decides"
-  !fatal & retired < NUM_STORES
+  !fatal & retired < NUM_STORES & switch_state != SWITCH_DRAIN
   & result_valid[0] & (result_valid[1] | mode = MODE_SPLIT)
 ==>
 begin
@@ -236,7 +236,7 @@ begin
       undefine result_value[k];
     endfor;
     if switch_state = SWITCH_PENDING then
-      switch_state := SWITCH_DRAIN;
+      switch_state := SWITCH_STOP;
     endif;
   else
     -- Divergence: replay, counting detections at one pair
@@ -251,7 +251,7 @@ begin
       fatal := true;
     else
       recovery_flush();
-      if switch_state = SWITCH_DRAIN then
+      if switch_state = SWITCH_STOP then
         switch_state := SWITCH_PENDING;
       endif;
     endif;
@@ -316,7 +316,8 @@ endruleset;
 --
 -- A switch requested while a replayed pair has not yet retired waits for
 -- that retirement, because the drain would otherwise finish the switch and run
--- the diverged pair on one copy unchecked.
+-- the diverged pair on one copy unchecked. The stop step lets the pairs in
+-- flight retire, and a divergence there sends the switch back to waiting.
 rule "mode write"
   switch_state = SWITCH_NONE & mode = MODE_REDUNDANT & !fatal
 ==>
@@ -324,21 +325,31 @@ begin
   if unresolved_divergence then
     switch_state := SWITCH_PENDING;
   else
-    switch_state := SWITCH_DRAIN;
+    switch_state := SWITCH_STOP;
   endif;
 end;
 
--- The drain ends when nothing is unretired and every committed store is out
+-- The drain flush removes every unretired result of both copies
+rule "drain flush"
+  switch_state = SWITCH_STOP & !fatal
+==>
+begin
+  recovery_flush();
+  switch_state := SWITCH_DRAIN;
+end;
+
+-- The drain ends when every committed store is out
 rule "switch completes"
   switch_state = SWITCH_DRAIN & !fatal & committed = released & !store_outstanding
 ==>
 begin
-  recovery_flush();
   mode := MODE_SPLIT;
   switch_state := SWITCH_DONE;
 end;
 
--- An interrupt line rises and is later taken by both copies at one pair
+-- An interrupt line rises and is later taken by both copies at one pair,
+-- never during a switch. Its thread flush clears the failed-replay count,
+-- and committed stores keep leaving.
 rule "interrupt raised"
   !irq_pending & !fatal
 ==>
@@ -347,12 +358,13 @@ begin
 end;
 
 rule "interrupt taken"
-  irq_pending & !irq_taken & !fatal & switch_state != SWITCH_DRAIN
-  & !store_outstanding & !result_valid[0] & !result_valid[1]
+  irq_pending & !irq_taken & !fatal & switch_state != SWITCH_STOP
+  & switch_state != SWITCH_DRAIN & !result_valid[0] & !result_valid[1]
 ==>
 begin
   irq_taken := true;
   irq_seq := retired;
+  detections_at_seq := 0;
   recovery_flush();
 end;
 
@@ -371,6 +383,9 @@ invariant "memory holds only agreed values"
 invariant "mode changes only with no store in flight"
   switch_state != SWITCH_DONE | (committed = released & !store_outstanding)
   | mode = MODE_SPLIT;
+
+invariant "nothing retires after the drain flush"
+  switch_state != SWITCH_DRAIN | (!result_valid[0] & !result_valid[1]);
 
 invariant "a transient fault is recovered"
   !(fatal & (fault = FAULT_NONE | fault = FAULT_TRANSIENT));
