@@ -64,10 +64,9 @@ known-issues list has it too.
      - High
      - Refetch marks are handled in each copy by a thread flush of that copy
        before comparison.
-     - ``dv/unit/rob`` (a refetch mark on one copy flushes that copy only).
-       At the top level only the loads and stores of the ``red_`` kernels and
-       ``red_random_`` runs exercise it, and no test forces a violation in
-       one copy only.
+     - ``dv/unit/rob`` (a refetch mark on one copy flushes that copy only),
+       top-level ``red_order`` (thread 0's copy of a load is refetched after
+       an ordering mark and thread 1's copy never is, with no replay)
    * - ER-1
      - An interrupt or recovery flush after an AMO's request was accepted
        removed the AMO, and it ran a second time after the handler.
@@ -240,8 +239,11 @@ known-issues list has it too.
        README lists.
      - ``dv/unit/redundancy`` (a recovery held while an access is
        performed), ``dv/unit/lsu`` (a pair flushed after its access was
-       performed), top-level ``irq_amo``. No top-level test raises a recovery
-       in the cycle an AMO is accepted.
+       performed), top-level ``irq_amo``, ``recover_access_held`` and
+       ``recover_access_held_red`` (a recovery in the cycle in which an AMO
+       or a device load with an error response is accepted). The runs
+       ``recover_access`` and ``recover_access_red``, which count the bound
+       from the detection, fail, as the README lists.
    * - RV-4
      - A mark written into the reorder buffer in the cycle of the ``_cm1``
        read was missed by that read, while the load/store unit's gate had

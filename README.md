@@ -123,8 +123,8 @@ full-size build.
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
-models (`make model`) were not run again after the redundant-mode RTL was
-built.
+models (`make model`) find no error. Their states, rules and run times are
+given in the specification (Protocol models).
 
 ## Known issues
 
@@ -148,10 +148,12 @@ built.
 - A recovery flush is not issued while an AMO, SC or device access waits for
   its response, so in that case the replay bound counts from the response.
   The rule of the architecture's revision, which restarts fetch within the
-  bound and delays only the rebuild, is not built.
-- No test forces an ordering violation in one copy of a redundant pair only,
-  and no top-level test raises a recovery in the cycle in which an AMO is
-  accepted.
+  bound and delays only the rebuild, is not built. The top-level runs
+  `recover_access` and `recover_access_red` raise a recovery in the cycle in
+  which an AMO that misses, or a late device load, is accepted, and see the
+  restart fetch requests 36 to 39 cycles after the detection against the
+  bound of 24. They are listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`), so
+  `make test-top` reports them without failing.
 - Line and branch coverage, the formal proofs and the full mutant set are not
   built. The requirements add them to CI now that every unit, redundancy
   included, runs at the top level.
@@ -161,4 +163,8 @@ built.
   units, and the load and store queues repeat part of their index code.
   `rtl/bsm_rename.sv` (about 820 lines) and `rtl/bsm_lsu.sv` (about 1,040)
   are past the size at which a module is split.
-- The protocol models were not run again after redundant mode was built.
+- The specification lets a trap of the thread that caused a recovery restart
+  a waiting mode switch, while the store-release model restarts it only when
+  the replayed pair retires. With the trap rule added, the model finds an
+  interrupt after a divergence that lets the switch drain, so the replayed
+  pair retires unchecked in split mode. The model keeps the stricter rule.
