@@ -110,7 +110,7 @@ full-size build.
 | --- | --- | --- | --- |
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences) | all pass | 84 of 84 pass | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, recoveries at performed accesses, map upsets in both copies) | all pass | 93 of 95 pass, the 2 known-issue runs fail on the replay bound | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.56, sort+matmul 1.53, sort+listwalk 1.44 (missed), crc+matmul 1.66, crc+listwalk 1.58, matmul+listwalk 1.55 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.85, 0.97, 0.91, 0.77 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.66 against 0.82 (80%), 0.82 against 1.16 (70%), 0.76 against 1.07 (71%), 0.65 against 0.73 (89%) | `make red-ipc` |
