@@ -360,7 +360,8 @@ test-top:
 	  else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "logs in $(TOP_BUILD)/run"; \
-	echo "top: $$passed passed, $$failed failed, $$known known issues"; \
+	echo "top: $$known known issues failed, as the README lists"; \
+	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 # One program, for a quick look at a build
