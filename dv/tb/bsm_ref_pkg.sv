@@ -1358,15 +1358,15 @@ package bsm_ref_pkg;
       end else if (r.atomic && (r.load || r.store)) begin
         bit [63:0] addr;
         addr = r.load ? r.load_addr : r.store_addr;
-        if (!shared.contains(addr)) return;
+        if (!bsm_shared_memory::contains(addr)) return;
         problem = shared.retired_atomic(h, r.instr[31:27], addr, (funct3 == 3'd3) ? 8 : 4,
                                         c.rd_value, expected);
         r.store = 1'b1;
         r.store_addr = addr;
-      end else if (r.load && shared.contains(r.load_addr)) begin
+      end else if (r.load && bsm_shared_memory::contains(r.load_addr)) begin
         if (!r.rd_we) return;
         problem = shared.retired_load(h, r.load_addr, 1 << funct3[1:0], !funct3[2], c.rd_value);
-      end else if (r.store && shared.contains(r.store_addr)) begin
+      end else if (r.store && bsm_shared_memory::contains(r.store_addr)) begin
         shared.retired_store(h, r.store_addr, 1 << r.store_size, r.store_data);
         return;
       end else begin
