@@ -9,5 +9,6 @@ dv/tb/bsm_tb_mem_pkg.sv
 dv/tb/bsm_imem_model.sv
 dv/tb/bsm_dmem_model.sv
 dv/tb/bsm_flush_cover.sv
+dv/tb/bsm_corner_cover.sv
 dv/tb/bsm_window_monitor.sv
 dv/tb/bsm_tb_top.sv

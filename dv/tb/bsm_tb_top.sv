@@ -215,6 +215,26 @@ module bsm_tb_top;
       .tflush_req_i(dut.tflush_req)
   );
 
+  bsm_corner_cover u_corner_cover (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .mode_redundant_i   (mode_redundant),
+      .cfg_i              (dut.cfg),
+      .switch_busy_i      (dut.u_redundancy.u_switch.busy_o),
+      .switch_stop_i      (dut.u_redundancy.u_switch.fetch_stop_o),
+      .flush_i            (dut.flush),
+      .resolve_i          (dut.resolve),
+      .rename_err_i       (dut.rename_err),
+      .rob_err_i          (dut.rob_err),
+      .lsu_err_i          (dut.lsu_err),
+      .csr_err_i          (dut.csr_err),
+      .fault_event_valid_i(fault_event_valid),
+      .fault_event_class_i(fault_event_class),
+      .trap_trace_i       (dut.trap_trace),
+      .commit_trace_i     (dut.commit_trace),
+      .rob_free_i         (dut.rob_free)
+  );
+
   bsm_window_monitor u_window (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -855,6 +875,7 @@ module bsm_tb_top;
     $display("fault events: corrected %0d, recovery %0d, replay %0d, store error %0d",
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
+    u_corner_cover.report();
     failures += u_flush_cover.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     bsm_ref_pkg::sb.final_report();
