@@ -10,7 +10,7 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants model synth clean coverage
 
 all: ci
 
@@ -76,6 +76,7 @@ clean:
 
 -include dv/top.mk
 -include dv/upset.mk
+include dv/coverage.mk
 
 # Synthesis and timing of the full-size core at the slow corner
 synth:
