@@ -16,7 +16,7 @@ COV_FLUSH := $(TOP_FLUSH)
 COV_SHARED := $(TOP_SHARED)
 COV_RESET := reset_random apb_isa
 COV_RANDOM := random_1 random_2 random_3 random_4 random_5 random_6
-COV_MODE := parked_crc $(TOP_MODE_SWITCH) red_random_1 red_random_2
+COV_MODE := parked_crc $(TOP_MODE_SWITCH) switch_parked_redundant red_random_1 red_random_2
 COV_DIVERGE := $(addprefix diverge_,$(TOP_MODE_UNITS)) diverge_persistent diverge_store_release \
                diverge_drain diverge_drain_persistent diverge_pair_amo diverge_pair_lrsc \
                diverge_pair_device diverge_sweep_1 diverge_sweep_2 diverge_sweep_3

@@ -87,7 +87,7 @@ TOP_MODE_SEEDS ?= 1 2 3 4
 TOP_MODE_UNITS := alu0 alu1 mul div lsu branch
 TOP_MODE_SWEEP := 1 2 3 4 5 6 7 8
 TOP_MODE_TESTS := $(addprefix red_,$(TOP_KERNELS)) $(addprefix parked_,$(TOP_KERNELS)) \
-                  $(TOP_MODE_SWITCH) switch_tb_refused switch_reset_sort \
+                  $(TOP_MODE_SWITCH) switch_tb_refused switch_reset_sort switch_parked_redundant \
                   $(addprefix red_random_,$(TOP_MODE_SEEDS)) $(addprefix diverge_,$(TOP_MODE_UNITS)) \
                   diverge_persistent diverge_store_release diverge_drain diverge_drain_persistent \
                   diverge_pair_amo diverge_pair_lrsc diverge_pair_device \
@@ -105,6 +105,11 @@ TOP_ARGS_switch_traffic := +DMISS=300 +IMISS=100 +DBACKPRESSURE=100 $(TOP_MODE_L
 TOP_ARGS_switch_irq_drain := +DMISS=1000 $(TOP_MODE_LIMIT)
 TOP_PROGRAM_switch_tb_refused := sort
 TOP_ARGS_switch_tb_refused := $(TOP_MODE_VECTOR) +MODE_WRITES=2000:3,2001:2 +MAX_CYCLES=400000
+# Split to parked, parked to redundant and back, then to redundant again, written
+# by the testbench
+TOP_PROGRAM_switch_parked_redundant := random_4
+TOP_ARGS_switch_parked_redundant := $(TOP_MODE_VECTOR) +HARTS=1 \
+                                    +MODE_WRITES=40:0,3000:3,6000:0,9000:3
 TOP_PROGRAM_switch_reset_sort := sort
 TOP_ARGS_switch_reset_sort := $(TOP_MODE_VECTOR) +MODE_WRITES=3000:3 +RESET_AT=3004 +FIRST_ACCESS
 $(foreach seed,$(TOP_MODE_SEEDS),$(eval TOP_PROGRAM_red_random_$(seed) := random_$(seed)))
