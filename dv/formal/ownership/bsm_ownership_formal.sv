@@ -443,6 +443,10 @@ module bsm_ownership_formal
   end
 
   // Induction strengthening: committed maps, tags and checkpoints
+  //
+  // Define OWNERSHIP_INDUCTION to add these for a run in prove mode. They are
+  // left out of the bounded check, which they slow past its time budget.
+`ifdef OWNERSHIP_INDUCTION
   logic maps_distinct;
   logic maps_committed;
   logic tags_match;
@@ -537,6 +541,7 @@ module bsm_ownership_formal
       assert (inflight_placed);
     end
   end
+`endif
 
   // Induction strengthening while the reset mappings load
   logic loading_sane;

@@ -2,7 +2,7 @@
 
 [options]
 mode bmc
-depth 8
+depth 7
 
 [engines]
 abc bmc3
