@@ -73,6 +73,7 @@ reset.
 | `doc/units.rst` | Interfaces and timing between the units |
 | `doc/design_review.rst` | Review findings and their fixes and tests |
 | `dv/README.rst` | The testbench and how to run it |
+| `dv/formal/README.rst` | The formal proofs, their assumptions and results |
 | `tools/README.rst` | Tool versions and which tool runs each step |
 
 ## Building and testing
