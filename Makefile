@@ -14,7 +14,7 @@ export SIM SIM_TOP SIM_SEED VERILATOR
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test coverage formal
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
