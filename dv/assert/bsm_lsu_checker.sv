@@ -36,7 +36,8 @@ module bsm_lsu_checker
     input logic          [NUM_THREADS-1:0]               mark_pending_o,
     input logic                                          pair_accept,
     input logic                                          pair_from_sq,
-    input logic          [NUM_THREADS-1:0][  LQ_IDX_W:0] order_mark
+    input logic          [NUM_THREADS-1:0][  LQ_IDX_W:0] order_mark,
+    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count
 );
 
   localparam int MarkValid = LQ_IDX_W;
@@ -202,6 +203,14 @@ module bsm_lsu_checker
                      |-> ((lq_entry[e].wait_free | lq_entry[e].wait_addr) & ~lq_entry[e].older) == '0);
   end
 
+  // Free at most one store-queue entry per thread and cycle, because the
+  // partition head steps by one
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_sq_free
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sq_free_count[t] <= SQ_CNT_W'(1))
+    else $error("store queue of thread %0d frees %0d entries in one cycle", t, sq_free_count[t]);
+  end
+
 endmodule
 
 bind bsm_lsu bsm_lsu_checker u_checker (
@@ -235,5 +244,6 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .mark_pending_o,
     .pair_accept (port_accept && id_alloc_entry.pair),
     .pair_from_sq(id_alloc_entry.from_sq),
-    .order_mark  (u_order.mark_q)
+    .order_mark  (u_order.mark_q),
+    .sq_free_count(u_sq.free_count)
 );
