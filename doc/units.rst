@@ -406,3 +406,10 @@ on them.
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
   the detection.
+- Training writes the counter table through the RAM's write mask, so an
+  update changes only its own counter. The write address, mask and data are
+  registered in front of the RAM, which writes a trained counter at the end of
+  the third cycle after the branch's writeback at the earliest (later while
+  the update queue holds older updates). A prediction whose ``_f1`` falls in
+  that cycle or earlier reads the old counter. After reset the table stays
+  busy for one cycle after the last line of its initial sweep.

@@ -47,6 +47,11 @@ module bsm_fetch_gshare
   logic    [       LINE_W-1:0] write_line;
   logic    [PHT_RAM_WIDTH-1:0] write_data;
   logic    [PHT_RAM_WIDTH-1:0] write_mask;
+  logic                        write_q;
+  logic                        write_sweep_q;
+  logic    [       LINE_W-1:0] write_line_q;
+  logic    [PHT_RAM_WIDTH-1:0] write_data_q;
+  logic    [PHT_RAM_WIDTH-1:0] write_mask_q;
 
   for (genvar p = 0; p < NUM_PUSH; p++) begin : g_push
     assign push_data[p] = '{
@@ -83,16 +88,38 @@ module bsm_fetch_gshare
     end
   end
 
-  // Write one counter through the mask, or a whole line while sweeping
+  // Write one counter through the mask, or a whole line while sweeping.
+  // Data bits outside the mask are cleared, so that no two data flops below
+  // hold the same value and synthesis cannot merge them into one wide driver.
   always_comb begin
     write = sweep_q || head_valid;
     write_line = head.line;
-    write_data = {(PHT_RAM_WIDTH / 2) {head.counter}};
     write_mask = PHT_RAM_WIDTH'(2'b11) << (2 * head.index);
+    write_data = {(PHT_RAM_WIDTH / 2) {head.counter}} & write_mask;
     if (sweep_q) begin
       write_line = sweep_line_q;
       write_data = LINE_INIT;
       write_mask = '1;
+    end
+  end
+
+  // Drive the macro's write pins from flops. The write lands a cycle later,
+  // and a read of the line in that cycle still returns the old line.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_sweep_q <= 1'b0;
+      write_line_q <= '0;
+      write_data_q <= '0;
+      write_mask_q <= '0;
+    end else begin
+      write_q <= write;
+      write_sweep_q <= sweep_q;
+      if (write) begin
+        write_line_q <= write_line;
+        write_data_q <= write_data;
+        write_mask_q <= write_mask;
+      end
     end
   end
 
@@ -104,10 +131,10 @@ module bsm_fetch_gshare
       .read_i      (read_i),
       .read_addr_i (read_row_i[PHT_ROW_W-1:HALF_W]),
       .read_data_o (line_data),
-      .write_i     (write),
-      .write_addr_i(write_line),
-      .write_data_i(write_data),
-      .write_mask_i(write_mask)
+      .write_i     (write_q),
+      .write_addr_i(write_line_q),
+      .write_data_i(write_data_q),
+      .write_mask_i(write_mask_q)
   );
 
   // Pick the half of the line read in the cycle before
@@ -120,6 +147,7 @@ module bsm_fetch_gshare
   end
 
   assign read_data_o = line_data[read_half_q*PHT_ROW_BITS+:PHT_ROW_BITS];
-  assign busy_o = sweep_q;
+  // Stay busy until the last sweep write has reached the RAM
+  assign busy_o = sweep_q || write_sweep_q;
 
 endmodule
