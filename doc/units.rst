@@ -406,6 +406,9 @@ on them.
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
   the detection.
+- ``minstret`` adds the retirements of a cycle at the following clock edge.
+  A CSR read and a context copy add the count still pending, so software
+  sees a retirement in the cycle after it.
 - Training writes the counter table through the RAM's write mask, so an
   update changes only its own counter. The write address, mask and data are
   registered in front of the RAM, which writes a trained counter at the end of

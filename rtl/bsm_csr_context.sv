@@ -108,6 +108,8 @@ module bsm_csr_context
   logic  [       XLEN-1:0] mcountinhibit_q;
   logic  [       XLEN-1:0] mcycle_q;
   logic  [       XLEN-1:0] minstret_q;
+  logic  [GROUP_CNT_W-1:0] instret_pending_q;
+  logic  [       XLEN-1:0] minstret;
   logic                    pending_valid_q;
   logic  [           11:0] pending_addr_q;
   logic  [       XLEN-1:0] pending_data_q;
@@ -126,6 +128,26 @@ module bsm_csr_context
   logic                    commit;
   logic  [GROUP_CNT_W-1:0] retired;
   logic                    flush_all;
+
+  // Add a count of up to three. The carries come from a prefix tree, because
+  // synthesis builds a plain sum as a 64-stage ripple chain.
+  function automatic logic [XLEN-1:0] add_count(logic [XLEN-1:0] value,
+                                                logic [GROUP_CNT_W-1:0] count);
+    logic [GROUP_CNT_W:0] low;
+    logic [XLEN-1:0] ones;
+    logic [XLEN-1:GROUP_CNT_W] carry;
+    low = {1'b0, value[GROUP_CNT_W-1:0]} + {1'b0, count};
+    ones = value;
+    for (int span = 1; span < XLEN; span = 2 * span) begin
+      for (int i = XLEN - 1; i >= span; i--) begin
+        if (i - span >= GROUP_CNT_W) ones[i] = ones[i] & ones[i-span];
+      end
+    end
+    for (int i = GROUP_CNT_W; i < XLEN; i++) begin
+      carry[i] = low[GROUP_CNT_W] && ((i == GROUP_CNT_W) || ones[i-1]);
+    end
+    return {value[XLEN-1:GROUP_CNT_W] ^ carry, low[GROUP_CNT_W-1:0]};
+  endfunction
 
   // Assemble read-only views
   always_comb begin
@@ -157,7 +179,7 @@ module bsm_csr_context
       CSR_MTVAL: read_value = mtval_q;
       CSR_MIP: read_value = mip;
       CSR_MCYCLE, CSR_CYCLE: read_value = mcycle_q;
-      CSR_MINSTRET, CSR_INSTRET: read_value = minstret_q;
+      CSR_MINSTRET, CSR_INSTRET: read_value = minstret;
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hartid_i;
       default: implemented = 1'b0;
@@ -317,15 +339,31 @@ module bsm_csr_context
       if (commit && pending_addr_q == CSR_MCYCLE) begin
         mcycle_q <= pending_data_q;
       end else if (count_enable_i && !mcountinhibit_q[COUNTER_CY]) begin
-        mcycle_q <= mcycle_q + 1'b1;
+        mcycle_q <= add_count(mcycle_q, GROUP_CNT_W'(1));
       end
       if (commit && pending_addr_q == CSR_MINSTRET) begin
         minstret_q <= pending_data_q;
-      end else if (!mcountinhibit_q[COUNTER_IR]) begin
-        minstret_q <= minstret_q + XLEN'(retired);
+      end else begin
+        minstret_q <= minstret;
       end
     end
   end
+
+  // Add the retirements of one cycle in the next, which keeps the retirement
+  // decision off the 64-bit adder. Reads and the context copy see the sum.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      instret_pending_q <= '0;
+    end else if (reset_i || load_i || (commit && pending_addr_q == CSR_MINSTRET)) begin
+      instret_pending_q <= '0;
+    end else if (mcountinhibit_q[COUNTER_IR]) begin
+      instret_pending_q <= '0;
+    end else begin
+      instret_pending_q <= retired;
+    end
+  end
+
+  assign minstret = add_count(minstret_q, instret_pending_q);
 
   // Pick the trap vector
   always_comb begin
@@ -361,12 +399,12 @@ module bsm_csr_context
     state_o[STATE_MCOUNTEREN] = mcounteren_q;
     state_o[STATE_MCOUNTINHIBIT] = mcountinhibit_q;
     state_o[STATE_MCYCLE] = mcycle_q;
-    state_o[STATE_MINSTRET] = minstret_q;
+    state_o[STATE_MINSTRET] = minstret;
   end
 
   // Take the source's cycle count after this edge so both counters stay equal
   assign load_mstatus = load_state_i[STATE_MSTATUS];
-  assign load_mcycle = load_state_i[STATE_MCYCLE]
-      + XLEN'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]);
+  assign load_mcycle = add_count(load_state_i[STATE_MCYCLE],
+                                 GROUP_CNT_W'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]));
 
 endmodule

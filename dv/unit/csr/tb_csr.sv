@@ -567,6 +567,27 @@ module tb_csr;
     irq_timer = '0;
   endtask
 
+  // Copy context 0 in the cycle right after a retirement, whose count must come along
+  task automatic test_counter_copy();
+    $display("test: context copy right after a retirement");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_write(0, MINSTRET, 64'd40);
+    retire[0][0].valid = 1'b1;
+    retire[0][1].valid = 1'b1;
+    retire[0][2].valid = 1'b1;
+    step();
+    retire = '0;
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_COPY;
+    cfg = CFG_REDUNDANT;
+    step();
+    mode_switch = '0;
+    check(context_reg(0, 10) == 64'd43 && context_reg(1, 10) == 64'd43, $sformatf(
+          "minstret copied with the last group counted (%0d, %0d)", context_reg(0, 10),
+          context_reg(1, 10)));
+    expect_read(1, MINSTRET, 64'd43, "the copy reads the same count");
+  endtask
+
   initial begin
     access = '0;
     mode_switch = '0;
@@ -580,6 +601,7 @@ module tb_csr;
     test_pair_mismatch();
     test_pair_drop();
     test_context_switch();
+    test_counter_copy();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("csr unit test failed");
     $finish;
