@@ -62,7 +62,8 @@ module bsm_issue_queue
   logic        [ IQ_ENTRIES-1:0]                 entry_ready;
   logic        [ IQ_ENTRIES-1:0]                 entry_spec;
   logic        [ IQ_ENTRIES-1:0][    PREG_W-1:0] entry_spec_preg;
-  logic        [ IQ_ENTRIES-1:0]                 entry_head_ok;
+  logic        [ IQ_ENTRIES-1:0]                 head_ok_q;
+  logic        [ IQ_ENTRIES-1:0]                 head_ok_d;
   logic        [ IQ_ENTRIES-1:0]                 parity_mismatch;
 
   // Allocation
@@ -145,7 +146,6 @@ module bsm_issue_queue
       iq_payload_t payload;
       logic [NUM_SRCS-1:0] used;
       logic [NUM_SRCS-1:0] src_ok;
-      logic is_mem;
 
       payload = entry_payload_q[entry];
       used = {payload.rs2_used, payload.rs1_used};
@@ -156,10 +156,6 @@ module bsm_issue_queue
       entry_spec[entry] = (used[0] && src_q[entry][0].spec) || (used[1] && src_q[entry][1].spec);
       entry_spec_preg[entry] = (used[0] && src_q[entry][0].spec) ? payload.prs1 : payload.prs2;
       entry_killed[entry] = valid_q[entry] && is_killed(flush_i, payload.thread, payload.br_mask);
-      is_mem = payload.fu inside {FU_LOAD, FU_STORE, FU_AMO};
-      entry_head_ok[entry] = !payload.head_only ||
-          (payload.rob_idx == rob_head_i[payload.thread] &&
-           (!is_mem || sq_drained_i[payload.thread]));
       parity_mismatch[entry] = valid_q[entry] && ((^payload) != entry_parity_q[entry]);
     end
   end
@@ -179,7 +175,7 @@ module bsm_issue_queue
           port_ok = port0_ready_i;
         end
         select_request[port][entry] = valid_q[entry] &&
-            !parity_err_q[entry] && entry_ready[entry] && entry_head_ok[entry] && port_ok;
+            !parity_err_q[entry] && entry_ready[entry] && head_ok_q[entry] && port_ok;
       end
     end
   end
@@ -333,6 +329,22 @@ module bsm_issue_queue
     end
   end
 
+  // Check the reorder-buffer head for the next cycle's select. A head-only
+  // micro-op stays at the head, and its thread's store queue stays drained,
+  // until it issues or is killed, so a check a cycle old is still true. This
+  // keeps the head comparison out of the select and wakeup loop.
+  always_comb begin
+    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+      logic thread;
+      logic is_mem;
+      thread = entry_payload_d[entry].thread;
+      is_mem = entry_payload_d[entry].fu inside {FU_LOAD, FU_STORE, FU_AMO};
+      head_ok_d[entry] = !entry_payload_d[entry].head_only ||
+          (entry_payload_d[entry].rob_idx == rob_head_i[thread] &&
+           (!is_mem || sq_drained_i[thread]));
+    end
+  end
+
   // Block an entry from the cycle after its parity error is seen
   assign parity_err_d   = valid_d & ~entry_written & (parity_err_q | parity_mismatch);
   assign err_reported_d = parity_err_d & err_reported_q;
@@ -396,6 +408,7 @@ module bsm_issue_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      head_ok_q <= '0;
       src_q <= '0;
       parity_err_q <= '0;
       err_reported_q <= '0;
@@ -410,6 +423,7 @@ module bsm_issue_queue
       err_q <= '0;
     end else begin
       valid_q <= valid_d;
+      head_ok_q <= head_ok_d;
       src_q <= src_d;
       parity_err_q <= parity_err_d;
       err_reported_q <= err_reported_d | (report_now & parity_err_d);

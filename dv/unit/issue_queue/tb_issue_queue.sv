@@ -122,6 +122,7 @@ module tb_issue_queue;
   int       expect_rf         [          2];
   logic     expect_rf_spec    [          2];
   logic     div_selected_last;
+  int       head_last          [NUM_THREADS];
   int       sched_wake        [int];
   int       sched_confirm_preg[int];
   logic     sched_confirm_hit [int];
@@ -208,6 +209,7 @@ module tb_issue_queue;
     expect_rf = '{-1, -1};
     expect_rf_spec = '{1'b0, 1'b0};
     div_selected_last = 1'b0;
+    head_last = '{-1, -1};
     sched_wake.delete();
     sched_confirm_preg.delete();
     sched_confirm_hit.delete();
@@ -245,7 +247,8 @@ module tb_issue_queue;
     payload = ops[id].payload;
     if (!src_ok(payload.rs1_used, payload.prs1, s) || !src_ok(payload.rs2_used, payload.prs2, s))
       return 1'b0;
-    if (payload.head_only && payload.rob_idx != rob_head[payload.thread]) return 1'b0;
+    // The queue compares the head a cycle before the select
+    if (payload.head_only && int'(payload.rob_idx) != head_last[payload.thread]) return 1'b0;
     if (port == 0) port_ok = !(payload.fu inside {FU_MUL, FU_DIV});
     else
       port_ok = (payload.fu == FU_MUL && mul_ready) ||
@@ -381,6 +384,7 @@ module tb_issue_queue;
       end
     end
     div_selected_last = expect_rf[1] >= 0 && ops[expect_rf[1]].payload.fu == FU_DIV;
+    for (int thread = 0; thread < NUM_THREADS; thread++) head_last[thread] = int'(rob_head[thread]);
 
     // Kills and releases
     for (int id = 0; id < MAX_OPS; id++) begin
@@ -845,7 +849,7 @@ module tb_issue_queue;
       check("store waits for drained stores", !issue_m[0].valid);
     end
     sq_drained = 2'b11;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     check("store issues when drained", issue_m[0].valid && issue_m[0].payload.rob_idx == 10);
     check("memory queue never wakes", !wakeup_out_m[0].valid && !wakeup_out_m[1].valid);
     @(negedge clk);
