@@ -406,6 +406,12 @@ on them.
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
   the detection.
+- The block for ``_f3`` is chosen a cycle ahead and held in a register.
+  The oldest block of a thread whose response has arrived, or arrives in that
+  cycle, is taken, alternating between the threads when both have one, and
+  its slot is free for a request in the next cycle. A block taken in a cycle
+  in which its thread is flushed or redirected by predecode is dropped, and a
+  ready block of the other thread then waits one cycle.
 - ``minstret`` adds the retirements of a cycle at the following clock edge.
   A CSR read and a context copy add the count still pending, so software
   sees a retirement in the cycle after it.

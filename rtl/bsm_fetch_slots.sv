@@ -38,7 +38,7 @@ module bsm_fetch_slots
 
   localparam int unsigned ORDER_CNT_W = $clog2(IFETCH_SLOTS + 1);
 
-  // Slot state: waiting on the port, or holding a response for the fetch queue
+  // Slot state: waiting on the port, or holding a response for fetch 3
   logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   busy_q;
   logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   done_q;
   logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   dropped_q;
@@ -50,9 +50,26 @@ module bsm_fetch_slots
   logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0][      SLOT_W-1:0] order_q;
   logic     [NUM_THREADS-1:0][ ORDER_CNT_W-1:0]                   order_count_q;
 
+  // Block in fetch 3, taken out of its slot in the cycle before
+  logic                                                           f3_valid_q;
+  logic                                                           f3_thread_q;
+  logic     [     SLOT_W-1:0]                                     f3_slot_q;
+  request_t                                                       f3_req_q;
+  logic     [FETCH_DATA_W-1:0]                                    f3_data_q;
+  logic                                                           f3_error_q;
+
+  logic     [NUM_THREADS-1:0][      SLOT_W-1:0]                   head_slot;
+  logic     [NUM_THREADS-1:0]                                     head_arriving;
   logic     [NUM_THREADS-1:0]                                     ready;
-  logic     [NUM_THREADS-1:0]                                     pop;
+  logic     [NUM_THREADS-1:0]                                     take;
+  logic     [NUM_THREADS-1:0]                                     kill_now;
   logic                                                           pick_q;
+  logic                                                           pick_valid;
+  logic                                                           pick_thread;
+  logic     [     SLOT_W-1:0]                                     pick_slot;
+  request_t                                                       pick_req;
+  logic     [FETCH_DATA_W-1:0]                                    pick_data;
+  logic                                                           pick_error;
   logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   drop_now;
   logic                                                           rsp_thread;
   logic     [     SLOT_W-1:0]                                     rsp_slot;
@@ -60,41 +77,77 @@ module bsm_fetch_slots
   assign rsp_thread = rsp_id_i[SLOT_W+:THREAD_W];
   assign rsp_slot   = rsp_id_i[SLOT_W-1:0];
 
-  // Pick the thread whose oldest live request has its response, alternating
+  // Merge a prediction into the request it belongs to, which keeps only a few
+  // fields of the request
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic request_t add_prediction(request_t request, request_t prediction);
+    request_t result;
+    result = prediction;
+    result.valid = request.valid;
+    result.thread = request.thread;
+    result.pc = request.pc;
+    result.dropped = request.dropped;
+    result.restart = request.restart;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pick the thread whose oldest live request has its response, or gets it
+  // now, alternating. The block moves into the fetch 3 register, so fetch 3
+  // starts from flops.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ready[t] = (order_count_q[t] != '0) && done_q[t][order_q[t][0]];
+      head_slot[t] = order_q[t][0];
+      head_arriving[t] = (order_count_q[t] != '0) && rsp_valid_i && (rsp_thread == t[0])
+                       && (rsp_slot == head_slot[t]);
+      ready[t] = (order_count_q[t] != '0) && (done_q[t][head_slot[t]] || head_arriving[t]);
     end
-    thread_f3_o = (&ready) ? pick_q : ready[1];
-    valid_f3_o = |ready;
-    slot_f3_o = order_q[thread_f3_o][0];
-    req_f3_o = req_q[thread_f3_o][slot_f3_o];
-    data_f3_o = data_q[thread_f3_o][slot_f3_o];
-    error_f3_o = error_q[thread_f3_o][slot_f3_o];
-    for (int t = 0; t < NUM_THREADS; t++) pop[t] = valid_f3_o && (thread_f3_o == t[0]);
+    pick_thread = (&ready) ? pick_q : ready[1];
+    pick_valid = |ready;
+    pick_slot = head_slot[pick_thread];
+    for (int t = 0; t < NUM_THREADS; t++) take[t] = pick_valid && (pick_thread == t[0]);
+  end
+
+  // Take the block from the port or from its slot, with a prediction of this cycle
+  always_comb begin
+    pick_req = req_q[pick_thread][pick_slot];
+    if (predict_i && (predict_thread_i == pick_thread) && (predict_slot_i == pick_slot)) begin
+      pick_req = add_prediction(pick_req, predict_data_i);
+    end
+    if (head_arriving[pick_thread]) begin
+      pick_data  = rsp_data_i;
+      pick_error = rsp_error_i;
+    end else begin
+      pick_data  = data_q[pick_thread][pick_slot];
+      pick_error = error_q[pick_thread][pick_slot];
+    end
   end
 
   // Kill every request of a flushed thread, and every request behind a
-  // predecode redirect
+  // predecode redirect. A block picked for fetch 3 in that cycle is dropped,
+  // which keeps the late redirect off the pick.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_now[t] = flush_i[t] || (redirect_f3_i && (f3_thread_q == t[0]));
       for (int s = 0; s < SLOT_COUNT; s++) begin
-        drop_now[t][s] = flush_i[t]
-                       || (redirect_f3_i && (thread_f3_o == t[0]) && (slot_f3_o != SLOT_W'(s)));
+        drop_now[t][s] = kill_now[t];
       end
     end
   end
 
-  // Report slots that fetch 1 cannot take. A response written to the fetch
-  // queue in this cycle frees its slot for the request of the same cycle.
+  // Report slots that fetch 1 cannot take, and the room that requests and the
+  // block in fetch 3 still hold in the fetch queue
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       inflight_o[t] = '0;
       for (int s = 0; s < IFETCH_SLOTS; s++) begin
-        taken_o[t][s] = busy_q[t][s] || (done_q[t][s] && !(pop[t] && (slot_f3_o == SLOT_W'(s))));
+        taken_o[t][s] = busy_q[t][s] || done_q[t][s];
         if ((busy_q[t][s] || done_q[t][s]) && !dropped_q[t][s]) begin
           inflight_o[t] = inflight_o[t] + ROOM_W'(FETCH_INSTRS - int'(req_q[t][s].pc[BLOCK_W-1:2]));
         end
+      end
+      if (f3_valid_q && (f3_thread_q == t[0])) begin
+        inflight_o[t] = inflight_o[t] + ROOM_W'(FETCH_INSTRS - int'(f3_req_q.pc[BLOCK_W-1:2]));
       end
     end
   end
@@ -135,19 +188,12 @@ module bsm_fetch_slots
             error_q[t][s] <= rsp_error_i;
           end
 
-          // Free the slot written to the fetch queue
-          if (pop[t] && (slot_f3_o == SLOT_W'(s))) done_q[t][s] <= 1'b0;
+          // Free the slot whose block moves to fetch 3
+          if (take[t] && (pick_slot == SLOT_W'(s))) done_q[t][s] <= 1'b0;
 
           // Record the prediction
           if (predict_i && (predict_thread_i == t[0]) && (predict_slot_i == SLOT_W'(s))) begin
-            request_t predicted;
-            predicted = predict_data_i;
-            predicted.valid = req_q[t][s].valid;
-            predicted.thread = req_q[t][s].thread;
-            predicted.pc = req_q[t][s].pc;
-            predicted.dropped = req_q[t][s].dropped;
-            predicted.restart = req_q[t][s].restart;
-            req_q[t][s] <= predicted;
+            req_q[t][s] <= add_prediction(req_q[t][s], predict_data_i);
           end
 
           // Enter the accepted request
@@ -165,14 +211,14 @@ module bsm_fetch_slots
         end
 
         // Keep the request order of live slots
-        if (flush_i[t] || (redirect_f3_i && (thread_f3_o == t[0]))) begin
+        if (kill_now[t]) begin
           order_count_q[t] <= '0;
         end else begin
           logic [IFETCH_SLOTS-1:0][SLOT_W-1:0] order;
           logic [ORDER_CNT_W-1:0] count;
           order = order_q[t];
           count = order_count_q[t];
-          if (pop[t]) begin
+          if (take[t]) begin
             for (int i = 0; i < IFETCH_SLOTS - 1; i++) order[i] = order[i+1];
             count = count - 1'b1;
           end
@@ -186,5 +232,33 @@ module bsm_fetch_slots
       end
     end
   end
+
+  // Fetch 3 register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f3_valid_q <= 1'b0;
+      f3_thread_q <= 1'b0;
+      f3_slot_q <= '0;
+      f3_req_q <= '0;
+      f3_data_q <= '0;
+      f3_error_q <= 1'b0;
+    end else begin
+      f3_valid_q <= pick_valid && !kill_now[pick_thread];
+      if (pick_valid) begin
+        f3_thread_q <= pick_thread;
+        f3_slot_q <= pick_slot;
+        f3_req_q <= pick_req;
+        f3_data_q <= pick_data;
+        f3_error_q <= pick_error;
+      end
+    end
+  end
+
+  assign valid_f3_o  = f3_valid_q;
+  assign thread_f3_o = f3_thread_q;
+  assign slot_f3_o   = f3_slot_q;
+  assign req_f3_o    = f3_req_q;
+  assign data_f3_o   = f3_data_q;
+  assign error_f3_o  = f3_error_q;
 
 endmodule
