@@ -139,20 +139,30 @@ module bsm_lsu_wb
     end
   end
 
-  // Pick a stored result for writeback
+  // Pick a stored result for writeback, the lowest entry first. The entries
+  // below each one come from a prefix tree, not a priority chain.
   always_comb begin
+    logic [LQ_ENTRIES-1:0] waiting;
+    logic [LQ_ENTRIES-1:0] below;
+    logic [LQ_ENTRIES-1:0] first;
     // verilator lint_off UNUSEDSIGNAL
     lq_entry_t entry;
     // verilator lint_on UNUSEDSIGNAL
-    drain_valid = 1'b0;
-    drain_idx   = '0;
-    for (int e = LQ_ENTRIES - 1; e >= 0; e--) begin
-      if (lq_entry_i[e].valid && lq_entry_i[e].state == LQ_DATA) begin
-        drain_valid = 1'b1;
-        drain_idx   = LQ_IDX_W'(e);
-      end
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      waiting[e] = lq_entry_i[e].valid && lq_entry_i[e].state == LQ_DATA;
     end
-    entry = lq_pick(lq_entry_i, drain_idx);
+    below = {waiting[LQ_ENTRIES-2:0], 1'b0};
+    for (int span = 1; span < LQ_ENTRIES; span = 2 * span) begin
+      for (int e = LQ_ENTRIES - 1; e >= span; e--) below[e] = below[e] | below[e-span];
+    end
+    first = waiting & ~below;
+    drain_valid = |waiting;
+    drain_idx = '0;
+    entry = '0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      if (first[e]) drain_idx = drain_idx | LQ_IDX_W'(e);
+      entry = entry | (lq_entry_i[e] & {$bits(lq_entry_t){first[e]}});
+    end
     drain_slot = '0;
     drain_slot.valid = drain_valid;
     drain_slot.thread = entry.thread;
