@@ -367,6 +367,19 @@ on them.
   cycle's entries plus last cycle's writes, so they never lag a write and
   lag a release by one cycle. The load and store queues lag kills and
   retirements by one cycle.
+- Training writes the counter table through the RAM's write mask, so an
+  update changes only its own counter. The write address, mask and data are
+  registered in front of the RAM, which writes a trained counter at the end of
+  the third cycle after the branch's writeback at the earliest (later while
+  the update queue holds older updates). A prediction whose ``_f1`` falls in
+  that cycle or earlier reads the old counter. After reset the table stays
+  busy for one cycle after the last line of its initial sweep.
+- The block for ``_f3`` is chosen a cycle ahead and held in a register.
+  The oldest block of a thread whose response has arrived, or arrives in that
+  cycle, is taken, alternating between the threads when both have one, and
+  its slot is free for a request in the next cycle. A block taken in a cycle
+  in which its thread is flushed or redirected by predecode is dropped, and a
+  ready block of the other thread then waits one cycle.
 - The outputs of rename in ``_ds`` come from flops, so thread select applies
   a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
   include the wakeups and hit confirms of that cycle.
@@ -377,6 +390,10 @@ on them.
   its address stage gets no speculative wakeup. It is sent again and woken
   when its data arrives, in the cycle after the response, with the register
   write one cycle later.
+- The issue queue registers the head check of head-only micro-ops. Such a
+  micro-op can be selected from the cycle after the first one in which it is
+  at the reorder-buffer head and, for a memory access, its thread's store
+  queue is drained.
 - Only port 0 of queues A and B drives the delayed wakeup bus. That wakeup is
   not gated by the kill or the parity check of the issued payload. A
   consumer that it wakes is either killed with the payload or held behind it
@@ -400,25 +417,12 @@ on them.
 - The reorder buffer retires a head-only instruction alone in slot 0 of its
   group. After a flush request or an error, a thread retires nothing until
   the flush arrives.
+- ``minstret`` adds the retirements of a cycle at the following clock edge.
+  A CSR read and a context copy add the count still pending, so software
+  sees a retirement in the cycle after it.
 - The redundancy controller decides a recovery flush in the cycle after the
   detection and stops retirement in that cycle. The flush is broadcast one
   cycle later. Its fault event pulse is
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
   the detection.
-- The block for ``_f3`` is chosen a cycle ahead and held in a register.
-  The oldest block of a thread whose response has arrived, or arrives in that
-  cycle, is taken, alternating between the threads when both have one, and
-  its slot is free for a request in the next cycle. A block taken in a cycle
-  in which its thread is flushed or redirected by predecode is dropped, and a
-  ready block of the other thread then waits one cycle.
-- ``minstret`` adds the retirements of a cycle at the following clock edge.
-  A CSR read and a context copy add the count still pending, so software
-  sees a retirement in the cycle after it.
-- Training writes the counter table through the RAM's write mask, so an
-  update changes only its own counter. The write address, mask and data are
-  registered in front of the RAM, which writes a trained counter at the end of
-  the third cycle after the branch's writeback at the earliest (later while
-  the update queue holds older updates). A prediction whose ``_f1`` falls in
-  that cycle or earlier reads the old counter. After reset the table stays
-  busy for one cycle after the last line of its initial sweep.
