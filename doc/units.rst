@@ -377,9 +377,10 @@ on them.
 - The block for ``_f3`` is chosen a cycle ahead and held in a register.
   The oldest block of a thread whose response has arrived, or arrives in that
   cycle, is taken, alternating between the threads when both have one, and
-  its slot is free for a request in the next cycle. A block taken in a cycle
-  in which its thread is flushed or redirected by predecode is dropped, and a
-  ready block of the other thread then waits one cycle.
+  its slot is free for a request in the next cycle. A flushed thread is left
+  out of that choice. A block taken in a cycle in which predecode redirects
+  its thread is dropped, and a ready block of the other thread then waits one
+  cycle.
 - The outputs of rename in ``_ds`` come from flops, so thread select applies
   a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
   include the wakeups and hit confirms of that cycle.

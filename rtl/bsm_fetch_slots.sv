@@ -94,13 +94,15 @@ module bsm_fetch_slots
 
   // Pick the thread whose oldest live request has its response, or gets it
   // now, alternating. The block moves into the fetch 3 register, so fetch 3
-  // starts from flops.
+  // starts from flops. The flush broadcast comes from a register and keeps a
+  // flushed thread out of the pick, but a predecode redirect comes too late.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_slot[t] = order_q[t][0];
       head_arriving[t] = (order_count_q[t] != '0) && rsp_valid_i && (rsp_thread == t[0])
                        && (rsp_slot == head_slot[t]);
-      ready[t] = (order_count_q[t] != '0) && (done_q[t][head_slot[t]] || head_arriving[t]);
+      ready[t] = (order_count_q[t] != '0) && (done_q[t][head_slot[t]] || head_arriving[t])
+               && !flush_i[t];
     end
     pick_thread = (&ready) ? pick_q : ready[1];
     pick_valid = |ready;
