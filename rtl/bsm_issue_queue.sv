@@ -332,16 +332,31 @@ module bsm_issue_queue
   // Check the reorder-buffer head for the next cycle's select. A head-only
   // micro-op stays at the head, and its thread's store queue stays drained,
   // until it issues or is killed, so a check a cycle old is still true. This
-  // keeps the head comparison out of the select and wakeup loop.
+  // keeps the head comparison out of the select and wakeup loop. A written
+  // entry takes the check of its write slot, which keeps allocation out of
+  // the comparison.
+  function automatic logic at_head(logic head_only, logic thread, logic [ROB_IDX_W-1:0] rob_idx,
+                                   fu_e fu, logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head,
+                                   logic [NUM_THREADS-1:0] sq_drained);
+    logic is_mem;
+    is_mem = fu inside {FU_LOAD, FU_STORE, FU_AMO};
+    return !head_only || (rob_idx == rob_head[thread] && (!is_mem || sq_drained[thread]));
+  endfunction
+
   always_comb begin
+    logic [GROUP_WIDTH-1:0] write_head_ok;
+    for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+      write_head_ok[slot] = at_head(write_i[slot].payload.head_only, write_i[slot].payload.thread,
+                                    write_i[slot].payload.rob_idx, write_i[slot].payload.fu,
+                                    rob_head_i, sq_drained_i);
+    end
     for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-      logic thread;
-      logic is_mem;
-      thread = entry_payload_d[entry].thread;
-      is_mem = entry_payload_d[entry].fu inside {FU_LOAD, FU_STORE, FU_AMO};
-      head_ok_d[entry] = !entry_payload_d[entry].head_only ||
-          (entry_payload_d[entry].rob_idx == rob_head_i[thread] &&
-           (!is_mem || sq_drained_i[thread]));
+      head_ok_d[entry] = at_head(entry_payload_q[entry].head_only, entry_payload_q[entry].thread,
+                                 entry_payload_q[entry].rob_idx, entry_payload_q[entry].fu,
+                                 rob_head_i, sq_drained_i);
+      for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+        if (write_grant[slot][entry]) head_ok_d[entry] = write_head_ok[slot];
+      end
     end
   end
 
