@@ -25,7 +25,9 @@ module bsm_fetch_queue
   logic      [FQ_CNT_W-1:0] count_d;
   logic      [FQ_CNT_W-1:0] kept;
 
-  // Shift the survivors to the front and append the new block
+  // Shift the survivors to the front and append the new block. Every slot of
+  // the block is written behind the survivors, because places past the new
+  // count are never read, so the late block length reaches only the count.
   always_comb begin
     logic [FQ_CNT_W-1:0] slot;
     kept = count_q - FQ_CNT_W'(pop_i);
@@ -41,7 +43,7 @@ module bsm_fetch_queue
         for (int p = 1; p <= MAX_POP; p++) begin
           if ((int'(pop_i) == p) && (i + p < FQ_DEPTH)) entry_d[i] = entry_q[i+p];
         end
-      end else if (write_valid_i && (slot < FQ_CNT_W'(write_count_i))) begin
+      end else if (write_valid_i && (slot < FQ_CNT_W'(FETCH_INSTRS))) begin
         entry_en[i] = 1'b1;
         for (int j = 0; j < FETCH_INSTRS; j++) begin
           if (slot == FQ_CNT_W'(j)) entry_d[i] = write_entry_i[j];
