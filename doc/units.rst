@@ -368,12 +368,13 @@ on them.
   lag a release by one cycle. The load and store queues lag kills and
   retirements by one cycle.
 - Training writes the counter table through the RAM's write mask, so an
-  update changes only its own counter. The write address, mask and data are
-  registered in front of the RAM, which writes a trained counter at the end of
-  the third cycle after the branch's writeback at the earliest (later while
-  the update queue holds older updates). A prediction whose ``_f1`` falls in
-  that cycle or earlier reads the old counter. After reset the table stays
-  busy for one cycle after the last line of its initial sweep.
+  update changes only its own counter. A prediction whose ``_f1`` falls in
+  the third cycle after the branch's writeback or later reads the trained
+  counter (later while the update queue holds older updates). The write is
+  registered in front of the RAM and lands at the end of that cycle, so a
+  read of the line in that cycle gets the registered write merged into its
+  data. After reset the table stays busy for one cycle after the last line
+  of its initial sweep.
 - The block for ``_f3`` is chosen a cycle ahead and held in a register.
   The oldest block of a thread whose response has arrived, or arrives in that
   cycle, is taken, alternating between the threads when both have one, and

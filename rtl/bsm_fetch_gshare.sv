@@ -52,6 +52,10 @@ module bsm_fetch_gshare
   logic    [       LINE_W-1:0] write_line_q;
   logic    [PHT_RAM_WIDTH-1:0] write_data_q;
   logic    [PHT_RAM_WIDTH-1:0] write_mask_q;
+  logic                        bypass_q;
+  logic    [PHT_RAM_WIDTH-1:0] bypass_data_q;
+  logic    [PHT_RAM_WIDTH-1:0] bypass_mask_q;
+  logic    [PHT_RAM_WIDTH-1:0] read_line;
 
   for (genvar p = 0; p < NUM_PUSH; p++) begin : g_push
     assign push_data[p] = '{
@@ -104,7 +108,8 @@ module bsm_fetch_gshare
   end
 
   // Drive the macro's write pins from flops. The write lands a cycle later,
-  // and a read of the line in that cycle still returns the old line.
+  // and a read of the line in that cycle gets the registered write merged in
+  // below, so reads see training as if the RAM were written directly.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
@@ -137,16 +142,25 @@ module bsm_fetch_gshare
       .write_mask_i(write_mask_q)
   );
 
-  // Pick the half of the line read in the cycle before
+  // Pick the half of the line read in the cycle before, and keep the write
+  // that the RAM takes at the same edge when it hits the line read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_half_q <= '0;
+      bypass_q <= 1'b0;
+      bypass_data_q <= '0;
+      bypass_mask_q <= '0;
     end else if (read_i) begin
       read_half_q <= read_row_i[HALF_W-1:0];
+      bypass_q <= write_q && (write_line_q == read_row_i[PHT_ROW_W-1:HALF_W]);
+      bypass_data_q <= write_data_q;
+      bypass_mask_q <= write_mask_q;
     end
   end
 
-  assign read_data_o = line_data[read_half_q*PHT_ROW_BITS+:PHT_ROW_BITS];
+  assign read_line = bypass_q ? ((line_data & ~bypass_mask_q) | (bypass_data_q & bypass_mask_q))
+                              : line_data;
+  assign read_data_o = read_line[read_half_q*PHT_ROW_BITS+:PHT_ROW_BITS];
   // Stay busy until the last sweep write has reached the RAM
   assign busy_o = sweep_q || write_sweep_q;
 

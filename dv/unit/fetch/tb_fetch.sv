@@ -1206,6 +1206,40 @@ module tb_fetch;
       repeat (4) @(negedge clk);
     end
 
+    // Read a row in the cycle in which its training reaches the head of the
+    // update queue, which returns the old counter, and in the next cycle,
+    // which returns the new one
+    for (int i = 0; i < 40; i++) begin
+      logic [1:0] old_counter;
+      row = $urandom_range(0, PHT_ROWS - 1);
+      col[0] = $urandom_range(0, COLS - 1);
+      old_counter = model[row][col[0]];
+      model[row][col[0]] = ~old_counter;
+      @(negedge clk);
+      pht_update = 2'b01;
+      pht_update_row[0] = row[PHT_ROW_W-1:0];
+      pht_update_col[0] = col[0][$clog2(COLS)-1:0];
+      pht_update_counter[0] = ~old_counter;
+      @(negedge clk);
+      pht_update = '0;
+      pht_read = 1;
+      pht_read_row = row[PHT_ROW_W-1:0];
+      @(negedge clk);
+      if (pht_read_data[2*col[0]+:2] !== old_counter) begin
+        bad++;
+        report_error($sformatf("counter row %0d read beside its write gave %0d, expected %0d", row,
+                               pht_read_data[2*col[0]+:2], old_counter));
+      end
+      @(negedge clk);
+      pht_read = 0;
+      if (pht_read_data[2*col[0]+:2] !== ~old_counter) begin
+        bad++;
+        report_error($sformatf("counter row %0d read after its write gave %0d, expected %0d", row,
+                               pht_read_data[2*col[0]+:2], ~old_counter));
+      end
+      repeat (3) @(negedge clk);
+    end
+
     // Read every row back
     for (int r = 0; r < PHT_ROWS; r++) begin
       @(negedge clk);
