@@ -62,7 +62,8 @@ module bsm_issue_queue
   logic        [ IQ_ENTRIES-1:0]                 entry_ready;
   logic        [ IQ_ENTRIES-1:0]                 entry_spec;
   logic        [ IQ_ENTRIES-1:0][    PREG_W-1:0] entry_spec_preg;
-  logic        [ IQ_ENTRIES-1:0]                 entry_head_ok;
+  logic        [ IQ_ENTRIES-1:0]                 head_ok_q;
+  logic        [ IQ_ENTRIES-1:0]                 head_ok_d;
   logic        [ IQ_ENTRIES-1:0]                 parity_mismatch;
 
   // Allocation
@@ -145,7 +146,6 @@ module bsm_issue_queue
       iq_payload_t payload;
       logic [NUM_SRCS-1:0] used;
       logic [NUM_SRCS-1:0] src_ok;
-      logic is_mem;
 
       payload = entry_payload_q[entry];
       used = {payload.rs2_used, payload.rs1_used};
@@ -156,10 +156,6 @@ module bsm_issue_queue
       entry_spec[entry] = (used[0] && src_q[entry][0].spec) || (used[1] && src_q[entry][1].spec);
       entry_spec_preg[entry] = (used[0] && src_q[entry][0].spec) ? payload.prs1 : payload.prs2;
       entry_killed[entry] = valid_q[entry] && is_killed(flush_i, payload.thread, payload.br_mask);
-      is_mem = payload.fu inside {FU_LOAD, FU_STORE, FU_AMO};
-      entry_head_ok[entry] = !payload.head_only ||
-          (payload.rob_idx == rob_head_i[payload.thread] &&
-           (!is_mem || sq_drained_i[payload.thread]));
       parity_mismatch[entry] = valid_q[entry] && ((^payload) != entry_parity_q[entry]);
     end
   end
@@ -179,7 +175,7 @@ module bsm_issue_queue
           port_ok = port0_ready_i;
         end
         select_request[port][entry] = valid_q[entry] &&
-            !parity_err_q[entry] && entry_ready[entry] && entry_head_ok[entry] && port_ok;
+            !parity_err_q[entry] && entry_ready[entry] && head_ok_q[entry] && port_ok;
       end
     end
   end
@@ -333,6 +329,37 @@ module bsm_issue_queue
     end
   end
 
+  // Check the reorder-buffer head for the next cycle's select. A head-only
+  // micro-op stays at the head, and its thread's store queue stays drained,
+  // until it issues or is killed, so a check a cycle old is still true. This
+  // keeps the head comparison out of the select and wakeup loop. A written
+  // entry takes the check of its write slot, which keeps allocation out of
+  // the comparison.
+  function automatic logic at_head(logic head_only, logic thread, logic [ROB_IDX_W-1:0] rob_idx,
+                                   fu_e fu, logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head,
+                                   logic [NUM_THREADS-1:0] sq_drained);
+    logic is_mem;
+    is_mem = fu inside {FU_LOAD, FU_STORE, FU_AMO};
+    return !head_only || (rob_idx == rob_head[thread] && (!is_mem || sq_drained[thread]));
+  endfunction
+
+  always_comb begin
+    logic [GROUP_WIDTH-1:0] write_head_ok;
+    for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+      write_head_ok[slot] = at_head(write_i[slot].payload.head_only, write_i[slot].payload.thread,
+                                    write_i[slot].payload.rob_idx, write_i[slot].payload.fu,
+                                    rob_head_i, sq_drained_i);
+    end
+    for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
+      head_ok_d[entry] = at_head(entry_payload_q[entry].head_only, entry_payload_q[entry].thread,
+                                 entry_payload_q[entry].rob_idx, entry_payload_q[entry].fu,
+                                 rob_head_i, sq_drained_i);
+      for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
+        if (write_grant[slot][entry]) head_ok_d[entry] = write_head_ok[slot];
+      end
+    end
+  end
+
   // Block an entry from the cycle after its parity error is seen
   assign parity_err_d   = valid_d & ~entry_written & (parity_err_q | parity_mismatch);
   assign err_reported_d = parity_err_d & err_reported_q;
@@ -396,6 +423,7 @@ module bsm_issue_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      head_ok_q <= '0;
       src_q <= '0;
       parity_err_q <= '0;
       err_reported_q <= '0;
@@ -410,6 +438,7 @@ module bsm_issue_queue
       err_q <= '0;
     end else begin
       valid_q <= valid_d;
+      head_ok_q <= head_ok_d;
       src_q <= src_d;
       parity_err_q <= parity_err_d;
       err_reported_q <= err_reported_d | (report_now & parity_err_d);
