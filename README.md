@@ -78,9 +78,10 @@ reset.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and
-`make test`. `.ci/run` installs the cross assembler, the device-tree compiler
-and Spike, and runs it. The tool commands are defined in `tools/tools.mk`.
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make test`, `make coverage` and `make formal`. `.ci/run` installs the cross
+assembler, the device-tree compiler and Spike, and runs it. The tool commands
+are defined in `tools/tools.mk`.
 
 | Target | What it does |
 | --- | --- |
@@ -88,6 +89,8 @@ and Spike, and runs it. The tool commands are defined in `tools/tools.mk`.
 | `make elab` | Checks the elaborated core for latches, loops and driver faults |
 | `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the split-mode throughput report, a small upset sample and the mutants |
 | `make test-top` | Every top-level program, split and redundant (`dv/README.rst`) |
+| `make coverage` | Line, branch and cover-point coverage of the top-level runs and unit testbenches under Verilator, exclusions in `dv/coverage/exclusions.tsv` |
+| `make formal` | The SymbiYosys proofs at the small size (`dv/formal/README.rst`) |
 | `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
 | `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
 | `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
