@@ -114,16 +114,19 @@ full-size build.
 | --- | --- | --- | --- |
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, recoveries at performed accesses, map upsets in both copies) | all pass | 93 of 95 pass, the 2 known-issue runs fail on the replay bound | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.56, sort+matmul 1.53, sort+listwalk 1.44 (missed), crc+matmul 1.66, crc+listwalk 1.58, matmul+listwalk 1.55 | `make throughput` |
-| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.85, 0.97, 0.91, 0.77 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.66 against 0.82 (80%), 0.82 against 1.16 (70%), 0.76 against 1.07 (71%), 0.65 against 0.73 (89%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state, redundant mode | at least 99% of 2,000 | 100% of 2,020 | `make upsets UPSET_MODE=redundant` |
-| The same, split mode | at least 99% of 2,000 | 100% of 2,020 | `make upsets` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, recoveries at performed accesses, map upsets in both copies) | all pass | 94 of 96 pass, the 2 known-issue runs fail on the replay bound | `make test-top` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.55, sort+matmul 1.51, sort+listwalk 1.43 (missed), crc+matmul 1.65, crc+listwalk 1.58, matmul+listwalk 1.55 | `make throughput` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.85, 0.96, 0.90, 0.79 | `make ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.65 against 0.82 (80%), 0.83 against 1.17 (71%), 0.77 against 1.06 (73%), 0.62 against 0.74 (83%) | `make red-ipc` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state, redundant mode | at least 99% of 2,000 | 99.95% of 2,019 (the one counted as failed was never injected, see Known issues) | `make upsets UPSET_MODE=redundant` |
+| The same, split mode | at least 99% of 2,000 | 99.95% of 2,019 (the same) | `make upsets` |
 | Detection to restart fetch request of every thread | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both campaigns | `make upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -1802 ps (missed) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 745,636 and 104,826 | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -826 ps (missed) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 729,797 and 105,432 | `make synth` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30, M13 and M32 waived | `make test` (mutants) |
+| Line and branch coverage of `rtl/` under Verilator, 33 exclusions with reasons | at least 90% each | 99.6% of lines, 98.6% of branches | `make coverage` |
+| Corner cover points of the test plan | all hit | 15 of 18 (`c_diverge_in_drain`, `c_map_both_copies` and `c_mispredict_diverge` missed) | `make coverage` |
+| Formal proofs at the small size: register ownership (7 steps), retirement order, store release (10 steps), replay flush and restart (unbounded) | all pass | 5 of 5 | `make formal` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
@@ -132,23 +135,26 @@ given in the specification (Protocol models).
 
 ## Known issues
 
-- Split-mode throughput of sort with listwalk is 1.44 IPC against the target
-  of 1.5 (`make throughput`), while the other five kernel pairs meet it. Sort
+- Split-mode throughput of sort with listwalk is 1.43 IPC against the target
+  of 1.5 (`make throughput`), while the other five kernel pairs meet it. The
+  last timing round, which delays a head-only micro-op's issue by one cycle
+  and a counter-table write by one cycle, took up to 0.02 IPC off a pair
+  (sort+matmul from 1.53 to 1.51). Sort
   and listwalk have the lowest single-thread IPC of the four kernels
   (`make ipc`). The BTB, which has one port, still drops updates when its
   update queue is full.
-- The core misses 425 MHz by 1802 ps of setup slack before layout
-  (`make synth`), after two rounds of timing fixes. Registering the flush
-  broadcast and the fixes in issue, execution and thread select took the
-  split-mode core from -1525 ps to -732 ps, and the redundant-mode logic then
-  added new paths. The worst ends at the data pins of the counter table's
-  register-file macro, where one gate drives 32 macro pins and the estimate
-  before layout has no buffering. The next start at the fetch slot order and
-  end in the fetch queue write (-1249 ps), run from the data response
-  identifier into issue queue B's operands (-921 ps), through the saturating
-  APB counters (-901 ps), and from the store-queue head through retirement
-  into `minstret` (-879 ps). Layout (`make pnr`), netlist equivalence and
-  hold timing have not been run.
+- The core misses 425 MHz by 826 ps of setup slack before layout
+  (`make synth`), after three rounds of timing fixes (-1525 ps to -732 ps on
+  the split-mode core, -1802 ps once redundant mode was added, -826 ps now).
+  The last round put registers in front of the counter table's macro pins,
+  picks the next fetch block a cycle ahead, takes the issue queues' head
+  check a cycle early, and counts `minstret` a cycle late. The worst paths
+  now run from the load queue through the load wakeup into the operands of
+  the three issue queues (-826 ps), through the divider into the
+  multiply/divide writeback (-689 ps), from thread select's in-flight counts
+  into decode and fetch (-609 ps), from the bypass registers into the ALUs
+  (-598 ps), and from the flush broadcast into rename (-595 ps). Layout
+  (`make pnr`), netlist equivalence and hold timing have not been run.
 - A recovery flush is not issued while an AMO, SC or device access waits for
   its response, so in that case the replay bound counts from the response.
   The rule of the architecture's revision, which restarts fetch within the
@@ -158,15 +164,48 @@ given in the specification (Protocol models).
   restart fetch requests 36 to 39 cycles after the detection against the
   bound of 24. They are listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`), so
   `make test-top` reports them without failing.
-- Line and branch coverage, the formal proofs and the full mutant set are not
-  built. The requirements add them to CI now that every unit, redundancy
-  included, runs at the top level.
 - Mutants M13 and M32 are waived (`dv/mutants/waivers.tsv` gives the
   reasons). Neither has an equivalence proof.
-- The checkpoint-bit and kill helpers are still written again in several
-  units, and the load and store queues repeat part of their index code.
-  `rtl/bsm_rename.sv` (about 820 lines) and `rtl/bsm_lsu.sv` (about 1,040)
-  are past the size at which a module is split.
+- Under Verilator the coverage run of `irq_amo` fails the interrupt bound of
+  64 cycles (`doc/interface.rst`, Interrupts). An interrupt that rises while
+  an AMO waits for a data miss is taken only after the instruction fetched
+  again after the AMO reaches the head, and that fetch missed as well. The
+  run passes in the simulator, whose fetch misses differ. `make coverage`
+  lists it in `COV_KNOWN_ISSUES` and does not fail on it.
+- No top-level run meets a mispredict flush with a divergence flush in one
+  cycle. The runs of `make diverge-sweep` report no such meeting, and the
+  cover point `c_mispredict_diverge` is missed. The flush arbiter's unit test
+  drives a recovery and mispredicts of both threads in one cycle.
+- The cover points `c_diverge_in_drain` and `c_map_both_copies` are missed by
+  `make coverage`. The runs `diverge_switch` and `upset_map_both`, which aim
+  at these cases in the simulator, are not in the coverage set.
+- The replay-bound proofs assume a fetch memory that answers within 6 cycles
+  and give 11 cycles from detection to restart request. With the fetch
+  model's 30 to 46-cycle misses, a second recovery that arrives while the
+  first restart request still misses can find the restart identifier busy,
+  and the bound of 24 cycles is not shown for that case.
+- The ownership proof is bounded to 7 steps from reset (two cycles of
+  renaming) and covers the free lists and register state with the maps
+  modelled in its harness. Its induction step was not decided within 30
+  minutes. The store-release proof is bounded to 10 cycles, and for device
+  stores, AMOs and SCs it shows only that thread 0's copy is sent.
+- The split of the load/store unit and of rename has no finished equivalence
+  proof. The unit test logs and the cycle counts of every top-level run were
+  the same as before the split.
+- In each full upset campaign one run's program ended before its last upset
+  was injected, because programs finish sooner with the fetch model that
+  answers in any order, which the campaigns now use. The campaign counts such
+  a run as one failed upset, so each figure is 99.95% of 2,019 upsets with no
+  upset on the miss list. The gap between upsets (1,400 cycles) was not
+  shortened after this run.
+- `.ci/run` took 52 minutes on 8 cores, with other measurement runs beside
+  it, against the half hour that CI aims at. The top-level runs, the
+  throughput windows and the Verilator builds of the coverage step take most
+  of it.
+- If `MODE` is written in the cycle right after a divergence is injected, the
+  drain flush removes the wrong result before it is compared, and the mode
+  model, which still expects a replay, fails the run. `diverge_switch` writes
+  12 cycles after the injection.
 - The specification lets a trap of the thread that caused a recovery restart
   a waiting mode switch, while the store-release model restarts it only when
   the replayed pair retires. With the trap rule added, the model finds an
