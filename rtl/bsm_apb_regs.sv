@@ -64,25 +64,13 @@ module bsm_apb_regs
     return result;
   endfunction
 
-  // Add an increment of up to 15 and stop at all ones. The carries above the
-  // low four bits come from a prefix tree, because synthesis builds a plain
-  // sum as a ripple chain.
+  // Add an increment of up to 15 and stop at all ones. The carry out of the
+  // counter is bit APB_DATA_W of the wider sum.
   function automatic logic [APB_DATA_W-1:0] add_saturating(logic [APB_DATA_W-1:0] count,
                                                            logic [3:0] increment);
-    logic [4:0] low;
-    logic [APB_DATA_W-1:0] ones;
-    logic [APB_DATA_W-1:4] carry;
-    logic [APB_DATA_W-1:0] sum;
-    low  = {1'b0, count[3:0]} + {1'b0, increment};
-    ones = count;
-    for (int span = 1; span < APB_DATA_W; span = 2 * span) begin
-      for (int i = APB_DATA_W - 1; i >= span; i--) begin
-        if (i - span >= 4) ones[i] = ones[i] & ones[i-span];
-      end
-    end
-    for (int i = 4; i < APB_DATA_W; i++) carry[i] = low[4] && ((i == 4) || ones[i-1]);
-    sum = {count[APB_DATA_W-1:4] ^ carry, low[3:0]};
-    return (low[4] && ones[APB_DATA_W-1]) ? '1 : sum;
+    logic [XLEN-1:0] sum;
+    sum = prefix_add(XLEN'(count), XLEN'(increment));
+    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
   endfunction
 
   logic [WATCHDOG_W-1:0] watchdog_q;

@@ -129,26 +129,6 @@ module bsm_csr_context
   logic  [GROUP_CNT_W-1:0] retired;
   logic                    flush_all;
 
-  // Add a count of up to three. The carries come from a prefix tree, because
-  // synthesis builds a plain sum as a 64-stage ripple chain.
-  function automatic logic [XLEN-1:0] add_count(logic [XLEN-1:0] value,
-                                                logic [GROUP_CNT_W-1:0] count);
-    logic [GROUP_CNT_W:0] low;
-    logic [XLEN-1:0] ones;
-    logic [XLEN-1:GROUP_CNT_W] carry;
-    low = {1'b0, value[GROUP_CNT_W-1:0]} + {1'b0, count};
-    ones = value;
-    for (int span = 1; span < XLEN; span = 2 * span) begin
-      for (int i = XLEN - 1; i >= span; i--) begin
-        if (i - span >= GROUP_CNT_W) ones[i] = ones[i] & ones[i-span];
-      end
-    end
-    for (int i = GROUP_CNT_W; i < XLEN; i++) begin
-      carry[i] = low[GROUP_CNT_W] && ((i == GROUP_CNT_W) || ones[i-1]);
-    end
-    return {value[XLEN-1:GROUP_CNT_W] ^ carry, low[GROUP_CNT_W-1:0]};
-  endfunction
-
   // Assemble read-only views
   always_comb begin
     mstatus = '0;
@@ -339,7 +319,7 @@ module bsm_csr_context
       if (commit && pending_addr_q == CSR_MCYCLE) begin
         mcycle_q <= pending_data_q;
       end else if (count_enable_i && !mcountinhibit_q[COUNTER_CY]) begin
-        mcycle_q <= add_count(mcycle_q, GROUP_CNT_W'(1));
+        mcycle_q <= prefix_add(mcycle_q, XLEN'(1));
       end
       if (commit && pending_addr_q == CSR_MINSTRET) begin
         minstret_q <= pending_data_q;
@@ -363,7 +343,7 @@ module bsm_csr_context
     end
   end
 
-  assign minstret = add_count(minstret_q, instret_pending_q);
+  assign minstret = prefix_add(minstret_q, XLEN'(instret_pending_q));
 
   // Pick the trap vector
   always_comb begin
@@ -404,7 +384,7 @@ module bsm_csr_context
 
   // Take the source's cycle count after this edge so both counters stay equal
   assign load_mstatus = load_state_i[STATE_MSTATUS];
-  assign load_mcycle = add_count(load_state_i[STATE_MCYCLE],
-                                 GROUP_CNT_W'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]));
+  assign load_mcycle = prefix_add(load_state_i[STATE_MCYCLE],
+                                  XLEN'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]));
 
 endmodule

@@ -544,7 +544,7 @@ module bsm_fetch
       ras_restore_ptr = flush_entry[t].ras_ptr;
       ras_restore_top = flush_entry[t].ras_top;
       ras_push = 1'b0;
-      ras_push_addr = add_address(restore_q[t].pc, XLEN'(4));
+      ras_push_addr = prefix_add(restore_q[t].pc, XLEN'(4));
       ras_pop = 1'b0;
       if (restore_q[t].valid && restore_q[t].branch) begin
         ras_restore = 1'b1;
@@ -558,7 +558,7 @@ module bsm_fetch
         ras_push_addr = return_addr_f3;
       end else if (own_f2) begin
         ras_push = push_f2;
-        ras_push_addr = add_address(slot_pc_f2, XLEN'(4));
+        ras_push_addr = prefix_add(slot_pc_f2, XLEN'(4));
         ras_pop = pop_f2;
       end
     end
@@ -679,7 +679,7 @@ module bsm_fetch
         end else if (redirect_f2 && own_f2) begin
           pc_q[t] <= target_f2;
         end else if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
-          pc_q[t] <= add_address({pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
+          pc_q[t] <= prefix_add({pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
         end
         if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
           restart_q[t] <= 1'b0;

@@ -68,13 +68,13 @@ module bsm_fetch_block
       1'b0
     };
     assign slot_pc[j] = {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(j), 2'b00};
-    assign jal_target[j] = add_address(slot_pc[j], jal_offset);
+    assign jal_target[j] = prefix_add(slot_pc[j], jal_offset);
   end
 
   // Fall-through addresses share one block increment
   always_comb begin
     logic [XLEN-1:0] next_block;
-    next_block = add_address({request_i.pc[XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
+    next_block = prefix_add({request_i.pc[XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
     for (int j = 0; j < FETCH_INSTRS; j++) begin
       if (j == FETCH_INSTRS - 1) next_pc[j] = next_block;
       else next_pc[j] = {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(j + 1), 2'b00};

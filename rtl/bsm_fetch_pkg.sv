@@ -94,22 +94,6 @@ package bsm_fetch_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Sum of two addresses with a prefix carry tree. Synthesis builds a plain
-  // sum as a ripple chain, which is far too slow for 64 bits.
-  function automatic logic [XLEN-1:0] add_address(logic [XLEN-1:0] a, logic [XLEN-1:0] b);
-    logic [XLEN-1:0] carry_out;
-    logic [XLEN-1:0] carry_run;
-    carry_out = a & b;
-    carry_run = a ^ b;
-    for (int span = 1; span < XLEN; span = 2 * span) begin
-      for (int i = XLEN - 1; i >= span; i--) begin
-        carry_out[i] = carry_out[i] | (carry_run[i] & carry_out[i-span]);
-        carry_run[i] = carry_run[i] & carry_run[i-span];
-      end
-    end
-    return a ^ b ^ {carry_out[XLEN-2:0], 1'b0};
-  endfunction
-
   // Way for a transfer: its own entry, else a free way, else the victim. A block
   // can hold one entry in each way, so two taken transfers of a block both fit.
   function automatic logic [BTB_WAY_W-1:0] btb_way(

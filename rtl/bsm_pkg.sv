@@ -521,6 +521,22 @@ package bsm_pkg;
     logic        clear_predictor;
   } flush_t;
 
+  // Sum with a prefix carry tree. Synthesis builds a plain sum as a ripple
+  // chain, which is far too slow for 64 bits. Constant operand bits fold away.
+  function automatic logic [XLEN-1:0] prefix_add(logic [XLEN-1:0] a, logic [XLEN-1:0] b);
+    logic [XLEN-1:0] carry_out;
+    logic [XLEN-1:0] carry_run;
+    carry_out = a & b;
+    carry_run = a ^ b;
+    for (int span = 1; span < XLEN; span = 2 * span) begin
+      for (int i = XLEN - 1; i >= span; i--) begin
+        carry_out[i] = carry_out[i] | (carry_run[i] & carry_out[i-span]);
+        carry_run[i] = carry_run[i] & carry_run[i-span];
+      end
+    end
+    return a ^ b ^ {carry_out[XLEN-2:0], 1'b0};
+  endfunction
+
   // One-hot mask bit of a checkpoint, zero past the last checkpoint
   function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
     br_mask_t bits;
