@@ -70,7 +70,6 @@ module bsm_fetch_slots
   request_t                                                       pick_req;
   logic     [FETCH_DATA_W-1:0]                                    pick_data;
   logic                                                           pick_error;
-  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   drop_now;
   logic                                                           rsp_thread;
   logic     [     SLOT_W-1:0]                                     rsp_slot;
 
@@ -131,9 +130,6 @@ module bsm_fetch_slots
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       kill_now[t] = flush_i[t] || (redirect_f3_i && (f3_thread_q == t[0]));
-      for (int s = 0; s < SLOT_COUNT; s++) begin
-        drop_now[t][s] = kill_now[t];
-      end
     end
   end
 
@@ -157,7 +153,7 @@ module bsm_fetch_slots
   assign dropped_o = dropped_q;
 
   assign rsp_discard_o = rsp_valid_i
-                       && (dropped_q[rsp_thread][rsp_slot] || drop_now[rsp_thread][rsp_slot]);
+                       && (dropped_q[rsp_thread][rsp_slot] || kill_now[rsp_thread]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,7 +172,7 @@ module bsm_fetch_slots
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int s = 0; s < IFETCH_SLOTS; s++) begin
           // Kill
-          if (drop_now[t][s]) begin
+          if (kill_now[t]) begin
             dropped_q[t][s] <= busy_q[t][s];
             done_q[t][s] <= 1'b0;
           end
@@ -185,7 +181,7 @@ module bsm_fetch_slots
           if (rsp_valid_i && (rsp_thread == t[0]) && (rsp_slot == SLOT_W'(s))) begin
             busy_q[t][s] <= 1'b0;
             dropped_q[t][s] <= 1'b0;
-            done_q[t][s] <= !(dropped_q[t][s] || drop_now[t][s]);
+            done_q[t][s] <= !(dropped_q[t][s] || kill_now[t]);
             data_q[t][s] <= rsp_data_i;
             error_q[t][s] <= rsp_error_i;
           end
