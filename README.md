@@ -121,8 +121,8 @@ full-size build.
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state, redundant mode | at least 99% of 2,000 | 99.95% of 2,019 (the one counted as failed was never injected, see Known issues) | `make upsets UPSET_MODE=redundant` |
 | The same, split mode | at least 99% of 2,000 | 99.95% of 2,019 (the same) | `make upsets` |
 | Detection to restart fetch request of every thread | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both campaigns | `make upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -826 ps (missed) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 729,797 and 105,432 | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -692 ps (missed) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 728,064 and 105,438 | `make synth` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30, M13 and M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, 33 exclusions with reasons | at least 90% each | 99.6% of lines, 98.6% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 15 of 18 (`c_diverge_in_drain`, `c_map_both_copies` and `c_mispredict_diverge` missed) | `make coverage` |
@@ -143,18 +143,20 @@ given in the specification (Protocol models).
   and listwalk have the lowest single-thread IPC of the four kernels
   (`make ipc`). The BTB, which has one port, still drops updates when its
   update queue is full.
-- The core misses 425 MHz by 826 ps of setup slack before layout
+- The core misses 425 MHz by 692 ps of setup slack before layout
   (`make synth`), after three rounds of timing fixes (-1525 ps to -732 ps on
-  the split-mode core, -1802 ps once redundant mode was added, -826 ps now).
-  The last round put registers in front of the counter table's macro pins,
-  picks the next fetch block a cycle ahead, takes the issue queues' head
-  check a cycle early, and counts `minstret` a cycle late. The worst paths
-  now run from the load queue through the load wakeup into the operands of
-  the three issue queues (-826 ps), through the divider into the
-  multiply/divide writeback (-689 ps), from thread select's in-flight counts
-  into decode and fetch (-609 ps), from the bypass registers into the ALUs
-  (-598 ps), and from the flush broadcast into rename (-595 ps). Layout
-  (`make pnr`), netlist equivalence and hold timing have not been run.
+  the split-mode core, -1802 ps once redundant mode was added, -826 ps after
+  the last round, -692 ps once the counters shared the fetch unit's prefix
+  adder). The last round put registers in front of the counter table's macro
+  pins, picks the next fetch block a cycle ahead, takes the issue queues'
+  head check a cycle early, and counts `minstret` a cycle late. The worst
+  paths now run inside the load/store unit from the ordering marks (-692 ps),
+  from the load queue through the load wakeup into the issue queues'
+  operands (-684 ps), from the fetch slots into fetch (-677 ps), from the
+  store queue into rename and fetch (-675 ps), from thread select's in-flight
+  counts into fetch (-609 ps) and through the divider into the
+  multiply/divide writeback (-598 ps). Layout (`make pnr`), netlist
+  equivalence and hold timing have not been run.
 - A recovery flush is not issued while an AMO, SC or device access waits for
   its response, so in that case the replay bound counts from the response.
   The rule of the architecture's revision, which restarts fetch within the
