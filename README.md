@@ -146,8 +146,8 @@ given in the specification (Protocol models).
 - The core misses 425 MHz by 692 ps of setup slack before layout
   (`make synth`), after three rounds of timing fixes (-1525 ps to -732 ps on
   the split-mode core, -1802 ps once redundant mode was added, -826 ps after
-  the last round, -692 ps once the counters shared the fetch unit's prefix
-  adder). The last round put registers in front of the counter table's macro
+  the last round, and -692 ps on this tree, whose counters share the fetch
+  unit's prefix adder; the path list differs between the two runs). The last round put registers in front of the counter table's macro
   pins, picks the next fetch block a cycle ahead, takes the issue queues'
   head check a cycle early, and counts `minstret` a cycle late. The worst
   paths now run inside the load/store unit from the ordering marks (-692 ps),
