@@ -499,6 +499,7 @@ package bsm_pkg;
     logic        valid;
     logic        thread;
     logic [CKPT_ID_W-1:0] ckpt_id;
+    br_mask_t    mask;
   } br_clear_t;
 
   typedef enum logic [1:0] {
@@ -509,7 +510,9 @@ package bsm_pkg;
 
   // Flush of one thread, as broadcast to every unit. A mode switch restarts
   // a thread with clear_predictor set, which clears its global history and
-  // return stack.
+  // return stack. The kill is decoded before the broadcast register, so a
+  // unit tests a micro-op with one AND-OR: kill_all for a thread or recovery
+  // flush, kill_mask holding the checkpoint bit of a branch kill.
   typedef struct packed {
     logic        valid;
     flush_kind_e kind;
@@ -519,6 +522,8 @@ package bsm_pkg;
     logic [FTQ_IDX_W-1:0] ftq_idx;
     logic        taken;
     logic        clear_predictor;
+    logic        kill_all;
+    br_mask_t    kill_mask;
   } flush_t;
 
   // Sum with a prefix carry tree. Synthesis builds a plain sum as a ripple
@@ -551,9 +556,24 @@ package bsm_pkg;
 
   // Kill test against this cycle's flushes
   function automatic logic is_killed(flush_t [NUM_THREADS-1:0] flush, logic thread, br_mask_t mask);
-    if (!flush[thread].valid) return 1'b0;
-    if (flush[thread].kind == FLUSH_BRANCH) return |(mask & ckpt_bit(flush[thread].ckpt_id));
-    return 1'b1;
+    return flush[thread].kill_all || |(mask & flush[thread].kill_mask);
+  endfunction
+
+  // Kill fields of a flush, set where the broadcast is registered
+  function automatic flush_t decode_flush(flush_t flush);
+    flush_t result;
+    result = flush;
+    result.kill_all = flush.valid && flush.kind != FLUSH_BRANCH;
+    result.kill_mask = (flush.valid && flush.kind == FLUSH_BRANCH) ? ckpt_bit(flush.ckpt_id) : '0;
+    return result;
+  endfunction
+
+  // Mask field of a checkpoint release
+  function automatic br_clear_t decode_clear(br_clear_t clear);
+    br_clear_t result;
+    result = clear;
+    result.mask = clear.valid ? ckpt_bit(clear.ckpt_id) : '0;
+    return result;
   endfunction
 
   // Release this cycle's checkpoints from a mask
@@ -562,9 +582,7 @@ package bsm_pkg;
     br_mask_t result;
     result = mask;
     for (int clear = 0; clear < 2; clear++) begin
-      if (br_clear[clear].valid && br_clear[clear].thread == thread) begin
-        result = result & ~ckpt_bit(br_clear[clear].ckpt_id);
-      end
+      if (br_clear[clear].thread == thread) result = result & ~br_clear[clear].mask;
     end
     return result;
   endfunction

@@ -22,6 +22,7 @@ module bsm_redundancy_flush
   localparam logic [XLEN-1:0] INSTR_BYTES = XLEN'(4);
 
   flush_t    [NUM_THREADS-1:0] flush_d;
+  flush_t    [NUM_THREADS-1:0] flush_decoded;
   flush_t    [NUM_THREADS-1:0] flush_q;
   br_clear_t [            1:0] clear_d;
   br_clear_t [            1:0] clear_q;
@@ -38,9 +39,7 @@ module bsm_redundancy_flush
     for (int i = 0; i < 2; i++) begin
       logic thread;
       thread = resolve_i[i].thread;
-      live[i] = resolve_i[i].valid
-              && !(flush_q[thread].valid && ((flush_q[thread].kind != FLUSH_BRANCH)
-                   || ckpt_held(resolve_i[i].br_mask, flush_q[thread].ckpt_id)));
+      live[i] = resolve_i[i].valid && !is_killed(flush_q, thread, resolve_i[i].br_mask);
       mispredict[i] = live[i] && resolve_i[i].mispredict;
     end
   end
@@ -100,6 +99,11 @@ module bsm_redundancy_flush
     end
   end
 
+  // Decode the kill of each channel
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) flush_decoded[t] = decode_flush(flush_d[t]);
+  end
+
   // Release checkpoints of correct branches that survive this cycle
   always_comb begin
     for (int j = 0; j < 2; j++) begin
@@ -120,8 +124,8 @@ module bsm_redundancy_flush
       flush_q <= '0;
       clear_q <= '0;
     end else begin
-      flush_q <= flush_d;
-      clear_q <= clear_d;
+      flush_q <= flush_decoded;
+      clear_q <= {decode_clear(clear_d[1]), decode_clear(clear_d[0])};
     end
   end
 

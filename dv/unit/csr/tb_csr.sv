@@ -59,7 +59,7 @@ module tb_csr;
       .access_i      (access),
       .result_o      (result),
       .retire_i      (retire),
-      .flush_i       (flush),
+      .flush_i       ({decode_flush(flush[1]), decode_flush(flush[0])}),
       .trap_req_i    (trap_req),
       .trap_vector_o (trap_vector),
       .mret_i        (mret),

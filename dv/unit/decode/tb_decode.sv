@@ -42,7 +42,7 @@ module tb_decode;
       .de_entry_i  (de_entry),
       .de_valid_i  (de_valid),
       .de_thread_i (de_thread),
-      .flush_i     (flush),
+      .flush_i     ({decode_flush(flush[1]), decode_flush(flush[0])}),
       .rn1_uop_o   (rn1_uop),
       .rn1_valid_o (rn1_valid),
       .rn1_thread_o(rn1_thread)

@@ -38,8 +38,8 @@ module tb_execute;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .exec_i      (alu_exec),
-      .flush_i     (flush),
-      .br_clear_i  (br_clear),
+      .flush_i     ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .br_clear_i  ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .wb_o        (alu_wb),
       .complete_o  (alu_complete),
       .resolve_o   (alu_resolve),
@@ -51,8 +51,8 @@ module tb_execute;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .exec_i     (md_exec),
-      .flush_i    (flush),
-      .br_clear_i (br_clear),
+      .flush_i    ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .br_clear_i ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .mul_ready_o(mul_ready),
       .div_ready_o(div_ready),
       .wakeup_o   (md_wakeup),
@@ -81,8 +81,8 @@ module tb_execute;
       .rf_raddr_o(bp_raddr),
       .rf_rdata_i(bp_rdata),
       .wb_i      (bp_wb),
-      .flush_i   (flush),
-      .br_clear_i(br_clear),
+      .flush_i   ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .br_clear_i({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .exec_o    (bp_exec)
   );
 

@@ -59,7 +59,7 @@ module tb_fetch;
       .boot_addr_i       (boot_addr),
       .fetch_stop_i      (fetch_stop),
       .icount_i          (icount),
-      .flush_i           (flush),
+      .flush_i           ({decode_flush(flush[1]), decode_flush(flush[0])}),
       .resolve_i         (resolve),
       .retire_i          (retire),
       .ifetch_req_valid_o(req_valid),

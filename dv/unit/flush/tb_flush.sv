@@ -472,13 +472,24 @@ module tb_flush;
         next_clear[j].ckpt_id = resolve[j].ckpt_id;
       end
 
+      // Expect the decoded kill of each channel
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        next_flush[t].kill_all = next_flush[t].valid && next_flush[t].kind != FLUSH_BRANCH;
+        next_flush[t].kill_mask = '0;
+        if (next_flush[t].valid && next_flush[t].kind == FLUSH_BRANCH) begin
+          next_flush[t].kill_mask[next_flush[t].ckpt_id] = 1'b1;
+        end
+      end
+
       cycle();
       check(flush == next_flush, $sformatf("random: broadcast of cycle %0d", n));
       for (int j = 0; j < 2; j++) begin
         check(
             br_clear[j].valid == next_clear[j].valid
               && (!next_clear[j].valid || (br_clear[j].thread == next_clear[j].thread
-                                           && br_clear[j].ckpt_id == next_clear[j].ckpt_id)),
+                                           && br_clear[j].ckpt_id == next_clear[j].ckpt_id
+                                           && br_clear[j].mask == (1 << next_clear[j].ckpt_id)))
+              && (next_clear[j].valid || br_clear[j].mask == '0),
             $sformatf("random: release %0d of cycle %0d", j, n));
       end
       expect_flush = next_flush;

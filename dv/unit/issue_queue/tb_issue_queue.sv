@@ -64,8 +64,8 @@ module tb_issue_queue;
       .port0_ready_i (1'b1),
       .mul_ready_i   (mul_ready),
       .div_ready_i   (div_ready),
-      .flush_i       (flush),
-      .br_clear_i    (br_clear),
+      .flush_i       ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .br_clear_i    ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .rob_head_i    (rob_head),
       .sq_drained_i  (sq_drained),
       .err_o         (err)
@@ -86,8 +86,8 @@ module tb_issue_queue;
       .port0_ready_i (lsu_ready),
       .mul_ready_i   (1'b0),
       .div_ready_i   (1'b0),
-      .flush_i       (flush),
-      .br_clear_i    (br_clear),
+      .flush_i       ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .br_clear_i    ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .rob_head_i    (rob_head),
       .sq_drained_i  (sq_drained),
       .err_o         (err_m)

@@ -119,7 +119,11 @@ module tb_lsu;
   logic [XLEN-1:0] dmem_rsp_rdata_i;
   logic dmem_rsp_error_i;
 
-  bsm_lsu dut (.*);
+  bsm_lsu dut (
+      .flush_i   ({decode_flush(flush_i[1]), decode_flush(flush_i[0])}),
+      .br_clear_i({decode_clear(br_clear_i[1]), decode_clear(br_clear_i[0])}),
+      .*
+  );
 
   // Memory model state
   logic [7:0] mem[logic [XLEN-1:0]];
