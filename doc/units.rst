@@ -141,14 +141,24 @@ selected in ``n`` sends its request in ``n+2``. On a hit the response arrives in
 ``n+5`` and the data is on the load/store writeback bus in ``n+6``.
 
 A speculative wakeup (load hit) is confirmed or cancelled by ``load_confirm``
-two cycles later (``n+5`` for a load selected in ``n``), in the cycle in which
-the consumer selected on it is in register read. On a cancel the queue kills that consumer in register read, puts
-its entry back to waiting and clears the ready bit of the load's register in
-every entry. A consumer selected on a speculative operand keeps its queue entry
-until the confirm and does not broadcast at select. On the confirm it
-broadcasts on its queue's delayed bus and frees the entry. The confirm with a
-hit also acts as a wakeup of the load's register for entries that were not yet
-ready. A cancelled load's later data return broadcasts again on bus 5.
+three cycles later (``n+6`` for a load selected in ``n``), in the cycle in which
+the consumer selected on it is in execute. The confirm leaves a flop of the
+load/store unit, because the response that decides it arrives from the data
+port in ``n+5``. On a cancel the consumer in execute is dropped: it does not
+complete, resolve a branch or wake anything, and its entry goes back to
+waiting with the ready bit of the load's register cleared in every entry. Its
+register write may still happen, which is harmless because nothing reads that
+register before the consumer runs again and wakes it. A consumer selected on a
+speculative operand keeps its queue entry until the confirm and does not
+broadcast at select. On the confirm it broadcasts on its queue's delayed bus
+and frees the entry, so a miss cancels one level of dependants and never a
+dependant of a dependant. The confirm with a hit also acts as a wakeup of the
+load's register for entries that were not yet ready. A cancelled load's later
+data return broadcasts again on bus 5.
+
+Every wakeup, confirm and ready input of the issue queues comes directly from
+a flop of the unit that drives it, with no logic between the flop and the
+port, so no select or ready path starts in another unit's queue.
 
 A unit never broadcasts a wakeup, writes a register or completes a micro-op
 that a flush or branch kill has removed. The ready table in rename is set by
@@ -203,6 +213,12 @@ The redirect of a mispredict reaches fetch in the cycle after the branch's
 writeback stage, so the mispredict penalty is one cycle longer than the
 pipeline table suggests. Wrong-path micro-ops can issue, execute and send a
 memory request in that extra cycle.
+
+The flush arbiter decodes each channel before its broadcast register:
+``kill_all`` is set for a thread, recovery or drain flush, and ``kill_mask``
+holds the checkpoint bit of a branch kill. A checkpoint release carries its
+one-hot ``mask``. A holder therefore tests a micro-op with one AND-OR of its
+mask against flops (``is_killed`` and ``mask_cleared`` in ``bsm_pkg``).
 
 Every holder of a micro-op applies, every cycle and also to what it writes in
 that cycle:
@@ -367,6 +383,15 @@ on them.
   cycle's entries plus last cycle's writes, so they never lag a write and
   lag a release by one cycle. The load and store queues lag kills and
   retirements by one cycle.
+- Every signal that one unit passes to another for use in the same cycle at
+  retirement, rename, dispatch or fetch (``sq_drained``, the store views,
+  ``mark_pending``, free counts, occupancies and the in-flight counts of
+  fetch choice) leaves a flop of the driving unit. A state that must be
+  seen at once by its receiver is registered from the driver's next state,
+  not a cycle late, unless this chapter states the lag.
+- The data port's request valid and payload leave flops. A load that a
+  broadcast kills in its send cycle is still sent, and its response is
+  dropped by identifier, as on the fetch port.
 - Training writes the counter table through the RAM's write mask, so an
   update changes only its own counter. A prediction whose ``_f1`` falls in
   the third cycle after the branch's writeback or later reads the trained
