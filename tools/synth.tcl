@@ -32,6 +32,7 @@ read_sdc $constraints
 
 synthesize
 report_worst_slack -max > $out_dir/worst_slack.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_delay max -group_count 10 > $out_dir/timing_max.rpt
 report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $out_dir/failing_endpoints.rpt
 report_cell_usage > $out_dir/cells.rpt
