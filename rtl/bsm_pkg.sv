@@ -429,8 +429,8 @@ package bsm_pkg;
     logic        speculative;
   } wakeup_t;
 
-  // Load hit confirmation, one cycle after the consumers of a speculative
-  // wakeup were selected
+  // Load hit confirmation, three cycles after the speculative wakeup, while
+  // the consumers selected on it are in execute
   typedef struct packed {
     logic        valid;
     logic [PREG_W-1:0] preg;
