@@ -6,6 +6,10 @@ SIM_TOP        ?= --top
 SIM_SEED       ?= --seed
 SIM_DEFINE     ?= -D
 
+# Compiled-design cache of the simulator: folder. Runs of the same sources and
+# options load the kept build instead of compiling again.
+SIM_CACHE       = --cache $(1)
+
 # Lint
 VERILATOR      ?= verilator
 LINT_VERILATOR ?= $(VERILATOR) --lint-only -Wall -Wno-MULTITOP
