@@ -10,11 +10,27 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants formal model synth clean coverage
+.PHONY: all ci ci-suites ci-programs lint lint-verilator lint-slang elab test unit-tests spike-check \
+        throughput mutants formal model synth clean coverage
 
 all: ci
 
-ci: lint elab test coverage formal
+# Job count of a sub-make. Under make ci every suite draws its jobs from the
+# one pool of the top make, so none is given a count of its own.
+CI_JOBS ?= 8
+CI_BUILD_JOBS ?= 4
+sub_jobs = $(if $(CI_POOL),,-j$(1))
+
+# Every suite at once, after the programs that several of them run
+ci:
+	@echo "ci: $(CI_JOBS) jobs"
+	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) CI_POOL=1 COV_BUILD_JOBS=$(CI_BUILD_JOBS) \
+	  MUTANT_JOBS=2 ci-suites
+
+ci-suites: ci-programs .WAIT coverage test-top throughput test-upsets formal mutants unit-tests \
+           spike-check lint elab
+
+ci-programs: top-programs upset-programs top-compile
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
@@ -43,14 +59,28 @@ test: unit-tests spike-check test-top throughput test-upsets mutants
 unit-tests:
 	@bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
 
-mutants:
-	@bash dv/scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv dv/mutants/ci_units.txt
+MUTANT_JOBS ?= $(TOP_JOBS)
 
-# Formal proofs at the small size, one folder per proof
+mutants:
+	@MUTANT_JOBS=$(MUTANT_JOBS) bash dv/scripts/run_mutants.sh $(BUILD)/mutants dv/mutants/mutants.tsv \
+	  dv/mutants/ci_units.txt
+
+# Formal proofs, one folder per proof, run side by side
 FORMAL_PROOFS ?= $(sort $(patsubst dv/formal/%/,%,$(dir $(wildcard dv/formal/*/*.sby))))
+FORMAL_JOBS ?= 2
+FORMAL_KNOWN_ISSUES := dv/formal/known_issues.tsv
+
+.PHONY: formal-runs $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal:
-	@bash dv/scripts/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
+	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(FORMAL_JOBS)) -k formal-runs || true
+	@bash dv/scripts/run_formal.sh summary $(BUILD)/formal $(FORMAL_KNOWN_ISSUES) $(FORMAL_PROOFS)
+
+formal-runs: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@bash dv/scripts/run_formal.sh run $(BUILD)/formal $(FORMAL_KNOWN_ISSUES) $*
 
 # Reference model against Spike on the model's own test programs
 SPIKE_VENV    ?= $(BUILD)/spike-venv
@@ -71,7 +101,7 @@ spike-check:
 
 # Split-mode throughput from the two-kernel runs of test-top
 throughput:
-	@bash dv/scripts/throughput.sh $(BUILD)/top/run
+	+@bash dv/scripts/throughput.sh $(BUILD)/top/run
 
 # Protocol models, outside CI
 model:

@@ -102,8 +102,8 @@ coverage-report:
 # Every run in parallel, then the report and one summary line
 coverage:
 	@rm -rf $(COV_BUILD)/run $(COV_BUILD)/unit/*.result $(COV_BUILD)/unit/*.dat
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) top-programs
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) -k coverage-runs || true
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(COV_JOBS)) -k coverage-runs || true
 	@$(MAKE) --no-print-directory coverage-report
 	@$(MAKE) --no-print-directory coverage-summary
 

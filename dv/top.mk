@@ -317,7 +317,7 @@ $(TOP_BUILD)/prog/interrupts_hart1.elf: $(TOP_CASES)/interrupts.S $(TOP_BUILD)/o
 $(TOP_BUILD)/gen/random_%.S: $(TOP_GEN_FILES)
 	@mkdir -p $(dir $@)
 	@echo "generate: seed $*"
-	@$(SIM) $(TOP_GEN_FILES) $(SIM_TOP) bsm_gen_top $(SIM_SEED) $* +SEED=$* \
+	@$(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(TOP_GEN_FILES) $(SIM_TOP) bsm_gen_top $(SIM_SEED) $* +SEED=$* \
 	  +LEN=$(TOP_RANDOM_LENGTH) +HARTS=3 +OUT=$@ > $@.log 2>&1 || (cat $@.log; exit 1)
 
 $(TOP_BUILD)/prog/random_%.elf: $(TOP_BUILD)/gen/random_%.S $(TOP_STARTUP)
@@ -330,17 +330,43 @@ $(TOP_BUILD)/prog/%.hex: $(TOP_BUILD)/prog/%.elf
 top-programs: $(addprefix $(TOP_BUILD)/prog/, $(addsuffix .hex,$(TOP_KERNELS) $(TOP_DIRECTED) \
     $(addprefix smt_,$(TOP_PAIRS)) interrupts_hart1 $(TOP_RANDOM)))
 
+# Compiled testbenches, kept by the simulator and shared by every run of the
+# same sources
+TOP_CACHE := $(TOP_BUILD)/cache
+TOP_CACHE_READY := $(TOP_CACHE)/bsm_tb_top.ready
+
+# Compile the usual sources once ahead of the runs, so that parallel runs load
+# one build instead of each compiling its own. The short run stops at its
+# cycle limit, and it counts once the testbench has printed its summary.
+$(TOP_CACHE_READY): $(shell cat $(TOP_RTL_FILES) $(TOP_TB_FILES) 2>/dev/null) $(TOP_ASSERT_FILES) \
+    $(TOP_BUILD)/prog/$(TOP_SMOKE).hex
+	@mkdir -p $(TOP_CACHE)
+	@echo "compile: bsm_tb_top"
+	@start=$$(date +%s); \
+	$(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(TOP_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) 1 \
+	  +IMAGE=$(TOP_BUILD)/prog/$(TOP_SMOKE).hex +MAX_CYCLES=1 > $(TOP_CACHE)/compile.log 2>&1; \
+	if grep -q '^\[ref\] [0-9]* notes' $(TOP_CACHE)/compile.log; then \
+	  echo "compile: bsm_tb_top done in $$(($$(date +%s) - start)) s"; touch $@; \
+	else tail -n 30 $(TOP_CACHE)/compile.log; exit 1; fi
+
+.PHONY: top-compile
+
+top-compile: $(TOP_CACHE_READY)
+
 # One simulation. The result file holds PASS or FAIL and is written last.
-$(TOP_BUILD)/run/%.result: | top-programs
+$(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
 	@mkdir -p $(dir $@)
 	@echo "run: $* (program $(call top_program,$*))"
-	@$(SIM) $(or $(TOP_FILES_$*),$(TOP_SIM_FILES)) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
+	@start=$$(date +%s); \
+	$(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(or $(TOP_FILES_$*),$(TOP_SIM_FILES)) $(SIM_TOP) bsm_tb_top \
+	  $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
 	  $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_BUILD)/run/$*.log; then \
 	  echo PASS > $@; else echo FAIL > $@; fi; \
-	echo "done: $* $$(cat $@) ($$(grep -m1 '^total:' $(TOP_BUILD)/run/$*.log || echo no summary))"
+	summary=$$(grep -m1 '^total:' $(TOP_BUILD)/run/$*.log || echo no summary); \
+	echo "done: $* $$(cat $@) in $$(($$(date +%s) - start)) s ($$summary)"
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 
@@ -349,10 +375,12 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 TOP_KNOWN_ISSUES := recover_access recover_access_red
 
 # Every directed program, kernel and random seed, then a summary
+# Only this target's results are removed, because other targets that write
+# to the same folder can run beside it.
 test-top:
-	@rm -rf $(TOP_BUILD)/run
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) top-programs
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k top-runs || true
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k top-runs || true
 	@passed=0; failed=0; known=0; \
 	echo "top-level summary:"; \
 	for test in $(TOP_TESTS); do \
@@ -402,7 +430,7 @@ TOP_RED_TARGET ?= 65
 
 red-ipc:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_RED_IPC_TESTS)))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_RED_IPC_TESTS))) || true
 	@echo "redundant-mode IPC against $(TOP_RED_TARGET)% of single-thread IPC, thread 1 parked"
 	@printf "  %-10s %-8s %-8s %9s %9s %7s  %s\n" kernel parked red "IPC parked" "IPC red" ratio target
@@ -443,7 +471,7 @@ mode-selftest:
 
 diverge-sweep:
 	@rm -f $(addprefix $(TOP_BUILD)/run/diverge_sweep_,$(addsuffix .result,$(TOP_MODE_SWEEP)))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/diverge_sweep_,$(addsuffix .result,$(TOP_MODE_SWEEP))) || true
 	@passed=0; meets=0; \
 	for step in $(TOP_MODE_SWEEP); do \
@@ -492,13 +520,13 @@ print-throughput-tests:
 
 throughput-runs:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS)))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS))) || true
 
 # Single-thread IPC of each kernel over its window, and of wide over its region
 ipc:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide)) || true
 	@bash dv/scripts/throughput.sh ipc $(TOP_BUILD)/run $(TOP_IPC_TESTS)
 	@line=$$(grep -m1 '^hart 0 region:' $(TOP_BUILD)/run/wide.log); \
@@ -516,7 +544,7 @@ TOP_ARGS_ooo_sort := +IFETCH_OOO +IMISS=100
 
 test-fetch-ooo:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_OOO_TESTS)))
-	@$(MAKE) --no-print-directory -j$(TOP_JOBS) -k \
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_OOO_TESTS))) || true
 	@passed=0; failed=0; \
 	for test in $(TOP_OOO_TESTS); do \

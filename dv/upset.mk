@@ -53,7 +53,7 @@ upset-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(sort $(UPSET_C
 define upset_run
 	@mkdir -p $(dir $@)
 	@echo "upsets: run $(1) seed $(2), $(4) upsets in $(3)"
-	@$(SIM) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
+	@$(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(UPSET_MAX_CYCLES) \
 	  +ALLOW_FAULT_EVENTS +UPSETS=$(4) +UPSET_SEED=$(2) +UPSET_GAP=$(5) \
 	  +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) $(TOP_FETCH_ARGS) > $(basename $@).log 2>&1; \
@@ -132,7 +132,7 @@ endef
 test-upsets:
 	@rm -rf $(UPSET_BUILD)/ci
 	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory upset-programs
-	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory -j$(UPSET_JOBS) -k \
+	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory $(call sub_jobs,$(UPSET_JOBS)) -k \
 	  $(addprefix $(UPSET_BUILD)/ci/,$(addsuffix .result,$(addprefix run_,$(UPSET_CI_SEEDS)) bound)) \
 	  || true
 	@echo "upset sample:"
@@ -149,7 +149,7 @@ test-upsets:
 upsets:
 	@rm -rf $(UPSET_BUILD)/full
 	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory upset-programs
-	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory -j$(UPSET_JOBS) -k \
+	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory $(call sub_jobs,$(UPSET_JOBS)) -k \
 	  $(addprefix $(UPSET_BUILD)/full/,$(addsuffix .result,$(addprefix run_,$(UPSET_FULL_SEEDS)) \
 	  bound)) || true
 	@echo "upset campaign:"

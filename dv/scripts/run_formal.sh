@@ -1,39 +1,82 @@
 #!/usr/bin/env bash
-# Run every formal proof and summarize
+# Run formal proofs and summarize
 set -u
-out=$1
-shift
+mode=$1
+out=$2
+known=$3
+shift 3
 mkdir -p "$out"
-passed=0
-failed=0
-if [ "$#" -eq 0 ]; then
-  echo "formal: no proofs found under dv/formal"
-  echo "formal: 0 passed, 1 failed"
-  exit 1
-fi
-for proof in "$@"; do
-  script="dv/formal/$proof/$proof.sby"
-  log="$out/$proof.log"
+
+# Look up the reason of a known failing proof, from rows of proof and reason
+known_reason() {
+  [ -f "$known" ] && awk -F'\t' -v proof="$1" '$1 == proof { print $2 }' "$known"
+}
+
+# Run one proof and count it only when the solver ran to PASS
+run_proof() {
+  local proof=$1 script="dv/formal/$1/$1.sby" log="$out/$1.log" start status verdict
   echo "formal: $proof"
   start=$(date +%s)
   if [ ! -f "$script" ]; then
     echo "formal: $proof FAILED, $script is missing"
-    failed=$((failed + 1))
-    continue
+    echo FAIL > "$out/$proof.result"
+    return
   fi
-
-  # Count a proof only when the solver ran to PASS
   timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$out/$proof" "$script" >"$log" 2>&1
   status=$?
   verdict=$(cut -d' ' -f1 "$out/$proof/status" 2>/dev/null)
   if [ "$status" -eq 0 ] && [ "$verdict" = "PASS" ]; then
     echo "formal: $proof passed in $(($(date +%s) - start)) s"
-    passed=$((passed + 1))
+    echo PASS > "$out/$proof.result"
   else
-    echo "formal: $proof FAILED (exit $status, status ${verdict:-none}), last lines of $log:"
+    [ "$status" -eq 124 ] && verdict="time-out"
+    echo "formal: $proof FAILED in $(($(date +%s) - start)) s (exit $status, status ${verdict:-none}), last lines of $log:"
     tail -n 12 "$log"
-    failed=$((failed + 1))
+    echo FAIL > "$out/$proof.result"
   fi
-done
-echo "formal: $passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+}
+
+case $mode in
+  run)
+    run_proof "$1"
+    ;;
+  summary)
+    passed=0
+    failed=0
+    known_failed=0
+    if [ "$#" -eq 0 ]; then
+      echo "formal: no proofs found under dv/formal"
+      echo "formal: 0 passed, 1 failed"
+      exit 1
+    fi
+
+    # Count a known issue apart, and name one that now passes
+    echo "formal summary:"
+    for proof in "$@"; do
+      result=$(cat "$out/$proof.result" 2>/dev/null || echo FAIL)
+      reason=$(known_reason "$proof")
+      note=""
+      if [ -n "$reason" ] && [ "$result" = PASS ]; then
+        note=" (listed as a known issue, which can be taken off the list)"
+      elif [ -n "$reason" ]; then
+        note=" (known issue: $reason)"
+      fi
+      printf "  %-16s %s%s\n" "$proof" "$result" "$note"
+      if [ "$result" = PASS ]; then
+        passed=$((passed + 1))
+      elif [ -n "$reason" ]; then
+        known_failed=$((known_failed + 1))
+      else
+        failed=$((failed + 1))
+      fi
+    done
+    echo "logs in $out"
+    echo "formal: $known_failed known issues failed, as $known lists"
+    echo "formal: $passed passed, $failed failed"
+    [ "$failed" -eq 0 ]
+    ;;
+  *)
+    echo "run_formal.sh: unknown mode $mode"
+    exit 1
+    ;;
+esac
