@@ -76,7 +76,8 @@ A request is transferred in a cycle in which ``ifetch_req_valid_o`` and
 address and its identifier stable until it is accepted. Every accepted
 request gets exactly one response, marked by ``ifetch_rsp_valid_i`` for one
 cycle and carrying the request's identifier on ``ifetch_rsp_id_i``. A
-response may come one cycle after acceptance at the earliest, and responses
+response may come one cycle after acceptance at the earliest and must come
+within 46 cycles of acceptance, the longest miss of the fetch memory. Responses
 may return in any order. The core accepts a response in every cycle.
 
 The identifier holds the thread in bit 2 and a slot in bits 1:0. Slots 0
