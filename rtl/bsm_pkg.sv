@@ -52,7 +52,20 @@ package bsm_pkg;
   localparam int unsigned WATCHDOG_W = 20;
   localparam int unsigned WATCHDOG_RESET_LIMIT = 16384;
 
-`ifdef BSM_SMALL
+`ifdef BSM_TINY
+  // Proof size. The ownership proof renames x1 to x4 of each thread, so the
+  // 12 physical registers leave each thread two free ones.
+  localparam int unsigned NUM_PREGS = 12;
+  localparam int unsigned ROB_ENTRIES = 8;
+  localparam int unsigned LQ_ENTRIES = 4;
+  localparam int unsigned SQ_ENTRIES = 4;
+  localparam int unsigned IQ_ENTRIES = 8;
+  localparam int unsigned NUM_CKPTS = 2;
+  localparam int unsigned FQ_DEPTH = 8;
+  localparam int unsigned FTQ_DEPTH = 8;
+  localparam int unsigned BTB_SETS = 16;
+  localparam int unsigned PHT_ROWS = 16;
+`elsif BSM_SMALL
   localparam int unsigned NUM_PREGS = 80;
   localparam int unsigned ROB_ENTRIES = 16;
   localparam int unsigned LQ_ENTRIES = 8;
