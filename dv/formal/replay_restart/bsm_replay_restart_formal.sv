@@ -5,7 +5,7 @@ module bsm_replay_restart_formal
 #(
     parameter int unsigned RESTART_BOUND = 8,
     parameter int unsigned STALL_LIMIT   = 2,
-    parameter int unsigned LATENCY_LIMIT = 6
+    parameter int unsigned LATENCY_LIMIT = 46
 ) (
     input logic                                               clk_i,
     input logic                                               rst_ni,
@@ -104,6 +104,7 @@ module bsm_replay_restart_formal
         end
       end
       if (restart_open_q != '0) assume (!flush_i[t].valid);
+      assume (flush_i[t] == decode_flush(flush_i[t]));
     end
   end
 

@@ -172,6 +172,10 @@ module bsm_retire_order_formal
       if (flush_i[t].valid) assume (clear_bits[t] == '0);
     end
 
+    // Decode the kill and release fields as the broadcast register does
+    for (int t = 0; t < NUM_THREADS; t++) assume (flush_i[t] == decode_flush(flush_i[t]));
+    for (int b = 0; b < 2; b++) assume (br_clear_i[b] == decode_clear(br_clear_i[b]));
+
     // A branch resolves before it retires, so nothing behind it retires under its checkpoint
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int j = 0; j < GROUP_WIDTH; j++) begin
