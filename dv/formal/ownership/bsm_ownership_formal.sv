@@ -3,7 +3,11 @@
 module bsm_ownership_formal
   import bsm_pkg::*;
 #(
+`ifdef BSM_TINY
+    localparam int unsigned ARCH_REGS = 4,
+`else
     localparam int unsigned ARCH_REGS = NUM_AREGS - 1,
+`endif
     localparam int unsigned SPARE = NUM_PREGS / 2 - ARCH_REGS,
     localparam int unsigned PTR_W = PREG_W + 1,
     localparam int unsigned POS_W = $clog2(SPARE + 1),
@@ -27,7 +31,7 @@ module bsm_ownership_formal
 
   typedef logic [PTR_W:0] ptr_t;
   typedef logic [POS_W-1:0] pos_t;
-  typedef logic [NUM_AREGS-1:1][PREG_W-1:0] map_t;
+  typedef logic [ARCH_REGS:1][PREG_W-1:0] map_t;
 
   // Start in reset, then run
   logic started_q = 1'b0;
@@ -264,7 +268,7 @@ module bsm_ownership_formal
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (int'(init_q) * GROUP_WIDTH < SPARE) begin
           for (int k = 0; k < GROUP_WIDTH; k++) begin
-            fl_push_valid[t][k] = 1'b1;
+            fl_push_valid[t][k] = int'(init_q) * GROUP_WIDTH + k < SPARE;
             fl_push_preg[t][k] = PREG_W'(MAPPED + t * SPARE + int'(init_q) * GROUP_WIDTH + k);
           end
         end
@@ -277,7 +281,7 @@ module bsm_ownership_formal
     if (!rst_ni) begin
       init_q <= '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int a = 1; a < NUM_AREGS; a++) comm_q[t][a] <= PREG_W'(t * ARCH_REGS + a - 1);
+        for (int a = 1; a <= ARCH_REGS; a++) comm_q[t][a] <= PREG_W'(t * ARCH_REGS + a - 1);
       end
       rd_q <= '0;
       count_q <= '0;
@@ -369,7 +373,7 @@ module bsm_ownership_formal
       assume ($countones(pop_write_i) <= SPARE - int'(count_q[pop_thread_i]));
       assume ($countones(pop_ckpt_i) <= NUM_CKPTS - $countones(busy_q[pop_thread_i]));
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        if (pop_write_i[k]) assume (pop_rd_i[k] != '0);
+        if (pop_write_i[k]) assume (pop_rd_i[k] != '0 && 32'(pop_rd_i[k]) <= ARCH_REGS);
       end
     end
   end
@@ -383,7 +387,7 @@ module bsm_ownership_formal
       for (int i = 0; i < SPARE; i++) window[t][i] = window_entry(t, commit[t] + PTR_W'(i));
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int a = 1; a < NUM_AREGS; a++) held[t*ARCH_REGS+a-1] = comm_q[t][a];
+      for (int a = 1; a <= ARCH_REGS; a++) held[t*ARCH_REGS+a-1] = comm_q[t][a];
       for (int i = 0; i < SPARE; i++) held[NUM_THREADS*ARCH_REGS+t*SPARE+i] = window[t][i];
     end
   end
@@ -509,7 +513,9 @@ module bsm_ownership_formal
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (int'(count_q[t]) > SPARE) model_sane = 1'b0;
       for (int i = 0; i < SPARE; i++) begin
-        if (i < int'(count_q[t]) && rd_q[t][i] == '0) model_sane = 1'b0;
+        if (i < int'(count_q[t]) && (rd_q[t][i] == '0 || 32'(rd_q[t][i]) > ARCH_REGS)) begin
+          model_sane = 1'b0;
+        end
       end
       for (int c = 0; c < NUM_CKPTS; c++) begin
         if (busy_q[t][c]) begin
@@ -562,7 +568,7 @@ module bsm_ownership_formal
         end
       end
       if (count_q[t] != '0 || busy_q[t] != '0) loading_sane = 1'b0;
-      for (int a = 1; a < NUM_AREGS; a++) begin
+      for (int a = 1; a <= ARCH_REGS; a++) begin
         if (comm_q[t][a] != PREG_W'(t * ARCH_REGS + a - 1)) loading_sane = 1'b0;
       end
     end

@@ -8,7 +8,7 @@ depth 7
 abc bmc3
 
 [script]
-read_slang -DBSM_SMALL --unroll-limit=100000 bsm_pkg.sv bsm_rename_freelist.sv bsm_rename_regstate.sv bsm_ownership_formal.sv --top bsm_ownership_formal
+read_slang -DBSM_TINY --unroll-limit=100000 bsm_pkg.sv bsm_rename_freelist.sv bsm_rename_regstate.sv bsm_ownership_formal.sv --top bsm_ownership_formal
 prep -top bsm_ownership_formal
 
 [files]

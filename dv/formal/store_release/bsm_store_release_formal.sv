@@ -198,7 +198,9 @@ module bsm_store_release_formal
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (flush_i[t].valid) assume (flush_i[t].kind != FLUSH_BRANCH);
+      assume (flush_i[t] == decode_flush(flush_i[t]));
     end
+    for (int b = 0; b < 2; b++) assume (br_clear_i[b] == decode_clear(br_clear_i[b]));
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       if (dispatch_i[k].valid) begin
         assume (!live_q[dispatch_i[k].thread][dispatch_i[k].rob_idx]);
@@ -247,9 +249,6 @@ module bsm_store_release_formal
           assume (retire_i[t][k].sq_idx == store_index_q[t][store_view[t].rob_idx]);
           assume (!flush_i[t].valid);
         end
-        assume (store_view[0].addr == store_view[1].addr);
-        assume (store_view[0].size == store_view[1].size);
-        assume (store_view[0].data == store_view[1].data);
       end
     end
   end
@@ -281,17 +280,19 @@ module bsm_store_release_formal
     end
   end
 
-  // Queue the agreed store pairs in retirement order
-  agreed_t [AGREED_DEPTH-1:0] agreed_q;
+  // Queue the retired store of each copy in retirement order. The copies are
+  // not assumed to agree, so the release gate must compare them.
+  agreed_t [NUM_THREADS-1:0][AGREED_DEPTH-1:0] agreed_q;
   logic [AGREED_IDX_W:0] agreed_count_q;
   logic store_sent;
   logic write_on_port;
-  agreed_t oldest;
+  agreed_t [NUM_THREADS-1:0] oldest;
 
   assign store_sent = dmem_req_valid && dmem_req_ready_i && (dmem_req_op == DOP_STORE)
                     && !dmem_req_device;
   assign write_on_port = dmem_req_valid && (dmem_req_op inside {DOP_STORE, DOP_AMO, DOP_SC});
-  assign oldest = agreed_q[0];
+  assign oldest[0] = agreed_q[0][0];
+  assign oldest[1] = agreed_q[1][0];
 
   // Skip the retirement of a device store, which has already left
   logic device_retire;
@@ -317,18 +318,22 @@ module bsm_store_release_formal
       agreed_q <= '0;
       agreed_count_q <= '0;
     end else begin
-      agreed_t [AGREED_DEPTH-1:0] queue;
+      agreed_t [NUM_THREADS-1:0][AGREED_DEPTH-1:0] queue;
       logic [AGREED_IDX_W:0] count;
       queue = agreed_q;
       count = agreed_count_q;
       if (store_sent && (count != '0)) begin
-        for (int i = 0; i < AGREED_DEPTH - 1; i++) queue[i] = queue[i+1];
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          for (int i = 0; i < AGREED_DEPTH - 1; i++) queue[t][i] = queue[t][i+1];
+        end
         count = count - 1'b1;
       end
       if (pair_store && !device_retire && (count != (AGREED_IDX_W + 1)'(AGREED_DEPTH))) begin
-        queue[count[AGREED_IDX_W-1:0]].addr = store_view[0].addr;
-        queue[count[AGREED_IDX_W-1:0]].size = store_view[0].size;
-        queue[count[AGREED_IDX_W-1:0]].data = store_view[0].data;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          queue[t][count[AGREED_IDX_W-1:0]].addr = store_view[t].addr;
+          queue[t][count[AGREED_IDX_W-1:0]].size = store_view[t].size;
+          queue[t][count[AGREED_IDX_W-1:0]].data = store_view[t].data;
+        end
         count = count + 1'b1;
       end
       agreed_q <= queue;
@@ -341,14 +346,54 @@ module bsm_store_release_formal
     if (rst_ni && write_on_port) assert (!dmem_req_hart);
   end
 
-  // A store leaves only as the oldest agreed pair not yet sent
+  // Keep the operands of each executed micro-op by its reorder-buffer entry
+  agreed_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_q;
+
+  always_ff @(posedge clk_i) begin
+    if (exec_i.valid) begin
+      operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].addr <= exec_i.src1;
+      operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].size <= exec_i.payload.mem_size;
+      operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].data <= exec_i.src2;
+    end
+  end
+
+  // A device store, AMO or SC leaves only when each copy holds a live,
+  // executed micro-op with its address, size and stored bytes
+  logic pair_write;
+  logic [NUM_THREADS-1:0] copy_found;
+
+  assign pair_write = dmem_req_valid && ((dmem_req_op inside {DOP_AMO, DOP_SC})
+                                         || ((dmem_req_op == DOP_STORE) && dmem_req_device));
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      copy_found[t] = 1'b0;
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        if (live_q[t][e] && executed_q[t][e] && (operands_q[t][e].addr == dmem_req_addr)
+            && (operands_q[t][e].size == dmem_req_size)
+            && (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
+                == stored_value(operands_q[t][e].data, '0, dmem_req_size))) begin
+          copy_found[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && pair_write) assert (copy_found == '1);
+  end
+
+  // A store leaves only as the oldest retired pair not yet sent, and only
+  // when both copies of it agree
   always_comb begin
     if (rst_ni && dmem_req_valid && (dmem_req_op == DOP_STORE) && !dmem_req_device) begin
       assert (agreed_count_q != '0);
-      assert (dmem_req_addr == oldest.addr);
-      assert (dmem_req_size == oldest.size);
-      assert (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
-              == stored_value(oldest.data, '0, oldest.size));
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        assert (dmem_req_addr == oldest[t].addr);
+        assert (dmem_req_size == oldest[t].size);
+        assert (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
+                == stored_value(oldest[t].data, '0, oldest[t].size));
+      end
     end
   end
 
