@@ -99,7 +99,8 @@ spike-check:
 	done; \
 	echo "spike: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-# Split-mode throughput from the two-kernel runs of test-top
+# Split-mode throughput windows. The recipe is marked as recursive, so that
+# the make that the script starts draws its jobs from the caller's pool.
 throughput:
 	+@bash dv/scripts/throughput.sh $(BUILD)/top/run
 
