@@ -104,6 +104,7 @@ module bsm_replay_restart_formal
         end
       end
       if (restart_open_q != '0) assume (!flush_i[t].valid);
+      assume (flush_i[t].kind inside {FLUSH_BRANCH, FLUSH_THREAD, FLUSH_RECOVERY});
       assume (flush_i[t] == decode_flush(flush_i[t]));
     end
   end

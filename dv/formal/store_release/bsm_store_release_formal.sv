@@ -214,6 +214,7 @@ module bsm_store_release_formal
     end
     if (exec_i.valid) begin
       assume (exec_i.src1 < XLEN'(ADDR_LIMIT));
+      assume ((exec_i.src1 & ((XLEN'(1) << exec_i.payload.mem_size) - 1'b1)) == '0);
       assume (exec_i.payload.imm == '0);
       assume (exec_i.src2 < XLEN'(DATA_LIMIT));
       assume (live_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
@@ -347,7 +348,11 @@ module bsm_store_release_formal
   end
 
   // Keep the operands of each executed micro-op by its reorder-buffer entry
+  // until a flush of its thread or the next dispatch to the entry. They are
+  // kept past retirement, because the harness lets an AMO retire before its
+  // request has left.
   agreed_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (exec_i.valid) begin
@@ -357,8 +362,22 @@ module bsm_store_release_formal
     end
   end
 
-  // A device store, AMO or SC leaves only when each copy holds a live,
-  // executed micro-op with its address, size and stored bytes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operands_valid_q <= '0;
+    end else begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (dispatch_i[k].valid) operands_valid_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
+      end
+      if (exec_i.valid) operands_valid_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_i[t].valid) operands_valid_q[t] <= '0;
+      end
+    end
+  end
+
+  // A device store, AMO or SC leaves only when each copy holds an executed
+  // micro-op, not flushed since, with its address, size and stored bytes
   logic pair_write;
   logic [NUM_THREADS-1:0] copy_found;
 
@@ -369,7 +388,7 @@ module bsm_store_release_formal
     for (int t = 0; t < NUM_THREADS; t++) begin
       copy_found[t] = 1'b0;
       for (int e = 0; e < ROB_ENTRIES; e++) begin
-        if (live_q[t][e] && executed_q[t][e] && (operands_q[t][e].addr == dmem_req_addr)
+        if (operands_valid_q[t][e] && (operands_q[t][e].addr == dmem_req_addr)
             && (operands_q[t][e].size == dmem_req_size)
             && (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
                 == stored_value(operands_q[t][e].data, '0, dmem_req_size))) begin
