@@ -170,11 +170,20 @@ Retirement
 In split mode up to three instructions of one thread retire per cycle,
 round-robin between the threads that can retire, and at most one of them is a
 store. The compare stage reads the oldest entries at a look-ahead pointer
-that assumes the group in the retire stage retires in full, and reads again
-with one bubble when fewer retired. Each thread keeps its architectural PC,
-and a retiring instruction whose PC is not the expected next PC is an error.
-Every entry carries parity over all its fields, checked before it has any
-effect.
+when it expects the group in the retire stage to retire in full, and reads
+again with one bubble when fewer retired or when it expected none to retire
+and some did. The expectation is formed from registered state and from the
+retire stage's inputs of the cycle before, so a change of those inputs can
+cost one bubble but never a wrong retirement. Each thread keeps its
+architectural PC, and a retiring instruction whose PC is not the expected next
+PC is an error. Every entry carries parity over all its fields, checked
+before it has any effect.
+
+The entries are held in three banks by index modulo three. Every partition
+in the table of shares starts and ends on a multiple of three, so slot ``k``
+of a thread's group always lies in bank (head + ``k``) mod 3 and each slot
+reads one bank of 32 entries. A build whose partitions are not multiples of
+three, such as the small build of the proofs, keeps a single bank.
 
 Exceptions and interrupts are taken at the head. An instruction that traps
 does not retire. Interrupts are taken only at a retirement boundary, never

@@ -444,6 +444,21 @@ on them.
 - The reorder buffer retires a head-only instruction alone in slot 0 of its
   group. After a flush request or an error, a thread retires nothing until
   the flush arrives.
+- No input of the retire stage reaches the ``_cm1`` read. The read pointer
+  follows a guess of the thread choice made from registered state and from
+  ``irq_pending_i``, ``irq_block_i``, ``performed_pending_i``,
+  ``retire_stop_i``, ``wfi_wake_i``, ``sq_drained_i`` and ``priv_i`` of the
+  cycle before. A change of one of them can therefore cost one bubble. These
+  inputs, ``store_view_i`` and ``mark_pending_i`` still decide retirement in
+  the cycle they arrive, which is why they must leave flops.
+- The reorder buffer steers dispatch slot ``k`` to the bank ``k`` places after
+  the bank of its registered tail. Slot ``k`` of a dispatch group must
+  therefore take ``rob_alloc_idx[t][k]`` of the group's thread, whether or
+  not the slots before it are valid.
+- The reorder buffer restarts its pointers in the cycle in which ``cfg_i``
+  changes, but takes the pair mode and the owners of its entries from the
+  configuration of the cycle before. The configuration must therefore change
+  only while the buffer is empty, as the mode switch ensures.
 - ``minstret`` adds the retirements of a cycle at the following clock edge.
   A CSR read and a context copy add the count still pending, so software
   sees a retirement in the cycle after it.

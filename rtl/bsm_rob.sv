@@ -47,12 +47,17 @@ module bsm_rob
   logic [NUM_THREADS-1:0][WINDOW-1:0][ROB_IDX_W-1:0] window_d;
   logic [NUM_THREADS-1:0][GROUP_WIDTH:0][WINDOW-1:0][ROB_IDX_W-1:0] window_step;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_q;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_q;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_d;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] head_d;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_d;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_d;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] base;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] share;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] new_base;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] new_share;
   config_e cfg_q;
   logic reinit;
   logic pair;
@@ -66,7 +71,12 @@ module bsm_rob
   logic [NUM_THREADS-1:0][XLEN-1:0] first_dispatch_pc;
 
   // Compare stage
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_BANK_W-1:0] slot_bank;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] read_idx_cm1;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] port_idx_cm1;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] port_valid_cm1;
+  rob_view_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] port_view_cm1;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][PARITY_GROUPS-1:0] port_fail_cm1;
   rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_cm1;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_cm1;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_cm1;
@@ -89,12 +99,48 @@ module bsm_rob
   logic [NUM_THREADS-1:0] drained;
   priv_e [NUM_THREADS-1:0] priv;
   logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
-  logic [NUM_THREADS-1:0] irq_allowed;
   logic [NUM_THREADS-1:0] head_refetch;
   logic [NUM_THREADS-1:0] head_pc_error;
   logic [NUM_THREADS-1:0] head_event;
-  logic [NUM_THREADS-1:0] event_ready;
   logic [NUM_THREADS-1:0] wfi_pause;
+
+  // Inputs and outcome of the thread choice
+  typedef struct packed {
+    logic [NUM_THREADS-1:0]  irq_pending;
+    logic [NUM_THREADS-1:0]  irq_block;
+    logic [NUM_THREADS-1:0]  performed_pending;
+    logic [NUM_THREADS-1:0]  retire_stop;
+    logic [NUM_THREADS-1:0]  wfi_wake;
+    logic [NUM_THREADS-1:0]  sq_drained;
+    priv_e [NUM_THREADS-1:0] priv;
+  } choice_in_t;
+
+  typedef struct packed {
+    logic valid;
+    logic parity_error;
+    logic refetch;
+    logic complete;
+    logic system;
+    logic wfi;
+    logic fence;
+    logic atomic;
+  } head_t;
+
+  typedef struct packed {
+    logic [NUM_THREADS-1:0] select;
+    logic [NUM_THREADS-1:0] irq_take;
+    logic [NUM_THREADS-1:0] wfi_sleep;
+  } choice_t;
+
+  choice_in_t choice_in;
+  choice_in_t choice_in_q;
+  head_t [NUM_THREADS-1:0] head;
+  choice_t choice_cm2;
+  // Only the thread choice of the guess is used
+  // verilator lint_off UNUSEDSIGNAL
+  choice_t guess_cm2;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_THREADS-1:0] ahead_cm2;
 
   // Retire stage
   logic [NUM_THREADS-1:0] group_valid_cm2_q;
@@ -103,15 +149,11 @@ module bsm_rob
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_cm2_q;
   rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] slot_cm2;
   logic [NUM_THREADS-1:0] irq_take_cm2;
-  logic [NUM_THREADS-1:0] head_system;
-  logic [NUM_THREADS-1:0] atomic_head;
-  logic [NUM_THREADS-1:0] ready_cm2;
   logic [NUM_THREADS-1:0] select_cm2;
   logic last_thread_q;
   logic [NUM_THREADS-1:0][GROUP_CNT_W-1:0] retire_count;
   logic [NUM_THREADS-1:0] stop;
   logic [NUM_THREADS-1:0] wfi_sleep;
-  logic [NUM_THREADS-1:0] fence_hold;
   logic [NUM_THREADS-1:0] arch_pc_we;
   logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_next;
   err_t [NUM_THREADS-1:0] thread_err;
@@ -134,17 +176,66 @@ module bsm_rob
     return window;
   endfunction
 
-  // Look up partitions
+  // Choose the retiring threads. A pair retires only together, apart from an event that one
+  // copy handles alone at its head, and takes an interrupt only when both copies stand at the
+  // same point.
+  function automatic choice_t choose_threads(choice_in_t in, head_t [NUM_THREADS-1:0] state,
+                                             logic pair_mode, logic complete_differs,
+                                             logic last_thread);
+    choice_t choice;
+    logic [NUM_THREADS-1:0] irq_allowed;
+    logic [NUM_THREADS-1:0] fence_hold;
+    logic [NUM_THREADS-1:0] ready;
+    logic [NUM_THREADS-1:0] event_ready;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      choice.wfi_sleep[t] = state[t].system && state[t].wfi &&
+          (pair_mode ? in.priv[0] : in.priv[t]) == PRIV_M &&
+          !(pair_mode ? &in.wfi_wake : in.wfi_wake[t]);
+      fence_hold[t] = state[t].system && state[t].fence &&
+          !(pair_mode ? &in.sq_drained : in.sq_drained[t]);
+      irq_allowed[t] = !in.irq_block[t] && !in.performed_pending[t] && !state[t].atomic;
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pair_mode) begin
+        choice.irq_take[t] = &in.irq_pending && &irq_allowed && !complete_differs;
+      end else begin
+        choice.irq_take[t] = in.irq_pending[t] && irq_allowed[t];
+      end
+      ready[t] = state[t].valid && !in.retire_stop[t] && (choice.irq_take[t] ||
+          state[t].parity_error || (state[t].complete && !choice.wfi_sleep[t] && !fence_hold[t]));
+      event_ready[t] = state[t].valid && !in.retire_stop[t] &&
+          (state[t].parity_error || state[t].refetch);
+    end
+
+    choice.select = '0;
+    if (pair_mode) begin
+      choice.select = event_ready | {NUM_THREADS{&ready}};
+    end else if (ready[0] && ready[1]) begin
+      choice.select[!last_thread] = 1'b1;
+    end else begin
+      choice.select = ready;
+    end
+    return choice;
+  endfunction
+
+  // Look up partitions. The pointers step inside the registered configuration, which differs
+  // from the new one only in the cycle that restarts them.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      base[t]  = rob_base(cfg_i, t[THREAD_W-1:0]);
-      share[t] = rob_share(cfg_i, t[THREAD_W-1:0]);
+      base[t]      = rob_base(cfg_q, t[THREAD_W-1:0]);
+      share[t]     = rob_share(cfg_q, t[THREAD_W-1:0]);
+      new_base[t]  = rob_base(cfg_i, t[THREAD_W-1:0]);
+      new_share[t] = rob_share(cfg_i, t[THREAD_W-1:0]);
     end
   end
 
   // Restart the partitions when the configuration changes, which happens only when drained
   assign reinit = cfg_i != cfg_q;
-  assign pair   = cfg_i == CFG_REDUNDANT;
+
+  // Take the mode and the owners from the registered configuration, which differs from the new
+  // one only in the restart cycle, when the buffer is empty
+  assign pair   = cfg_q == CFG_REDUNDANT;
 
   // Report allocation state
   always_comb begin
@@ -152,7 +243,8 @@ module bsm_rob
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
       end
-      free_count_o[t] = share[t] - count_q[t];
+      free_count_o[t] = new_share[t] - count_q[t];
+      tail_bank[t]    = rob_bank(tail_q[t]);
       head_idx_o[t]   = window_q[t][0];
       has_work_o[t]   = count_q[t] != '0;
       arch_pc_o[t]    = arch_pc_q[t];
@@ -163,7 +255,7 @@ module bsm_rob
   always_comb begin
     dispatch_count = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      flush_all[t] = flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH;
+      flush_all[t] = flush_i[t].kill_all;
     end
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       dispatch_write[k] = dispatch_i[k];
@@ -193,15 +285,17 @@ module bsm_rob
   bsm_rob_array u_array (
       .clk_i,
       .rst_ni,
-      .cfg_i,
+      .cfg_i         (cfg_q),
       .dispatch_i    (dispatch_write),
+      .tail_bank_i   (tail_bank),
       .complete_i,
       .refetch_i,
       .flush_i,
       .br_clear_i,
       .retire_clear_i(retire_clear),
-      .read_idx_i    (read_idx_cm1),
-      .read_o        (read_cm1),
+      .port_idx_i    (port_idx_cm1),
+      .port_valid_o  (port_valid_cm1),
+      .port_view_o   (port_view_cm1),
       .killed_count_o(killed_count)
   );
 
@@ -227,8 +321,6 @@ module bsm_rob
       head_pc_error[t] = arch_pc_known_q[t] && slot_cm2_q[t][0].entry.info.pc != arch_pc_q[t];
       head_event[t] = slot_cm2[t][0].valid &&
           (parity_error_cm2_q[t][0] || head_refetch[t] || head_pc_error[t]);
-      event_ready[t] = slot_cm2[t][0].valid && !retire_stop_i[t] && !flush_wait_q[t] &&
-          (parity_error_cm2_q[t][0] || head_refetch[t]);
     end
   end
 
@@ -252,54 +344,100 @@ module bsm_rob
   assign store_views_equal = store_view_i[0].addr == store_view_i[1].addr &&
       store_view_i[0].size == store_view_i[1].size && store_view_i[0].data == store_view_i[1].data;
 
-  // Choose the retiring thread from registered state
+  // Sum up each head from registered state
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_system[t] = group_valid_cm2_q[t] && slot_cm2_q[t][0].valid &&
-          !parity_error_cm2_q[t][0] && slot_cm2_q[t][0].entry.result.complete &&
-          !slot_cm2_q[t][0].entry.result.exc_valid &&
+      head[t].valid = slot_cm2[t][0].valid && !flush_wait_q[t];
+      head[t].parity_error = parity_error_cm2_q[t][0];
+      head[t].refetch = head_refetch[t];
+      head[t].complete = slot_cm2_q[t][0].entry.result.complete;
+      head[t].system = slot_cm2[t][0].valid && !parity_error_cm2_q[t][0] &&
+          slot_cm2_q[t][0].entry.result.complete && !slot_cm2_q[t][0].entry.result.exc_valid &&
           slot_cm2_q[t][0].entry.info.fu == FU_SYSTEM;
-      wfi_sleep[t] = head_system[t] && priv[t] == PRIV_M && !wake[t] &&
-          slot_cm2_q[t][0].entry.info.op == OP_W'(SYS_WFI);
-      fence_hold[t] = head_system[t] && !drained[t] &&
-          slot_cm2_q[t][0].entry.info.op inside {OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I)};
+      head[t].wfi = slot_cm2_q[t][0].entry.info.op == OP_W'(SYS_WFI);
+      head[t].fence = slot_cm2_q[t][0].entry.info.op inside {OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I)};
       // Hold interrupts behind an incomplete atomic at the head, because its request may be
       // accepted in this very cycle, one cycle before performed_pending_i shows it
-      atomic_head[t] = slot_cm2_q[t][0].valid && slot_cm2_q[t][0].entry.info.fu == FU_AMO &&
+      head[t].atomic = slot_cm2_q[t][0].valid && slot_cm2_q[t][0].entry.info.fu == FU_AMO &&
           !slot_cm2_q[t][0].entry.result.complete;
-      irq_allowed[t] = !irq_block_i[t] && !performed_pending_i[t] && !atomic_head[t];
     end
+  end
 
-    // Take an interrupt of a pair only when both copies stand at the same point
+  // Choose the retiring thread
+  assign choice_in = '{
+          irq_pending: irq_pending_i,
+          irq_block: irq_block_i,
+          performed_pending: performed_pending_i,
+          retire_stop: retire_stop_i,
+          wfi_wake: wfi_wake_i,
+          sq_drained: sq_drained_i,
+          priv: priv_i
+      };
+  assign choice_cm2 = choose_threads(
+      choice_in, head, pair, head_complete_differs_cm2_q, last_thread_q
+  );
+  assign select_cm2 = choice_cm2.select;
+  assign irq_take_cm2 = choice_cm2.irq_take;
+  assign wfi_sleep = choice_cm2.wfi_sleep;
+
+  // Guess the choice from the inputs of the cycle before, to steer the read. No input of this
+  // cycle then reaches the read pointer, and a wrong guess costs the bubble of a reread.
+  assign guess_cm2 = choose_threads(
+      choice_in_q, head, pair, head_complete_differs_cm2_q, last_thread_q
+  );
+  assign ahead_cm2 = guess_cm2.select;
+
+  // Find the bank of each window slot from the head's registered bank. The slot three entries
+  // ahead stays on the same bank, so a look-ahead read uses the same port.
+  always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pair) begin
-        irq_take_cm2[t] = &irq_pending_i && &irq_allowed && !head_complete_differs_cm2_q;
-      end else begin
-        irq_take_cm2[t] = irq_pending_i[t] && irq_allowed[t];
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        slot_bank[t][j] = (ROB_BANKS == 1) ? ROB_BANK_W'(j) :
+            rob_bank_step(head_bank_q[t], GROUP_CNT_W'(j));
       end
-      ready_cm2[t] = group_valid_cm2_q[t] && slot_cm2_q[t][0].valid && !retire_stop_i[t] &&
-          !flush_wait_q[t] && (irq_take_cm2[t] || parity_error_cm2_q[t][0] ||
-          (slot_cm2_q[t][0].entry.result.complete && !wfi_sleep[t] && !fence_hold[t]));
-    end
-
-    select_cm2 = '0;
-    if (pair) begin
-      select_cm2 = event_ready | {NUM_THREADS{&ready_cm2}};
-    end else if (ready_cm2[0] && ready_cm2[1]) begin
-      select_cm2[!last_thread_q] = 1'b1;
-    end else begin
-      select_cm2 = ready_cm2;
     end
   end
 
   // Read at the look-ahead pointer of a thread that may retire now
   always_comb begin
+    port_idx_cm1 = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int j = 0; j < GROUP_WIDTH; j++) begin
-        read_idx_cm1[t][j] = select_cm2[t] ? window_q[t][GROUP_WIDTH+j] : window_q[t][j];
+        read_idx_cm1[t][j] = ahead_cm2[t] ? window_q[t][GROUP_WIDTH+j] : window_q[t][j];
+        for (int p = 0; p < GROUP_WIDTH; p++) begin
+          if (slot_bank[t][j] == ROB_BANK_W'(p)) port_idx_cm1[t][p] = read_idx_cm1[t][j];
+        end
+      end
+    end
+  end
+
+  // Check parity at each port
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int p = 0; p < GROUP_WIDTH; p++) begin
+        port_fail_cm1[t][p] = rob_parity_fail(port_view_cm1[t][p]);
+      end
+    end
+  end
+
+  // Turn the ports back into window slots
+  always_comb begin
+    read_cm1 = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        read_cm1[t][j].idx = read_idx_cm1[t][j];
+        for (int p = 0; p < GROUP_WIDTH; p++) begin
+          if (slot_bank[t][j] == ROB_BANK_W'(p)) begin
+            read_cm1[t][j].valid = port_valid_cm1[t][p];
+            read_cm1[t][j].entry.info = port_view_cm1[t][p].info;
+            read_cm1[t][j].entry.next_pc = port_view_cm1[t][p].next_pc;
+            read_cm1[t][j].entry.result = port_view_cm1[t][p].result;
+            read_cm1[t][j].parity_fail = port_fail_cm1[t][p];
+          end
+        end
         refetch_cm1[t][j] = refetch_i.valid && refetch_i.thread == t[0] &&
             refetch_i.rob_idx == read_idx_cm1[t][j];
-        parity_error_cm1[t][j] = rob_parity_error(read_cm1[t][j].entry);
+        parity_error_cm1[t][j] = |read_cm1[t][j].parity_fail;
       end
     end
   end
@@ -385,7 +523,7 @@ module bsm_rob
       for (int c = 0; c <= GROUP_WIDTH; c++) begin
         window_step[t][c] = window_from(window_q[t][0], ROB_CNT_W'(c), base[t], share[t]);
       end
-      window_d[t] = reinit ? window_from(base[t], '0, base[t], share[t]) :
+      window_d[t] = reinit ? window_from(new_base[t], '0, new_base[t], new_share[t]) :
           window_step[t][retire_count[t]];
     end
   end
@@ -393,12 +531,14 @@ module bsm_rob
   // Move the pointers
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_d[t]  = window_step[t][retire_count[t]][0];
-      tail_d[t]  = tail_q[t];
+      head_bank_d[t] = reinit ? rob_bank(new_base[t]) :
+          rob_bank_step(head_bank_q[t], retire_count[t]);
+      head_d[t] = window_step[t][retire_count[t]][0];
+      tail_d[t] = tail_q[t];
       count_d[t] = count_q[t] - ROB_CNT_W'(retire_count[t]);
       if (reinit) begin
-        head_d[t]  = base[t];
-        tail_d[t]  = base[t];
+        head_d[t]  = new_base[t];
+        tail_d[t]  = new_base[t];
         count_d[t] = '0;
       end else if (flush_all[t]) begin
         tail_d[t]  = head_d[t];
@@ -417,6 +557,7 @@ module bsm_rob
     if (!rst_ni) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         tail_q[t] <= rob_base(RESET_CFG, t[THREAD_W-1:0]);
+        head_bank_q[t] <= rob_bank(rob_base(RESET_CFG, t[THREAD_W-1:0]));
         window_q[t] <= window_from(
             rob_base(
                 RESET_CFG, t[THREAD_W-1:0]
@@ -433,6 +574,7 @@ module bsm_rob
       cfg_q   <= RESET_CFG;
     end else begin
       window_q <= window_d;
+      head_bank_q <= head_bank_d;
       tail_q   <= tail_d;
       count_q  <= count_d;
       cfg_q    <= cfg_i;
@@ -445,16 +587,18 @@ module bsm_rob
       group_valid_cm2_q  <= '0;
       refetch_cm2_q      <= '0;
       mark_pending_cm2_q <= '0;
+      choice_in_q        <= '0;
       last_thread_q      <= 1'b1;
     end else begin
       mark_pending_cm2_q <= mark_pending_i;
+      choice_in_q        <= choice_in;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (reinit || flush_i[t].valid) begin
           group_valid_cm2_q[t] <= 1'b0;
-        end else if (select_cm2[t]) begin
+        end else if (ahead_cm2[t]) begin
           group_valid_cm2_q[t] <= retire_count[t] == GROUP_CNT_W'(GROUP_WIDTH) && !stop[t];
         end else begin
-          group_valid_cm2_q[t] <= 1'b1;
+          group_valid_cm2_q[t] <= retire_count[t] == '0 && !stop[t];
         end
         refetch_cm2_q[t] <= refetch_cm1[t];
       end

@@ -8,34 +8,39 @@ module bsm_rob_array
     input  logic                                                             rst_ni,
     input  config_e                                                          cfg_i,
     input  rob_dispatch_t [ GROUP_WIDTH-1:0]                                 dispatch_i,
+    input  logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                tail_bank_i,
     input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input  refetch_t                                                         refetch_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
     input  br_clear_t     [             1:0]                                 br_clear_i,
     input  logic          [ ROB_ENTRIES-1:0]                                 retire_clear_i,
-    input  logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] read_idx_i,
-    output rob_read_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                read_o,
+    input  logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] port_idx_i,
+    output logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                port_valid_o,
+    output rob_view_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                port_view_o,
     output logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                killed_count_o
 );
 
   localparam int unsigned INSTR_ADVANCE = 4;
 
-  rob_entry_t  [ ROB_ENTRIES-1:0]                       entries;
-  logic        [ ROB_ENTRIES-1:0]                       valid;
-  logic        [ ROB_ENTRIES-1:0]                       owner;
-  logic        [ ROB_ENTRIES-1:0]                       kill;
-  br_mask_t    [ NUM_THREADS-1:0]                       clear_bits;
-  logic        [ NUM_THREADS-1:0][(1 << ROB_IDX_W)-1:0] readable;
+  rob_entry_t  [ ROB_ENTRIES-1:0]           entries;
+  rob_view_t   [ ROB_ENTRIES-1:0]           views;
+  logic        [ ROB_ENTRIES-1:0]           valid;
+  logic        [ ROB_ENTRIES-1:0]           owner;
+  logic        [ ROB_ENTRIES-1:0]           kill;
 
-  rob_info_t   [ GROUP_WIDTH-1:0]                       dispatch_info;
-  logic        [ GROUP_WIDTH-1:0]                       dispatch_info_parity;
-  logic        [ GROUP_WIDTH-1:0][            XLEN-1:0] dispatch_next_pc;
-  logic        [ GROUP_WIDTH-1:0]                       dispatch_next_pc_parity;
-  rob_result_t [ GROUP_WIDTH-1:0]                       dispatch_result;
-  logic        [ GROUP_WIDTH-1:0]                       dispatch_result_parity;
-  rob_result_t [NUM_COMPLETE-1:0]                       complete_result;
-  logic        [NUM_COMPLETE-1:0]                       complete_result_parity;
-  logic        [NUM_COMPLETE-1:0]                       complete_next_pc_parity;
+  rob_info_t   [ GROUP_WIDTH-1:0]           dispatch_info;
+  logic        [ GROUP_WIDTH-1:0]           dispatch_info_parity;
+  logic        [ GROUP_WIDTH-1:0]           dispatch_br_mask_parity;
+  logic        [ GROUP_WIDTH-1:0][XLEN-1:0] dispatch_next_pc;
+  logic        [ GROUP_WIDTH-1:0]           dispatch_next_pc_parity;
+  rob_result_t [ GROUP_WIDTH-1:0]           dispatch_result;
+  logic        [ GROUP_WIDTH-1:0]           dispatch_result_parity;
+  rob_entry_t  [ GROUP_WIDTH-1:0]           slot_write;
+  rob_entry_t  [   ROB_BANKS-1:0]           bank_write;
+  br_mask_t    [ NUM_THREADS-1:0]           release_bits;
+  rob_result_t [NUM_COMPLETE-1:0]           complete_result;
+  logic        [NUM_COMPLETE-1:0]           complete_result_parity;
+  logic        [NUM_COMPLETE-1:0]           complete_next_pc_parity;
 
   // Map entries to threads
   always_comb begin
@@ -46,45 +51,40 @@ module bsm_rob_array
 
   // Collect checkpoint releases per thread
   always_comb begin
-    clear_bits = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (br_clear_i[c].valid && br_clear_i[c].thread == t[THREAD_W-1:0]) begin
-          clear_bits[t][br_clear_i[c].ckpt_id] = 1'b1;
-        end
-      end
-    end
+    release_bits = '0;
+    for (int c = 0; c < 2; c++) release_bits[br_clear_i[c].thread] |= br_clear_i[c].mask;
   end
 
   // Form dispatch write data
   always_comb begin
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      dispatch_info[k].pc          = dispatch_i[k].pc;
-      dispatch_info[k].instr       = dispatch_i[k].instr;
-      dispatch_info[k].fu          = dispatch_i[k].fu;
-      dispatch_info[k].op          = dispatch_i[k].op;
-      dispatch_info[k].rd_used     = dispatch_i[k].rd_used;
-      dispatch_info[k].rd          = dispatch_i[k].rd;
-      dispatch_info[k].prd         = dispatch_i[k].prd;
-      dispatch_info[k].old_prd     = dispatch_i[k].old_prd;
-      dispatch_info[k].is_load     = dispatch_i[k].is_load;
-      dispatch_info[k].is_store    = dispatch_i[k].is_store;
-      dispatch_info[k].lq_idx      = dispatch_i[k].lq_idx;
-      dispatch_info[k].sq_idx      = dispatch_i[k].sq_idx;
-      dispatch_info[k].ftq_idx     = dispatch_i[k].ftq_idx;
-      dispatch_info[k].head_only   = dispatch_i[k].head_only;
-      dispatch_info[k].br_mask     = dispatch_i[k].br_mask & ~clear_bits[dispatch_i[k].thread];
-      dispatch_info_parity[k]      = ^dispatch_info[k];
+      dispatch_info[k].retire.pc = dispatch_i[k].pc;
+      dispatch_info[k].retire.instr = dispatch_i[k].instr;
+      dispatch_info[k].retire.fu = dispatch_i[k].fu;
+      dispatch_info[k].retire.op = dispatch_i[k].op;
+      dispatch_info[k].retire.rd_used = dispatch_i[k].rd_used;
+      dispatch_info[k].retire.rd = dispatch_i[k].rd;
+      dispatch_info[k].retire.prd = dispatch_i[k].prd;
+      dispatch_info[k].retire.old_prd = dispatch_i[k].old_prd;
+      dispatch_info[k].retire.is_load = dispatch_i[k].is_load;
+      dispatch_info[k].retire.is_store = dispatch_i[k].is_store;
+      dispatch_info[k].retire.lq_idx = dispatch_i[k].lq_idx;
+      dispatch_info[k].retire.sq_idx = dispatch_i[k].sq_idx;
+      dispatch_info[k].retire.ftq_idx = dispatch_i[k].ftq_idx;
+      dispatch_info[k].retire.head_only = dispatch_i[k].head_only;
+      dispatch_info[k].br_mask = dispatch_i[k].br_mask & ~release_bits[dispatch_i[k].thread];
+      dispatch_info_parity[k] = ^dispatch_info[k].retire;
+      dispatch_br_mask_parity[k] = ^dispatch_info[k].br_mask;
 
-      dispatch_next_pc[k]          = dispatch_i[k].pc + XLEN'(INSTR_ADVANCE);
-      dispatch_next_pc_parity[k]   = ^dispatch_next_pc[k];
+      dispatch_next_pc[k] = prefix_add(dispatch_i[k].pc, XLEN'(INSTR_ADVANCE));
+      dispatch_next_pc_parity[k] = ^dispatch_next_pc[k];
 
       // Give fetch and decode exceptions their mtval here, because no unit completes them
-      dispatch_result[k].complete  = dispatch_i[k].complete;
-      dispatch_result[k].refetch   = 1'b0;
+      dispatch_result[k].complete = dispatch_i[k].complete;
+      dispatch_result[k].refetch = 1'b0;
       dispatch_result[k].exc_valid = dispatch_i[k].exc_valid;
       dispatch_result[k].exc_cause = dispatch_i[k].exc_cause;
-      dispatch_result[k].value     = '0;
+      dispatch_result[k].value = '0;
       if (dispatch_i[k].exc_valid) begin
         case (dispatch_i[k].exc_cause)
           EXC_ILLEGAL: dispatch_result[k].value = XLEN'(dispatch_i[k].instr);
@@ -94,6 +94,29 @@ module bsm_rob_array
         endcase
       end
       dispatch_result_parity[k] = ^dispatch_result[k];
+
+      slot_write[k].info = dispatch_info[k];
+      slot_write[k].info_parity = dispatch_info_parity[k];
+      slot_write[k].br_mask_parity = dispatch_br_mask_parity[k];
+      slot_write[k].next_pc = dispatch_next_pc[k];
+      slot_write[k].next_pc_parity = dispatch_next_pc_parity[k];
+      slot_write[k].result = dispatch_result[k];
+      slot_write[k].result_parity = dispatch_result_parity[k];
+    end
+  end
+
+  // Steer each dispatch slot to its bank. A group belongs to one thread and takes consecutive
+  // entries from the tail, so slot k lands on the bank k places after the tail's. The tail's
+  // bank comes from flops, and the steering waits for neither the indices nor the valid bits.
+  always_comb begin
+    logic [ROB_BANK_W-1:0] bank;
+    bank_write = '0;
+    bank = tail_bank_i[dispatch_i[0].thread];
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      for (int b = 0; b < ROB_BANKS; b++) begin
+        if (bank == ROB_BANK_W'(b)) bank_write[b] = slot_write[k];
+      end
+      bank = (bank == ROB_BANK_W'(ROB_BANKS - 1)) ? '0 : bank + 1'b1;
     end
   end
 
@@ -112,10 +135,12 @@ module bsm_rob_array
 
   // Update each entry
   for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_entry
+    localparam int unsigned BANK = e % ROB_BANKS;
     logic [GROUP_WIDTH-1:0] dispatch_hit;
     logic [NUM_COMPLETE-1:0] complete_hit;
     logic refetch_hit;
-    logic flush_all;
+    br_mask_t clear_bits;
+    rob_entry_t dispatch_entry;
     logic info_we;
     logic next_pc_we;
     logic result_we;
@@ -132,9 +157,16 @@ module bsm_rob_array
       end
       refetch_hit = refetch_i.valid && valid_q && refetch_i.thread == owner[e] &&
           refetch_i.rob_idx == ROB_IDX_W'(e);
-      flush_all = flush_i[owner[e]].valid && flush_i[owner[e]].kind != FLUSH_BRANCH;
-      kill[e] = valid_q && flush_i[owner[e]].kind == FLUSH_BRANCH &&
-          is_killed(flush_i, owner[e], entry_q.info.br_mask);
+      kill[e] = valid_q && is_killed(flush_i, owner[e], entry_q.info.br_mask);
+      clear_bits = entry_q.info.br_mask & release_bits[owner[e]];
+
+      // Take the bank's write, or with a single bank the slot that hits
+      dispatch_entry = bank_write[BANK];
+      if (ROB_BANKS == 1) begin
+        for (int k = GROUP_WIDTH - 1; k >= 0; k--) begin
+          if (dispatch_hit[k]) dispatch_entry = slot_write[k];
+        end
+      end
 
       entry_d = entry_q;
       info_we = 1'b0;
@@ -145,23 +177,13 @@ module bsm_rob_array
         info_we = 1'b1;
         next_pc_we = 1'b1;
         result_we = 1'b1;
-        for (int k = GROUP_WIDTH - 1; k >= 0; k--) begin
-          if (dispatch_hit[k]) begin
-            entry_d.info = dispatch_info[k];
-            entry_d.info_parity = dispatch_info_parity[k];
-            entry_d.next_pc = dispatch_next_pc[k];
-            entry_d.next_pc_parity = dispatch_next_pc_parity[k];
-            entry_d.result = dispatch_result[k];
-            entry_d.result_parity = dispatch_result_parity[k];
-          end
-        end
+        entry_d = dispatch_entry;
       end else begin
         // Release checkpoints and keep the parity in step
-        if (|(entry_q.info.br_mask & clear_bits[owner[e]])) begin
+        if (|clear_bits) begin
           info_we = 1'b1;
-          entry_d.info.br_mask = entry_q.info.br_mask & ~clear_bits[owner[e]];
-          entry_d.info_parity = entry_q.info_parity ^
-              (^(entry_q.info.br_mask & clear_bits[owner[e]]));
+          entry_d.info.br_mask = entry_q.info.br_mask & ~clear_bits;
+          entry_d.br_mask_parity = entry_q.br_mask_parity ^ (^clear_bits);
         end
 
         // Write completions
@@ -197,8 +219,6 @@ module bsm_rob_array
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= 1'b0;
-      end else if (flush_all) begin
-        valid_q <= 1'b0;
       end else if (|dispatch_hit) begin
         valid_q <= 1'b1;
       end else if (kill[e] || retire_clear_i[e]) begin
@@ -211,6 +231,7 @@ module bsm_rob_array
       if (info_we) begin
         entry_q.info <= entry_d.info;
         entry_q.info_parity <= entry_d.info_parity;
+        entry_q.br_mask_parity <= entry_d.br_mask_parity;
       end
       if (next_pc_we) begin
         entry_q.next_pc <= entry_d.next_pc;
@@ -226,6 +247,19 @@ module bsm_rob_array
     assign valid[e]   = valid_q;
   end
 
+  // Check the branch mask in place, because retirement does not read it
+  always_comb begin
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      views[e].info           = entries[e].info.retire;
+      views[e].info_parity    = entries[e].info_parity;
+      views[e].br_mask_fail   = ^{entries[e].info.br_mask, entries[e].br_mask_parity};
+      views[e].next_pc        = entries[e].next_pc;
+      views[e].next_pc_parity = entries[e].next_pc_parity;
+      views[e].result         = entries[e].result;
+      views[e].result_parity  = entries[e].result_parity;
+    end
+  end
+
   // Count branch-killed entries per thread
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -235,25 +269,19 @@ module bsm_rob_array
     end
   end
 
-  // Pad the valid bits to the index range, so that an unused partition reads nothing
-  always_comb begin
-    readable = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int e = 0; e < ROB_ENTRIES; e++) begin
-        readable[t][e] = valid[e] && owner[e] == t[0];
-      end
-    end
-  end
-
-  // Read the retirement window
+  // Read each port from its own bank only. An index outside the bank or past the array, as an
+  // unused partition may give, reads nothing.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int j = 0; j < GROUP_WIDTH; j++) begin
-        read_o[t][j].valid = readable[t][read_idx_i[t][j]];
-        read_o[t][j].idx = read_idx_i[t][j];
-        // Keep the mux inside the array, because an unused partition may point past it
-        read_o[t][j].entry = entries[(ROB_CNT_W'(read_idx_i[t][j]) < ROB_CNT_W'(ROB_ENTRIES)) ?
-                                     read_idx_i[t][j] : '0];
+      for (int p = 0; p < GROUP_WIDTH; p++) begin
+        port_valid_o[t][p] = 1'b0;
+        port_view_o[t][p]  = '0;
+        for (int e = p % ROB_BANKS; e < ROB_ENTRIES; e += ROB_BANKS) begin
+          if (port_idx_i[t][p] == ROB_IDX_W'(e)) begin
+            port_valid_o[t][p] = port_valid_o[t][p] | (valid[e] && owner[e] == t[0]);
+            port_view_o[t][p]  = port_view_o[t][p] | views[e];
+          end
+        end
       end
     end
   end

@@ -23,10 +23,10 @@ module bsm_rob_compare
   // Compare each slot of the two copies
   always_comb begin
     for (int j = 0; j < GROUP_WIDTH; j++) begin
-      // Parity bits are checked beside the comparator
+      // Fields that retirement alone uses are not compared
       // verilator lint_off UNUSEDSIGNAL
-      rob_entry_t first;
-      rob_entry_t second;
+      rob_slot_t first;
+      rob_slot_t second;
       // verilator lint_on UNUSEDSIGNAL
       logic value_used;
       first = read_i[0][j].entry;

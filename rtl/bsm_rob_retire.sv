@@ -49,25 +49,25 @@ module bsm_rob_retire
   localparam int unsigned SYND_RESULT_BIT = 14;
   localparam int unsigned SYND_SLOT_LSB = 10;
 
-  logic       [GROUP_WIDTH-1:0]           parity_error;
-  logic       [GROUP_WIDTH-1:0]           pc_error;
-  logic       [GROUP_WIDTH-1:0]           refetch;
-  logic       [GROUP_WIDTH-1:0]           serial;
-  logic       [GROUP_WIDTH-1:0]           plain_ok;
-  logic       [GROUP_WIDTH-1:0]           done;
-  logic       [GROUP_WIDTH-1:0]           store_check;
-  logic       [GROUP_WIDTH-1:0]           pair_slot_ok;
-  logic       [GROUP_WIDTH-1:0]           slot_diverge;
-  logic                                   diverge;
-  logic       [ SYNDROME_W-1:0]           diverge_syndrome;
-  logic       [GROUP_WIDTH-1:0][XLEN-1:0] expected_pc;
-  logic       [GROUP_WIDTH-1:0]           retire_slot;
-  rob_entry_t [GROUP_WIDTH-1:0]           entry;
-  logic                                   head_valid;
-  logic                                   head_wfi;
-  logic                                   store_taken;
-  logic                                   check_next;
-  logic       [GROUP_CNT_W-1:0]           count;
+  logic      [GROUP_WIDTH-1:0]           parity_error;
+  logic      [GROUP_WIDTH-1:0]           pc_error;
+  logic      [GROUP_WIDTH-1:0]           refetch;
+  logic      [GROUP_WIDTH-1:0]           serial;
+  logic      [GROUP_WIDTH-1:0]           plain_ok;
+  logic      [GROUP_WIDTH-1:0]           done;
+  logic      [GROUP_WIDTH-1:0]           store_check;
+  logic      [GROUP_WIDTH-1:0]           pair_slot_ok;
+  logic      [GROUP_WIDTH-1:0]           slot_diverge;
+  logic                                  diverge;
+  logic      [ SYNDROME_W-1:0]           diverge_syndrome;
+  logic      [GROUP_WIDTH-1:0][XLEN-1:0] expected_pc;
+  logic      [GROUP_WIDTH-1:0]           retire_slot;
+  rob_slot_t [GROUP_WIDTH-1:0]           entry;
+  logic                                  head_valid;
+  logic                                  head_wfi;
+  logic                                  store_taken;
+  logic                                  check_next;
+  logic      [GROUP_CNT_W-1:0]           count;
 
   // Check every slot
   always_comb begin
@@ -98,13 +98,13 @@ module bsm_rob_retire
 
   // Build an error syndrome
   function automatic logic [SYNDROME_W-1:0] error_syndrome(
-      logic [ROB_IDX_W-1:0] idx, rob_entry_t slot_entry, logic [1:0] index);
+      logic [ROB_IDX_W-1:0] idx, logic [PARITY_GROUPS-1:0] fail, logic [1:0] index);
     logic [SYNDROME_W-1:0] value;
     value = SYNDROME_W'(idx);
     value[SYND_SLOT_LSB+:2] = index;
-    value[SYND_INFO_BIT] = ^{slot_entry.info, slot_entry.info_parity};
-    value[SYND_NEXT_PC_BIT] = ^{slot_entry.next_pc, slot_entry.next_pc_parity};
-    value[SYND_RESULT_BIT] = ^{slot_entry.result, slot_entry.result_parity};
+    value[SYND_INFO_BIT] = fail[PARITY_INFO];
+    value[SYND_NEXT_PC_BIT] = fail[PARITY_NEXT_PC];
+    value[SYND_RESULT_BIT] = fail[PARITY_RESULT];
     return value;
   endfunction
 
@@ -139,7 +139,7 @@ module bsm_rob_retire
         err_o.valid = 1'b1;
         err_o.kind = parity_error[0] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
         err_o.thread = thread_i;
-        err_o.syndrome = error_syndrome(slot_i[0].idx, entry[0], 2'd0);
+        err_o.syndrome = error_syndrome(slot_i[0].idx, slot_i[0].parity_fail, 2'd0);
       end else if (pair_i && refetch[0]) begin
         // Refetch a marked copy on its own, which keeps the pairs aligned
         tflush_req_o.valid = 1'b1;
@@ -285,7 +285,7 @@ module bsm_rob_retire
               err_o.valid = 1'b1;
               err_o.kind = parity_error[j] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
               err_o.thread = thread_i;
-              err_o.syndrome = error_syndrome(slot_i[j].idx, entry[j], 2'(j));
+              err_o.syndrome = error_syndrome(slot_i[j].idx, slot_i[j].parity_fail, 2'(j));
             end else if (slot_diverge[j]) begin
               diverge = 1'b1;
               diverge_syndrome =

@@ -20,6 +20,8 @@ module bsm_rob_checker
     input err_t                                                             err_o,
     input logic          [ NUM_THREADS-1:0][       XLEN-1:0]                arch_pc_o,
     input logic          [ NUM_THREADS-1:0]                                 arch_pc_known,
+    input logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                head_bank,
+    input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                window_head,
     input logic          [ ROB_ENTRIES-1:0]                                 entry_valid
 );
 
@@ -65,6 +67,13 @@ module bsm_rob_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_o[t][0].valid |-> retire_o[t][0].rob_idx == head_idx_o[t])
     else $error("thread %0d retired away from its head", t);
+
+    a_head_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ROB_BANKS == 1 || head_bank[t] == rob_bank(
+        window_head[t]
+    ))
+    else $error("thread %0d head bank %0d, head index %0d", t, head_bank[t], window_head[t]);
 
     a_arch_pc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -209,5 +218,7 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .err_o,
     .arch_pc_o,
     .arch_pc_known(arch_pc_known_q),
+    .head_bank    (head_bank_q),
+    .window_head  ({window_q[1][0], window_q[0][0]}),
     .entry_valid  (u_array.valid)
 );

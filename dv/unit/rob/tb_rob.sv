@@ -938,7 +938,7 @@ module tb_rob;
       // Flip one stored bit by forcing the whole entry for a cycle
       upset_entry = dut.u_array.g_entry[VICTIM].entry_q;
       case (group)
-        0: upset_entry.info.instr[9] = ~upset_entry.info.instr[9];
+        0: upset_entry.info.retire.instr[9] = ~upset_entry.info.retire.instr[9];
         1: upset_entry.next_pc[17] = ~upset_entry.next_pc[17];
         default: upset_entry.result.value[40] = ~upset_entry.result.value[40];
       endcase
@@ -1011,7 +1011,7 @@ module tb_rob;
       // Flip one bit of the head entry
       upset_entry = dut.u_array.g_entry[HEAD].entry_q;
       case (group)
-        0: upset_entry.info.rd[0] = ~upset_entry.info.rd[0];
+        0: upset_entry.info.retire.rd[0] = ~upset_entry.info.retire.rd[0];
         1: upset_entry.next_pc[5] = ~upset_entry.next_pc[5];
         default: upset_entry.result.value[3] = ~upset_entry.result.value[3];
       endcase
