@@ -65,7 +65,9 @@ module bsm_rob
   // Dispatch and flushes
   rob_dispatch_t [GROUP_WIDTH-1:0] dispatch_write;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] dispatch_count;
-  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] killed_count;
+  logic [NUM_THREADS-1:0] killed_any;
+  logic [NUM_THREADS-1:0] killed_edge;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] killed_first;
   logic [NUM_THREADS-1:0] flush_all;
   logic [NUM_THREADS-1:0] first_dispatch;
   logic [NUM_THREADS-1:0][XLEN-1:0] first_dispatch_pc;
@@ -296,7 +298,9 @@ module bsm_rob
       .port_idx_i    (port_idx_cm1),
       .port_valid_o  (port_valid_cm1),
       .port_view_o   (port_view_cm1),
-      .killed_count_o(killed_count)
+      .killed_any_o  (killed_any),
+      .killed_edge_o (killed_edge),
+      .killed_first_o(killed_first)
   );
 
   // Hold loads while an ordering mark of their thread waits, now or in the read cycle. A mark
@@ -544,8 +548,14 @@ module bsm_rob
         tail_d[t]  = head_d[t];
         count_d[t] = '0;
       end else if (flush_i[t].valid) begin
-        tail_d[t]  = rob_wrap_sub(tail_q[t], killed_count[t], base[t], share[t]);
-        count_d[t] = count_d[t] - killed_count[t];
+        // Cut the partition back to its oldest killed entry. Without an edge, every entry of a
+        // full partition was killed and the tail stays where the head is.
+        if (killed_edge[t]) begin
+          tail_d[t]  = killed_first[t];
+          count_d[t] = rob_wrap_distance(head_d[t], killed_first[t], share[t]);
+        end else if (killed_any[t]) begin
+          count_d[t] = '0;
+        end
       end else begin
         tail_d[t]  = rob_wrap_add(tail_q[t], dispatch_count[t], base[t], share[t]);
         count_d[t] = count_d[t] + dispatch_count[t];

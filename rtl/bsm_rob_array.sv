@@ -17,7 +17,9 @@ module bsm_rob_array
     input  logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] port_idx_i,
     output logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                port_valid_o,
     output rob_view_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                port_view_o,
-    output logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                killed_count_o
+    output logic          [ NUM_THREADS-1:0]                                 killed_any_o,
+    output logic          [ NUM_THREADS-1:0]                                 killed_edge_o,
+    output logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                killed_first_o
 );
 
   localparam int unsigned INSTR_ADVANCE = 4;
@@ -25,8 +27,10 @@ module bsm_rob_array
   rob_entry_t  [ ROB_ENTRIES-1:0]           entries;
   rob_view_t   [ ROB_ENTRIES-1:0]           views;
   logic        [ ROB_ENTRIES-1:0]           valid;
+  logic                                     parked;
   logic        [ ROB_ENTRIES-1:0]           owner;
   logic        [ ROB_ENTRIES-1:0]           kill;
+  logic        [ ROB_ENTRIES-1:0]           kill_before;
 
   rob_info_t   [ GROUP_WIDTH-1:0]           dispatch_info;
   logic        [ GROUP_WIDTH-1:0]           dispatch_info_parity;
@@ -43,9 +47,11 @@ module bsm_rob_array
   logic        [NUM_COMPLETE-1:0]           complete_next_pc_parity;
 
   // Map entries to threads
+  assign parked = cfg_i == CFG_SPLIT_PARKED;
+
   always_comb begin
     for (int e = 0; e < ROB_ENTRIES; e++) begin
-      owner[e] = (cfg_i != CFG_SPLIT_PARKED) && (e >= ROB_ENTRIES / 2);
+      owner[e] = !parked && (e >= ROB_ENTRIES / 2);
     end
   end
 
@@ -173,7 +179,9 @@ module bsm_rob_array
       next_pc_we = 1'b0;
       result_we = 1'b0;
 
-      if (|dispatch_hit) begin
+      // Let a free entry take its bank's dispatch data in every cycle. The write then waits
+      // for neither the index match nor the valid bits, and only valid_q follows them.
+      if (!valid_q) begin
         info_we = 1'b1;
         next_pc_we = 1'b1;
         result_we = 1'b1;
@@ -260,12 +268,35 @@ module bsm_rob_array
     end
   end
 
-  // Count branch-killed entries per thread
+  // Find each thread's oldest killed entry, the one whose predecessor in the partition
+  // survives. A branch kill removes the youngest entries of a partition, so the killed entries
+  // run from there to the tail, and a search for that edge is much shorter than a count.
   always_comb begin
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      if (e == 0) begin
+        kill_before[e] = parked ? kill[ROB_ENTRIES-1] : kill[ROB_ENTRIES/2-1];
+      end else if (e == ROB_ENTRIES / 2) begin
+        kill_before[e] = parked ? kill[e-1] : kill[ROB_ENTRIES-1];
+      end else begin
+        kill_before[e] = kill[e-1];
+      end
+    end
+
+    // Reduce the edge to an index bit by bit, so each bit is one OR tree
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [ROB_ENTRIES-1:0] killed;
-      for (int e = 0; e < ROB_ENTRIES; e++) killed[e] = kill[e] && owner[e] == t[0];
-      killed_count_o[t] = ROB_CNT_W'($countones(killed));
+      logic [ROB_ENTRIES-1:0] edge_hit;
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        killed[e]   = kill[e] && owner[e] == t[0];
+        edge_hit[e] = killed[e] && !kill_before[e];
+      end
+      killed_any_o[t]  = |killed;
+      killed_edge_o[t] = |edge_hit;
+      for (int b = 0; b < ROB_IDX_W; b++) begin
+        logic [ROB_ENTRIES-1:0] with_bit;
+        for (int e = 0; e < ROB_ENTRIES; e++) with_bit[e] = edge_hit[e] && ((e >> b) & 1) == 1;
+        killed_first_o[t][b] = |with_bit;
+      end
     end
   end
 

@@ -108,6 +108,15 @@ package bsm_rob_pkg;
     return fail;
   endfunction
 
+  // Count the entries from one index up to another inside a partition
+  function automatic logic [ROB_CNT_W-1:0] rob_wrap_distance(
+      logic [ROB_IDX_W-1:0] from, logic [ROB_IDX_W-1:0] to, logic [ROB_CNT_W-1:0] share);
+    logic [ROB_CNT_W:0] distance;
+    distance = (ROB_CNT_W + 1)'(to) - (ROB_CNT_W + 1)'(from);
+    if (to < from) distance = distance + (ROB_CNT_W + 1)'(share);
+    return ROB_CNT_W'(distance);
+  endfunction
+
   // Find the bank of an index. Bit b weighs 2^b, which is 1 or 2 modulo 3 as b is even or odd.
   function automatic logic [ROB_BANK_W-1:0] rob_bank(logic [ROB_IDX_W-1:0] idx);
     logic [ROB_IDX_W+1:0] sum;

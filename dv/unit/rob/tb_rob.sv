@@ -896,6 +896,67 @@ module tb_rob;
     auto_on = 1'b1;
     wait_drained(0);
     check(err_count == 0, "mask release kept parity");
+
+    // Kill a partition that is full and wholly under the checkpoint
+    auto_on = 1'b0;
+    for (int i = 0; i < int'(part_share(0)); i++) begin
+      m = make_instr(0, FU_ALU, OP_W'(ALU_ADD), 1'b0);
+      m.mask = br_mask_t'(1 << 2);
+      dispatch_one(0, m);
+    end
+    check(free_count[0] == '0, "partition full under one checkpoint");
+    m = model_q[0][0];
+    do_flush(0, FLUSH_BRANCH, 2, '0);
+    next_pc_model[0] = m.pc;
+    check(free_count[0] == ROB_CNT_W'(part_share(0
+          )) && !has_work[0] && alloc_idx[0][0] == ROB_IDX_W'(m.idx),
+          "whole partition killed, tail at the head");
+    auto_on = 1'b1;
+    dispatch_plain(0, 4, 1'b1);
+    wait_drained(0);
+
+    // Kill a run of entries that crosses the end of each partition
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      auto_on = 1'b0;
+      while (model_tail[t] != part_base(
+          t
+      ) + part_share(
+          t
+      ) - 3) begin
+        dispatch_plain(t, 1, 1'b1);
+        auto_on = 1'b1;
+        wait_drained(t);
+        auto_on = 1'b0;
+      end
+      branch = make_instr(t, FU_BRANCH, OP_W'(BR_BEQ), 1'b0);
+      dispatch_one(t, branch);
+      branch_idx = model_q[t][$].idx;
+      for (int i = 0; i < 5; i++) begin
+        m = make_instr(t, FU_ALU, OP_W'(ALU_ADD), 1'b0);
+        m.mask = br_mask_t'(1 << 3);
+        dispatch_one(t, m);
+      end
+      check(int'(model_tail[t]) < int'(branch_idx), "killed run crosses the partition end");
+      do_flush(t, FLUSH_BRANCH, 3, 64'h7800);
+      check(free_count[t] == ROB_CNT_W'(part_share(t) - 1) && alloc_idx[t][0] == ROB_IDX_W'(wrap(
+            t, branch_idx, 1)), $sformatf(
+            "thread %0d tail back behind the branch across the partition end", t));
+      complete_manual = '0;
+      complete_manual[0].valid = 1'b1;
+      complete_manual[0].thread = t[0];
+      complete_manual[0].rob_idx = ROB_IDX_W'(branch_idx);
+      complete_manual[0].value = model_q[t][0].value;
+      complete_manual[0].next_pc_valid = 1'b1;
+      complete_manual[0].next_pc = 64'h7800;
+      model_q[t][0].completed = 1'b1;
+      model_q[t][0].next_pc = 64'h7800;
+      step();
+      complete_manual = '0;
+      auto_on = 1'b1;
+      dispatch_plain(t, 3, 1'b1);
+      wait_drained(t);
+    end
+    check(err_count == 0, "no error after the kills");
   endtask
 
   task automatic test_thread_flush();
