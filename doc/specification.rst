@@ -200,6 +200,18 @@ nothing younger of its thread retires before it and an error response gives a
 precise access fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC
 and ``mret`` retire with a thread flush that refetches the next instruction.
 
+Such an instruction is a retirement boundary. An interrupt that is pending and
+enabled when it retires is taken in place of the refetch, with ``mepc`` at the
+next PC (the address that ``mret`` returns to), so its latency does not include
+a second fetch. At ``fence``, ``fence.i``, an AMO, LR or SC the interrupt is
+taken in the cycle of the retirement. After a CSR instruction or ``mret`` it is
+taken in the next cycle in which the thread may retire, when the CSR write or
+the enable restored by ``mret`` is in effect. If it is then no longer pending
+and enabled, the refetch is made instead. Until then the reorder buffer
+reports the retired instruction as its head and no free entries, so nothing
+younger starts. In redundant mode the pair takes the interrupt at the same
+instruction.
+
 Privilege and CSRs
 ------------------
 

@@ -330,9 +330,13 @@ taken and no flush of that thread is issued. It completes, and retires, with
 its response. ``fence``, ``fence.i``, an atomic or LR with ``aq`` set, and
 every CSR instruction, SC and ``mret`` retire with a thread flush that
 refetches the next instruction, so that no younger instruction has executed
-before them. ``wfi`` in U mode is an illegal instruction. In M mode it waits at
-the head until an interrupt is pending in ``mip`` and enabled in ``mie``,
-whatever ``mstatus.MIE`` says, and then retires.
+before them. An interrupt pending at their retirement replaces that refetch,
+as the specification states. After a CSR instruction or ``mret`` the
+interrupt or the refetch is raised from the next cycle on, and until then
+``head_idx_o`` holds the retired entry and ``free_count_o`` of the thread is
+zero. ``wfi`` in U mode is an illegal instruction. In M mode it waits at the
+head until an interrupt is pending in ``mip`` and enabled in ``mie``, whatever
+``mstatus.MIE`` says, and then retires.
 
 Errors
 ------
@@ -440,7 +444,8 @@ on them.
   SC or device access is accepted until the access retires. The reorder
   buffer takes no interrupt while an incomplete AMO is at its head.
 - ``fence``, ``fence.i``, every CSR instruction and every AMO, LR and SC
-  retire with a refetch of the next instruction, whether or not ``aq`` is set.
+  retire with a refetch of the next instruction, whether or not ``aq`` is set,
+  unless an interrupt is taken in its place.
 - The reorder buffer retires a head-only instruction alone in slot 0 of its
   group. After a flush request or an error, a thread retires nothing until
   the flush arrives.

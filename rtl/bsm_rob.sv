@@ -118,6 +118,7 @@ module bsm_rob
   } choice_in_t;
 
   typedef struct packed {
+    logic owed;
     logic valid;
     logic parity_error;
     logic refetch;
@@ -131,6 +132,7 @@ module bsm_rob
   typedef struct packed {
     logic [NUM_THREADS-1:0] select;
     logic [NUM_THREADS-1:0] irq_take;
+    logic [NUM_THREADS-1:0] owed_irq;
     logic [NUM_THREADS-1:0] wfi_sleep;
   } choice_t;
 
@@ -166,6 +168,9 @@ module bsm_rob
   logic [NUM_THREADS-1:0] arch_pc_known_q;
   logic [NUM_THREADS-1:0] flush_wait_q;
   logic [NUM_THREADS-1:0] wfi_wait_q;
+  logic [NUM_THREADS-1:0] owe;
+  logic [NUM_THREADS-1:0] owed_q;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] owed_head_q;
 
   // Indices from a start entry onwards, wrapped inside the partition
   function automatic logic [WINDOW-1:0][ROB_IDX_W-1:0] window_from(
@@ -201,12 +206,15 @@ module bsm_rob
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (pair_mode) begin
         choice.irq_take[t] = &in.irq_pending && &irq_allowed && !complete_differs;
+        choice.owed_irq[t] = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
       end else begin
         choice.irq_take[t] = in.irq_pending[t] && irq_allowed[t];
+        choice.owed_irq[t] = in.irq_pending[t] && !in.irq_block[t] && !in.performed_pending[t];
       end
-      ready[t] = state[t].valid && !in.retire_stop[t] && (choice.irq_take[t] ||
-          state[t].parity_error || (state[t].complete && !choice.wfi_sleep[t] && !fence_hold[t]));
-      event_ready[t] = state[t].valid && !in.retire_stop[t] &&
+      ready[t] = !in.retire_stop[t] && (state[t].owed || state[t].valid && (choice.irq_take[t] ||
+          state[t].parity_error || (state[t].complete && !choice.wfi_sleep[t] && !fence_hold[t])));
+      // A pair acts on an owed interrupt or refetch together, so neither copy takes an event alone
+      event_ready[t] = state[t].valid && !state[t].owed && !in.retire_stop[t] &&
           (state[t].parity_error || state[t].refetch);
     end
 
@@ -245,10 +253,10 @@ module bsm_rob
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
       end
-      free_count_o[t] = new_share[t] - count_q[t];
+      free_count_o[t] = owed_q[t] ? '0 : new_share[t] - count_q[t];
       tail_bank[t]    = rob_bank(tail_q[t]);
-      head_idx_o[t]   = window_q[t][0];
-      has_work_o[t]   = count_q[t] != '0;
+      head_idx_o[t]   = owed_q[t] ? owed_head_q[t] : window_q[t][0];
+      has_work_o[t]   = count_q[t] != '0 || owed_q[t];
       arch_pc_o[t]    = arch_pc_q[t];
     end
   end
@@ -351,6 +359,7 @@ module bsm_rob
   // Sum up each head from registered state
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      head[t].owed = owed_q[t];
       head[t].valid = slot_cm2[t][0].valid && !flush_wait_q[t];
       head[t].parity_error = parity_error_cm2_q[t][0];
       head[t].refetch = head_refetch[t];
@@ -481,6 +490,8 @@ module bsm_rob
         .arch_pc_known_i    (arch_pc_known_q[t]),
         .priv_i             (priv[t]),
         .irq_take_i         (irq_take_cm2[t]),
+        .owed_i             (owed_q[t]),
+        .owed_irq_i         (choice_cm2.owed_irq[t]),
         .irq_cause_i        (irq_cause[t]),
         .wfi_wake_i         (wake[t]),
         .sq_drained_i       (drained[t]),
@@ -503,6 +514,7 @@ module bsm_rob
         .tflush_req_o       (tflush_req_o[t]),
         .err_o              (thread_err[t]),
         .stop_o             (stop[t]),
+        .owe_o              (owe[t]),
         .arch_pc_we_o       (arch_pc_we[t]),
         .arch_pc_o          (arch_pc_next[t])
     );
@@ -629,6 +641,8 @@ module bsm_rob
       arch_pc_known_q <= '0;
       flush_wait_q    <= '0;
       wfi_wait_q      <= '0;
+      owed_q          <= '0;
+      owed_head_q     <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (flush_all[t] && flush_i[t].redirect) begin
@@ -648,6 +662,15 @@ module bsm_rob
           flush_wait_q[t] <= 1'b0;
         end else if (stop[t]) begin
           flush_wait_q[t] <= 1'b1;
+        end
+
+        // Owe the interrupt or refetch of a retirement to the next cycle, and hide the head
+        // meanwhile, so that no younger head-only operation starts
+        if (flush_all[t] || reinit || stop[t]) begin
+          owed_q[t] <= 1'b0;
+        end else if (owe[t]) begin
+          owed_q[t] <= 1'b1;
+          owed_head_q[t] <= window_q[t][0];
         end
 
         if (flush_all[t] || retire_count[t] != '0 || stop[t]) begin

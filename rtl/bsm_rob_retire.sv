@@ -14,6 +14,8 @@ module bsm_rob_retire
     input  logic                                             arch_pc_known_i,
     input  priv_e                                            priv_i,
     input  logic                                             irq_take_i,
+    input  logic                                             owed_i,
+    input  logic                                             owed_irq_i,
     input  logic          [    CAUSE_W-1:0]                  irq_cause_i,
     input  logic                                             wfi_wake_i,
     input  logic                                             sq_drained_i,
@@ -39,6 +41,7 @@ module bsm_rob_retire
     output tflush_req_t                                      tflush_req_o,
     output err_t                                             err_o,
     output logic                                             stop_o,
+    output logic                                             owe_o,
     output logic                                             arch_pc_we_o,
     output logic          [       XLEN-1:0]                  arch_pc_o
 );
@@ -133,8 +136,23 @@ module bsm_rob_retire
     store_taken = 1'b0;
     diverge = 1'b0;
     diverge_syndrome = '0;
+    owe_o = 1'b0;
 
-    if (head_valid) begin
+    if (selected_i && owed_i) begin
+      // Take the interrupt that the last retirement left to this cycle, or else its refetch
+      if (owed_irq_i) begin
+        trap_req_o.valid = 1'b1;
+        trap_req_o.is_interrupt = 1'b1;
+        trap_req_o.cause = irq_cause_i;
+        trap_req_o.epc = arch_pc_i;
+        arch_pc_we_o = 1'b1;
+        arch_pc_o = trap_vector_i;
+      end else begin
+        tflush_req_o.valid  = 1'b1;
+        tflush_req_o.reason = TFLUSH_REFETCH;
+        tflush_req_o.target = arch_pc_i;
+      end
+    end else if (head_valid) begin
       if (parity_error[0] || pc_error[0]) begin
         err_o.valid = 1'b1;
         err_o.kind = parity_error[0] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
@@ -217,11 +235,13 @@ module bsm_rob_retire
             if (priv_i == PRIV_M) begin
               retire_slot[0] = 1'b1;
               mret_o = 1'b1;
-              tflush_req_o.valid = 1'b1;
-              tflush_req_o.reason = TFLUSH_MRET;
-              tflush_req_o.target = mepc_i;
               arch_pc_we_o = 1'b1;
               arch_pc_o = mepc_i;
+              // Leave the flush to the next cycle, which sees the enable that mret restores
+              owe_o = irq_take_i;
+              tflush_req_o.valid = !irq_take_i;
+              tflush_req_o.reason = TFLUSH_MRET;
+              tflush_req_o.target = mepc_i;
             end
           end
           OP_W'(SYS_WFI): begin
@@ -236,11 +256,20 @@ module bsm_rob_retire
           OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I): begin
             if (sq_drained_i) begin
               retire_slot[0] = 1'b1;
-              tflush_req_o.valid = 1'b1;
-              tflush_req_o.reason = TFLUSH_REFETCH;
-              tflush_req_o.target = entry[0].next_pc;
               arch_pc_we_o = 1'b1;
               arch_pc_o = entry[0].next_pc;
+              if (irq_take_i) begin
+                // Take the interrupt in place of the refetch
+                trap_req_o.valid = 1'b1;
+                trap_req_o.is_interrupt = 1'b1;
+                trap_req_o.cause = irq_cause_i;
+                trap_req_o.epc = entry[0].next_pc;
+                arch_pc_o = trap_vector_i;
+              end else begin
+                tflush_req_o.valid  = 1'b1;
+                tflush_req_o.reason = TFLUSH_REFETCH;
+                tflush_req_o.target = entry[0].next_pc;
+              end
             end
           end
           default: ;
@@ -258,8 +287,11 @@ module bsm_rob_retire
           arch_pc_o = trap_vector_i;
         end
       end else if (entry[0].info.fu inside {FU_CSR, FU_AMO}) begin
+        // Leave the refetch of a CSR access to the next cycle while an interrupt is taken, so
+        // that the interrupt sees the CSR write
         retire_slot[0] = 1'b1;
-        tflush_req_o.valid = 1'b1;
+        owe_o = irq_take_i;
+        tflush_req_o.valid = !irq_take_i;
         tflush_req_o.reason = TFLUSH_REFETCH;
         tflush_req_o.target = entry[0].next_pc;
         arch_pc_we_o = 1'b1;

@@ -1737,6 +1737,152 @@ module tb_rob;
     flush_pair(FLUSH_THREAD, VECTOR);
   endtask
 
+  // Release a held serializing instruction with an interrupt pending, and step until the first
+  // flush request. Record whether the head stayed hidden and dispatch closed in every cycle
+  // between its retirement and the request.
+  task automatic release_with_irq(int t, int unsigned head, bit drop_irq, output bit hidden);
+    int unsigned seen;
+    int unsigned retired;
+    int unsigned n;
+    seen = tflush_count[t];
+    retired = retired_total[t];
+    hidden = 1'b1;
+    irq_pending[t] = 1'b1;
+    retire_stop[t] = 1'b0;
+    n = 0;
+    while (tflush_count[t] == seen && n < 200) begin
+      step();
+      n++;
+      if (retired_total[t] != retired && tflush_count[t] == seen) begin
+        if (drop_irq) irq_pending[t] = 1'b0;
+        if (head_idx[t] != ROB_IDX_W'(head) || free_count[t] != '0) hidden = 1'b0;
+      end
+    end
+    irq_pending[t] = 1'b0;
+  endtask
+
+  task automatic test_refetch_interrupt();
+    model_instr_t m;
+    int unsigned  seen;
+    int unsigned  retired;
+    bit           hidden;
+    $display("test: interrupt in place of the refetch of a serializing instruction");
+    do_reset(CFG_SPLIT_PARKED);
+    irq_cause[0] = IRQ_M_TIMER;
+    dispatch_plain(0, 2, 1'b1);
+    wait_drained(0);
+
+    // Hold a CSR access complete at the head with younger instructions behind it
+    retire_stop[0] = 1'b1;
+    m = make_instr(0, FU_CSR, OP_W'(CSR_RW), 1'b1);
+    dispatch_one(0, m);
+    dispatch_plain(0, 2, 1'b1);
+    step(8);
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = m.pc + 4;
+    seen = tflush_count[0];
+    retired = retired_total[0];
+    release_with_irq(0, model_q[0][0].idx, 1'b0, hidden);
+    check(
+        tflush_count[0] == seen + 1 && last_tflush[0].reason == TFLUSH_TRAP &&
+          last_trap[0].is_interrupt && last_trap[0].epc == m.pc + 4 &&
+          retired_total[0] == retired + 1,
+        "csr access retires and the interrupt replaces its refetch");
+    check(hidden, "head hidden and dispatch closed until the interrupt");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+
+    // Fall back to the refetch when the interrupt is gone in the next cycle
+    retire_stop[0] = 1'b1;
+    m = make_instr(0, FU_CSR, OP_W'(CSR_RW), 1'b1);
+    dispatch_one(0, m);
+    dispatch_plain(0, 1, 1'b1);
+    step(8);
+    seen = tflush_count[0];
+    retired = retired_total[0];
+    release_with_irq(0, model_q[0][0].idx, 1'b1, hidden);
+    check(
+        tflush_count[0] == seen + 1 && last_tflush[0].reason == TFLUSH_REFETCH &&
+          last_tflush[0].target == m.pc + 4 && trap_count[0] == 1 &&
+          retired_total[0] == retired + 1,
+        "csr access refetches when the interrupt is no longer pending");
+    check(hidden, "head hidden until the refetch");
+    answer_tflush(0);
+
+    // Take it at a fence in the cycle of its retirement
+    retire_stop[0] = 1'b1;
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_FENCE), 1'b0);
+    dispatch_one(0, m);
+    dispatch_plain(0, 2, 1'b1);
+    step(8);
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = m.pc + 4;
+    seen = tflush_count[0];
+    retired = retired_total[0];
+    release_with_irq(0, model_q[0][0].idx, 1'b0, hidden);
+    check(
+        tflush_count[0] == seen + 1 && last_tflush[0].reason == TFLUSH_TRAP &&
+          last_trap[0].is_interrupt && last_trap[0].epc == m.pc + 4 &&
+          retired_total[0] == retired + 1,
+        "fence retires and the interrupt replaces its refetch");
+    answer_tflush(0);
+
+    // Take it at an mret, at the address mret returns to
+    retire_stop[0] = 1'b1;
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_MRET), 1'b0);
+    dispatch_one(0, m);
+    dispatch_plain(0, 2, 1'b1);
+    step(8);
+    expect_irq_epc[0] = MEPC;
+    seen = tflush_count[0];
+    retired = retired_total[0];
+    release_with_irq(0, model_q[0][0].idx, 1'b0, hidden);
+    check(
+        tflush_count[0] == seen + 1 && last_tflush[0].reason == TFLUSH_TRAP &&
+          last_trap[0].is_interrupt && last_trap[0].epc == MEPC && mret_count[0] == 1 &&
+          retired_total[0] == retired + 1,
+        "mret retires and the interrupt replaces its flush to mepc");
+    check(hidden, "head hidden and dispatch closed until the interrupt");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+    irq_cause[0]  = '0;
+  endtask
+
+  task automatic test_pair_refetch_interrupt();
+    model_instr_t group[$];
+    int unsigned  seen;
+    $display("test: pair interrupt in place of the refetch of a csr access");
+    reset_pair();
+    dispatch_plain_pairs(2, 1'b1);
+    wait_drained(0);
+    retire_stop = '1;
+    group.push_back(make_pair(FU_CSR, OP_W'(CSR_RW), 1'b1));
+    group.push_back(make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b1));
+    dispatch_pairs(group, group);
+    step(8);
+    irq_cause[0] = IRQ_M_EXTERNAL;
+    irq_cause[1] = IRQ_M_EXTERNAL;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_irq[t] = 1'b1;
+      expect_irq_epc[t] = group[0].pc + 4;
+    end
+    seen = tflush_count[0];
+    irq_pending = '1;
+    retire_stop = '0;
+    wait_tflush(0, seen);
+    irq_pending = '0;
+    check(retired_total[0] == 3 && retired_total[1] == 3, "both copies retired the csr access");
+    check(
+        trap_count[0] == 1 && trap_count[1] == 1 && last_trap[0].epc == group[0].pc + 4 &&
+          last_trap[1].epc == group[0].pc + 4 && last_tflush[1].reason == TFLUSH_TRAP,
+        "both copies take the interrupt after it, without a refetch");
+    flush_pair(FLUSH_THREAD, VECTOR);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_irq[t] = 1'b0;
+      irq_cause[t]  = '0;
+    end
+  endtask
+
   task automatic test_pair_refetch();
     model_instr_t load;
     model_instr_t again[$];
@@ -2146,6 +2292,7 @@ module tb_rob;
     test_wrong_pc();
     test_head_errors();
     test_amo_interrupt();
+    test_refetch_interrupt();
     test_stores_and_refetch();
     test_random();
     test_config_change();
@@ -2157,6 +2304,7 @@ module tb_rob;
     test_pair_interrupt();
     test_pair_refetch();
     test_pair_refetch_irq();
+    test_pair_refetch_interrupt();
     test_pair_wfi();
     test_pair_random();
     test_pair_config_change();
