@@ -14,6 +14,8 @@ module bsm_rob_retire
     input  logic                                             arch_pc_known_i,
     input  priv_e                                            priv_i,
     input  logic                                             irq_take_i,
+    input  logic                                             owed_i,
+    input  logic                                             owed_irq_i,
     input  logic          [    CAUSE_W-1:0]                  irq_cause_i,
     input  logic                                             wfi_wake_i,
     input  logic                                             sq_drained_i,
@@ -39,6 +41,7 @@ module bsm_rob_retire
     output tflush_req_t                                      tflush_req_o,
     output err_t                                             err_o,
     output logic                                             stop_o,
+    output logic                                             owe_o,
     output logic                                             arch_pc_we_o,
     output logic          [       XLEN-1:0]                  arch_pc_o
 );
@@ -49,25 +52,25 @@ module bsm_rob_retire
   localparam int unsigned SYND_RESULT_BIT = 14;
   localparam int unsigned SYND_SLOT_LSB = 10;
 
-  logic       [GROUP_WIDTH-1:0]           parity_error;
-  logic       [GROUP_WIDTH-1:0]           pc_error;
-  logic       [GROUP_WIDTH-1:0]           refetch;
-  logic       [GROUP_WIDTH-1:0]           serial;
-  logic       [GROUP_WIDTH-1:0]           plain_ok;
-  logic       [GROUP_WIDTH-1:0]           done;
-  logic       [GROUP_WIDTH-1:0]           store_check;
-  logic       [GROUP_WIDTH-1:0]           pair_slot_ok;
-  logic       [GROUP_WIDTH-1:0]           slot_diverge;
-  logic                                   diverge;
-  logic       [ SYNDROME_W-1:0]           diverge_syndrome;
-  logic       [GROUP_WIDTH-1:0][XLEN-1:0] expected_pc;
-  logic       [GROUP_WIDTH-1:0]           retire_slot;
-  rob_entry_t [GROUP_WIDTH-1:0]           entry;
-  logic                                   head_valid;
-  logic                                   head_wfi;
-  logic                                   store_taken;
-  logic                                   check_next;
-  logic       [GROUP_CNT_W-1:0]           count;
+  logic      [GROUP_WIDTH-1:0]           parity_error;
+  logic      [GROUP_WIDTH-1:0]           pc_error;
+  logic      [GROUP_WIDTH-1:0]           refetch;
+  logic      [GROUP_WIDTH-1:0]           serial;
+  logic      [GROUP_WIDTH-1:0]           plain_ok;
+  logic      [GROUP_WIDTH-1:0]           done;
+  logic      [GROUP_WIDTH-1:0]           store_check;
+  logic      [GROUP_WIDTH-1:0]           pair_slot_ok;
+  logic      [GROUP_WIDTH-1:0]           slot_diverge;
+  logic                                  diverge;
+  logic      [ SYNDROME_W-1:0]           diverge_syndrome;
+  logic      [GROUP_WIDTH-1:0][XLEN-1:0] expected_pc;
+  logic      [GROUP_WIDTH-1:0]           retire_slot;
+  rob_slot_t [GROUP_WIDTH-1:0]           entry;
+  logic                                  head_valid;
+  logic                                  head_wfi;
+  logic                                  store_taken;
+  logic                                  check_next;
+  logic      [GROUP_CNT_W-1:0]           count;
 
   // Check every slot
   always_comb begin
@@ -98,13 +101,13 @@ module bsm_rob_retire
 
   // Build an error syndrome
   function automatic logic [SYNDROME_W-1:0] error_syndrome(
-      logic [ROB_IDX_W-1:0] idx, rob_entry_t slot_entry, logic [1:0] index);
+      logic [ROB_IDX_W-1:0] idx, logic [PARITY_GROUPS-1:0] fail, logic [1:0] index);
     logic [SYNDROME_W-1:0] value;
     value = SYNDROME_W'(idx);
     value[SYND_SLOT_LSB+:2] = index;
-    value[SYND_INFO_BIT] = ^{slot_entry.info, slot_entry.info_parity};
-    value[SYND_NEXT_PC_BIT] = ^{slot_entry.next_pc, slot_entry.next_pc_parity};
-    value[SYND_RESULT_BIT] = ^{slot_entry.result, slot_entry.result_parity};
+    value[SYND_INFO_BIT] = fail[PARITY_INFO];
+    value[SYND_NEXT_PC_BIT] = fail[PARITY_NEXT_PC];
+    value[SYND_RESULT_BIT] = fail[PARITY_RESULT];
     return value;
   endfunction
 
@@ -133,13 +136,28 @@ module bsm_rob_retire
     store_taken = 1'b0;
     diverge = 1'b0;
     diverge_syndrome = '0;
+    owe_o = 1'b0;
 
-    if (head_valid) begin
+    if (selected_i && owed_i) begin
+      // Take the interrupt that the last retirement left to this cycle, or else its refetch
+      if (owed_irq_i) begin
+        trap_req_o.valid = 1'b1;
+        trap_req_o.is_interrupt = 1'b1;
+        trap_req_o.cause = irq_cause_i;
+        trap_req_o.epc = arch_pc_i;
+        arch_pc_we_o = 1'b1;
+        arch_pc_o = trap_vector_i;
+      end else begin
+        tflush_req_o.valid  = 1'b1;
+        tflush_req_o.reason = TFLUSH_REFETCH;
+        tflush_req_o.target = arch_pc_i;
+      end
+    end else if (head_valid) begin
       if (parity_error[0] || pc_error[0]) begin
         err_o.valid = 1'b1;
         err_o.kind = parity_error[0] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
         err_o.thread = thread_i;
-        err_o.syndrome = error_syndrome(slot_i[0].idx, entry[0], 2'd0);
+        err_o.syndrome = error_syndrome(slot_i[0].idx, slot_i[0].parity_fail, 2'd0);
       end else if (pair_i && refetch[0]) begin
         // Refetch a marked copy on its own, which keeps the pairs aligned
         tflush_req_o.valid = 1'b1;
@@ -217,11 +235,13 @@ module bsm_rob_retire
             if (priv_i == PRIV_M) begin
               retire_slot[0] = 1'b1;
               mret_o = 1'b1;
-              tflush_req_o.valid = 1'b1;
-              tflush_req_o.reason = TFLUSH_MRET;
-              tflush_req_o.target = mepc_i;
               arch_pc_we_o = 1'b1;
               arch_pc_o = mepc_i;
+              // Leave the flush to the next cycle, which sees the enable that mret restores
+              owe_o = irq_take_i;
+              tflush_req_o.valid = !irq_take_i;
+              tflush_req_o.reason = TFLUSH_MRET;
+              tflush_req_o.target = mepc_i;
             end
           end
           OP_W'(SYS_WFI): begin
@@ -236,11 +256,20 @@ module bsm_rob_retire
           OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I): begin
             if (sq_drained_i) begin
               retire_slot[0] = 1'b1;
-              tflush_req_o.valid = 1'b1;
-              tflush_req_o.reason = TFLUSH_REFETCH;
-              tflush_req_o.target = entry[0].next_pc;
               arch_pc_we_o = 1'b1;
               arch_pc_o = entry[0].next_pc;
+              if (irq_take_i) begin
+                // Take the interrupt in place of the refetch
+                trap_req_o.valid = 1'b1;
+                trap_req_o.is_interrupt = 1'b1;
+                trap_req_o.cause = irq_cause_i;
+                trap_req_o.epc = entry[0].next_pc;
+                arch_pc_o = trap_vector_i;
+              end else begin
+                tflush_req_o.valid  = 1'b1;
+                tflush_req_o.reason = TFLUSH_REFETCH;
+                tflush_req_o.target = entry[0].next_pc;
+              end
             end
           end
           default: ;
@@ -258,8 +287,11 @@ module bsm_rob_retire
           arch_pc_o = trap_vector_i;
         end
       end else if (entry[0].info.fu inside {FU_CSR, FU_AMO}) begin
+        // Leave the refetch of a CSR access to the next cycle while an interrupt is taken, so
+        // that the interrupt sees the CSR write
         retire_slot[0] = 1'b1;
-        tflush_req_o.valid = 1'b1;
+        owe_o = irq_take_i;
+        tflush_req_o.valid = !irq_take_i;
         tflush_req_o.reason = TFLUSH_REFETCH;
         tflush_req_o.target = entry[0].next_pc;
         arch_pc_we_o = 1'b1;
@@ -285,7 +317,7 @@ module bsm_rob_retire
               err_o.valid = 1'b1;
               err_o.kind = parity_error[j] ? ERR_ROB_PARITY : ERR_RETIRE_PC;
               err_o.thread = thread_i;
-              err_o.syndrome = error_syndrome(slot_i[j].idx, entry[j], 2'(j));
+              err_o.syndrome = error_syndrome(slot_i[j].idx, slot_i[j].parity_fail, 2'(j));
             end else if (slot_diverge[j]) begin
               diverge = 1'b1;
               diverge_syndrome =
