@@ -38,6 +38,12 @@ def source_lines(spans, default):
     return lines
 
 
+# Labels of the cover properties in the corner cover module
+def planned_points(path):
+    with open(path, encoding="utf-8") as source:
+        return re.findall(r"^\s*(c_\w+):\s*$", source.read(), re.MULTILINE)
+
+
 # Read the data, summing each point over every instance
 def read_points(path):
     if not os.path.isfile(path) or os.path.getsize(path) == 0:
@@ -220,23 +226,33 @@ def main():
     # Cover points of the testbench
     corner = defaultdict(int)
     checker = defaultdict(int)
+    corner_path = None
     for key, count in points.items():
         point_type, file_name, line, column, comment = key
         if point_type != "user":
             continue
         if os.path.basename(file_name) == CORNER_FILE:
             corner[comment] += count
+            corner_path = file_name
         else:
             checker[f"{file_name}:{line}"] += count
     if not corner:
         print("coverage report: no corner cover points in the data")
         return 1
+
+    # Count a planned point that left no data as missed
+    try:
+        for name in planned_points(corner_path):
+            corner[name] += 0
+    except OSError as error:
+        print(f"coverage report: {error}")
+        return 1
     print("corner cover points:")
     for name in sorted(corner):
         state = f"hit ({corner[name]})" if corner[name] else "missed"
         print(f"  {name:30} {state}")
-    print(f"corner cover points: {sum(1 for c in corner.values() if c)} hit, "
-          f"{sum(1 for c in corner.values() if not c)} missed")
+    missed = sorted(name for name, count in corner.items() if not count)
+    print(f"corner cover points: {len(corner) - len(missed)} hit, {len(missed)} missed")
     if checker:
         print(f"checker cover points: {sum(1 for c in checker.values() if c)} of {len(checker)} hit")
         for name in sorted(checker):
@@ -247,6 +263,9 @@ def main():
     for name, value in (("lines", line_percent), ("branches", branch_percent)):
         verdict = "met" if value >= target else "MISSED"
         print(f"coverage {name}: {value:.1f}% against {target:g}%, {verdict}")
+    if missed:
+        print(f"coverage report: corner cover points missed: {' '.join(missed)}")
+        return 1
     return 0
 
 
