@@ -148,6 +148,15 @@ module bsm_corner_cover
   // Count the hits for the end-of-test report
   initial for (int p = 0; p < COVER_POINTS; p++) hits[p] = 0;
 
+  // Print the switch steps and divergences with +COVER_TRACE
+  always @(posedge clk_i) begin
+    if (rst_ni && $test$plusargs("COVER_TRACE") && (switch_busy_i === 1'b1 || divergence === 1'b1))
+    begin
+      $display("cover trace %0t: switch busy %b stop %b, divergence %b, mispredict %b", $time,
+               switch_busy_i, switch_stop_i, divergence, mispredict);
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
       for (int p = 0; p < COVER_POINTS; p++) if (hit[p] === 1'b1) hits[p]++;
@@ -198,6 +207,36 @@ module bsm_corner_cover
     for (int p = 0; p < COVER_POINTS; p++) begin
       $display("corner cover: %0d x %s", hits[p], COVER_NAMES[p]);
     end
+  endfunction
+
+  // Count the points of +EXPECT_COVER=name,name that were never hit
+  function automatic int unsigned require();
+    string text;
+    string name;
+    int position;
+    int unsigned missed;
+    missed = 0;
+    if (!$value$plusargs("EXPECT_COVER=%s", text)) return 0;
+    position = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        int found;
+        name  = text.substr(position, i - 1);
+        found = -1;
+        for (int p = 0; p < COVER_POINTS; p++) if (COVER_NAMES[p] == name) found = p;
+        if (found < 0) begin
+          $display("CHECK FAILED: +EXPECT_COVER names no cover point %s", name);
+          missed++;
+        end else if (hits[found] == 0) begin
+          $display("CHECK FAILED: cover point %s was not hit", name);
+          missed++;
+        end else begin
+          $display("corner cover: %s hit as required", name);
+        end
+        position = i + 1;
+      end
+    end
+    return missed;
   endfunction
 
 endmodule

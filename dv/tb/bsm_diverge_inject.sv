@@ -54,6 +54,10 @@ module bsm_diverge_inject
   // Mispredicts resolved in the cycle in which a divergence is reported, so
   // that the branch kill and the recovery flush meet in one broadcast
   int unsigned mispredict_meets;
+  int unsigned thread_meets[NUM_THREADS];
+  longint unsigned last_divergence;
+  longint unsigned last_mispredict[NUM_THREADS];
+  localparam int NEAR_CYCLES = 8;
 
   // Divergences reported after a MODE write and before its drain flush
   int unsigned switch_meets;
@@ -83,6 +87,11 @@ module bsm_diverge_inject
     hits = 0;
     confirmed = 1'b0;
     mispredict_meets = 0;
+    last_divergence = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_meets[t] = 0;
+      last_mispredict[t] = 0;
+    end
     switch_meets = 0;
     drain_seen = 1'b0;
     switching_last = 1'b0;
@@ -148,24 +157,57 @@ module bsm_diverge_inject
     end
   end
 
-  // Count mispredicts that meet a divergence report
+  // Count mispredicts that meet a divergence report, by thread
   always @(posedge clk_i) begin
     if (rst_ni === 1'b1) begin
       logic divergence;
-      logic mispredict;
+      logic [NUM_THREADS-1:0] mispredict;
       divergence = (rob_err_i.valid === 1'b1 && rob_err_i.kind == ERR_DIVERGENCE) ||
           (lsu_err_i.valid === 1'b1 && lsu_err_i.kind == ERR_DIVERGENCE) ||
           (csr_err_i.valid === 1'b1 && csr_err_i.kind == ERR_DIVERGENCE);
-      mispredict = 1'b0;
+      mispredict = '0;
       for (int k = 0; k < 2; k++) begin
-        if (resolve_i[k].valid === 1'b1 && resolve_i[k].mispredict === 1'b1) mispredict = 1'b1;
+        if (resolve_i[k].valid === 1'b1 && resolve_i[k].mispredict === 1'b1) begin
+          mispredict[resolve_i[k].thread] = 1'b1;
+        end
       end
-      if (divergence && mispredict) begin
-        mispredict_meets++;
-        $display("diverge %0d: a mispredict resolves in the cycle of a divergence report", cycle);
+      if (divergence) last_divergence = cycle;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (mispredict[t]) last_mispredict[t] = cycle;
+        if (divergence && mispredict[t]) begin
+          mispredict_meets++;
+          thread_meets[t]++;
+          $display("diverge %0d: a mispredict of thread %0d resolves in the cycle of a divergence report",
+                   cycle, t);
+        end
+
+        // Show near misses, to time a meeting
+        if (unit != UNIT_NONE && (divergence || mispredict[t]) && !(divergence && mispredict[t]) &&
+            last_divergence != 0 && last_mispredict[t] != 0) begin
+          longint offset;
+          offset = longint'(last_mispredict[t]) - longint'(last_divergence);
+          if (offset >= -NEAR_CYCLES && offset <= NEAR_CYCLES) begin
+            $display("diverge %0d: a mispredict of thread %0d resolves %0d cycles from a divergence report",
+                     cycle, t, offset);
+          end
+        end
       end
     end
   end
+
+  // Fail a run whose +EXPECT_MEET thread never met a divergence report
+  function automatic int unsigned report();
+    int thread;
+    if (!$value$plusargs("EXPECT_MEET=%d", thread)) return 0;
+    if (thread < 0 || thread >= NUM_THREADS || thread_meets[thread] == 0) begin
+      $display("CHECK FAILED: no mispredict of thread %0d resolved in the cycle of a divergence report",
+               thread);
+      return 1;
+    end
+    $display("diverge: %0d mispredicts of thread %0d met a divergence report", thread_meets[thread],
+             thread);
+    return 0;
+  endfunction
 
   // Count divergences reported while a switch waits for its drain flush. The
   // drain flush is a thread flush of both threads without a redirect.

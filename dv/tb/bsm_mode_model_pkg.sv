@@ -44,6 +44,19 @@ package bsm_mode_model_pkg;
     int unsigned injections;
     int unsigned errors;
 
+    // Transient divergences not yet seen as a replay, and those that a drain
+    // flush may remove before their compare
+    int unsigned unseen_faults;
+    int unsigned optional_replays;
+    int unsigned replays_seen;
+    logic [XLEN-1:0] fault_pc;
+
+    // A replay whose thread has not yet retired the replayed pair, trapped or
+    // waited in wfi holds a waiting switch
+    bit divergence_pending;
+    bit replay_open;
+    longint unsigned replay_cycle;
+
     function new();
       reset();
     endfunction
@@ -66,6 +79,13 @@ package bsm_mode_model_pkg;
       refused = 0;
       injections = 0;
       errors = 0;
+      unseen_faults = 0;
+      optional_replays = 0;
+      replays_seen = 0;
+      fault_pc = '0;
+      divergence_pending = 1'b0;
+      replay_open = 1'b0;
+      replay_cycle = 0;
     endfunction
 
     function void fail(string message);
@@ -104,6 +124,14 @@ package bsm_mode_model_pkg;
         refused++;
         return;
       end
+
+      // Accept a drain flush that removes an unseen divergence
+      if (mode[0] && unseen_faults > 0) begin
+        $display("[mode] cycle %0d: %0d divergences not yet replayed, the drain may remove them",
+                 cycle, unseen_faults);
+        optional_replays += unseen_faults;
+        unseen_faults = 0;
+      end
       requested = normalize(value);
       switching = 1'b1;
       switch_cycle = cycle;
@@ -134,7 +162,12 @@ package bsm_mode_model_pkg;
     function void fault(fault_e kind, logic [XLEN-1:0] pc);
       if (fatal) return;
       case (kind)
-        FAULT_TRANSIENT: replays++;
+        FAULT_TRANSIENT: begin
+          replays++;
+          unseen_faults++;
+          fault_pc = pc;
+          divergence_pending = 1'b1;
+        end
         FAULT_PERSISTENT: begin
           replays += REPLAY_LIMIT - 1;
           fatal = 1'b1;
@@ -150,6 +183,42 @@ package bsm_mode_model_pkg;
           fatal_cause[3:0] = ERR_STORE_RELEASE;
         end
       endcase
+    endfunction
+
+    // A replay event. A switch to split mode must not drain before the
+    // replayed pair has been compared.
+    function void replay_seen(longint unsigned cycle);
+      replays_seen++;
+      if (unseen_faults > 0) unseen_faults--;
+      if (divergence_pending && mode[0] && !fatal) begin
+        replay_open  = 1'b1;
+        replay_cycle = cycle;
+      end
+      divergence_pending = 1'b0;
+    endfunction
+
+    // Retirement of thread 0 in redundant mode, its trap or its wait in wfi
+    function void retired(longint unsigned cycle, logic [XLEN-1:0] pc);
+      if (replay_open && pc == fault_pc) begin
+        replay_open = 1'b0;
+        $display("[mode] cycle %0d: replayed pair at %h retired", cycle, pc);
+      end
+    endfunction
+
+    function void left_waiting(longint unsigned cycle, string how);
+      if (replay_open) begin
+        replay_open = 1'b0;
+        $display("[mode] cycle %0d: thread 0 %s after the replay", cycle, how);
+      end
+    endfunction
+
+    // Redundant mode ended, in the exact cycle of mode_redundant_o
+    function void left_redundant(longint unsigned cycle);
+      if (replay_open) begin
+        fail($sformatf({"redundant mode left at cycle %0d before the pair replayed at cycle %0d ",
+                        "retired, trapped or waited in wfi"}, cycle, replay_cycle));
+        replay_open = 1'b0;
+      end
     endfunction
 
     // The core stopped. A switch still pending never completes.
@@ -182,10 +251,19 @@ package bsm_mode_model_pkg;
       if (fatal_seen !== fatal)
         fail($sformatf("fatal output %b at the end, expected %b", fatal_seen, fatal));
       // Upsets can make a pair diverge, so their runs take any replay count
-      if (!any_replays && cnt_replay !== APB_DATA_W'(replays))
-        fail($sformatf("CNT_REPLAY %0d, expected %0d", cnt_replay, replays));
-      if (!any_replays && replay_events != longint'(replays))
-        fail($sformatf("%0d replay events, expected %0d", replay_events, replays));
+      if (!any_replays && (cnt_replay > APB_DATA_W'(replays) ||
+                           cnt_replay < APB_DATA_W'(replays - optional_replays)))
+        fail($sformatf("CNT_REPLAY %0d, expected %0d to %0d", cnt_replay,
+                       replays - optional_replays, replays));
+      if (!any_replays && (replay_events > longint'(replays) ||
+                           replay_events < longint'(replays - optional_replays)))
+        fail($sformatf("%0d replay events, expected %0d to %0d", replay_events,
+                       replays - optional_replays, replays));
+      if (optional_replays > 0) begin
+        $display("[mode] %0d of %0d divergences replayed, %0d removed by the drain flush",
+                 replay_events - (replays - optional_replays), optional_replays,
+                 longint'(replays) - replay_events);
+      end
       if (fatal && fatal_cause_seen !== fatal_cause)
         fail($sformatf("FATAL_CAUSE %h, expected %h", fatal_cause_seen, fatal_cause));
       if (fatal && fatal_pc_known && fatal_pc_seen !== fatal_pc)

@@ -142,6 +142,47 @@ module bsm_mode_selftest;
     model.check_final(1'b0, 1'b1, 32'd2, 32'h0c, 64'h8000_0020, 3);
     expect_errors("wrong mode, count and cause", model.errors - earlier, 3);
 
+    // A write just ahead of a divergence report allows one replay or none
+    model = new();
+    model.mode_write(100, 32'h3, 1'b0);
+    model.mode_changed(200, 2'b11);
+    model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, 64'h8000_0040);
+    model.mode_write(300, 32'h2, 1'b0);
+    model.mode_changed(400, 2'b10);
+    earlier = model.errors;
+    model.check_final(1'b0, 1'b0, 32'd0, 32'h0, 64'h0, 0);
+    expect_errors("a divergence removed by the drain flush costs no replay", model.errors - earlier, 0);
+    earlier = model.errors;
+    model.check_final(1'b0, 1'b0, 32'd1, 32'h0, 64'h0, 1);
+    expect_errors("a divergence found in the stop step costs one replay", model.errors - earlier, 0);
+    earlier = model.errors;
+    model.check_final(1'b0, 1'b0, 32'd2, 32'h0, 64'h0, 2);
+    expect_errors("two replays of one transient fault", model.errors - earlier, 2);
+
+    // A waiting switch restarts only after the replayed pair or a trap
+    model = new();
+    model.mode_write(100, 32'h3, 1'b0);
+    model.mode_changed(200, 2'b11);
+    model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, 64'h8000_0040);
+    model.replay_seen(310);
+    model.mode_write(311, 32'h2, 1'b0);
+    model.retired(330, 64'h8000_003c);
+    earlier = model.errors;
+    model.left_redundant(340);
+    expect_errors("redundant mode left before the replayed pair retired", model.errors - earlier, 1);
+    model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, 64'h8000_0040);
+    model.replay_seen(350);
+    model.retired(360, 64'h8000_0040);
+    earlier = model.errors;
+    model.left_redundant(380);
+    expect_errors("redundant mode left after the replayed pair retired", model.errors - earlier, 0);
+    model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, 64'h8000_0040);
+    model.replay_seen(410);
+    model.left_waiting(420, "trapped");
+    earlier = model.errors;
+    model.left_redundant(430);
+    expect_errors("redundant mode left after a trap of the replaying thread", model.errors - earlier, 0);
+
     $display("selftest: %0d checks, %0d failed", checks, failed);
     if (failed != 0) $fatal(1, "selftest failed");
     $finish;

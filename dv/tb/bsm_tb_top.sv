@@ -596,12 +596,25 @@ module bsm_tb_top;
         end else begin
           $display("mode_redundant_o %b at cycle %0d", mode_redundant, cycle);
         end
+        if (mode_redundant === 1'b0) bsm_mode_model_pkg::model.left_redundant(cycle);
         mode_seen = mode_redundant;
       end
+
+      // Tell the mode model when thread 0 retires, traps or sleeps
+      if (mode_redundant === 1'b1) begin
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if (dut.commit_trace[0][k].valid === 1'b1) begin
+            bsm_mode_model_pkg::model.retired(cycle, dut.commit_trace[0][k].pc);
+          end
+        end
+      end
+      if (dut.trap_trace[0].valid === 1'b1) bsm_mode_model_pkg::model.left_waiting(cycle, "trapped");
+      if (dut.wfi_wait[0] === 1'b1) bsm_mode_model_pkg::model.left_waiting(cycle, "waited in wfi");
       if (fault_event_valid === 1'b1) begin
         fault_events[fault_event_class]++;
         if (fault_event_class == EVENT_RECOVERY || fault_event_class == EVENT_REPLAY)
           bsm_ref_pkg::sb.recovery();
+        if (fault_event_class == EVENT_REPLAY) bsm_mode_model_pkg::model.replay_seen(cycle);
         $display("fault event class %s at cycle %0d", fault_event_class.name(), cycle);
       end
     end
@@ -912,9 +925,11 @@ module bsm_tb_top;
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
     u_corner_cover.report();
+    failures += u_corner_cover.require();
     failures += u_flush_cover.report();
     failures += dut.u_rob.u_rob_monitor.report();
     failures += dut.u_recover_inject.report();
+    failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     bsm_ref_pkg::sb.final_report();
 
