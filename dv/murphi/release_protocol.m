@@ -62,6 +62,11 @@ var
   irq_seq: seq_t;
   unresolved_divergence: boolean;
 
+  -- The waiting switch restarted on a trap of the replaying thread, and the
+  -- replays that a transient fault has cost
+  restarted_on_trap: boolean;
+  replays: 0..REPLAY_FAIL_LIMIT + 1;
+
   channel: array [0..CHANNEL_SLOTS - 1] of slot_t;
 
 function correct_value(seq: seq_t): value_t;
@@ -153,6 +158,8 @@ startstate "reset"
   irq_taken := false;
   undefine irq_seq;
   unresolved_divergence := false;
+  restarted_on_trap := false;
+  replays := 0;
   for i: 0..CHANNEL_SLOTS - 1 do
     channel[i].valid := false;
     undefine channel[i].msg;
@@ -217,9 +224,14 @@ rule "comparator decides"
 ==>
 begin
   if mode = MODE_SPLIT | result_value[0] = result_value[1] then
-    -- Agreed: commit thread 0's store and retain thread 1's copy
-    if mode = MODE_SPLIT & unresolved_divergence then
-      error "a diverged pair retired without comparison";
+    -- Agreed: commit thread 0's store and retain thread 1's copy. A diverged
+    -- pair may retire in split mode, on copy 0 only, once the switch that
+    -- waited for it restarted on a trap.
+    if mode = MODE_REDUNDANT & !result_valid[1] then
+      error "a pair retired unchecked in redundant mode";
+    endif;
+    if mode = MODE_SPLIT & unresolved_divergence & !restarted_on_trap then
+      error "a diverged pair retired after a switch that did not wait for it";
     endif;
     unresolved_divergence := false;
     queue_value[retired] := result_value[0];
@@ -247,6 +259,9 @@ begin
     endif;
     last_recovery_seq := retired;
     unresolved_divergence := true;
+    if fault = FAULT_TRANSIENT then
+      replays := replays + 1;
+    endif;
     if detections_at_seq > REPLAY_FAIL_LIMIT then
       fatal := true;
     else
@@ -314,10 +329,13 @@ endruleset;
 
 -- Software requests a switch to split mode
 --
--- A switch requested while a replayed pair has not yet retired waits for
--- that retirement, because the drain would otherwise finish the switch and run
--- the diverged pair on one copy unchecked. The stop step lets the pairs in
--- flight retire, and a divergence there sends the switch back to waiting.
+-- A switch requested while a replayed pair has not yet retired waits until
+-- the pair retires or its thread traps, because the drain would otherwise
+-- finish the switch and run the diverged pair on one copy unchecked. The stop
+-- step lets the pairs in flight retire, and a divergence there sends the
+-- switch back to waiting. A write just ahead of a divergence report lets the
+-- drain flush remove the diverged pair before its compare, so the fault then
+-- costs no replay.
 rule "mode write"
   switch_state = SWITCH_NONE & mode = MODE_REDUNDANT & !fatal
 ==>
@@ -357,6 +375,7 @@ begin
   irq_pending := true;
 end;
 
+-- A trap of the replaying thread restarts a waiting switch.
 rule "interrupt taken"
   irq_pending & !irq_taken & !fatal & switch_state != SWITCH_STOP
   & switch_state != SWITCH_DRAIN & !result_valid[0] & !result_valid[1]
@@ -366,6 +385,10 @@ begin
   irq_seq := retired;
   detections_at_seq := 0;
   recovery_flush();
+  if switch_state = SWITCH_PENDING then
+    switch_state := SWITCH_STOP;
+    restarted_on_trap := true;
+  endif;
 end;
 
 rule "finished"
@@ -389,6 +412,9 @@ invariant "nothing retires after the drain flush"
 
 invariant "a transient fault is recovered"
   !(fatal & (fault = FAULT_NONE | fault = FAULT_TRANSIENT));
+
+invariant "a transient fault costs at most one replay"
+  fault != FAULT_TRANSIENT | replays <= 1;
 
 invariant "window bound"
   forall c: copy_t do issue_seq[c] <= retired + WINDOW end;
