@@ -2,15 +2,15 @@
 
 UPSET_BUILD ?= $(BUILD)/upsets
 UPSET_MAKEFILE := $(firstword $(MAKEFILE_LIST))
-UPSET_TB_FILES ?= dv/tb/bsm_upset_inject.sv dv/tb/bsm_upset_bind.sv
 UPSET_TARGETS ?= map,freelist,rob,iq
 UPSET_JOBS ?= $(TOP_JOBS)
 UPSET_MAX_CYCLES ?= 2000000
 
 # The unit checkers are left out because an upset breaks the invariants they
 # assert until the core has recovered. The scoreboard still checks every
-# retirement.
-UPSET_SIM_FILES := -f $(TOP_RTL_FILES) -f $(TOP_TB_FILES) $(UPSET_TB_FILES)
+# retirement. The testbench file list holds the injector, which stays idle
+# without +UPSETS.
+UPSET_SIM_FILES := -f $(TOP_RTL_FILES) -f $(TOP_TB_FILES)
 
 # CI sample
 UPSET_CI_COUNT ?= 60

@@ -185,6 +185,18 @@ package bsm_mode_model_pkg;
       endcase
     endfunction
 
+    // An upset that the core must stop on, such as a committed map entry bad
+    // in both copies. The stop comes at the next rebuild, at a PC that the
+    // testbench does not know.
+    function void expect_fatal(err_kind_e kind, int thread);
+      if (fatal) return;
+      fatal = 1'b1;
+      fatal_cause = '0;
+      fatal_cause[3:0] = kind;
+      fatal_cause[4] = thread[0];
+      fatal_pc_known = 1'b0;
+    endfunction
+
     // A replay event. A switch to split mode must not drain before the
     // replayed pair has been compared.
     function void replay_seen(longint unsigned cycle);

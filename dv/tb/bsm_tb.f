@@ -9,6 +9,8 @@ dv/tb/bsm_rob_monitor.sv
 dv/tb/bsm_rob_monitor_bind.sv
 dv/tb/bsm_recover_inject.sv
 dv/tb/bsm_recover_bind.sv
+dv/tb/bsm_upset_inject.sv
+dv/tb/bsm_upset_bind.sv
 dv/tb/bsm_tb_mem_pkg.sv
 dv/tb/bsm_imem_model.sv
 dv/tb/bsm_dmem_model.sv

@@ -107,6 +107,8 @@ module bsm_upset_inject
   int unsigned burst;
   logic both_copies;
   logic speculative_only;
+  logic committed_only;
+  int unsigned map_entry;
   longint unsigned start_cycle;
   logic [NUM_TARGETS-1:0] enabled;
   logic verbose;
@@ -428,12 +430,15 @@ module bsm_upset_inject
           for (int r = 1; r <= MAP_ENTRIES; r++) begin
             u.thread = t;
             u.index  = r;
-            for (int a = MAP_SPEC_A; a <= (speculative_only ? MAP_SPEC_B : MAP_COMM_B); a++) begin
+            if (map_entry != 0 && r != int'(map_entry)) continue;
+            if (committed_only && t != 0) continue;
+            for (int a = committed_only ? MAP_COMM_A : MAP_SPEC_A;
+                 a <= (speculative_only ? MAP_SPEC_B : MAP_COMM_B); a++) begin
               u.array = a;
               list.push_back(u);
             end
             for (int c = 0; c < NUM_CKPTS; c++) begin
-              if (u_rename.u_ckpt.busy_q[t][c] && !speculative_only) begin
+              if (u_rename.u_ckpt.busy_q[t][c] && !speculative_only && !committed_only) begin
                 u.slot  = c;
                 u.array = MAP_CKPT_A;
                 list.push_back(u);
@@ -568,6 +573,40 @@ module bsm_upset_inject
       #1 release u_rename.u_maps.comm_a_q;
       release u_rename.u_maps.comm_b_q;
     end
+  endtask
+
+  // Two bits in both copies of a committed entry cannot be corrected, so the
+  // next rebuild stops the core with a fatal fault
+  function automatic logic committed_fatal(upset_t u);
+    return u.target == TARGET_MAP && both_copies && burst >= 2 &&
+        (u.array == MAP_COMM_A || u.array == MAP_COMM_B);
+  endfunction
+
+  // Start a rebuild at once with a parity error in the thread's speculative
+  // free-list pointer, before a retirement can rewrite the entry, and tell the
+  // mode model to expect the fatal stop
+  task automatic force_rebuild(upset_t u);
+    upset_t pointer;
+    pointer = u;
+    pointer.target = TARGET_FREELIST;
+    pointer.array = FL_SPEC_PTR;
+    pointer.index = 0;
+    pointer.bit_index = 0;
+    bsm_mode_model_pkg::model.expect_fatal(ERR_MAP_COMMITTED, u.thread);
+    @(negedge clk_i);
+    flip_single(pointer);
+    $display("upset: free-list pointer of thread %0d flipped at cycle %0d to start a rebuild",
+             u.thread, cycle);
+  endtask
+
+  // Flip one bit whatever the burst, because a parity-protected pointer
+  // hides an even number of flipped bits
+  task automatic flip_single(upset_t u);
+    int unsigned saved;
+    saved = burst;
+    burst = 1;
+    flip(u);
+    burst = saved;
   endtask
 
   // Flip the chosen bits after the falling edge, so that the next rising
@@ -746,13 +785,12 @@ module bsm_upset_inject
     int unsigned count[OUTCOME_FAILED+1];
     int unsigned per_target[NUM_TARGETS][OUTCOME_FAILED+1];
     int unsigned injected[NUM_TARGETS];
-    if (summary_printed) return;
+    if (summary_printed || upsets_requested == 0) return;
     summary_printed = 1'b1;
     $display(
         "recovery bound: %0d recoveries, worst first restart %0d cycles, worst restart of a thread %0d cycles, worst flush %0d cycles, bound %0d, %0d over, %0d without restart",
         recoveries, worst_first_restart, worst_thread_restart, worst_flush, REPLAY_BOUND,
         bound_violations, restarts_missing);
-    if (upsets_requested == 0) return;
     foreach (count[i]) count[i] = 0;
     foreach (per_target[t, i]) per_target[t][i] = 0;
     foreach (injected[t]) injected[t] = 0;
@@ -808,10 +846,11 @@ module bsm_upset_inject
     return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
   endfunction
 
-  // Count cycles and watch events, mismatches, the fatal outputs and progress
+  // Count cycles and watch events, mismatches, the fatal outputs and progress.
+  // The injector is bound in every run and watches only when asked to inject.
   always @(posedge clk_i) begin
     int unsigned errors;
-    if (rst_ni === 1'b1) begin
+    if (rst_ni === 1'b1 && upsets_requested != 0) begin
       cycle++;
 
       if (fault_event_valid_i === 1'b1)
@@ -827,7 +866,14 @@ module bsm_upset_inject
       if (fault_fatal_i === 1'b1 && !fatal_seen) begin
         fatal_seen  = 1'b1;
         fatal_cycle = cycle;
-        fail_upset("fatal fault");
+        if (open_upset >= 0 && committed_fatal(history[open_upset])) begin
+          history[open_upset].outcome = OUTCOME_DETECTED;
+          injection_stopped = 1'b1;
+          $display("upset %0d detected by the fatal stop at cycle %0d, as expected", open_upset,
+                   cycle);
+        end else begin
+          fail_upset("fatal fault");
+        end
       end
 
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -856,7 +902,7 @@ module bsm_upset_inject
     if (rst_ni !== 1'b1) begin
       detect_pending  = 1'b0;
       recovery_active = 1'b0;
-    end else begin
+    end else if (upsets_requested != 0) begin
       detected = recovery_error(rename_err_i) || recovery_error(rob_err_i) ||
           recovery_error(lsu_err_i);
       for (int q = 0; q < NUM_IQS; q++) detected |= recovery_error(iq_err_i[q]);
@@ -959,6 +1005,9 @@ module bsm_upset_inject
     void'($value$plusargs("UPSET_BITS=%d", burst));
     both_copies = $test$plusargs("UPSET_BOTH_COPIES");
     speculative_only = $test$plusargs("UPSET_SPECULATIVE_MAP");
+    committed_only = $test$plusargs("UPSET_COMMITTED_MAP");
+    map_entry = 0;
+    void'($value$plusargs("UPSET_MAP_ENTRY=%d", map_entry));
     targets = "map,freelist,rob,iq";
     void'($value$plusargs("UPSET_TARGETS=%s", targets));
     enabled   = parse_targets(targets);
@@ -1035,6 +1084,7 @@ module bsm_upset_inject
         history.push_back(chosen);
         open_upset = history.size() - 1;
         $display("upset %0d at cycle %0d: %s", open_upset, cycle, describe(chosen));
+        if (committed_fatal(chosen)) force_rebuild(chosen);
 
         // Hold the window for the gap and for any recovery in it
         repeat (int'(gap)) @(posedge clk_i);
