@@ -1440,8 +1440,9 @@ package bsm_ref_pkg;
                      model.cycle - irq_waiting_since[h] > 64'(IRQ_TAKE_BOUND + IRQ_SYNC_CYCLES)) begin
           irq_late[h] = 1'b1;
           model.fail($sformatf(
-                     "hart %0d pc %h: interrupt pending and enabled (mip %h mie %h) not taken in %0d cycles",
-                     h, model.pc[h], model.irq_now[h], model.mie[h], IRQ_TAKE_BOUND));
+                     "hart %0d pc %h: interrupt pending and enabled (mip %h mie %h) since cycle %0d not taken in %0d cycles",
+                     h, model.pc[h], model.irq_now[h], model.mie[h], irq_waiting_since[h],
+                     IRQ_TAKE_BOUND));
         end
       end
     endfunction

@@ -114,6 +114,7 @@ module bsm_tb_top;
   logic ending;
   string end_reason;
   logic apb_busy;
+  logic injection_write_pending;
   longint unsigned end_cycle;
   logic mode_seen;
   longint unsigned fatal_cycle;
@@ -627,7 +628,7 @@ module bsm_tb_top;
     logic error;
     forever begin
       @(posedge clk);
-      if (rst_n && fault_event_valid === 1'b1 && !apb_busy) begin
+      if (rst_n && fault_event_valid === 1'b1 && !apb_busy && !injection_write_pending) begin
         apb_transfer(1'b0, REG_ERR_STATUS, '0, status, error);
         apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
         $display("error registers at cycle %0d: status %h syndrome %h", cycle, status, syndrome);
@@ -684,12 +685,14 @@ module bsm_tb_top;
   end
 
   // Write MODE a given number of cycles after the first injected divergence,
-  // as +MODE_AFTER_INJECTION=cycles:value
+  // as +MODE_AFTER_INJECTION=cycles:value. The error registers are not read
+  // until then, because that read would hold the bus and delay the write.
   initial begin
     string text;
     int colon;
     int delay;
     logic [APB_DATA_W-1:0] value;
+    injection_write_pending = $test$plusargs("MODE_AFTER_INJECTION=");
     if ($value$plusargs("MODE_AFTER_INJECTION=%s", text)) begin
       colon = -1;
       for (int i = 0; i < text.len(); i++) if (text.getc(i) == ":") colon = i;
@@ -699,6 +702,7 @@ module bsm_tb_top;
       wait (bsm_mode_model_pkg::model != null && bsm_mode_model_pkg::model.injections > 0);
       repeat (delay) @(posedge clk);
       testbench_mode_write(value, " after the injection");
+      injection_write_pending = 1'b0;
     end
   end
 
