@@ -3,12 +3,15 @@
 set -u
 out=$1
 mkdir -p "$out"
+
+# Checker threads, all hardware threads unless MODEL_THREADS is set
+threads=${MODEL_THREADS:-0}
 passed=0
 failed=0
 for model in dv/murphi/*.m; do
   name=$(basename "$model" .m)
   echo "model: $name"
-  if ! rumur --deadlock-detection stuck --output "$out/$name.c" "$model" >"$out/$name.gen.log" 2>&1 \
+  if ! rumur --deadlock-detection stuck --threads "$threads" --output "$out/$name.c" "$model" >"$out/$name.gen.log" 2>&1 \
     || ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >"$out/$name.cc.log" 2>&1; then
     echo "model: $name did not build"
     failed=$((failed + 1))
