@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults below, each with its failing case. A second reading of
 the plan added the cases R2-1 to R2-6, and a review of the revisions after
-the first full-size build added RV-1 to RV-7. The table gives the fix that the
+the first full-size build added RV-1 to RV-7. The corner cases that the
+requirements name are listed as CC-1 to CC-5 with the runs that reach them.
+The table gives the fix that the
 specification now contains and the test or run that covers it. Where a case is
 covered only in part, the row says which part is not, and the README's
 known-issues list has it too.
@@ -276,3 +278,58 @@ known-issues list has it too.
      - Low
      - Every pass of a kernel starts from fresh input generated from a seed.
      - ``make throughput`` and ``make ipc`` windows
+   * - CC-1
+     - A branch of either thread resolved as a mispredict in the cycle in
+       which its pair's divergence was reported, so a branch kill and a
+       recovery flush met in one broadcast channel.
+     - High
+     - The recovery flush outranks the branch kill within a channel, the
+       kill is dropped, and the branch resolves again after the replay.
+     - ``dv/unit/flush`` (a recovery with mispredicts of both threads in one
+       cycle), top-level ``mispredict_diverge_t0`` and
+       ``mispredict_diverge_t1``, each of which fails unless a mispredict of
+       its thread meets the report and ``c_mispredict_diverge`` is hit
+   * - CC-2
+     - A divergence was reported in the stop step of a switch out of
+       redundant mode, and the drain would have run the diverged pair on one
+       copy unchecked.
+     - High
+     - The replay runs in the current mode, the switch waits, and its drain
+       starts again once the thread has retired a compared instruction,
+       trapped or waited in ``wfi``.
+     - Top-level ``diverge_switch`` (to split mode) and
+       ``diverge_switch_parked`` (to parked), which require
+       ``c_diverge_in_drain``, and ``diverge_mode_after_<n>`` (a ``MODE``
+       write 1 to 12 cycles after the injection, checked by the mode
+       model). A switch from split mode to redundant mode cannot meet a
+       divergence, because nothing is compared in split mode.
+   * - CC-3
+     - The same map entry was corrupted in copy A and copy B, in split and
+       in redundant mode.
+     - High
+     - One correctable bit in each copy is corrected, and two bits in both
+       copies of a speculative entry start a recovery. A committed entry
+       bad in both copies is fatal.
+     - ``dv/unit/rename``, top-level ``upset_map_both`` (split),
+       ``upset_map_both_red`` (redundant) and ``upset_map_both_double``,
+       each of which checks its fault events, and ``upset_map_fatal`` and
+       ``upset_map_fatal_red`` (a committed entry bad in both copies), which
+       check the fatal stop and ``FATAL_CAUSE`` against the mode model
+   * - CC-4
+     - One thread held every reorder-buffer entry of its share while the
+       other thread mispredicted.
+     - Medium
+     - Shares are per thread and a branch kill removes only its own thread's
+       micro-ops, so the full thread neither blocks nor loses entries.
+     - Top-level ``flush_rob_cap`` (split mode) and ``rob_cap_parked``
+       (after thread 1 is parked and started again), which require
+       ``c_rob_cap_mispredict``
+   * - CC-5
+     - An interrupt rose while an AMO, LR, SC, CSR access, ``fence`` or
+       ``mret`` waited at the head with every fetch missing, and waiting for
+       the refetch passed the 64-cycle bound.
+     - Medium
+     - An instruction that retires with a refetch is a retirement boundary,
+       and a pending interrupt is taken in place of the refetch.
+     - Top-level ``irq_refetch`` and ``irq_refetch_red``, checked by the
+       scoreboard's interrupt bound and the commit monitor

@@ -16,12 +16,15 @@ COV_FLUSH := $(TOP_FLUSH)
 COV_SHARED := $(TOP_SHARED)
 COV_RESET := reset_random apb_isa
 COV_RANDOM := random_1 random_2 random_3 random_4 random_5 random_6
-COV_MODE := parked_crc $(TOP_MODE_SWITCH) switch_parked_redundant red_random_1 red_random_2
+COV_MODE := parked_crc $(TOP_MODE_SWITCH) switch_parked_redundant red_random_1 red_random_2 \
+            rob_cap_parked
 COV_DIVERGE := $(addprefix diverge_,$(TOP_MODE_UNITS)) diverge_persistent diverge_store_release \
                diverge_drain diverge_drain_persistent diverge_pair_amo diverge_pair_lrsc \
-               diverge_pair_device diverge_sweep_1 diverge_sweep_2 diverge_sweep_3
+               diverge_pair_device diverge_sweep_1 diverge_sweep_2 diverge_sweep_3 \
+               diverge_switch diverge_switch_parked mispredict_diverge_t0 mispredict_diverge_t1
+COV_UPSET := upset_map_both upset_map_both_red
 COV_TESTS ?= $(COV_SPLIT) $(COV_FLUSH) $(COV_SHARED) $(COV_RESET) $(COV_RANDOM) $(COV_MODE) \
-             $(COV_DIVERGE)
+             $(COV_DIVERGE) $(COV_UPSET)
 
 # Backpressure on both ports with short programs, in place of sort_stall
 COV_STALL_ARGS := +IBACKPRESSURE=300 +IMISS=100 +DBACKPRESSURE=300 +DMISS=200

@@ -538,3 +538,95 @@ shared-selftest:
 	@tail -n 1 $(TOP_BUILD)/shared_selftest.log
 
 test-top: shared-selftest
+
+# Corner cases of the requirements, each run checking its cover point
+# (+EXPECT_COVER). A mispredict meets a divergence report when the block's
+# branch resolves in the cycle of the report, and the slow copy's thread
+# (+DSLOW) is the thread of the mispredict.
+TOP_CORNER := mispredict_diverge_t0 mispredict_diverge_t1 diverge_switch_parked rob_cap_parked
+TOP_TESTS += $(TOP_CORNER)
+
+$(TOP_BUILD)/prog/diverge_meet.elf: $(TOP_CASES)/diverge_meet.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/diverge_switch_parked.elf: $(TOP_CASES)/diverge_switch.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DSWITCH_MODE=MODE_PARKED $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,diverge_meet.hex diverge_switch_parked.hex)
+
+TOP_MEET_ARGS = $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DMISS=0 +EXPECT_MEET=$(1) \
+                +EXPECT_COVER=c_mispredict_diverge \
+                +DIVERGE_PC=$(call top_symbol,diverge_meet,meet_operand_$(2)) \
+                +DSLOW=$(1):$(call top_symbol,diverge_meet,meet_data_$(2))
+$(foreach thread,0 1,$(eval TOP_PROGRAM_mispredict_diverge_t$(thread) := diverge_meet))
+TOP_ARGS_mispredict_diverge_t0 = $(call TOP_MEET_ARGS,0,2)
+TOP_ARGS_mispredict_diverge_t1 = $(call TOP_MEET_ARGS,1,11)
+
+# A divergence reported in the stop step of a switch out of redundant mode,
+# to split mode and to parked
+TOP_ARGS_diverge_switch += +EXPECT_COVER=c_diverge_in_drain
+TOP_ARGS_diverge_switch_parked := $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +MODE_AFTER_INJECTION=12:0 \
+                                  +DIVERGE_PC=$(call top_symbol,diverge_switch_parked,switch_operand) \
+                                  +DSLOW=0:10000010 +DIVERGE_IN_SWITCH +HARTS=1 \
+                                  +EXPECT_COVER=c_diverge_in_drain,c_switch_redundant_parked
+
+# Thread 0 at its reorder buffer cap while thread 1 mispredicts, in split mode
+# and after thread 1 was parked and started again
+TOP_ARGS_flush_rob_cap += +EXPECT_COVER=c_rob_cap_mispredict
+TOP_PROGRAM_rob_cap_parked := flush_rob_cap
+TOP_ARGS_rob_cap_parked := $(TOP_MODE_VECTOR) +MODE_WRITES=40:0,3000:2 +CAP_COVER=0 \
+                           +EXPECT_COVER=c_rob_cap_mispredict,c_switch_both_parked,c_switch_parked_both
+
+# Two bits of one committed map entry (x3, which no program writes after its
+# start) upset in copy A and copy B. The injector starts a rebuild at once, and
+# the core must stop with a fatal map error of thread 0.
+TOP_MAP_FATAL := upset_map_fatal upset_map_fatal_red
+TOP_CORNER += $(TOP_MAP_FATAL)
+TOP_TESTS += $(TOP_MAP_FATAL)
+TOP_MAP_FATAL_ARGS := +UPSETS=1 +UPSET_START=3000 +UPSET_TARGETS=map +UPSET_BOTH_COPIES \
+                      +UPSET_BITS=2 +UPSET_COMMITTED_MAP +UPSET_MAP_ENTRY=3 +ALLOW_FAULT_EVENTS \
+                      +EXPECT_COVER=c_map_both_copies +MAX_CYCLES=400000
+TOP_PROGRAM_upset_map_fatal := smt_sort_crc
+TOP_PROGRAM_upset_map_fatal_red := sort
+$(foreach test,$(TOP_MAP_FATAL),$(eval TOP_FILES_$(test) = $$(UPSET_SIM_FILES)))
+TOP_ARGS_upset_map_fatal := $(TOP_MAP_FATAL_ARGS)
+TOP_ARGS_upset_map_fatal_red := $(TOP_MAP_FATAL_ARGS) $(TOP_MODE_VECTOR) +MODE_WRITES=40:3 +HARTS=1
+
+# MODE written 1 to 12 cycles after an injected divergence (the write is
+# accepted one cycle after the given delay). The drain flush may remove the
+# diverging pair before its compare, or the pair diverges and the switch waits
+# for its replay, and the mode model accepts both.
+TOP_MODE_AFTER_STEPS := 0 1 2 3 4 5 6 7 8 9 10 11
+TOP_CORNER += $(addprefix diverge_mode_after_,$(TOP_MODE_AFTER_STEPS))
+TOP_TESTS += $(addprefix diverge_mode_after_,$(TOP_MODE_AFTER_STEPS))
+$(foreach step,$(TOP_MODE_AFTER_STEPS),$(eval TOP_PROGRAM_diverge_mode_after_$(step) := diverge_loop))
+$(foreach step,$(TOP_MODE_AFTER_STEPS),$(eval TOP_ARGS_diverge_mode_after_$(step) = +DIVERGE=alu:1 \
+  $$(TOP_MODE_AFTER) +MODE_AFTER_INJECTION=$(step):2))
+
+# Interrupts that rise while an AMO, LR, SC, CSR read, fence or mret waits at
+# the head, with every data access and fetch missing, in split and redundant
+# mode. The scoreboard checks the interrupt bound and the commit monitor that
+# the pair traps at one instruction.
+TOP_IRQ_REFETCH := irq_refetch irq_refetch_red
+TOP_TESTS += $(TOP_IRQ_REFETCH)
+
+$(TOP_BUILD)/prog/irq_refetch.elf: $(TOP_CASES)/irq_refetch.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/irq_refetch_red.elf: $(TOP_CASES)/irq_refetch.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DREDUNDANT $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_IRQ_REFETCH)))
+
+TOP_IRQ_REFETCH_ARGS := +DMISS=1000 +IMISS=1000 +MAX_CYCLES=1500000
+TOP_ARGS_irq_refetch := $(TOP_IRQ_REFETCH_ARGS)
+TOP_ARGS_irq_refetch_red := $(TOP_IRQ_REFETCH_ARGS) +EXPECT_COVER=c_irq_pair
+
+# The refetch of these instructions is not yet a retirement boundary for
+# interrupts, so the interrupt waits for the refetch's fetch miss and passes the
+# bound
+TOP_KNOWN_ISSUES += $(TOP_IRQ_REFETCH)

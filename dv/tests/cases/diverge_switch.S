@@ -9,6 +9,10 @@
 
 #include "bsm_mode.h"
 
+#ifndef SWITCH_MODE
+#define SWITCH_MODE MODE_SPLIT
+#endif
+
   .text
   .globl main0
 main0:
@@ -27,8 +31,8 @@ switch_operand:
   EXPECT s4, 14, 0x20
   EXPECT s5, 15, 0x21
 
-  # The testbench's switch completes in split mode
-  MODE_WAIT MODE_SPLIT, 0x22
+  # Wait for the testbench's switch, to split mode or to parked
+  MODE_WAIT SWITCH_MODE, 0x22
   li a0, 0
   ret
 
