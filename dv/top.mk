@@ -630,3 +630,6 @@ TOP_ARGS_irq_refetch_red := $(TOP_IRQ_REFETCH_ARGS) +EXPECT_COVER=c_irq_pair
 # interrupts, so the interrupt waits for the refetch's fetch miss and passes the
 # bound
 TOP_KNOWN_ISSUES += $(TOP_IRQ_REFETCH)
+
+# The runs of the blocks above join top-runs, whose list was read earlier
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_CORNER) $(TOP_IRQ_REFETCH)))
