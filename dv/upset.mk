@@ -48,31 +48,59 @@ upset-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(sort $(UPSET_C
     $(UPSET_PROGRAM) $(UPSET_BOUND_PROGRAM))))
 
 # One run: name, seed, program, upsets, gap, targets, extra arguments, least
-# number of recoveries. The result file holds PASS or FAIL, the summary lines of the run
-# and its misses, and is written last.
+# number of recoveries. A program that ends before its last upset is run again
+# with the upsets still to inject and a new upset seed, up to UPSET_ATTEMPTS
+# times, and the attempts are added up. The result file holds PASS or FAIL,
+# the summed summary lines and the misses, and is written last.
+UPSET_ATTEMPTS ?= 8
+
 define upset_run
 	@mkdir -p $(dir $@)
-	@echo "upsets: run $(1) seed $(2), $(4) upsets in $(3)"
-	@$(SIM) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
-	  +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(UPSET_MAX_CYCLES) \
-	  +ALLOW_FAULT_EVENTS +UPSETS=$(4) +UPSET_SEED=$(2) +UPSET_GAP=$(5) \
-	  +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) $(TOP_FETCH_ARGS) > $(basename $@).log 2>&1; \
-	status=$$?; log=$(basename $@).log; \
-	result=$$(grep -m1 '^upset result:' $$log); \
-	bound=$$(grep -m1 '^recovery bound:' $$log); \
-	field() { echo "$$2" | sed -n "s/.* $$1 \([0-9]*\).*/\1/p"; }; \
-	recoveries=$$(echo "$$bound" | sed -n 's/^recovery bound: \([0-9]*\) .*/\1/p'); \
-	verdict=PASS; \
-	[ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log || verdict=FAIL; \
-	[ -n "$$result" ] && [ -n "$$bound" ] || verdict=FAIL; \
-	[ "$$(field requested "$$result")" = "$$(field injected "$$result")" ] || verdict=FAIL; \
-	[ "$$(field failed "$$result")" = 0 ] && [ "$$(field unattributed "$$result")" = 0 ] || verdict=FAIL; \
-	echo "$$bound" | grep -q ' 0 over, 0 without restart' || verdict=FAIL; \
+	@rm -f $(basename $@).*.log
+	@field() { echo "$$2" | sed -n "s/.* $$1 \([0-9]*\).*/\1/p"; }; \
+	remaining=$(4); attempt=1; verdict=PASS; logs=""; \
+	while [ $$remaining -gt 0 ] && [ $$attempt -le $(UPSET_ATTEMPTS) ]; do \
+	  log=$(basename $@).$$attempt.log; logs="$$logs $$log"; \
+	  upset_seed=$$(( $(2) + 1000 * (attempt - 1) )); \
+	  echo "upsets: run $(1) seed $(2) attempt $$attempt, $$remaining upsets in $(3)"; \
+	  $(SIM) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
+	    +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(UPSET_MAX_CYCLES) \
+	    +ALLOW_FAULT_EVENTS +UPSETS=$$remaining +UPSET_SEED=$$upset_seed +UPSET_GAP=$(5) \
+	    +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) $(TOP_FETCH_ARGS) > $$log 2>&1; \
+	  status=$$?; \
+	  result=$$(grep -m1 '^upset result:' $$log); \
+	  bound=$$(grep -m1 '^recovery bound:' $$log); \
+	  injected=$$(field injected "$$result"); \
+	  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log || verdict=FAIL; \
+	  [ -n "$$result" ] && [ -n "$$bound" ] || verdict=FAIL; \
+	  [ "$$(field failed "$$result")" = 0 ] && [ "$$(field unattributed "$$result")" = 0 ] || verdict=FAIL; \
+	  echo "$$bound" | grep -q ' 0 over, 0 without restart' || verdict=FAIL; \
+	  [ $${injected:-0} -gt 0 ] || verdict=FAIL; \
+	  [ $$verdict = PASS ] || break; \
+	  remaining=$$(( remaining - injected )); attempt=$$((attempt + 1)); \
+	done; \
+	[ $$remaining -eq 0 ] || verdict=FAIL; \
+	cat $$logs | awk -v planned=$(4) ' \
+	  /^upset result:/ { for (i = 3; i < NF; i += 2) sum[$$i] += $$(i + 1) } \
+	  /^recovery bound:/ { recoveries += $$3; over += $$23; missing += $$25; \
+	    if ($$8 > first) first = $$8; if ($$15 > later) later = $$15; \
+	    if ($$19 > flush) flush = $$19; bound = $$22 + 0 } \
+	  END { printf "upset result: requested %d injected %d skipped %d detected %d masked %d latent %d failed %d unattributed %d\n", \
+	      planned, sum["injected"], sum["skipped"], sum["detected"], sum["masked"], sum["latent"], \
+	      sum["failed"], sum["unattributed"]; \
+	    printf "recovery bound: %d recoveries, worst first restart %d cycles, worst restart of a thread %d cycles, worst flush %d cycles, bound %d, %d over, %d without restart\n", \
+	      recoveries, first, later, flush, bound, over, missing }' > $@.sum; \
+	recoveries=$$(sed -n 's/^recovery bound: \([0-9]*\) .*/\1/p' $@.sum); \
 	[ $${recoveries:-0} -ge $(8) ] || verdict=FAIL; \
-	{ echo $$verdict; echo "$$result"; echo "$$bound"; grep '^upset target ' $$log; \
-	  grep '^upset miss:' $$log | sed 's/^upset miss: /$(1) seed $(2): /'; } > $@.tmp; \
-	mv $@.tmp $@; \
-	echo "upsets: done $(1) seed $(2) $$verdict ($${result#upset result: })"
+	{ echo $$verdict; cat $@.sum; cat $$logs | awk ' \
+	    /^upset target / { name = $$3; sub(":", "", name); order[name] = 1; \
+	      for (i = 4; i < NF; i += 2) sum[name, $$i] += $$(i + 1) } \
+	    END { for (name in order) printf "upset target %s: injected %d detected %d masked %d latent %d failed %d\n", \
+	      name, sum[name, "injected"], sum[name, "detected"], sum[name, "masked"], \
+	      sum[name, "latent"], sum[name, "failed"] }' | sort; \
+	  cat $$logs | grep '^upset miss:' | sed 's/^upset miss: /$(1) seed $(2): /'; } > $@.tmp; \
+	rm -f $@.sum; mv $@.tmp $@; \
+	echo "upsets: done $(1) seed $(2) $$verdict ($$(sed -n 's/^upset result: //p' $@), $$(echo $$logs | wc -w) attempts)"
 endef
 
 $(UPSET_BUILD)/ci/run_%.result: | upset-programs
@@ -84,10 +112,13 @@ $(UPSET_BUILD)/full/run_%.result: | upset-programs
 $(UPSET_BUILD)/%/bound.result: | upset-programs
 	$(call upset_run,bound,1,$(UPSET_BOUND_PROGRAM),$(UPSET_BOUND_COUNT),$(UPSET_BOUND_GAP),$(UPSET_BOUND_TARGETS),$(UPSET_BOUND_ARGS),1)
 
-# Add up the runs of one campaign (folder, runs) and write the figure. A run
-# that failed with no failed upset of its own counts as one failed upset.
+# Add up the runs of one campaign (folder, runs) and write the figure and the
+# number injected. A run that failed with no failed upset of its own counts as
+# one failed upset among those it injected. A run that injected nothing is
+# left out of the figure and written to the broken count.
 define upset_summary
 	@injected=0; lost=0; detected=0; masked=0; latent=0; recoveries=0; worst=0; worst_thread=0; \
+	broken=0; \
 	field() { echo "$$2" | sed -n "s/.* $$1 \([0-9]*\).*/\1/p"; }; \
 	for run in $(2); do \
 	  file=$(1)/$$run.result; \
@@ -96,8 +127,11 @@ define upset_summary
 	  bound=$$(sed -n 3p $$file 2>/dev/null); \
 	  printf "  %-10s %-4s %s\n" $$run "$${verdict:-FAIL}" "$${line#upset result: }"; \
 	  run_lost=$$(( $$(field failed "$$line") + $$(field unattributed "$$line") + 0 )); \
-	  if [ "$$verdict" != PASS ] && [ $$run_lost -eq 0 ]; then \
-	    echo "  $$run failed with no upset to blame, see $(1)/$$run.log"; run_lost=1; fi; \
+	  run_injected=$$(( $$(field injected "$$line") + 0 )); \
+	  if [ "$$verdict" != PASS ] && [ $$run_lost -eq 0 ] && [ $$run_injected -gt 0 ]; then \
+	    echo "  $$run failed with no upset to blame, see $(1)/$$run.*.log"; run_lost=1; fi; \
+	  if [ "$$verdict" != PASS ] && [ $$run_injected -eq 0 ]; then \
+	    echo "  $$run injected no upset, see $(1)/$$run.*.log"; broken=$$((broken + 1)); fi; \
 	  injected=$$((injected + $$(field injected "$$line") + 0)); \
 	  detected=$$((detected + $$(field detected "$$line") + 0)); \
 	  masked=$$((masked + $$(field masked "$$line") + 0)); \
@@ -121,6 +155,7 @@ define upset_summary
 	    name, sum[name, "injected"], sum[name, "detected"], sum[name, "masked"], \
 	    sum[name, "latent"], sum[name, "failed"] }' | sort; \
 	echo "upset totals: $$injected injected, $$detected detected, $$masked masked, $$latent latent, $$lost failed"; \
+	echo $$injected > $(1)/injected; echo $$broken > $(1)/broken; \
 	awk -v lost=$$lost -v all=$$injected 'BEGIN { \
 	  figure = all == 0 ? 0 : 100 * (all - lost) / all; \
 	  printf "upset figure: %.2f%% of %d upsets ended with state matching the reference\n", figure, all; \
@@ -155,11 +190,13 @@ upsets:
 	@echo "upset campaign:"
 	$(call upset_summary,$(UPSET_BUILD)/full,$(addprefix run_,$(UPSET_FULL_SEEDS)) bound)
 	@figure=$$(cat $(UPSET_BUILD)/full/figure); \
+	injected=$$(cat $(UPSET_BUILD)/full/injected); \
+	broken=$$(cat $(UPSET_BUILD)/full/broken); \
 	bound=$$(head -n 1 $(UPSET_BUILD)/full/bound.result 2>/dev/null); \
 	if awk -v f=$$figure -v t=$(UPSET_PERCENT) 'BEGIN { exit !(f >= t) }' && \
-	   [ "$$bound" = PASS ]; then \
+	   [ "$$bound" = PASS ] && [ $$injected -ge $(UPSET_COUNT) ] && [ $$broken -eq 0 ]; then \
 	  echo "upsets: 1 passed, 0 failed"; \
 	else \
-	  echo "upsets: figure $$figure% against $(UPSET_PERCENT)%, bound run $${bound:-missing}"; \
+	  echo "upsets: figure $$figure% against $(UPSET_PERCENT)%, $$injected of at least $(UPSET_COUNT) injected, $$broken runs with no upset, bound run $${bound:-missing}"; \
 	  echo "upsets: 0 passed, 1 failed"; exit 1; \
 	fi
