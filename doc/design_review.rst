@@ -332,4 +332,7 @@ known-issues list has it too.
      - An instruction that retires with a refetch is a retirement boundary,
        and a pending interrupt is taken in place of the refetch.
      - Top-level ``irq_refetch`` and ``irq_refetch_red``, checked by the
-       scoreboard's interrupt bound and the commit monitor
+       scoreboard's interrupt bound and the commit monitor. Both fail on the
+       bound in this tree, which takes the interrupt only after the refetch,
+       and are listed as known issues. The pair takes every interrupt at one
+       instruction.
