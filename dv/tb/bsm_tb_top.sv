@@ -114,6 +114,7 @@ module bsm_tb_top;
   logic ending;
   string end_reason;
   logic apb_busy;
+  logic injection_write_pending;
   longint unsigned end_cycle;
   logic mode_seen;
   longint unsigned fatal_cycle;
@@ -596,12 +597,25 @@ module bsm_tb_top;
         end else begin
           $display("mode_redundant_o %b at cycle %0d", mode_redundant, cycle);
         end
+        if (mode_redundant === 1'b0) bsm_mode_model_pkg::model.left_redundant(cycle);
         mode_seen = mode_redundant;
       end
+
+      // Tell the mode model when thread 0 retires, traps or sleeps
+      if (mode_redundant === 1'b1) begin
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if (dut.commit_trace[0][k].valid === 1'b1) begin
+            bsm_mode_model_pkg::model.retired(cycle, dut.commit_trace[0][k].pc);
+          end
+        end
+      end
+      if (dut.trap_trace[0].valid === 1'b1) bsm_mode_model_pkg::model.left_waiting(cycle, "trapped");
+      if (dut.wfi_wait[0] === 1'b1) bsm_mode_model_pkg::model.left_waiting(cycle, "waited in wfi");
       if (fault_event_valid === 1'b1) begin
         fault_events[fault_event_class]++;
         if (fault_event_class == EVENT_RECOVERY || fault_event_class == EVENT_REPLAY)
           bsm_ref_pkg::sb.recovery();
+        if (fault_event_class == EVENT_REPLAY) bsm_mode_model_pkg::model.replay_seen(cycle);
         $display("fault event class %s at cycle %0d", fault_event_class.name(), cycle);
       end
     end
@@ -614,7 +628,7 @@ module bsm_tb_top;
     logic error;
     forever begin
       @(posedge clk);
-      if (rst_n && fault_event_valid === 1'b1 && !apb_busy) begin
+      if (rst_n && fault_event_valid === 1'b1 && !apb_busy && !injection_write_pending) begin
         apb_transfer(1'b0, REG_ERR_STATUS, '0, status, error);
         apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
         $display("error registers at cycle %0d: status %h syndrome %h", cycle, status, syndrome);
@@ -671,12 +685,14 @@ module bsm_tb_top;
   end
 
   // Write MODE a given number of cycles after the first injected divergence,
-  // as +MODE_AFTER_INJECTION=cycles:value
+  // as +MODE_AFTER_INJECTION=cycles:value. The error registers are not read
+  // until then, because that read would hold the bus and delay the write.
   initial begin
     string text;
     int colon;
     int delay;
     logic [APB_DATA_W-1:0] value;
+    injection_write_pending = $test$plusargs("MODE_AFTER_INJECTION=");
     if ($value$plusargs("MODE_AFTER_INJECTION=%s", text)) begin
       colon = -1;
       for (int i = 0; i < text.len(); i++) if (text.getc(i) == ":") colon = i;
@@ -686,6 +702,7 @@ module bsm_tb_top;
       wait (bsm_mode_model_pkg::model != null && bsm_mode_model_pkg::model.injections > 0);
       repeat (delay) @(posedge clk);
       testbench_mode_write(value, " after the injection");
+      injection_write_pending = 1'b0;
     end
   end
 
@@ -912,9 +929,11 @@ module bsm_tb_top;
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
     u_corner_cover.report();
+    failures += u_corner_cover.require();
     failures += u_flush_cover.report();
     failures += dut.u_rob.u_rob_monitor.report();
     failures += dut.u_recover_inject.report();
+    failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     bsm_ref_pkg::sb.final_report();
 
