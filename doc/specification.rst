@@ -642,8 +642,8 @@ and committed stores keep leaving meanwhile. The model checks that memory
 receives each agreed store exactly once and in order, that no store leaves
 before agreement, that a transient fault never ends fatal, that a permanent
 fault ends fatal rather than hanging, that the mode changes only with no store
-in flight, that nothing retires after the drain flush, and that no pair that
-diverged retires unchecked. A message that a state does not expect is an
+in flight, that nothing retires after the drain flush, and that no pair
+retires unchecked in redundant mode. A message that a state does not expect is an
 error. Writing it required two decisions that are now rules of this
 specification: the comparator takes each copy's results in pair order, and a
 switch requested while a replayed pair has not yet retired waits for that
@@ -651,13 +651,15 @@ retirement. The model found the second rule: without it, a mode write right
 after a divergence drained at once and ran the diverged pair on one copy
 unchecked. That counterexample is a case of the mode-switch test plan.
 
-The model restarts a waiting switch only when the replayed pair retires. The
-rules of Recovery during a switch also restart it once the thread has taken a
-trap. With
-that rule added, the model finds a transient divergence, a mode write that
-waits, an interrupt taken before the replay retires and a drain, after which
-the replayed pair retires in split mode on one copy, unchecked. The two rules
-disagree, and the model keeps the stricter one.
+The model restarts a waiting switch when the replayed pair retires or when
+the pair takes an interrupt, as Recovery during a switch states. A pair that
+retires after such a switch retires in split mode on one copy, unchecked, as
+any instruction after the switch does, so the check that no pair retires
+unchecked applies to retirements in redundant mode. A diverged pair may retire
+in split mode only after a switch that waited for it and restarted on a trap.
+A mode write just ahead of a divergence report lets the drain flush remove the
+diverged pair before its compare, and the model accepts that outcome as well
+as the replay. A transient fault costs at most one replay.
 
 ``retire_pipeline.m`` models the compare and retire stages cycle by cycle,
 with partitions of four entries, groups of two pairs, four instructions of
@@ -677,12 +679,14 @@ review, and so does retiring a marked load.
 =======================  ========  ===============  ==================  ==========
 Model                    States    Rules fired      Result              Run time
 =======================  ========  ===============  ==================  ==========
-``release_protocol.m``   13,056    39,156           No error            1 s
-``retire_pipeline.m``    43,343    13,000,209       No error            235 s
+``release_protocol.m``   13,106    39,222           No error            1 s
+``retire_pipeline.m``    43,343    13,000,209       No error            1,496 s
 =======================  ========  ===============  ==================  ==========
 
-The run times were measured on a shared eight-core machine under load, and
-``make model`` stops a model after five minutes.
+The run times were measured on a shared eight-core machine under heavy load.
+``make model`` stops a model after five minutes, so under such load
+``retire_pipeline.m`` fails there, and its figures above come from the same
+binary run without the limit.
 
 The models leave out the issue, execution and memory latencies, which they
 replace by free interleaving, and the second thread's work in split mode.

@@ -256,6 +256,7 @@ module bsm_retire_order_formal
       if (share != '0) begin
         if (32'(head_q[t] - base) >= 32'(share)) pointers_match = 1'b0;
         if (u_rob.tail_q[t] != rob_wrap_add(head_q[t], count, base, share)) pointers_match = 1'b0;
+        if (u_rob.head_bank_q[t] != rob_bank(u_rob.window_q[t][0])) pointers_match = 1'b0;
         for (int k = 0; k < WINDOW; k++) begin
           if (u_rob.window_q[t][k] != rob_wrap_add(head_q[t], ROB_CNT_W'(k), base, share)) begin
             pointers_match = 1'b0;
