@@ -1,6 +1,7 @@
 # Boyle-SMT build and test targets
 
 include tools/tools.mk
+include tools/pnr.mk
 
 RTL_F     := rtl/bsm_core.f
 TOP       := bsm_core
@@ -10,7 +11,8 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants formal model synth clean coverage
+.PHONY: all ci lint lint-verilator lint-slang elab test unit-tests spike-check throughput mutants formal model synth clean coverage \
+        pnr pnr-units gate-sim
 
 all: ci
 
@@ -91,3 +93,35 @@ synth:
 	python3 syn/unit_cells.py $(BUILD)/synth/$(TOP).v $(TOP) > $(BUILD)/synth/units.rpt
 	@cat $(BUILD)/synth/units.rpt
 	@cat $(BUILD)/synth/worst_slack.rpt
+
+# Layout unit by unit, the equivalence of each routed unit, the netlist
+# simulation of the synthesized core and the sign-off table
+PNR_UNITS ?= alu decode csr muldiv thread_select bypass regfile issue_queue redundancy rename fetch lsu \
+             rob
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_PROGRAM ?= isa
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory gate-sim || status=1; \
+	python3 syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-units:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_UNIT_RUN) $$unit $(PNR_DIR)/$$unit || status=1; \
+	done; \
+	exit $$status
+
+gate-sim: $(TOP_BUILD)/prog/$(GATE_PROGRAM).hex
+	@test -f $(GATE_NETLIST) || (echo "gate-sim: no netlist $(GATE_NETLIST), run make synth first"; exit 1)
+	@mkdir -p $(BUILD)/gate
+	@echo "gate-sim: $(GATE_PROGRAM) on $(GATE_NETLIST)"
+	@$(SIM) -f dv/gate/bsm_gate_tb.f $(GATE_CELLS) $(GATE_NETLIST) $(SIM_TOP) bsm_gate_tb $(SIM_SEED) 1 \
+	  $(GATE_SIM_OPTS) +IMAGE=$(TOP_BUILD)/prog/$(GATE_PROGRAM).hex $(TOP_FETCH_ARGS) \
+	  > $(BUILD)/gate/$(GATE_PROGRAM).log 2>&1; \
+	status=$$?; tail -n 8 $(BUILD)/gate/$(GATE_PROGRAM).log; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(BUILD)/gate/$(GATE_PROGRAM).log; then \
+	  echo "gate-sim: 1 passed, 0 failed"; else echo "gate-sim: 0 passed, 1 failed"; exit 1; fi
