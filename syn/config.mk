@@ -24,9 +24,11 @@ export MACRO_PLACE_HALO = 2 2
 # The macros have no layout of their own in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
+# Floorplan. The hook turns the utilization into a die that also holds the
+# unit's pins, one on every track.
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # Repair margins (ps). Hold at the fast corner came out a few picoseconds
 # short after extraction when it was repaired to zero on estimated wires.
@@ -34,5 +36,6 @@ export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 20
 
 # Hooks
+export PRE_FLOORPLAN_TCL    = $(dir $(DESIGN_CONFIG))floorplan.tcl
 export PRE_CTS_TCL          = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
