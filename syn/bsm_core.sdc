@@ -7,7 +7,11 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clk]
+
+# Jitter counts against setup only, because a hold check launches and
+# captures on the same edge. Hold keeps a margin of 20 ps.
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
 
 # Time every port but the clock
 set inputs [all_inputs -no_clocks]
