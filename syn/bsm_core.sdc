@@ -33,5 +33,8 @@ if {[llength [get_ports -quiet ifetch_rsp_valid_i]] > 0 && [llength $core_irq_po
 
 # The reset net is buffered only after placement, so its recovery and removal
 # checks are left out until then. The layout takes this exception back once
-# the cells are placed.
-set_false_path -from [get_ports rst_ni]
+# the cells are placed. The register file has no reset port.
+set reset_port [get_ports -quiet rst_ni]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}

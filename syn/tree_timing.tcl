@@ -3,7 +3,10 @@
 # Take back the reset exception of the constraints. The reset net has been
 # buffered by now, and its release is synchronous to the clock, so recovery
 # and removal are timed and repaired from clock tree synthesis on.
-unset_path_exceptions -from [get_ports rst_ni]
+set reset_port [get_ports -quiet rst_ni]
+if {[llength $reset_port] > 0} {
+  unset_path_exceptions -from $reset_port
+}
 
 # Count the port delays of the constraints from the clock's arrival at a
 # register of the block, at each corner. The registers on the other side of
