@@ -41,6 +41,12 @@ module bsm_lsu_order
     logic [LQ_IDX_W-1:0] lq_idx;
   } mark_t;
 
+  // Hit vectors of one search, registered between compare and pick
+  typedef struct packed {
+    logic [LQ_ENTRIES-1:0] hits;
+    logic                  thread;
+  } search_t;
+
   mark_t [NUM_THREADS-1:0] mark_q, mark_d;
   logic turn_q;
   logic pick;
@@ -53,6 +59,12 @@ module bsm_lsu_order
     logic                   pair;
     logic [LQ_IDX_W-1:0]    twin_lq_idx;
   } atomic_q;
+  search_t store_d, store_q;
+  search_t load_d, load_q;
+  search_t atomic_d, atomic_hits_q;
+  logic [LQ_ENTRIES-1:0] twin_d, twin_q;
+  logic [NUM_THREADS-1:0] searching;
+  logic [NUM_THREADS-1:0] pending_q;
 
   // Oldest entry of a load-queue vector, entries at or above the head first
   function automatic logic [LQ_IDX_W:0] oldest_of(logic [LQ_ENTRIES-1:0] vec,
@@ -82,44 +94,57 @@ module bsm_lsu_order
     return a < b;
   endfunction
 
-  // Mark loads that ran ahead of an older store or an older load
+  // Compare the store, load and atomic addresses with every load-queue entry
   always_comb begin
-    logic [LQ_ENTRIES-1:0] store_hits;
-    logic [LQ_ENTRIES-1:0] load_hits;
-    logic [LQ_IDX_W:0] store_oldest;
-    logic [LQ_IDX_W:0] load_oldest;
-    logic [LQ_ENTRIES-1:0] atomic_hits;
-    logic [LQ_IDX_W:0] atomic_oldest;
-    logic [LQ_ENTRIES-1:0] twin_hits;
-    logic [LQ_IDX_W:0] twin_oldest;
-    mark_t candidate;
+    store_d.thread  = store_thread_i;
+    load_d.thread   = load_thread_i;
+    atomic_d.thread = atomic_q.thread;
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       logic same_bytes_store;
       logic same_bytes_load;
       logic same_bytes_atomic;
       same_bytes_atomic = lq_entry_i[e].addr[XLEN-1:LANE_OFS_W] == atomic_q.addr[XLEN-1:LANE_OFS_W] &&
           (lq_entry_i[e].strb & atomic_q.strb) != '0;
-      atomic_hits[e] = atomic_q.valid && lq_entry_i[e].valid && lq_entry_i[e].thread == atomic_q.thread &&
-          lq_entry_i[e].executed && LQ_IDX_W'(e) != atomic_q.lq_idx && same_bytes_atomic;
-      twin_hits[e] = atomic_q.valid && atomic_q.pair && lq_entry_i[e].valid &&
+      atomic_d.hits[e] = atomic_q.valid && lq_entry_i[e].valid &&
+          lq_entry_i[e].thread == atomic_q.thread && lq_entry_i[e].executed &&
+          LQ_IDX_W'(e) != atomic_q.lq_idx && same_bytes_atomic;
+      twin_d[e] = atomic_q.valid && atomic_q.pair && lq_entry_i[e].valid &&
           lq_entry_i[e].thread && lq_entry_i[e].executed && LQ_IDX_W'(e) != atomic_q.twin_lq_idx &&
           same_bytes_atomic;
       same_bytes_store = lq_entry_i[e].addr[XLEN-1:LANE_OFS_W] == store_addr_i[XLEN-1:LANE_OFS_W] &&
           (lq_entry_i[e].strb & store_strb_i) != '0;
       same_bytes_load = lq_entry_i[e].addr[XLEN-1:LANE_OFS_W] == load_addr_i[XLEN-1:LANE_OFS_W] &&
           (lq_entry_i[e].strb & load_strb_i) != '0;
-      store_hits[e] = store_valid_i &&
+      store_d.hits[e] = store_valid_i &&
           lq_entry_i[e].valid && lq_entry_i[e].thread == store_thread_i && lq_entry_i[e].executed &&
           lq_entry_i[e].older[store_sq_idx_i] && same_bytes_store;
-      load_hits[e] = load_valid_i && lq_entry_i[e].valid &&
+      load_d.hits[e] = load_valid_i && lq_entry_i[e].valid &&
           lq_entry_i[e].thread == load_thread_i && lq_entry_i[e].executed &&
           LQ_IDX_W'(e) != load_lq_idx_i &&
           lq_older(load_lq_idx_i, LQ_IDX_W'(e), lq_head_i[load_thread_i]) && same_bytes_load;
     end
-    store_oldest = oldest_of(store_hits, lq_head_i[store_thread_i]);
-    load_oldest = oldest_of(load_hits, lq_head_i[load_thread_i]);
-    atomic_oldest = oldest_of(atomic_hits, lq_head_i[atomic_q.thread]);
-    twin_oldest = oldest_of(twin_hits, lq_head_i[1]);
+
+    // Note the threads whose marks are on the way
+    searching = '0;
+    if (store_d.hits != '0) searching[store_d.thread] = 1'b1;
+    if (load_d.hits != '0) searching[load_d.thread] = 1'b1;
+    if (atomic_d.hits != '0) searching[atomic_d.thread] = 1'b1;
+    if (twin_d != '0) searching[1] = 1'b1;
+  end
+
+  // Pick the oldest hit of each registered vector and train the predictor
+  always_comb begin
+    logic [LQ_ENTRIES-1:0] live;
+    logic [LQ_IDX_W:0] store_oldest;
+    logic [LQ_IDX_W:0] load_oldest;
+    logic [LQ_IDX_W:0] atomic_oldest;
+    logic [LQ_IDX_W:0] twin_oldest;
+    mark_t candidate;
+    for (int e = 0; e < LQ_ENTRIES; e++) live[e] = lq_entry_i[e].valid;
+    store_oldest = oldest_of(store_q.hits & live, lq_head_i[store_q.thread]);
+    load_oldest = oldest_of(load_q.hits & live, lq_head_i[load_q.thread]);
+    atomic_oldest = oldest_of(atomic_hits_q.hits & live, lq_head_i[atomic_hits_q.thread]);
+    twin_oldest = oldest_of(twin_q & live, lq_head_i[1]);
     train_o = store_oldest[LQ_IDX_W];
     train_idx_o = lq_pick(lq_entry_i, store_oldest[LQ_IDX_W-1:0]).pc_idx;
 
@@ -140,15 +165,15 @@ module bsm_lsu_order
       end else if (source == 2) begin
         candidate.valid = atomic_oldest[LQ_IDX_W];
         candidate.lq_idx = atomic_oldest[LQ_IDX_W-1:0];
-        thread = atomic_q.thread;
+        thread = atomic_hits_q.thread;
       end else if (source == 0) begin
         candidate.valid = store_oldest[LQ_IDX_W];
         candidate.lq_idx = store_oldest[LQ_IDX_W-1:0];
-        thread = store_thread_i;
+        thread = store_q.thread;
       end else begin
         candidate.valid = load_oldest[LQ_IDX_W];
         candidate.lq_idx = load_oldest[LQ_IDX_W-1:0];
-        thread = load_thread_i;
+        thread = load_q.thread;
       end
       if (candidate.valid && (!mark_d[thread].valid || lq_older(
               candidate.lq_idx, mark_d[thread].lq_idx, lq_head_i[thread]
@@ -171,17 +196,31 @@ module bsm_lsu_order
         !is_killed(flush_i, pick, marked.br_mask);
     refetch_o.thread = pick;
     refetch_o.rob_idx = marked.rob_idx;
-    for (int t = 0; t < NUM_THREADS; t++) mark_pending_o[t] = mark_q[t].valid;
   end
+
+  // Hold retirement of a thread's loads while a hit vector or a mark of the
+  // thread waits. The flop is set from the compare, so the gate also covers
+  // the cycle in which the vector is registered and not yet picked.
+  assign mark_pending_o = pending_q;
 
   // Remember a performed atomic, whose younger loads may have read the old value
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_q   <= '0;
-      atomic_q <= '0;
-      turn_q   <= 1'b0;
+      mark_q        <= '0;
+      atomic_q      <= '0;
+      turn_q        <= 1'b0;
+      store_q       <= '0;
+      load_q        <= '0;
+      atomic_hits_q <= '0;
+      twin_q        <= '0;
+      pending_q     <= '0;
     end else begin
       mark_q <= mark_d;
+      store_q <= store_d;
+      load_q <= load_d;
+      atomic_hits_q <= atomic_d;
+      twin_q <= twin_d;
+      for (int t = 0; t < NUM_THREADS; t++) pending_q[t] <= mark_d[t].valid || searching[t];
       if (refetch_o.valid) turn_q <= !pick;
       atomic_q.valid <= atomic_valid_i;
       atomic_q.thread <= atomic_thread_i;

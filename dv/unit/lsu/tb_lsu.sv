@@ -2165,6 +2165,74 @@ module tb_lsu;
     d_finish();
   endtask
 
+  // A store finds a younger load that is already at the head and complete.
+  // The reorder buffer model retires that load in the first cycle in which
+  // neither this cycle's nor the last cycle's mark_pending is set, and the
+  // load must be marked by then.
+  task automatic d_case_mark_at_head();
+    int store_index;
+    int load_index;
+    int search_cycle;
+    int mark_cycle;
+    int retire_cycle;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] addr;
+    logic pending_before;
+    addr = REGION_BASE + 64'h1a0;
+    d_start("mark in the added cycle with its load at the head", CFG_SPLIT_BOTH);
+
+    // Run the load ahead of the older store and let it complete
+    d_dispatch(0, 0, OP_STORE, SIZE_D, '0, store_index);
+    d_dispatch(0, 1, OP_LOAD, SIZE_D, '0, load_index);
+    d_head(0, 0);
+    d_exec(0, 1, OP_LOAD, AMO_ADD, load_index, addr, '0, SIZE_D, '0, 40);
+    d_step();
+    d_wait_completion(0, 1, 10, found, value);
+    check(found, "the load did not complete before the store ran");
+    d_head(0, 1);
+    d_steps(2);
+    check(mark_pending_o == '0, "a mark is pending before the store ran");
+
+    // Run the store and follow the retirement rule from its compare cycle on
+    d_exec(0, 0, OP_STORE, AMO_ADD, store_index, addr, 64'h77, SIZE_D, '0, 0);
+    d_step();
+    search_cycle = cycle;
+    mark_cycle = -1;
+    retire_cycle = -1;
+    pending_before = 1'b0;
+    for (int c = 0; c < 8 && retire_cycle < 0; c++) begin
+      if (c == 1) begin
+        check(mark_pending_o[0], "mark_pending is low in the cycle the hit vector is registered");
+      end
+      if (c >= 1 && !mark_pending_o[0] && !pending_before) retire_cycle = cycle;
+      pending_before = mark_pending_o[0];
+      d_step();
+      foreach (d_marks[i]) begin
+        if (mark_cycle < 0 && d_marks[i].rob_idx == rob_idx_of(0, 1)) mark_cycle = cycle - 1;
+      end
+    end
+    check(mark_cycle >= 0, "the load at the head was not marked");
+    check(retire_cycle < 0 || (mark_cycle >= 0 && mark_cycle < retire_cycle), $sformatf(
+          "the load could retire in cycle %0d, before its mark (search in %0d, mark in %0d)",
+          retire_cycle,
+          search_cycle,
+          mark_cycle
+          ));
+    $display("[%0d] mark in the added cycle: compare %0d, mark %0d, first retirement %0d", cycle,
+             search_cycle, mark_cycle, retire_cycle);
+
+    // Refetch from the marked load, which also removes the store
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(6);
+    d_check_empty();
+    d_finish();
+  endtask
+
   // A load or store of the wrong path runs in the cycle before its kill
   task automatic d_case_wrong_path();
     int index;
@@ -2258,6 +2326,7 @@ module tb_lsu;
     d_case_flush_after();
     d_case_pc_check();
     d_case_marks();
+    d_case_mark_at_head();
     d_case_wrong_path();
   endtask
 
