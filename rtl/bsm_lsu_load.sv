@@ -52,7 +52,7 @@ module bsm_lsu_load
   // verilator lint_off UNUSEDSIGNAL
   token_t token_l0, token_l1_q, token_l1, token_l2_q, token_l2, token_l3_q, token_l3;
   // verilator lint_on UNUSEDSIGNAL
-  token_t token_l1_next;
+  token_t token_l0_alive;
   logic fwd_forward;
   logic fwd_partial;
   logic [XLEN-1:0] fwd_data;
@@ -70,6 +70,8 @@ module bsm_lsu_load
   logic l3_writes;
   logic spec_candidate;
   logic spec_wakeup;
+  wakeup_t wakeup_q;
+  load_confirm_t load_confirm_d, load_confirm_q;
 
   // Build the address stage token
   always_comb begin
@@ -167,14 +169,15 @@ module bsm_lsu_load
       .wait_o      (lwp_wait)
   );
 
-  // Wake consumers speculatively for a load that may hit
-  assign spec_candidate = token_l1.valid && token_l1.search && token_l1.from_exec &&
-      token_l1.rd_used;
-  assign spec_wakeup = spec_candidate && !nonspec_wakeup_i;
-
+  // Choose the speculative wakeup of a load that may hit in its send cycle,
+  // so that the bus leaves a flop in the cycle after. A result that enters
+  // writeback in the same cycle takes the bus first.
   always_comb begin
-    token_l1_next = token_l1;
-    token_l1_next.spec = spec_wakeup;
+    token_l0_alive = token_alive(token_l0, flush_i, br_clear_i);
+    spec_candidate = token_l0_alive.valid && token_l0_alive.search && token_l0_alive.from_exec &&
+        token_l0_alive.rd_used;
+    spec_wakeup = spec_candidate && !nonspec_wakeup_i;
+    token_l0_alive.spec = spec_wakeup;
   end
 
   // Decide forwarding and holds
@@ -201,8 +204,8 @@ module bsm_lsu_load
       l3_wait_free_q <= '0;
       l3_wait_addr_q <= '0;
     end else begin
-      token_l1_q <= token_alive(token_l0, flush_i, br_clear_i);
-      token_l2_q <= token_l1_next;
+      token_l1_q <= token_l0_alive;
+      token_l2_q <= token_l1;
       token_l3_q <= token_l2;
       lwp_wait_q <= lwp_wait;
       l3_hold_q <= l2_hold;
@@ -230,8 +233,8 @@ module bsm_lsu_load
     lq_update_executed_o = 1'b1;
     lq_update_wait_free_o = '0;
     lq_update_wait_addr_o = '0;
-    load_confirm_o = '0;
-    load_confirm_o.preg = token_l3_q.prd;
+    load_confirm_d = '0;
+    load_confirm_d.preg = token_l3_q.prd;
 
     if (token_l3_q.valid && token_l3_q.search) begin
       lq_update_valid_o = 1'b1;
@@ -276,25 +279,36 @@ module bsm_lsu_load
 
     slot_o.valid = l3_writes;
     if (token_l3_q.spec) begin
-      load_confirm_o.valid = token_l3.valid;
-      load_confirm_o.hit   = l3_writes && !slot_o.exc_valid;
+      load_confirm_d.valid = token_l3.valid;
+      load_confirm_d.hit   = l3_writes && !slot_o.exc_valid;
     end
   end
 
   assign slot_spec_o = token_l3_q.spec;
   assign rsp_consumed_o = l3_rsp_hit && token_l3_q.search;
 
-  // Broadcast a result, a speculative one only when the bus is free
-  always_comb begin
-    wakeup_o = '0;
-    if (nonspec_wakeup_i) begin
-      wakeup_o.valid = 1'b1;
-      wakeup_o.preg  = nonspec_preg_i;
-    end else if (spec_wakeup) begin
-      wakeup_o.valid = 1'b1;
-      wakeup_o.preg = token_l1.prd;
-      wakeup_o.speculative = 1'b1;
+  // Register the wakeup bus and the confirm. Neither is gated by the
+  // broadcast of the cycle in which it leaves, because every consumer it
+  // reaches is younger than the load and is killed by the same broadcast.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wakeup_q <= '0;
+      load_confirm_q <= '0;
+    end else begin
+      wakeup_q <= '0;
+      if (nonspec_wakeup_i) begin
+        wakeup_q.valid <= 1'b1;
+        wakeup_q.preg  <= nonspec_preg_i;
+      end else if (spec_wakeup) begin
+        wakeup_q.valid <= 1'b1;
+        wakeup_q.preg <= token_l0.prd;
+        wakeup_q.speculative <= 1'b1;
+      end
+      load_confirm_q <= load_confirm_d;
     end
   end
+
+  assign wakeup_o = wakeup_q;
+  assign load_confirm_o = load_confirm_q;
 
 endmodule

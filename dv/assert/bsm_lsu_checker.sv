@@ -118,24 +118,30 @@ module bsm_lsu_checker
   // Wakeup, confirm and writeback timing
   a_confirm_follows_spec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wakeup_o.valid && wakeup_o.speculative ##1 !any_flush ##1 !any_flush |->
+                   wakeup_o.valid && wakeup_o.speculative && !any_flush ##1 !any_flush ##1
+                   !any_flush ##1 1'b1 |->
                    load_confirm_o.valid && load_confirm_o.preg == $past(
-      wakeup_o.preg, 2
+      wakeup_o.preg, 3
   ));
 
-  a_write_follows_hit :
+  a_no_wakeup_before_confirm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   load_confirm_o.valid && load_confirm_o.hit ##1 !any_flush |->
-                   wb_o.valid && wb_o.prd == $past(
-      load_confirm_o.preg
-  ));
-
-  a_write_follows_wakeup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wakeup_o.valid && !wakeup_o.speculative ##1 !any_flush |->
-                   wb_o.valid && wb_o.prd == $past(
+                   wakeup_o.valid && wakeup_o.speculative |=>
+                   !(wakeup_o.valid && wakeup_o.preg == $past(
       wakeup_o.preg
-  ));
+  )) ##1 !(wakeup_o.valid && wakeup_o.preg == $past(
+      wakeup_o.preg, 2
+  )));
+
+  a_write_with_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_confirm_o.valid && load_confirm_o.hit && !any_flush |->
+                   wb_o.valid && wb_o.prd == load_confirm_o.preg);
+
+  a_write_with_wakeup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wakeup_o.valid && !wakeup_o.speculative && !any_flush |->
+                   wb_o.valid && wb_o.prd == wakeup_o.preg);
 
   a_error_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -206,8 +212,7 @@ module bsm_lsu_checker
   // Free at most one store-queue entry per thread and cycle, because the
   // partition head steps by one
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_sq_free
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     sq_free_count[t] <= SQ_CNT_W'(1))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sq_free_count[t] <= SQ_CNT_W'(1))
     else $error("store queue of thread %0d frees %0d entries in one cycle", t, sq_free_count[t]);
   end
 
@@ -236,14 +241,14 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .sq_entry,
     .sq_committed(u_sq.committed_q),
     .lq_entry,
-    .fwd_forward (u_load.fwd_forward),
-    .fwd_partial (u_load.fwd_partial),
+    .fwd_forward(u_load.fwd_forward),
+    .fwd_partial(u_load.fwd_partial),
     .refetch_o,
     .head_lq_entry,
     .head_sq_entry,
     .mark_pending_o,
-    .pair_accept (port_accept && id_alloc_entry.pair),
+    .pair_accept(port_accept && id_alloc_entry.pair),
     .pair_from_sq(id_alloc_entry.from_sq),
-    .order_mark  (u_order.mark_q),
+    .order_mark(u_order.mark_q),
     .sq_free_count(u_sq.free_count)
 );

@@ -1117,14 +1117,21 @@ module tb_lsu;
     if (wakeup_o.valid && !wakeup_o.speculative) nonspec_preg_at[cycle] = wakeup_o.preg;
     if (load_confirm_o.valid && load_confirm_o.hit) hit_preg_at[cycle] = load_confirm_o.preg;
     if (load_confirm_o.valid) begin
-      check(spec_preg_at.exists(cycle - 2) && spec_preg_at[cycle-2] == load_confirm_o.preg,
-            "confirm without a speculative wakeup two cycles before");
+      check(spec_preg_at.exists(cycle - 3) && spec_preg_at[cycle-3] == load_confirm_o.preg,
+            "confirm without a speculative wakeup three cycles before");
+    end
+    if (wakeup_o.valid && last_flush_cycle < cycle - 2) begin
+      for (int back = 1; back <= 2; back++) begin
+        check(!(spec_preg_at.exists(cycle - back) && spec_preg_at[cycle-back] == wakeup_o.preg),
+              $sformatf(
+              "wakeup of p%0d %0d cycles after its speculative wakeup", wakeup_o.preg, back));
+      end
     end
     if (wb_o.valid) begin
       logic announced;
-      announced = (hit_preg_at.exists(cycle - 1) && hit_preg_at[cycle-1] == wb_o.prd) ||
-          (nonspec_preg_at.exists(cycle - 1) && nonspec_preg_at[cycle-1] == wb_o.prd);
-      check(announced, $sformatf("write of p%0d without a wakeup the cycle before", wb_o.prd));
+      announced = (hit_preg_at.exists(cycle) && hit_preg_at[cycle] == wb_o.prd) ||
+          (nonspec_preg_at.exists(cycle) && nonspec_preg_at[cycle] == wb_o.prd);
+      check(announced, $sformatf("write of p%0d without a wakeup in the same cycle", wb_o.prd));
       preg_value[wb_o.prd]   = wb_o.value;
       preg_written[wb_o.prd] = 1'b1;
     end
