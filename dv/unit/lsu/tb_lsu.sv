@@ -186,6 +186,7 @@ module tb_lsu;
   logic dispatch_enable;
   int drain_pidx;
   longint last_flush_cycle;
+  logic [NUM_THREADS-1:0] mark_pending_last;
   logic [NUM_THREADS-1:0][XLEN-1:0] last_lr_addr;
   longint cycle;
   logic [XLEN-1:0] trace_dword;
@@ -438,6 +439,16 @@ module tb_lsu;
   endtask
 
   // Retire both copies of redundant mode together, each copy trapping on its own
+  // Hold a load as the reorder buffer does while an ordering mark of its
+  // thread is pending, or was pending in the cycle before. Either thread's
+  // mark holds a pair.
+  function automatic logic load_held(int thread, rob_entry_t entry);
+    logic [NUM_THREADS-1:0] hold;
+    hold = mark_pending_o | mark_pending_last;
+    if (entry.op.kind != OP_LOAD) return 1'b0;
+    return phase.redundant ? |hold : hold[thread];
+  endfunction
+
   task automatic retire_pairs(ref logic [NUM_THREADS-1:0] flushed);
     int   slot_count;
     logic store_done;
@@ -445,7 +456,9 @@ module tb_lsu;
       if (!flushed[t] && rob_count[t] > 0) begin
         rob_entry_t entry;
         entry = rob[t][rob_head[t]];
-        if (entry.completed && (entry.exc_valid || (entry.refetch && !performed_pending_o[t]))) begin
+        if (entry.completed && !load_held(
+                t, entry
+            ) && (entry.exc_valid || (entry.refetch && !performed_pending_o[t]))) begin
           check_retire(t, entry, 1'b0, 1'b0);
           flush_i[t].valid = 1'b1;
           flush_i[t].kind  = FLUSH_THREAD;
@@ -461,6 +474,7 @@ module tb_lsu;
       rob_entry_t pair[NUM_THREADS];
       for (int t = 0; t < NUM_THREADS; t++) pair[t] = rob[t][rob_head[t]];
       if (!pair[0].completed || !pair[1].completed || pair[0].pidx != pair[1].pidx) break;
+      if (load_held(0, pair[0]) || load_held(1, pair[1])) break;
       if (pair[0].exc_valid || pair[0].refetch || pair[1].exc_valid || pair[1].refetch) break;
       if (pair[0].op.kind == OP_STORE && store_done) break;
       check_retire(1, pair[1], 1'b1, 1'b0);
@@ -619,7 +633,7 @@ module tb_lsu;
       while (!flushed[t] && rob_count[t] > 0 && slot_count < GROUP_WIDTH) begin
         rob_entry_t entry;
         entry = rob[t][rob_head[t]];
-        if (!entry.completed) break;
+        if (!entry.completed || load_held(t, entry)) break;
         if (entry.op.kind == OP_STORE && store_done) break;
         // A performed access that faults traps at once, and nothing else flushes its thread
         if (entry.exc_valid || (entry.refetch && !performed_pending_o[t])) begin
@@ -1384,6 +1398,7 @@ module tb_lsu;
     sample_outputs();
     check_hit_timing();
     count_coverage();
+    mark_pending_last = mark_pending_o;
     cycle++;
   endtask
 
@@ -2345,6 +2360,7 @@ module tb_lsu;
     $display("tb_lsu: seed %0d", seed);
     cycle = 0;
     last_flush_cycle = -1;
+    mark_pending_last = '0;
     last_lr_addr = '0;
     dispatch_enable = 1'b0;
     preg_next = 1;
