@@ -71,7 +71,7 @@ module bsm_lsu
   logic [NUM_THREADS-1:0] sq_release_valid;
   logic [NUM_THREADS-1:0] sq_device_valid;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_device_idx;
-  logic [NUM_THREADS-1:0] sq_committed_any;
+  logic [NUM_THREADS-1:0] sq_committed_next;
 
   // Queue write ports
   logic lq_exec_valid;
@@ -106,8 +106,10 @@ module bsm_lsu
   id_entry_t id_alloc_entry;
   id_entry_t id_rsp_entry;
   logic [DMEM_IDS-1:0] id_drop;
-  logic [NUM_THREADS-1:0] id_busy;
-  logic [NUM_THREADS-1:0] id_store_busy;
+  logic [NUM_THREADS-1:0] id_busy_next;
+  logic [NUM_THREADS-1:0] id_store_busy_next;
+  logic [NUM_THREADS-1:0] drained_q;
+  logic [NUM_THREADS-1:0] idle_q;
 
   // Address stage
   logic ex_valid;
@@ -261,34 +263,43 @@ module bsm_lsu
       .release_valid_o (sq_release_valid),
       .device_valid_o  (sq_device_valid),
       .device_idx_o    (sq_device_idx),
-      .committed_any_o (sq_committed_any),
+      .committed_next_o(sq_committed_next),
       .store_view_o
   );
 
   bsm_lsu_ids u_ids (
       .clk_i,
       .rst_ni,
-      .free_valid_o (id_free_valid),
-      .free_id_o    (id_free),
-      .alloc_i      (id_alloc),
-      .alloc_entry_i(id_alloc_entry),
-      .rsp_valid_i  (dmem_rsp_valid_i),
-      .rsp_id_i     (dmem_rsp_id_i),
-      .rsp_entry_o  (id_rsp_entry),
-      .drop_i       (id_drop),
+      .free_valid_o     (id_free_valid),
+      .free_id_o        (id_free),
+      .alloc_i          (id_alloc),
+      .alloc_entry_i    (id_alloc_entry),
+      .rsp_valid_i      (dmem_rsp_valid_i),
+      .rsp_id_i         (dmem_rsp_id_i),
+      .rsp_entry_o      (id_rsp_entry),
+      .drop_i           (id_drop),
       .flush_i,
       .br_clear_i,
-      .busy_o       (id_busy),
-      .store_busy_o (id_store_busy)
+      .busy_next_o      (id_busy_next),
+      .store_busy_next_o(id_store_busy_next)
   );
 
-  // Drain and idle status
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      sq_drained_o[t] = !sq_committed_any[t] && !id_store_busy[t];
-      idle_o[t] = sq_drained_o[t] && !id_busy[t];
+  // Register the drain and idle status from the next state of the store
+  // queue and the ids, so that retirement sees a flop that is not a cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '1;
+      idle_q <= '1;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        drained_q[t] <= !sq_committed_next[t] && !id_store_busy_next[t];
+        idle_q[t] <= !sq_committed_next[t] && !id_busy_next[t];
+      end
     end
   end
+
+  assign sq_drained_o = drained_q;
+  assign idle_o = idle_q;
 
   // Generate the address and complete stores
   assign ex_payload = exec_i.payload;

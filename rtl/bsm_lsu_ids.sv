@@ -16,8 +16,8 @@ module bsm_lsu_ids
     input  logic      [   DMEM_IDS-1:0] drop_i,
     input  flush_t    [NUM_THREADS-1:0] flush_i,
     input  br_clear_t [            1:0] br_clear_i,
-    output logic      [NUM_THREADS-1:0] busy_o,
-    output logic      [NUM_THREADS-1:0] store_busy_o
+    output logic      [NUM_THREADS-1:0] busy_next_o,
+    output logic      [NUM_THREADS-1:0] store_busy_next_o
 );
 
   id_entry_t [DMEM_IDS-1:0] entry_q, entry_d;
@@ -68,14 +68,15 @@ module bsm_lsu_ids
     end
   end
 
+  // Report the threads with requests outstanding in the next cycle
   always_comb begin
-    busy_o = '0;
-    store_busy_o = '0;
+    busy_next_o = '0;
+    store_busy_next_o = '0;
     for (int i = 0; i < DMEM_IDS; i++) begin
-      if (entry_q[i].valid) begin
-        busy_o[entry_q[i].thread] = 1'b1;
-        if (entry_q[i].kind == REQ_STORE || entry_q[i].from_sq) begin
-          store_busy_o[entry_q[i].thread] = 1'b1;
+      if (entry_d[i].valid) begin
+        busy_next_o[entry_d[i].thread] = 1'b1;
+        if (entry_d[i].kind == REQ_STORE || entry_d[i].from_sq) begin
+          store_busy_next_o[entry_d[i].thread] = 1'b1;
         end
       end
     end

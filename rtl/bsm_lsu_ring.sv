@@ -31,21 +31,25 @@ module bsm_lsu_ring
   logic [NUM_THREADS-1:0][ENTRIES-1:0] killed_q;
   logic [NUM_THREADS-1:0][  CNT_W-1:0] kill_count;
   logic [NUM_THREADS-1:0][  IDX_W-1:0] tail;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][IDX_W-1:0] alloc_idx_q, alloc_idx_d;
+
+  function automatic logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][IDX_W-1:0] first_alloc_idx();
+    logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][IDX_W-1:0] result;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        result[t][k] =
+            IDX_W'(ring_wrap(int'(RESET_BASE[t]) + k, int'(RESET_BASE[t]), int'(RESET_SHARE[t])));
+      end
+    end
+    return result;
+  endfunction
+
+  localparam logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][IDX_W-1:0] ResetAllocIdx = first_alloc_idx();
 
   function automatic logic [IDX_W-1:0] wrap(int unsigned index, logic [IDX_W-1:0] base,
                                             logic [CNT_W-1:0] share);
     return IDX_W'(ring_wrap(index, int'(base), int'(share)));
   endfunction
-
-  // Compute allocation indices
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      tail[t] = wrap(int'(head_q[t]) + int'(count_q[t]), base_i[t], share_i[t]);
-      for (int k = 0; k < GROUP_WIDTH; k++) begin
-        alloc_idx_o[t][k] = wrap(int'(tail[t]) + k, base_i[t], share_i[t]);
-      end
-    end
-  end
 
   // Count killed entries a cycle late to keep the kill off the timing path.
   // The free count then lags, and a flushed thread dispatches nothing in the next cycle.
@@ -67,24 +71,35 @@ module bsm_lsu_ring
       count_d = '0;
       free_d  = share_i;
     end
+
+    // Compute next cycle's allocation indices, which dispatch uses at once
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      tail[t] = wrap(int'(head_d[t]) + int'(count_d[t]), base_i[t], share_i[t]);
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        alloc_idx_d[t][k] = wrap(int'(tail[t]) + k, base_i[t], share_i[t]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q   <= RESET_BASE;
-      count_q  <= '0;
-      free_q   <= RESET_SHARE;
-      killed_q <= '0;
+      head_q      <= RESET_BASE;
+      count_q     <= '0;
+      free_q      <= RESET_SHARE;
+      killed_q    <= '0;
+      alloc_idx_q <= ResetAllocIdx;
     end else begin
-      head_q   <= head_d;
-      count_q  <= count_d;
-      free_q   <= free_d;
+      alloc_idx_q <= alloc_idx_d;
+      head_q <= head_d;
+      count_q <= count_d;
+      free_q <= free_d;
       killed_q <= cfg_change_i ? '0 : killed_i;
     end
   end
 
-  assign head_o  = head_q;
+  assign alloc_idx_o = alloc_idx_q;
+  assign head_o = head_q;
   assign count_o = count_q;
-  assign free_o  = free_q;
+  assign free_o = free_q;
 
 endmodule

@@ -35,7 +35,7 @@ module bsm_lsu_sq
     output logic          [NUM_THREADS-1:0]                                release_valid_o,
     output logic          [NUM_THREADS-1:0]                                device_valid_o,
     output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               device_idx_o,
-    output logic          [NUM_THREADS-1:0]                                committed_any_o,
+    output logic          [NUM_THREADS-1:0]                                committed_next_o,
     output store_view_t   [NUM_THREADS-1:0]                                store_view_o
 );
 
@@ -50,9 +50,14 @@ module bsm_lsu_sq
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] base;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] share;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] head_q;
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] count_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_q, committed_d;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_idx;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_step_idx;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_next_idx;
+  store_view_t [NUM_THREADS-1:0] view_d, view_q;
   logic [SQ_ENTRIES-1:0] device_waiting;
   logic [SQ_ENTRIES-1:0] entry_thread;
   logic [SQ_ENTRIES-1:0][ROB_IDX_W-1:0] entry_rob_idx;
@@ -73,6 +78,7 @@ module bsm_lsu_sq
       share[t] = sq_share(cfg_i, t[0]);
       view_idx[t] = SQ_IDX_W
           '(ring_wrap(int'(head_q[t]) + int'(committed_q[t]), int'(base[t]), int'(share[t])));
+      view_step_idx[t] = SQ_IDX_W'(ring_wrap(int'(view_idx[t]) + 1, int'(base[t]), int'(share[t])));
     end
   end
 
@@ -126,25 +132,31 @@ module bsm_lsu_sq
     for (int t = 0; t < NUM_THREADS; t++) begin
       release_valid_o[t] = entry_q[head_q[t]].valid && entry_q[head_q[t]].committed &&
           !entry_q[head_q[t]].performed && committed_q[t] != '0;
-      committed_any_o[t] = committed_q[t] != '0;
       device_valid_o[t] = device_found[t] && entry_q[device_idx_o[t]].valid &&
           entry_q[device_idx_o[t]].dev_wait;
     end
   end
 
-  // Describe the oldest uncommitted store
+  // Describe next cycle's oldest uncommitted store. The view moves by one
+  // entry when a store retires, because a release steps the head and takes
+  // one committed store away at the same time.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       // verilator lint_off UNUSEDSIGNAL
       sq_entry_t view;
       // verilator lint_on UNUSEDSIGNAL
-      view = entry_q[view_idx[t]];
-      store_view_o[t].valid = view.valid && !view.committed && count_q[t] != committed_q[t];
-      store_view_o[t].rob_idx = view.rob_idx;
-      store_view_o[t].addr_valid = view.addr_valid;
-      store_view_o[t].addr = view.addr;
-      store_view_o[t].size = view.size;
-      store_view_o[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      if (cfg_change_i) view_next_idx[t] = base[t];
+      else if (retire_commit[t]) view_next_idx[t] = view_step_idx[t];
+      else view_next_idx[t] = view_idx[t];
+      view = entry_d[view_next_idx[t]];
+      // The thread test stands for the count, which an empty partition needs
+      view_d[t].valid = view.valid && !view.committed && view.thread == t[0];
+      view_d[t].rob_idx = view.rob_idx;
+      view_d[t].addr_valid = view.addr_valid;
+      view_d[t].addr = view.addr;
+      view_d[t].size = view.size;
+      view_d[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      committed_next_o[t] = committed_d[t] != '0;
     end
   end
 
@@ -276,13 +288,16 @@ module bsm_lsu_sq
     if (!rst_ni) begin
       entry_q <= '0;
       committed_q <= '0;
+      view_q <= '0;
     end else begin
       entry_q <= entry_d;
       committed_q <= committed_d;
+      view_q <= view_d;
     end
   end
 
   assign entry_o = entry_q;
-  assign head_o  = head_q;
+  assign head_o = head_q;
+  assign store_view_o = view_q;
 
 endmodule

@@ -37,7 +37,14 @@ module bsm_lsu_checker
     input logic                                          pair_accept,
     input logic                                          pair_from_sq,
     input logic          [NUM_THREADS-1:0][  LQ_IDX_W:0] order_mark,
-    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count
+    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count,
+    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_count,
+    input id_entry_t     [   DMEM_IDS-1:0]               id_entry,
+    input store_view_t   [NUM_THREADS-1:0]               store_view_o,
+    input logic          [NUM_THREADS-1:0]               sq_drained_o,
+    input logic          [NUM_THREADS-1:0]               idle_o,
+    input logic          [NUM_THREADS-1:0]               order_pending,
+    input logic          [NUM_THREADS-1:0]               order_searching
 );
 
   localparam int MarkValid = LQ_IDX_W;
@@ -49,6 +56,9 @@ module bsm_lsu_checker
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
   logic [NUM_THREADS-1:0] mark_held;
   logic release_twin_agrees;
+  store_view_t [NUM_THREADS-1:0] view_now;
+  logic [NUM_THREADS-1:0] drained_now;
+  logic [NUM_THREADS-1:0] idle_now;
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
@@ -216,6 +226,56 @@ module bsm_lsu_checker
     else $error("store queue of thread %0d frees %0d entries in one cycle", t, sq_free_count[t]);
   end
 
+  // The registered store views and drain flags equal what the current state gives
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      sq_entry_t view;
+      logic [SQ_IDX_W-1:0] view_idx;
+      view_idx = SQ_IDX_W'(ring_wrap(
+        int'(sq_head[t]) + int'(sq_committed[t]),
+        int'(sq_base(
+          cfg_i, t[0]
+        )),
+        int'(sq_share(
+          cfg_i, t[0]))
+      ));
+      view = sq_entry[view_idx];
+      view_now[t].valid = view.valid && !view.committed && sq_count[t] != sq_committed[t];
+      view_now[t].rob_idx = view.rob_idx;
+      view_now[t].addr_valid = view.addr_valid;
+      view_now[t].addr = view.addr;
+      view_now[t].size = view.size;
+      view_now[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      drained_now[t] = sq_committed[t] == '0;
+      idle_now[t] = sq_committed[t] == '0;
+    end
+    for (int i = 0; i < DMEM_IDS; i++) begin
+      if (id_entry[i].valid) begin
+        idle_now[id_entry[i].thread] = 1'b0;
+        if (id_entry[i].kind == REQ_STORE || id_entry[i].from_sq) begin
+          drained_now[id_entry[i].thread] = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_flop_views
+    a_store_view :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     store_view_o[t].valid == view_now[t].valid &&
+                     (!view_now[t].valid || store_view_o[t] == view_now[t]))
+    else $error("store view of thread %0d differs from the store queue", t);
+
+    a_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sq_drained_o[t] == drained_now[t] && idle_o[t] == idle_now[t]);
+
+    // Hold the ordering gate from the cycle in which a hit vector is registered
+    a_pending_with_search :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     order_searching[t] |=> mark_pending_o[t] && order_pending[t]);
+  end
+
 endmodule
 
 bind bsm_lsu bsm_lsu_checker u_checker (
@@ -250,5 +310,12 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .pair_accept(port_accept && id_alloc_entry.pair),
     .pair_from_sq(id_alloc_entry.from_sq),
     .order_mark(u_order.mark_q),
-    .sq_free_count(u_sq.free_count)
+    .sq_free_count(u_sq.free_count),
+    .sq_count(u_sq.count_q),
+    .id_entry(u_ids.entry_q),
+    .store_view_o,
+    .sq_drained_o,
+    .idle_o,
+    .order_pending(u_order.pending_q),
+    .order_searching(u_order.searching)
 );
