@@ -63,10 +63,11 @@ module bsm_lsu_agen
   assign sc_fail_o = is_sc_o && !sc_ok && !redundant_i;
   // Send an atomic from the address stage only when its thread is drained and
   // its PC is the architectural one. Otherwise it waits at the head, where a
-  // kill that is still on the way can remove it.
-  assign wants_port_o = valid_o && !misaligned_o &&
-      ((is_load_o && !device_o) ||
-       (is_amo_o && !sc_fail_o && !redundant_i && sq_drained_i[payload.thread] &&
+  // kill that is still on the way can remove it. A load that this cycle's
+  // broadcast kills is still sent, and its response is dropped by id.
+  assign wants_port_o = !misaligned_o &&
+      ((exec_i.valid && is_load_o && !device_o) ||
+       (valid_o && is_amo_o && !sc_fail_o && !redundant_i && sq_drained_i[payload.thread] &&
         payload.pc == arch_pc_i[payload.thread]));
 
   // Write the address stage result into the load queue

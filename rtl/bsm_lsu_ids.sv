@@ -21,18 +21,23 @@ module bsm_lsu_ids
 );
 
   id_entry_t [DMEM_IDS-1:0] entry_q, entry_d;
+  logic free_valid_q, free_valid_d;
+  logic [DMEM_ID_W-1:0] free_id_q, free_id_d;
 
-  // Choose the lowest free id
+  // Choose next cycle's lowest free id, so that the port's id leaves a flop
   always_comb begin
-    free_valid_o = 1'b0;
-    free_id_o = '0;
+    free_valid_d = 1'b0;
+    free_id_d = '0;
     for (int i = DMEM_IDS - 1; i >= 0; i--) begin
-      if (!entry_q[i].valid) begin
-        free_valid_o = 1'b1;
-        free_id_o = DMEM_ID_W'(i);
+      if (!entry_d[i].valid) begin
+        free_valid_d = 1'b1;
+        free_id_d = DMEM_ID_W'(i);
       end
     end
   end
+
+  assign free_valid_o = free_valid_q;
+  assign free_id_o = free_id_q;
 
   assign rsp_entry_o = entry_q[rsp_id_i];
 
@@ -85,8 +90,12 @@ module bsm_lsu_ids
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
+      free_valid_q <= 1'b1;
+      free_id_q <= '0;
     end else begin
       entry_q <= entry_d;
+      free_valid_q <= free_valid_d;
+      free_id_q <= free_id_d;
     end
   end
 

@@ -15,6 +15,8 @@ module bsm_lsu_lq
     input  logic          [ SQ_ENTRIES-1:0]                                sq_freed_i,
     input  logic                                                           exec_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                exec_idx_i,
+    input  logic                                                           resend_skip_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                resend_skip_idx_i,
     input  lq_entry_t                                                      exec_entry_i,
     input  logic                                                           send_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                send_idx_i,
@@ -103,12 +105,13 @@ module bsm_lsu_lq
       .free_o
   );
 
-  // Pick a load to send again
+  // Pick a load to send again, other than the one the port already holds
   always_comb begin
     resend_valid_o = 1'b0;
     resend_idx_o   = '0;
     for (int e = LQ_ENTRIES - 1; e >= 0; e--) begin
-      if (entry_q[e].valid && entry_q[e].state == LQ_RESEND) begin
+      if (entry_q[e].valid && entry_q[e].state == LQ_RESEND &&
+          !(resend_skip_valid_i && resend_skip_idx_i == LQ_IDX_W'(e))) begin
         resend_valid_o = 1'b1;
         resend_idx_o   = LQ_IDX_W'(e);
       end

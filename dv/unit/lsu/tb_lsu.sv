@@ -2144,10 +2144,11 @@ module tb_lsu;
           "a mark or the amo came before the test released them");
 
     // Release the amo so that it leaves as thread 1's store executes, then run
-    // two stores of thread 0. The PC check takes one cycle.
+    // two stores of thread 0. The PC check takes one cycle and the port's
+    // request register another.
     first_mark   = d_marks.size();
     arch_pc_i[0] = pc_of(0);
-    d_step();
+    d_steps(2);
     d_exec(1, 0, OP_STORE, AMO_ADD, b_store, addr_b, 64'h5, SIZE_D, '0, 0);
     d_step();
     pending_seen.push_back(mark_pending_o);
@@ -2289,6 +2290,48 @@ module tb_lsu;
     d_finish();
   endtask
 
+  // A broadcast in the cycle in which a request is offered: a load from the
+  // address stage is still sent and its response dropped, while a device load
+  // held in the port's request register is withdrawn
+  task automatic d_case_killed_at_send();
+    int   index;
+    logic offered;
+    d_start("kill in the send cycle", CFG_SPLIT_BOTH);
+    d_dispatch(0, 0, OP_LOAD, SIZE_D, br_mask_t'(1), index);
+    d_head(0, 0);
+    d_exec(0, 0, OP_LOAD, AMO_ADD, index, REGION_BASE + 64'h1c0, '0, SIZE_D, br_mask_t'(1), 31);
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind = FLUSH_BRANCH;
+    flush_i[0].ckpt_id = '0;
+    d_step();
+    check(d_count_requests(DOP_LOAD) == 1, "the load killed in its send cycle was not sent");
+    d_steps(8);
+    check(d_completions.size() == 0 && d_count_writes(31) == 0,
+          "the load killed in its send cycle completed or wrote its register");
+    check(idle_o == '1, "the response of the killed load was not taken");
+    d_check_empty();
+
+    d_dispatch(1, 0, OP_LOAD, SIZE_D, '0, index);
+    d_head(1, 0);
+    d_exec(1, 0, OP_LOAD, AMO_ADD, index, DEVICE_BASE + 64'h10, '0, SIZE_D, '0, 32);
+    d_step();
+    offered = 1'b0;
+    for (int c = 0; c < 12 && !offered; c++) begin
+      if (dut.u_port.req_q.valid) begin
+        offered = 1'b1;
+        flush_i[1].valid = 1'b1;
+        flush_i[1].kind = FLUSH_THREAD;
+      end
+      d_step();
+    end
+    check(offered, "the device load never reached the request register");
+    d_steps(8);
+    check(d_requests.size() == 1, "the device load was sent in the cycle of its flush");
+    check(performed_pending_o == '0, "a withdrawn device load is pending");
+    d_check_empty();
+    d_finish();
+  endtask
+
   // Stores of redundant mode leave once, from thread 0, after both copies agree
   task automatic d_case_release();
     int index[NUM_THREADS];
@@ -2350,6 +2393,7 @@ module tb_lsu;
     d_case_marks();
     d_case_mark_at_head();
     d_case_wrong_path();
+    d_case_killed_at_send();
   endtask
 
   initial begin
