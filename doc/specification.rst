@@ -593,15 +593,18 @@ stores never clear each other's.
 The load/store unit holds the oldest mark of each thread and writes one mark
 per cycle into the reorder buffer. When both threads have a mark, the two are
 taken in turn, so a stream of marks from one thread never holds back the
-other thread's mark for more than one delivery. ``mark_pending[t]`` is high
-while a mark of thread ``t`` waits, up to and including the cycle in which it
-is written, and the reorder buffer retires no load of that thread meanwhile.
+other thread's mark for more than one delivery. The search that finds a load
+to mark registers its hit vector, and the mark is chosen from it in the next
+cycle. ``mark_pending[t]`` is high from the cycle in which a hit vector of
+thread ``t`` is registered and while a mark of thread ``t`` waits, up to and
+including the cycle in which it is written, and the reorder buffer retires no
+load of that thread meanwhile.
 
 An AMO, SC or device access is sent only when its PC equals ``arch_pc`` of its
 thread. A wrong-path access whose kill is still on its way therefore waits
 until the kill removes it. Because the flush broadcast comes one cycle after
 its cause, a wrong-path load or store may execute, and a load may send its
-request, in the cycle before its kill. Such a micro-op is removed by its
+request, in the cycle before its kill and in the cycle of the kill itself. Such a micro-op is removed by its
 branch mask when the kill arrives, and the response of the load is dropped.
 
 Protocol models

@@ -125,8 +125,9 @@ Bus    Source                    Timing
                                  Divide: between three cycles and one cycle
                                  before its writeback
 5      Load/store unit           Load hit: speculative, three cycles after the
-                                 load's select. Miss, forward or atomic: the
-                                 cycle its data arrives, not speculative
+                                 load's select. Miss, forward, atomic or device
+                                 access: not speculative, in the cycle in which
+                                 its data is on the load/store writeback bus
 =====  ========================  =============================================
 
 The rule behind the table: a consumer woken in cycle ``c`` can be selected in
@@ -392,6 +393,19 @@ on them.
 - The data port's request valid and payload leave flops. A load that a
   broadcast kills in its send cycle is still sent, and its response is
   dropped by identifier, as on the fetch port.
+- The load/store unit chooses its own requests (head operations, loads sent
+  again and committed stores) one cycle ahead into a request register, which
+  drives the payload. The identifier of the next request is registered from
+  the next state of the identifier table. The register's valid passes one
+  gate. A held head operation (AMO, LR, SC or device access) is withdrawn in
+  a cycle whose broadcast kills either copy, a load sent again waits while
+  the address stage holds a load or atomic, and a committed store waits while
+  ``store_release_allow`` of its thread is low. A head operation is the
+  oldest micro-op of its thread, so only a thread, recovery or drain flush
+  can kill it. The load or atomic of the address stage is the exception to
+  the flop rule. Its request leaves the address adder and takes the port
+  ahead of the register, because a flop there would move the hit response to
+  ``n+6``.
 - Training writes the counter table through the RAM's write mask, so an
   update changes only its own counter. A prediction whose ``_f1`` falls in
   the third cycle after the branch's writeback or later reads the trained
@@ -412,11 +426,31 @@ on them.
   include the wakeups and hit confirms of that cycle.
 - A speculative ready bit can be used only in the cycle after the load's
   wakeup. The load/store unit confirms or cancels every speculative wakeup
-  exactly two cycles later, unless a flush intervenes, and sends no other
+  exactly three cycles later, unless a flush intervenes, and sends no other
   wakeup of that register in between. A load whose request is not accepted in
   its address stage gets no speculative wakeup. It is sent again and woken
-  when its data arrives, in the cycle after the response, with the register
-  write one cycle later.
+  in the cycle in which its register is written.
+- The load/store unit chooses the wakeup of bus 5 and the confirm one cycle
+  ahead and drives both from flops. Neither is gated by the broadcast of the
+  cycle in which it leaves. Every consumer that such a wakeup or confirm
+  reaches is younger than the load and is killed by the same broadcast, and
+  the ready bit that a confirm sets for a freed register is cleared when that
+  register is allocated again. A non-speculative wakeup takes the bus ahead
+  of a speculative one, and a load that loses the bus is woken when its data
+  is written.
+- The ordering search of the load/store unit compares the address of a store
+  in the cycle after its address stage, of a load in its search stage or of
+  an accepted atomic with every load-queue entry and registers the hit
+  vector. The oldest
+  hit, the mark and the load-wait training are taken from the registered
+  vector in the next cycle. ``mark_pending[t]`` leaves a flop that is set
+  from the cycle in which a hit vector of thread ``t`` is registered until
+  the mark has been written, so a load that the search finds while it is at
+  the head does not retire before its mark.
+- ``sq_drained``, ``idle``, the store views and the load and store queues'
+  allocation indices are registered from the next state of the store queue,
+  the request ids and the queue rings. A store view steps to the next entry
+  when its store retires.
 - The issue queue registers the head check of head-only micro-ops. Such a
   micro-op can be selected from the cycle after the first one in which it is
   at the reorder-buffer head and, for a memory access, its thread's store
