@@ -176,8 +176,7 @@ module bsm_lsu_pair
       release_fault_q <= 1'b0;
     end else begin
       if (pair_mismatch) pair_fault_q <= 1'b1;
-      else if (cfg_change_i || (flush_i[0].valid && flush_i[0].kind != FLUSH_BRANCH) ||
-               (flush_i[1].valid && flush_i[1].kind != FLUSH_BRANCH)) begin
+      else if (cfg_change_i || flush_i[0].kill_all || flush_i[1].kill_all) begin
         pair_fault_q <= 1'b0;
       end
       if (release_mismatch) release_fault_q <= 1'b1;

@@ -59,7 +59,7 @@ module bsm_lsu_resv
       // Keep the reservation through a branch kill, which removes only younger
       // micro-ops, and through the refetch that an atomic or LR retires with.
       // That refetch is broadcast in the cycle after the retirement.
-      if ((flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH &&
+      if ((flush_i[t].kill_all &&
            !(flush_i[t].kind == FLUSH_THREAD && (atomic_retire[t] || atomic_retire_q[t]))) ||
           cfg_change_i) begin
         resv_d[t].valid = 1'b0;

@@ -161,7 +161,7 @@ module bsm_lsu_wb
     entry = '0;
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       if (first[e]) drain_idx = drain_idx | LQ_IDX_W'(e);
-      entry = entry | (lq_entry_i[e] & {$bits(lq_entry_t){first[e]}});
+      entry = entry | (lq_entry_i[e] & {$bits(lq_entry_t) {first[e]}});
     end
     drain_slot = '0;
     drain_slot.valid = drain_valid;
@@ -260,7 +260,7 @@ module bsm_lsu_wb
         responded_d[t] = 1'b1;
       end
       if ((performed_q[t] && responded_q[t] && retire_any_i[t]) ||
-          (flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH &&
+          (flush_i[t].kill_all &&
            !performed_kept(
               flush_i, t[0], performed_q[t], responded_q[t]
           ))) begin
