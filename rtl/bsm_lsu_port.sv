@@ -237,7 +237,11 @@ module bsm_lsu_port
     req_d = req_q;
     req_d.br_mask = mask_cleared(br_clear_i, req_q.thread, req_q.br_mask);
     req_d.twin_br_mask = mask_cleared(br_clear_i, 1'b1, req_q.twin_br_mask);
-    if (req_accept || req_killed) req_d.valid = 1'b0;
+    // Drop a waiting resend or store, which is chosen again later, so that a
+    // held release never blocks a head operation of the other thread
+    if (req_accept || req_killed || (!req_live && req_q.src inside {SRC_RESEND, SRC_STORE})) begin
+      req_d.valid = 1'b0;
+    end
     if (!req_d.valid) begin
       req_d = pick;
       req_d.br_mask = mask_cleared(br_clear_i, pick.thread, pick.br_mask);
