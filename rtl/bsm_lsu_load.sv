@@ -174,8 +174,9 @@ module bsm_lsu_load
   // writeback in the same cycle takes the bus first.
   always_comb begin
     token_l0_alive = token_alive(token_l0, flush_i, br_clear_i);
-    spec_candidate = token_l0_alive.valid && token_l0_alive.search && token_l0_alive.from_exec &&
-        token_l0_alive.rd_used;
+    spec_candidate = lq_exec_valid_i && ex_is_load_i && !ex_misaligned_i && !ex_device_i &&
+        exec_sent_i && ex_payload_i.rd_used &&
+        !is_killed(flush_i, ex_payload_i.thread, ex_payload_i.br_mask);
     spec_wakeup = spec_candidate && !nonspec_wakeup_i;
     token_l0_alive.spec = spec_wakeup;
   end
@@ -301,7 +302,7 @@ module bsm_lsu_load
         wakeup_q.preg  <= nonspec_preg_i;
       end else if (spec_wakeup) begin
         wakeup_q.valid <= 1'b1;
-        wakeup_q.preg <= token_l0.prd;
+        wakeup_q.preg <= ex_payload_i.prd;
         wakeup_q.speculative <= 1'b1;
       end
       load_confirm_q <= load_confirm_d;
