@@ -50,6 +50,7 @@ module bsm_lsu_order
   mark_t [NUM_THREADS-1:0] mark_q, mark_d;
   logic turn_q;
   logic pick;
+  logic delivered;
   struct packed {
     logic                   valid;
     logic                   thread;
@@ -152,7 +153,9 @@ module bsm_lsu_order
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (mark_q[t].valid && !lq_pick(lq_entry_i, mark_q[t].lq_idx).valid) mark_d[t].valid = 1'b0;
     end
-    if (refetch_o.valid) mark_d[refetch_o.thread].valid = 1'b0;
+    // Retire the picked mark also when this cycle's broadcast kills its load,
+    // which keeps the broadcast off the mark registers
+    if (delivered) mark_d[pick].valid = 1'b0;
 
     // Keep only the oldest mark of a thread, since its refetch also covers younger loads
     for (int source = 0; source < 4; source++) begin
@@ -191,9 +194,9 @@ module bsm_lsu_order
     if (mark_q[0].valid && mark_q[1].valid) pick = turn_q;
     else pick = mark_q[1].valid;
     marked = lq_pick(lq_entry_i, mark_q[pick].lq_idx);
+    delivered = mark_q[pick].valid && marked.valid;
     refetch_o = '0;
-    refetch_o.valid = mark_q[pick].valid && marked.valid &&
-        !is_killed(flush_i, pick, marked.br_mask);
+    refetch_o.valid = delivered && !is_killed(flush_i, pick, marked.br_mask);
     refetch_o.thread = pick;
     refetch_o.rob_idx = marked.rob_idx;
   end
@@ -221,7 +224,7 @@ module bsm_lsu_order
       atomic_hits_q <= atomic_d;
       twin_q <= twin_d;
       for (int t = 0; t < NUM_THREADS; t++) pending_q[t] <= mark_d[t].valid || searching[t];
-      if (refetch_o.valid) turn_q <= !pick;
+      if (delivered) turn_q <= !pick;
       atomic_q.valid <= atomic_valid_i;
       atomic_q.thread <= atomic_thread_i;
       atomic_q.lq_idx <= atomic_lq_idx_i;

@@ -72,9 +72,17 @@ module bsm_lsu_ring
       free_d  = share_i;
     end
 
-    // Compute next cycle's allocation indices, which dispatch uses at once
+    // Compute next cycle's allocation indices, which dispatch uses at once.
+    // The tail moves only with allocations and kills, because a removal at
+    // the head steps the head and takes one off the count, so the indices
+    // do not wait for this cycle's retirement or release.
     for (int t = 0; t < NUM_THREADS; t++) begin
-      tail[t] = wrap(int'(head_d[t]) + int'(count_d[t]), base_i[t], share_i[t]);
+      int offset;
+      offset = int'(alloc_idx_q[t][0]) - int'(base_i[t]) + int'(alloc_count_i[t]) -
+          int'(kill_count[t]);
+      if (offset < 0) offset = offset + int'(share_i[t]);
+      else if (offset >= int'(share_i[t])) offset = offset - int'(share_i[t]);
+      tail[t] = cfg_change_i ? base_i[t] : IDX_W'(int'(base_i[t]) + offset);
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         alloc_idx_d[t][k] = wrap(int'(tail[t]) + k, base_i[t], share_i[t]);
       end

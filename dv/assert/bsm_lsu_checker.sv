@@ -44,6 +44,10 @@ module bsm_lsu_checker
     input logic          [NUM_THREADS-1:0]               sq_drained_o,
     input logic          [NUM_THREADS-1:0]               idle_o,
     input logic          [NUM_THREADS-1:0]               order_pending,
+    input logic          [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_ring_head,
+    input logic          [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_ring_count,
+    input logic          [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_ring_tail,
+    input logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_ring_tail,
     input logic          [NUM_THREADS-1:0]               order_searching
 );
 
@@ -192,10 +196,12 @@ module bsm_lsu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fwd_forward && fwd_partial));
 
   // Keep an ordering mark visible until it is delivered or its load is gone
+  // or killed
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       mark_held[t] = order_mark[t][MarkValid] &&
           lq_entry[order_mark[t][LQ_IDX_W-1:0]].valid &&
+          !is_killed(flush_i, t[0], lq_entry[order_mark[t][LQ_IDX_W-1:0]].br_mask) &&
           !(refetch_o.valid && refetch_o.thread == t[0]);
     end
   end
@@ -270,6 +276,32 @@ module bsm_lsu_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      sq_drained_o[t] == drained_now[t] && idle_o[t] == idle_now[t]);
 
+    // The registered tails equal the head plus the count, except in the
+    // cycle of a configuration change, which restarts the partitions
+    a_lq_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i == $past(
+        cfg_i
+    ) |-> lq_ring_tail[t] == LQ_IDX_W'(ring_wrap(
+        int'(lq_ring_head[t]) + int'(lq_ring_count[t]),
+        int'(lq_base(
+            cfg_i, t[0]
+        )),
+        int'(lq_share(
+            cfg_i, t[0]))
+    )));
+
+    a_sq_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i == $past(
+        cfg_i
+    ) |-> sq_ring_tail[t] == SQ_IDX_W'(ring_wrap(
+        int'(sq_head[t]) + int'(sq_count[t]),
+        int'(sq_base(
+            cfg_i, t[0]
+        )),
+        int'(sq_share(
+            cfg_i, t[0]))
+    )));
+
     // Hold the ordering gate from the cycle in which a hit vector is registered
     a_pending_with_search :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -317,5 +349,9 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .sq_drained_o,
     .idle_o,
     .order_pending(u_order.pending_q),
-    .order_searching(u_order.searching)
+    .order_searching(u_order.searching),
+    .lq_ring_head(u_lq.u_ring.head_q),
+    .lq_ring_count(u_lq.u_ring.count_q),
+    .lq_ring_tail({u_lq.u_ring.alloc_idx_q[1][0], u_lq.u_ring.alloc_idx_q[0][0]}),
+    .sq_ring_tail({u_sq.u_ring.alloc_idx_q[1][0], u_sq.u_ring.alloc_idx_q[0][0]})
 );
