@@ -69,6 +69,8 @@ module bsm_lsu
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head;
   logic [SQ_ENTRIES-1:0] sq_freed;
   logic [NUM_THREADS-1:0] sq_release_valid;
+  logic [NUM_THREADS-1:0] sq_release_next_valid;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_release_next_idx;
   logic [NUM_THREADS-1:0] sq_device_valid;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_device_idx;
   logic [NUM_THREADS-1:0] sq_committed_next;
@@ -143,6 +145,7 @@ module bsm_lsu
   lq_entry_t [NUM_THREADS-1:0] head_lq_entry;
   sq_entry_t [NUM_THREADS-1:0] head_sq_entry;
   sq_entry_t [NUM_THREADS-1:0] release_entry;
+  sq_entry_t [NUM_THREADS-1:0] release_next_entry;
   logic [NUM_THREADS-1:0] release_ready;
   logic pair_sc_check;
   logic pair_sc_check_q;
@@ -241,35 +244,37 @@ module bsm_lsu
       .clk_i,
       .rst_ni,
       .cfg_i,
-      .cfg_change_i    (cfg_change),
+      .cfg_change_i        (cfg_change),
       .dispatch_i,
-      .alloc_idx_o     (sq_alloc_idx_o),
-      .free_o          (sq_free_o),
-      .exec_valid_i    (sq_exec_valid),
-      .exec_idx_i      (ex_payload.sq_idx),
-      .exec_pc_i       (ex_payload.pc),
-      .exec_addr_i     (ex_addr),
-      .exec_size_i     (ex_payload.mem_size),
-      .exec_data_i     (ex_wdata),
-      .exec_strb_i     (ex_misaligned ? '0 : ex_strb),
-      .exec_device_i   (ex_device && !ex_misaligned),
+      .alloc_idx_o         (sq_alloc_idx_o),
+      .free_o              (sq_free_o),
+      .exec_valid_i        (sq_exec_valid),
+      .exec_idx_i          (ex_payload.sq_idx),
+      .exec_pc_i           (ex_payload.pc),
+      .exec_addr_i         (ex_addr),
+      .exec_size_i         (ex_payload.mem_size),
+      .exec_data_i         (ex_wdata),
+      .exec_strb_i         (ex_misaligned ? '0 : ex_strb),
+      .exec_device_i       (ex_device && !ex_misaligned),
       .retire_i,
       .flush_i,
       .br_clear_i,
       .rob_head_i,
-      .release_accept_i(sq_release_accept),
-      .release_thread_i(sq_release_thread),
-      .device_accept_i (sq_device_accept),
-      .device_idx_i    (sq_device_accept_idx),
-      .twin_accept_i   (sq_twin_accept),
-      .twin_idx_i      (twin_sq_idx),
-      .entry_o         (sq_entry),
-      .head_o          (sq_head),
-      .freed_o         (sq_freed),
-      .release_valid_o (sq_release_valid),
-      .device_valid_o  (sq_device_valid),
-      .device_idx_o    (sq_device_idx),
-      .committed_next_o(sq_committed_next),
+      .release_accept_i    (sq_release_accept),
+      .release_thread_i    (sq_release_thread),
+      .device_accept_i     (sq_device_accept),
+      .device_idx_i        (sq_device_accept_idx),
+      .twin_accept_i       (sq_twin_accept),
+      .twin_idx_i          (twin_sq_idx),
+      .entry_o             (sq_entry),
+      .head_o              (sq_head),
+      .freed_o             (sq_freed),
+      .release_valid_o     (sq_release_valid),
+      .release_next_valid_o(sq_release_next_valid),
+      .release_next_idx_o  (sq_release_next_idx),
+      .device_valid_o      (sq_device_valid),
+      .device_idx_o        (sq_device_idx),
+      .committed_next_o    (sq_committed_next),
       .store_view_o
   );
 
@@ -348,6 +353,7 @@ module bsm_lsu
       head_lq_entry[t] = lq_pick(lq_entry, lq_head_idx[t]);
       head_sq_entry[t] = sq_entry[sq_device_idx[t]];
       release_entry[t] = sq_entry[sq_head[t]];
+      release_next_entry[t] = sq_entry[sq_release_next_idx[t]];
     end
   end
 
@@ -428,6 +434,9 @@ module bsm_lsu
       .sq_head_i             (sq_head),
       .sq_device_idx_i       (sq_device_idx),
       .release_entry_i       (release_entry),
+      .release_next_valid_i  (sq_release_next_valid),
+      .release_next_idx_i    (sq_release_next_idx),
+      .release_next_entry_i  (release_next_entry),
       .release_ready_i       (release_ready),
       .head_ready_i          (head_ready),
       .head_thread_i         (head_thread),

@@ -30,6 +30,9 @@ module bsm_lsu_port
     input  logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head_i,
     input  logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_device_idx_i,
     input  sq_entry_t     [NUM_THREADS-1:0]               release_entry_i,
+    input  logic          [NUM_THREADS-1:0]               release_next_valid_i,
+    input  logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] release_next_idx_i,
+    input  sq_entry_t     [NUM_THREADS-1:0]               release_next_entry_i,
     input  logic          [NUM_THREADS-1:0]               release_ready_i,
     input  logic          [NUM_THREADS-1:0]               head_ready_i,
     input  logic                                          head_thread_i,
@@ -139,20 +142,24 @@ module bsm_lsu_port
     sq_entry_t store_entry;
     // verilator lint_on UNUSEDSIGNAL
     logic [NUM_THREADS-1:0] head_free;
-    logic [NUM_THREADS-1:0] store_free;
+    logic [NUM_THREADS-1:0] store_held;
+    logic store_follow;
     logic store_ready;
     logic head_go;
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_free[t] = !(req_q.valid && req_q.src inside {SRC_HEAD_LQ, SRC_HEAD_SQ} &&
                        (req_q.thread == t[0] || req_q.pair));
-      store_free[t] = !(req_q.valid && req_q.src == SRC_STORE && req_q.thread == t[0]);
+      store_held[t] = req_q.valid && req_q.src == SRC_STORE && req_q.thread == t[0];
     end
+    // In split mode the store behind one that leaves now may follow at once
+    store_follow = req_accept && req_q.src == SRC_STORE && req_q.thread == store_thread &&
+        !redundant_i && release_next_valid_i[store_thread];
     head_go = head_ready_i[head_thread_i] && head_free[head_thread_i];
-    store_ready = release_ready_i[store_thread] && store_free[store_thread];
+    store_ready = release_ready_i[store_thread] && (!store_held[store_thread] || store_follow);
     head_entry = head_lq_entry_i[head_thread_i];
     resend_entry = lq_pick(lq_entry_i, lq_resend_idx_i);
     device_entry = head_sq_entry_i[head_thread_i];
-    store_entry = release_entry_i[store_thread];
+    store_entry = store_follow ? release_next_entry_i[store_thread] : release_entry_i[store_thread];
 
     pick = '0;
     pick.twin_lq_idx = lq_head_idx_i[1];
@@ -214,7 +221,7 @@ module bsm_lsu_port
       pick.size = store_entry.size;
       pick.wdata = store_entry.data;
       pick.strb = store_entry.strb;
-      pick.sq_idx = sq_head_i[store_thread];
+      pick.sq_idx = store_follow ? release_next_idx_i[store_thread] : sq_head_i[store_thread];
     end
   end
 

@@ -33,6 +33,8 @@ module bsm_lsu_sq
     output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               head_o,
     output logic          [ SQ_ENTRIES-1:0]                                freed_o,
     output logic          [NUM_THREADS-1:0]                                release_valid_o,
+    output logic          [NUM_THREADS-1:0]                                release_next_valid_o,
+    output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               release_next_idx_o,
     output logic          [NUM_THREADS-1:0]                                device_valid_o,
     output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               device_idx_o,
     output logic          [NUM_THREADS-1:0]                                committed_next_o,
@@ -132,6 +134,10 @@ module bsm_lsu_sq
     for (int t = 0; t < NUM_THREADS; t++) begin
       release_valid_o[t] = entry_q[head_q[t]].valid && entry_q[head_q[t]].committed &&
           !entry_q[head_q[t]].performed && committed_q[t] != '0;
+      release_next_idx_o[t] =
+          SQ_IDX_W'(ring_wrap(int'(head_q[t]) + 1, int'(base[t]), int'(share[t])));
+      release_next_valid_o[t] = entry_q[release_next_idx_o[t]].valid &&
+          entry_q[release_next_idx_o[t]].committed && committed_q[t] > SQ_CNT_W'(1);
       device_valid_o[t] = device_found[t] && entry_q[device_idx_o[t]].valid &&
           entry_q[device_idx_o[t]].dev_wait;
     end
