@@ -402,7 +402,8 @@ on them.
   the address stage holds a load or atomic, and a committed store waits while
   ``store_release_allow`` of its thread is low. A head operation is the
   oldest micro-op of its thread, so only a thread, recovery or drain flush
-  can kill it. The load or atomic of the address stage is the exception to
+  can kill it. Committed stores of one thread can leave in consecutive
+  cycles in split mode, and every second cycle in redundant mode. The load or atomic of the address stage is the exception to
   the flop rule. Its request leaves the address adder and takes the port
   ahead of the register, because a flop there would move the hit response to
   ``n+6``.
