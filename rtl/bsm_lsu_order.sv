@@ -133,56 +133,37 @@ module bsm_lsu_order
     if (twin_d != '0) searching[1] = 1'b1;
   end
 
-  // Pick the oldest hit of each registered vector and train the predictor
+  // Pick the oldest of each thread's registered hits and waiting mark. The
+  // vectors of a thread are merged first, so one search finds the oldest.
   always_comb begin
     logic [LQ_ENTRIES-1:0] live;
     logic [LQ_IDX_W:0] store_oldest;
-    logic [LQ_IDX_W:0] load_oldest;
-    logic [LQ_IDX_W:0] atomic_oldest;
-    logic [LQ_IDX_W:0] twin_oldest;
-    mark_t candidate;
+    logic [NUM_THREADS-1:0][LQ_ENTRIES-1:0] merged;
+    logic [NUM_THREADS-1:0][LQ_IDX_W:0] oldest;
     for (int e = 0; e < LQ_ENTRIES; e++) live[e] = lq_entry_i[e].valid;
+
+    // Train on the oldest load that a store overtook
     store_oldest = oldest_of(store_q.hits & live, lq_head_i[store_q.thread]);
-    load_oldest = oldest_of(load_q.hits & live, lq_head_i[load_q.thread]);
-    atomic_oldest = oldest_of(atomic_hits_q.hits & live, lq_head_i[atomic_hits_q.thread]);
-    twin_oldest = oldest_of(twin_q & live, lq_head_i[1]);
     train_o = store_oldest[LQ_IDX_W];
     train_idx_o = lq_pick(lq_entry_i, store_oldest[LQ_IDX_W-1:0]).pc_idx;
 
-    mark_d = mark_q;
+    // Drop a mark whose load is gone or that leaves in this cycle, also when
+    // this cycle's broadcast kills its load, which keeps the broadcast off
+    // the mark registers
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (mark_q[t].valid && !lq_pick(lq_entry_i, mark_q[t].lq_idx).valid) mark_d[t].valid = 1'b0;
+      merged[t] = '0;
+      if (mark_q[t].valid && !(delivered && pick == t[0])) merged[t][mark_q[t].lq_idx] = 1'b1;
+      if (store_q.thread == t[0]) merged[t] = merged[t] | store_q.hits;
+      if (load_q.thread == t[0]) merged[t] = merged[t] | load_q.hits;
+      if (atomic_hits_q.thread == t[0]) merged[t] = merged[t] | atomic_hits_q.hits;
+      if (t == 1) merged[t] = merged[t] | twin_q;
     end
-    // Retire the picked mark also when this cycle's broadcast kills its load,
-    // which keeps the broadcast off the mark registers
-    if (delivered) mark_d[pick].valid = 1'b0;
 
     // Keep only the oldest mark of a thread, since its refetch also covers younger loads
-    for (int source = 0; source < 4; source++) begin
-      logic thread;
-      candidate = '0;
-      if (source == 3) begin
-        candidate.valid = twin_oldest[LQ_IDX_W];
-        candidate.lq_idx = twin_oldest[LQ_IDX_W-1:0];
-        thread = 1'b1;
-      end else if (source == 2) begin
-        candidate.valid = atomic_oldest[LQ_IDX_W];
-        candidate.lq_idx = atomic_oldest[LQ_IDX_W-1:0];
-        thread = atomic_hits_q.thread;
-      end else if (source == 0) begin
-        candidate.valid = store_oldest[LQ_IDX_W];
-        candidate.lq_idx = store_oldest[LQ_IDX_W-1:0];
-        thread = store_q.thread;
-      end else begin
-        candidate.valid = load_oldest[LQ_IDX_W];
-        candidate.lq_idx = load_oldest[LQ_IDX_W-1:0];
-        thread = load_q.thread;
-      end
-      if (candidate.valid && (!mark_d[thread].valid || lq_older(
-              candidate.lq_idx, mark_d[thread].lq_idx, lq_head_i[thread]
-          ))) begin
-        mark_d[thread] = candidate;
-      end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      oldest[t] = oldest_of(merged[t] & live, lq_head_i[t]);
+      mark_d[t].valid = oldest[t][LQ_IDX_W];
+      mark_d[t].lq_idx = oldest[t][LQ_IDX_W-1:0];
     end
   end
 
