@@ -69,9 +69,11 @@ module bsm_lsu
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head;
   logic [SQ_ENTRIES-1:0] sq_freed;
   logic [NUM_THREADS-1:0] sq_release_valid;
+  logic [NUM_THREADS-1:0] sq_release_next_valid;
+  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_release_next_idx;
   logic [NUM_THREADS-1:0] sq_device_valid;
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_device_idx;
-  logic [NUM_THREADS-1:0] sq_committed_any;
+  logic [NUM_THREADS-1:0] sq_committed_next;
 
   // Queue write ports
   logic lq_exec_valid;
@@ -97,6 +99,10 @@ module bsm_lsu
   logic sq_device_accept;
   logic sq_twin_accept;
   logic lq_twin_send;
+  logic resend_held;
+  logic [LQ_IDX_W-1:0] resend_held_idx;
+  logic [LQ_IDX_W-1:0] twin_lq_idx;
+  logic [SQ_IDX_W-1:0] twin_sq_idx;
   logic [SQ_IDX_W-1:0] sq_device_accept_idx;
 
   // Ids
@@ -106,8 +112,10 @@ module bsm_lsu
   id_entry_t id_alloc_entry;
   id_entry_t id_rsp_entry;
   logic [DMEM_IDS-1:0] id_drop;
-  logic [NUM_THREADS-1:0] id_busy;
-  logic [NUM_THREADS-1:0] id_store_busy;
+  logic [NUM_THREADS-1:0] id_busy_next;
+  logic [NUM_THREADS-1:0] id_store_busy_next;
+  logic [NUM_THREADS-1:0] drained_q;
+  logic [NUM_THREADS-1:0] idle_q;
 
   // Address stage
   logic ex_valid;
@@ -137,6 +145,7 @@ module bsm_lsu
   lq_entry_t [NUM_THREADS-1:0] head_lq_entry;
   sq_entry_t [NUM_THREADS-1:0] head_sq_entry;
   sq_entry_t [NUM_THREADS-1:0] release_entry;
+  sq_entry_t [NUM_THREADS-1:0] release_next_entry;
   logic [NUM_THREADS-1:0] release_ready;
   logic pair_sc_check;
   logic pair_sc_check_q;
@@ -188,107 +197,120 @@ module bsm_lsu
       .clk_i,
       .rst_ni,
       .cfg_i,
-      .cfg_change_i      (cfg_change),
+      .cfg_change_i       (cfg_change),
       .dispatch_i,
-      .alloc_idx_o       (lq_alloc_idx_o),
-      .free_o            (lq_free_o),
-      .sq_entry_i        (sq_entry),
-      .sq_freed_i        (sq_freed),
-      .exec_valid_i      (lq_exec_valid),
-      .exec_idx_i        (ex_payload.lq_idx),
-      .exec_entry_i      (lq_exec_entry),
-      .send_valid_i      (lq_send_valid),
-      .send_idx_i        (lq_send_idx),
-      .send_state_i      (lq_send_state),
-      .send_performed_i  (lq_send_performed),
-      .twin_send_valid_i (lq_twin_send),
-      .twin_send_idx_i   (lq_head_idx[1]),
-      .pair_fail_valid_i (pair_sc_fail),
-      .pair_fail_idx_i   (pair_sc_idx_q),
-      .pair_fail_data_i  (XLEN'(1) << {pair_sc_offset_q, 3'b000}),
-      .update_valid_i    (lq_update_valid),
-      .update_idx_i      (lq_update_idx),
-      .update_state_i    (lq_update_state),
-      .update_executed_i (lq_update_executed),
-      .update_wait_free_i(lq_update_wait_free),
-      .update_wait_addr_i(lq_update_wait_addr),
-      .rsp_valid_i       (lq_rsp_valid),
-      .rsp_idx_i         (lq_rsp_idx),
-      .rsp_state_i       (lq_rsp_state),
-      .rsp_data_i        (lq_rsp_data),
-      .rsp_error_i       (lq_rsp_error),
+      .alloc_idx_o        (lq_alloc_idx_o),
+      .free_o             (lq_free_o),
+      .sq_entry_i         (sq_entry),
+      .sq_freed_i         (sq_freed),
+      .exec_valid_i       (lq_exec_valid),
+      .exec_idx_i         (ex_payload.lq_idx),
+      .resend_skip_valid_i(resend_held),
+      .resend_skip_idx_i  (resend_held_idx),
+      .exec_entry_i       (lq_exec_entry),
+      .send_valid_i       (lq_send_valid),
+      .send_idx_i         (lq_send_idx),
+      .send_state_i       (lq_send_state),
+      .send_performed_i   (lq_send_performed),
+      .twin_send_valid_i  (lq_twin_send),
+      .twin_send_idx_i    (twin_lq_idx),
+      .pair_fail_valid_i  (pair_sc_fail),
+      .pair_fail_idx_i    (pair_sc_idx_q),
+      .pair_fail_data_i   (XLEN'(1) << {pair_sc_offset_q, 3'b000}),
+      .update_valid_i     (lq_update_valid),
+      .update_idx_i       (lq_update_idx),
+      .update_state_i     (lq_update_state),
+      .update_executed_i  (lq_update_executed),
+      .update_wait_free_i (lq_update_wait_free),
+      .update_wait_addr_i (lq_update_wait_addr),
+      .rsp_valid_i        (lq_rsp_valid),
+      .rsp_idx_i          (lq_rsp_idx),
+      .rsp_state_i        (lq_rsp_state),
+      .rsp_data_i         (lq_rsp_data),
+      .rsp_error_i        (lq_rsp_error),
       .retire_i,
       .flush_i,
       .br_clear_i,
       .rob_head_i,
-      .entry_o           (lq_entry),
-      .head_o            (lq_head),
-      .resend_valid_o    (lq_resend_valid),
-      .resend_idx_o      (lq_resend_idx),
-      .head_valid_o      (lq_head_valid),
-      .head_idx_o        (lq_head_idx)
+      .entry_o            (lq_entry),
+      .head_o             (lq_head),
+      .resend_valid_o     (lq_resend_valid),
+      .resend_idx_o       (lq_resend_idx),
+      .head_valid_o       (lq_head_valid),
+      .head_idx_o         (lq_head_idx)
   );
 
   bsm_lsu_sq u_sq (
       .clk_i,
       .rst_ni,
       .cfg_i,
-      .cfg_change_i    (cfg_change),
+      .cfg_change_i        (cfg_change),
       .dispatch_i,
-      .alloc_idx_o     (sq_alloc_idx_o),
-      .free_o          (sq_free_o),
-      .exec_valid_i    (sq_exec_valid),
-      .exec_idx_i      (ex_payload.sq_idx),
-      .exec_pc_i       (ex_payload.pc),
-      .exec_addr_i     (ex_addr),
-      .exec_size_i     (ex_payload.mem_size),
-      .exec_data_i     (ex_wdata),
-      .exec_strb_i     (ex_misaligned ? '0 : ex_strb),
-      .exec_device_i   (ex_device && !ex_misaligned),
+      .alloc_idx_o         (sq_alloc_idx_o),
+      .free_o              (sq_free_o),
+      .exec_valid_i        (sq_exec_valid),
+      .exec_idx_i          (ex_payload.sq_idx),
+      .exec_pc_i           (ex_payload.pc),
+      .exec_addr_i         (ex_addr),
+      .exec_size_i         (ex_payload.mem_size),
+      .exec_data_i         (ex_wdata),
+      .exec_strb_i         (ex_misaligned ? '0 : ex_strb),
+      .exec_device_i       (ex_device && !ex_misaligned),
       .retire_i,
       .flush_i,
       .br_clear_i,
       .rob_head_i,
-      .release_accept_i(sq_release_accept),
-      .release_thread_i(sq_release_thread),
-      .device_accept_i (sq_device_accept),
-      .device_idx_i    (sq_device_accept_idx),
-      .twin_accept_i   (sq_twin_accept),
-      .twin_idx_i      (sq_device_idx[1]),
-      .entry_o         (sq_entry),
-      .head_o          (sq_head),
-      .freed_o         (sq_freed),
-      .release_valid_o (sq_release_valid),
-      .device_valid_o  (sq_device_valid),
-      .device_idx_o    (sq_device_idx),
-      .committed_any_o (sq_committed_any),
+      .release_accept_i    (sq_release_accept),
+      .release_thread_i    (sq_release_thread),
+      .device_accept_i     (sq_device_accept),
+      .device_idx_i        (sq_device_accept_idx),
+      .twin_accept_i       (sq_twin_accept),
+      .twin_idx_i          (twin_sq_idx),
+      .entry_o             (sq_entry),
+      .head_o              (sq_head),
+      .freed_o             (sq_freed),
+      .release_valid_o     (sq_release_valid),
+      .release_next_valid_o(sq_release_next_valid),
+      .release_next_idx_o  (sq_release_next_idx),
+      .device_valid_o      (sq_device_valid),
+      .device_idx_o        (sq_device_idx),
+      .committed_next_o    (sq_committed_next),
       .store_view_o
   );
 
   bsm_lsu_ids u_ids (
       .clk_i,
       .rst_ni,
-      .free_valid_o (id_free_valid),
-      .free_id_o    (id_free),
-      .alloc_i      (id_alloc),
-      .alloc_entry_i(id_alloc_entry),
-      .rsp_valid_i  (dmem_rsp_valid_i),
-      .rsp_id_i     (dmem_rsp_id_i),
-      .rsp_entry_o  (id_rsp_entry),
-      .drop_i       (id_drop),
+      .free_valid_o     (id_free_valid),
+      .free_id_o        (id_free),
+      .alloc_i          (id_alloc),
+      .alloc_entry_i    (id_alloc_entry),
+      .rsp_valid_i      (dmem_rsp_valid_i),
+      .rsp_id_i         (dmem_rsp_id_i),
+      .rsp_entry_o      (id_rsp_entry),
+      .drop_i           (id_drop),
       .flush_i,
       .br_clear_i,
-      .busy_o       (id_busy),
-      .store_busy_o (id_store_busy)
+      .busy_next_o      (id_busy_next),
+      .store_busy_next_o(id_store_busy_next)
   );
 
-  // Drain and idle status
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      sq_drained_o[t] = !sq_committed_any[t] && !id_store_busy[t];
-      idle_o[t] = sq_drained_o[t] && !id_busy[t];
+  // Register the drain and idle status from the next state of the store
+  // queue and the ids, so that retirement sees a flop that is not a cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '1;
+      idle_q <= '1;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        drained_q[t] <= !sq_committed_next[t] && !id_store_busy_next[t];
+        idle_q[t] <= !sq_committed_next[t] && !id_busy_next[t];
+      end
     end
   end
+
+  assign sq_drained_o = drained_q;
+  assign idle_o = idle_q;
 
   // Generate the address and complete stores
   assign ex_payload = exec_i.payload;
@@ -331,6 +353,7 @@ module bsm_lsu
       head_lq_entry[t] = lq_pick(lq_entry, lq_head_idx[t]);
       head_sq_entry[t] = sq_entry[sq_device_idx[t]];
       release_entry[t] = sq_entry[sq_head[t]];
+      release_next_entry[t] = sq_entry[sq_release_next_idx[t]];
     end
   end
 
@@ -391,6 +414,7 @@ module bsm_lsu
       .rst_ni,
       .redundant_i           (redundant),
       .flush_i,
+      .br_clear_i,
       .ex_wants_port_i       (ex_wants_port),
       .ex_payload_i          (ex_payload),
       .ex_is_amo_i           (ex_is_amo),
@@ -410,11 +434,15 @@ module bsm_lsu
       .sq_head_i             (sq_head),
       .sq_device_idx_i       (sq_device_idx),
       .release_entry_i       (release_entry),
+      .release_next_valid_i  (sq_release_next_valid),
+      .release_next_idx_i    (sq_release_next_idx),
+      .release_next_entry_i  (release_next_entry),
       .release_ready_i       (release_ready),
       .head_ready_i          (head_ready),
       .head_thread_i         (head_thread),
       .head_is_sq_i          (head_is_sq),
       .wb_busy_i             (wb_busy),
+      .store_release_allow_i,
       .id_free_valid_i       (id_free_valid),
       .id_free_i             (id_free),
       .ready_o,
@@ -433,6 +461,10 @@ module bsm_lsu
       .thread_o              (port_thread),
       .exec_sent_o           (exec_sent),
       .resend_sent_o         (resend_sent),
+      .resend_held_o         (resend_held),
+      .resend_held_idx_o     (resend_held_idx),
+      .twin_lq_idx_o         (twin_lq_idx),
+      .twin_sq_idx_o         (twin_sq_idx),
       .id_alloc_o            (id_alloc),
       .id_alloc_entry_o      (id_alloc_entry),
       .lq_send_valid_o       (lq_send_valid),
@@ -466,7 +498,7 @@ module bsm_lsu
       .lq_exec_valid_i      (lq_exec_valid),
       .exec_sent_i          (exec_sent),
       .resend_sent_i        (resend_sent),
-      .lq_resend_idx_i      (lq_resend_idx),
+      .lq_resend_idx_i      (resend_held_idx),
       .lq_entry_i           (lq_entry),
       .sq_entry_i           (sq_entry),
       .sq_head_i            (sq_head),
@@ -553,7 +585,7 @@ module bsm_lsu
       .atomic_addr_i       (dmem_req_addr_o),
       .atomic_strb_i       (dmem_req_strb_o),
       .atomic_pair_i       (id_alloc_entry.pair),
-      .atomic_twin_lq_idx_i(lq_head_idx[1]),
+      .atomic_twin_lq_idx_i(twin_lq_idx),
       .refetch_o,
       .mark_pending_o,
       .train_o             (lwp_train),

@@ -37,7 +37,18 @@ module bsm_lsu_checker
     input logic                                          pair_accept,
     input logic                                          pair_from_sq,
     input logic          [NUM_THREADS-1:0][  LQ_IDX_W:0] order_mark,
-    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count
+    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count,
+    input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_count,
+    input id_entry_t     [   DMEM_IDS-1:0]               id_entry,
+    input store_view_t   [NUM_THREADS-1:0]               store_view_o,
+    input logic          [NUM_THREADS-1:0]               sq_drained_o,
+    input logic          [NUM_THREADS-1:0]               idle_o,
+    input logic          [NUM_THREADS-1:0]               order_pending,
+    input logic          [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_ring_head,
+    input logic          [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_ring_count,
+    input logic          [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_ring_tail,
+    input logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_ring_tail,
+    input logic          [NUM_THREADS-1:0]               order_searching
 );
 
   localparam int MarkValid = LQ_IDX_W;
@@ -49,6 +60,9 @@ module bsm_lsu_checker
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
   logic [NUM_THREADS-1:0] mark_held;
   logic release_twin_agrees;
+  store_view_t [NUM_THREADS-1:0] view_now;
+  logic [NUM_THREADS-1:0] drained_now;
+  logic [NUM_THREADS-1:0] idle_now;
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
@@ -118,24 +132,30 @@ module bsm_lsu_checker
   // Wakeup, confirm and writeback timing
   a_confirm_follows_spec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wakeup_o.valid && wakeup_o.speculative ##1 !any_flush ##1 !any_flush |->
+                   wakeup_o.valid && wakeup_o.speculative && !any_flush ##1 !any_flush ##1
+                   !any_flush ##1 1'b1 |->
                    load_confirm_o.valid && load_confirm_o.preg == $past(
-      wakeup_o.preg, 2
+      wakeup_o.preg, 3
   ));
 
-  a_write_follows_hit :
+  a_no_wakeup_before_confirm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   load_confirm_o.valid && load_confirm_o.hit ##1 !any_flush |->
-                   wb_o.valid && wb_o.prd == $past(
-      load_confirm_o.preg
-  ));
-
-  a_write_follows_wakeup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wakeup_o.valid && !wakeup_o.speculative ##1 !any_flush |->
-                   wb_o.valid && wb_o.prd == $past(
+                   wakeup_o.valid && wakeup_o.speculative |=>
+                   !(wakeup_o.valid && wakeup_o.preg == $past(
       wakeup_o.preg
-  ));
+  )) ##1 !(wakeup_o.valid && wakeup_o.preg == $past(
+      wakeup_o.preg, 2
+  )));
+
+  a_write_with_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load_confirm_o.valid && load_confirm_o.hit && !any_flush |->
+                   wb_o.valid && wb_o.prd == load_confirm_o.preg);
+
+  a_write_with_wakeup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wakeup_o.valid && !wakeup_o.speculative && !any_flush |->
+                   wb_o.valid && wb_o.prd == wakeup_o.preg);
 
   a_error_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -176,10 +196,12 @@ module bsm_lsu_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fwd_forward && fwd_partial));
 
   // Keep an ordering mark visible until it is delivered or its load is gone
+  // or killed
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       mark_held[t] = order_mark[t][MarkValid] &&
           lq_entry[order_mark[t][LQ_IDX_W-1:0]].valid &&
+          !is_killed(flush_i, t[0], lq_entry[order_mark[t][LQ_IDX_W-1:0]].br_mask) &&
           !(refetch_o.valid && refetch_o.thread == t[0]);
     end
   end
@@ -206,9 +228,84 @@ module bsm_lsu_checker
   // Free at most one store-queue entry per thread and cycle, because the
   // partition head steps by one
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_sq_free
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     sq_free_count[t] <= SQ_CNT_W'(1))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sq_free_count[t] <= SQ_CNT_W'(1))
     else $error("store queue of thread %0d frees %0d entries in one cycle", t, sq_free_count[t]);
+  end
+
+  // The registered store views and drain flags equal what the current state gives
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      sq_entry_t view;
+      logic [SQ_IDX_W-1:0] view_idx;
+      view_idx = SQ_IDX_W'(ring_wrap(
+        int'(sq_head[t]) + int'(sq_committed[t]),
+        int'(sq_base(
+          cfg_i, t[0]
+        )),
+        int'(sq_share(
+          cfg_i, t[0]))
+      ));
+      view = sq_entry[view_idx];
+      view_now[t].valid = view.valid && !view.committed && sq_count[t] != sq_committed[t];
+      view_now[t].rob_idx = view.rob_idx;
+      view_now[t].addr_valid = view.addr_valid;
+      view_now[t].addr = view.addr;
+      view_now[t].size = view.size;
+      view_now[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      drained_now[t] = sq_committed[t] == '0;
+      idle_now[t] = sq_committed[t] == '0;
+    end
+    for (int i = 0; i < DMEM_IDS; i++) begin
+      if (id_entry[i].valid) begin
+        idle_now[id_entry[i].thread] = 1'b0;
+        if (id_entry[i].kind == REQ_STORE || id_entry[i].from_sq) begin
+          drained_now[id_entry[i].thread] = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_flop_views
+    a_store_view :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     store_view_o[t].valid == view_now[t].valid &&
+                     (!view_now[t].valid || store_view_o[t] == view_now[t]))
+    else $error("store view of thread %0d differs from the store queue", t);
+
+    a_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     sq_drained_o[t] == drained_now[t] && idle_o[t] == idle_now[t]);
+
+    // The registered tails equal the head plus the count, except in the
+    // cycle of a configuration change, which restarts the partitions
+    a_lq_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i == $past(
+        cfg_i
+    ) |-> lq_ring_tail[t] == LQ_IDX_W'(ring_wrap(
+        int'(lq_ring_head[t]) + int'(lq_ring_count[t]),
+        int'(lq_base(
+            cfg_i, t[0]
+        )),
+        int'(lq_share(
+            cfg_i, t[0]))
+    )));
+
+    a_sq_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i == $past(
+        cfg_i
+    ) |-> sq_ring_tail[t] == SQ_IDX_W'(ring_wrap(
+        int'(sq_head[t]) + int'(sq_count[t]),
+        int'(sq_base(
+            cfg_i, t[0]
+        )),
+        int'(sq_share(
+            cfg_i, t[0]))
+    )));
+
+    // Hold the ordering gate from the cycle in which a hit vector is registered
+    a_pending_with_search :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     order_searching[t] |=> mark_pending_o[t] && order_pending[t]);
   end
 
 endmodule
@@ -236,14 +333,25 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .sq_entry,
     .sq_committed(u_sq.committed_q),
     .lq_entry,
-    .fwd_forward (u_load.fwd_forward),
-    .fwd_partial (u_load.fwd_partial),
+    .fwd_forward(u_load.fwd_forward),
+    .fwd_partial(u_load.fwd_partial),
     .refetch_o,
     .head_lq_entry,
     .head_sq_entry,
     .mark_pending_o,
-    .pair_accept (port_accept && id_alloc_entry.pair),
+    .pair_accept(port_accept && id_alloc_entry.pair),
     .pair_from_sq(id_alloc_entry.from_sq),
-    .order_mark  (u_order.mark_q),
-    .sq_free_count(u_sq.free_count)
+    .order_mark(u_order.mark_q),
+    .sq_free_count(u_sq.free_count),
+    .sq_count(u_sq.count_q),
+    .id_entry(u_ids.entry_q),
+    .store_view_o,
+    .sq_drained_o,
+    .idle_o,
+    .order_pending(u_order.pending_q),
+    .order_searching(u_order.searching),
+    .lq_ring_head(u_lq.u_ring.head_q),
+    .lq_ring_count(u_lq.u_ring.count_q),
+    .lq_ring_tail({u_lq.u_ring.alloc_idx_q[1][0], u_lq.u_ring.alloc_idx_q[0][0]}),
+    .sq_ring_tail({u_sq.u_ring.alloc_idx_q[1][0], u_sq.u_ring.alloc_idx_q[0][0]})
 );

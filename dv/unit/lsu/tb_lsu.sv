@@ -186,6 +186,7 @@ module tb_lsu;
   logic dispatch_enable;
   int drain_pidx;
   longint last_flush_cycle;
+  logic [NUM_THREADS-1:0] mark_pending_last;
   logic [NUM_THREADS-1:0][XLEN-1:0] last_lr_addr;
   longint cycle;
   logic [XLEN-1:0] trace_dword;
@@ -438,6 +439,16 @@ module tb_lsu;
   endtask
 
   // Retire both copies of redundant mode together, each copy trapping on its own
+  // Hold a load as the reorder buffer does while an ordering mark of its
+  // thread is pending, or was pending in the cycle before. Either thread's
+  // mark holds a pair.
+  function automatic logic load_held(int thread, rob_entry_t entry);
+    logic [NUM_THREADS-1:0] hold;
+    hold = mark_pending_o | mark_pending_last;
+    if (entry.op.kind != OP_LOAD) return 1'b0;
+    return phase.redundant ? |hold : hold[thread];
+  endfunction
+
   task automatic retire_pairs(ref logic [NUM_THREADS-1:0] flushed);
     int   slot_count;
     logic store_done;
@@ -445,7 +456,9 @@ module tb_lsu;
       if (!flushed[t] && rob_count[t] > 0) begin
         rob_entry_t entry;
         entry = rob[t][rob_head[t]];
-        if (entry.completed && (entry.exc_valid || (entry.refetch && !performed_pending_o[t]))) begin
+        if (entry.completed && !load_held(
+                t, entry
+            ) && (entry.exc_valid || (entry.refetch && !performed_pending_o[t]))) begin
           check_retire(t, entry, 1'b0, 1'b0);
           flush_i[t].valid = 1'b1;
           flush_i[t].kind  = FLUSH_THREAD;
@@ -461,6 +474,7 @@ module tb_lsu;
       rob_entry_t pair[NUM_THREADS];
       for (int t = 0; t < NUM_THREADS; t++) pair[t] = rob[t][rob_head[t]];
       if (!pair[0].completed || !pair[1].completed || pair[0].pidx != pair[1].pidx) break;
+      if (load_held(0, pair[0]) || load_held(1, pair[1])) break;
       if (pair[0].exc_valid || pair[0].refetch || pair[1].exc_valid || pair[1].refetch) break;
       if (pair[0].op.kind == OP_STORE && store_done) break;
       check_retire(1, pair[1], 1'b1, 1'b0);
@@ -619,7 +633,7 @@ module tb_lsu;
       while (!flushed[t] && rob_count[t] > 0 && slot_count < GROUP_WIDTH) begin
         rob_entry_t entry;
         entry = rob[t][rob_head[t]];
-        if (!entry.completed) break;
+        if (!entry.completed || load_held(t, entry)) break;
         if (entry.op.kind == OP_STORE && store_done) break;
         // A performed access that faults traps at once, and nothing else flushes its thread
         if (entry.exc_valid || (entry.refetch && !performed_pending_o[t])) begin
@@ -1117,14 +1131,21 @@ module tb_lsu;
     if (wakeup_o.valid && !wakeup_o.speculative) nonspec_preg_at[cycle] = wakeup_o.preg;
     if (load_confirm_o.valid && load_confirm_o.hit) hit_preg_at[cycle] = load_confirm_o.preg;
     if (load_confirm_o.valid) begin
-      check(spec_preg_at.exists(cycle - 2) && spec_preg_at[cycle-2] == load_confirm_o.preg,
-            "confirm without a speculative wakeup two cycles before");
+      check(spec_preg_at.exists(cycle - 3) && spec_preg_at[cycle-3] == load_confirm_o.preg,
+            "confirm without a speculative wakeup three cycles before");
+    end
+    if (wakeup_o.valid && last_flush_cycle < cycle - 2) begin
+      for (int back = 1; back <= 2; back++) begin
+        check(!(spec_preg_at.exists(cycle - back) && spec_preg_at[cycle-back] == wakeup_o.preg),
+              $sformatf(
+              "wakeup of p%0d %0d cycles after its speculative wakeup", wakeup_o.preg, back));
+      end
     end
     if (wb_o.valid) begin
       logic announced;
-      announced = (hit_preg_at.exists(cycle - 1) && hit_preg_at[cycle-1] == wb_o.prd) ||
-          (nonspec_preg_at.exists(cycle - 1) && nonspec_preg_at[cycle-1] == wb_o.prd);
-      check(announced, $sformatf("write of p%0d without a wakeup the cycle before", wb_o.prd));
+      announced = (hit_preg_at.exists(cycle) && hit_preg_at[cycle] == wb_o.prd) ||
+          (nonspec_preg_at.exists(cycle) && nonspec_preg_at[cycle] == wb_o.prd);
+      check(announced, $sformatf("write of p%0d without a wakeup in the same cycle", wb_o.prd));
       preg_value[wb_o.prd]   = wb_o.value;
       preg_written[wb_o.prd] = 1'b1;
     end
@@ -1377,6 +1398,7 @@ module tb_lsu;
     sample_outputs();
     check_hit_timing();
     count_coverage();
+    mark_pending_last = mark_pending_o;
     cycle++;
   endtask
 
@@ -2122,10 +2144,11 @@ module tb_lsu;
           "a mark or the amo came before the test released them");
 
     // Release the amo so that it leaves as thread 1's store executes, then run
-    // two stores of thread 0. The PC check takes one cycle.
+    // two stores of thread 0. The PC check takes one cycle and the port's
+    // request register another.
     first_mark   = d_marks.size();
     arch_pc_i[0] = pc_of(0);
-    d_step();
+    d_steps(2);
     d_exec(1, 0, OP_STORE, AMO_ADD, b_store, addr_b, 64'h5, SIZE_D, '0, 0);
     d_step();
     pending_seen.push_back(mark_pending_o);
@@ -2155,6 +2178,74 @@ module tb_lsu;
       if (i == 1) check(pending_seen[i] == 2'b11, "both marks were not pending together");
     end
     d_retire(0, 0, OP_AMO, amo_index);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(6);
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // A store finds a younger load that is already at the head and complete.
+  // The reorder buffer model retires that load in the first cycle in which
+  // neither this cycle's nor the last cycle's mark_pending is set, and the
+  // load must be marked by then.
+  task automatic d_case_mark_at_head();
+    int store_index;
+    int load_index;
+    int search_cycle;
+    int mark_cycle;
+    int retire_cycle;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] addr;
+    logic pending_before;
+    addr = REGION_BASE + 64'h1a0;
+    d_start("mark in the added cycle with its load at the head", CFG_SPLIT_BOTH);
+
+    // Run the load ahead of the older store and let it complete
+    d_dispatch(0, 0, OP_STORE, SIZE_D, '0, store_index);
+    d_dispatch(0, 1, OP_LOAD, SIZE_D, '0, load_index);
+    d_head(0, 0);
+    d_exec(0, 1, OP_LOAD, AMO_ADD, load_index, addr, '0, SIZE_D, '0, 40);
+    d_step();
+    d_wait_completion(0, 1, 10, found, value);
+    check(found, "the load did not complete before the store ran");
+    d_head(0, 1);
+    d_steps(2);
+    check(mark_pending_o == '0, "a mark is pending before the store ran");
+
+    // Run the store and follow the retirement rule from its compare cycle on
+    d_exec(0, 0, OP_STORE, AMO_ADD, store_index, addr, 64'h77, SIZE_D, '0, 0);
+    d_step();
+    search_cycle = cycle;
+    mark_cycle = -1;
+    retire_cycle = -1;
+    pending_before = 1'b0;
+    for (int c = 0; c < 8 && retire_cycle < 0; c++) begin
+      if (c == 1) begin
+        check(mark_pending_o[0], "mark_pending is low in the cycle the hit vector is registered");
+      end
+      if (c >= 1 && !mark_pending_o[0] && !pending_before) retire_cycle = cycle;
+      pending_before = mark_pending_o[0];
+      d_step();
+      foreach (d_marks[i]) begin
+        if (mark_cycle < 0 && d_marks[i].rob_idx == rob_idx_of(0, 1)) mark_cycle = cycle - 1;
+      end
+    end
+    check(mark_cycle >= 0, "the load at the head was not marked");
+    check(retire_cycle < 0 || (mark_cycle >= 0 && mark_cycle < retire_cycle), $sformatf(
+          "the load could retire in cycle %0d, before its mark (search in %0d, mark in %0d)",
+          retire_cycle,
+          search_cycle,
+          mark_cycle
+          ));
+    $display("[%0d] mark in the added cycle: compare %0d, mark %0d, first retirement %0d", cycle,
+             search_cycle, mark_cycle, retire_cycle);
+
+    // Refetch from the marked load, which also removes the store
     for (int t = 0; t < NUM_THREADS; t++) begin
       flush_i[t].valid = 1'b1;
       flush_i[t].kind  = FLUSH_THREAD;
@@ -2195,6 +2286,48 @@ module tb_lsu;
     d_steps(8);
     check(d_completions.size() == 0, "the killed store completed");
     check(d_count_requests(DOP_STORE) == 0, "the killed store was released");
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // A broadcast in the cycle in which a request is offered: a load from the
+  // address stage is still sent and its response dropped, while a device load
+  // held in the port's request register is withdrawn
+  task automatic d_case_killed_at_send();
+    int   index;
+    logic offered;
+    d_start("kill in the send cycle", CFG_SPLIT_BOTH);
+    d_dispatch(0, 0, OP_LOAD, SIZE_D, br_mask_t'(1), index);
+    d_head(0, 0);
+    d_exec(0, 0, OP_LOAD, AMO_ADD, index, REGION_BASE + 64'h1c0, '0, SIZE_D, br_mask_t'(1), 31);
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind = FLUSH_BRANCH;
+    flush_i[0].ckpt_id = '0;
+    d_step();
+    check(d_count_requests(DOP_LOAD) == 1, "the load killed in its send cycle was not sent");
+    d_steps(8);
+    check(d_completions.size() == 0 && d_count_writes(31) == 0,
+          "the load killed in its send cycle completed or wrote its register");
+    check(idle_o == '1, "the response of the killed load was not taken");
+    d_check_empty();
+
+    d_dispatch(1, 0, OP_LOAD, SIZE_D, '0, index);
+    d_head(1, 0);
+    d_exec(1, 0, OP_LOAD, AMO_ADD, index, DEVICE_BASE + 64'h10, '0, SIZE_D, '0, 32);
+    d_step();
+    offered = 1'b0;
+    for (int c = 0; c < 12 && !offered; c++) begin
+      if (dut.u_port.req_q.valid) begin
+        offered = 1'b1;
+        flush_i[1].valid = 1'b1;
+        flush_i[1].kind = FLUSH_THREAD;
+      end
+      d_step();
+    end
+    check(offered, "the device load never reached the request register");
+    d_steps(8);
+    check(d_requests.size() == 1, "the device load was sent in the cycle of its flush");
+    check(performed_pending_o == '0, "a withdrawn device load is pending");
     d_check_empty();
     d_finish();
   endtask
@@ -2258,7 +2391,9 @@ module tb_lsu;
     d_case_flush_after();
     d_case_pc_check();
     d_case_marks();
+    d_case_mark_at_head();
     d_case_wrong_path();
+    d_case_killed_at_send();
   endtask
 
   initial begin
@@ -2269,6 +2404,7 @@ module tb_lsu;
     $display("tb_lsu: seed %0d", seed);
     cycle = 0;
     last_flush_cycle = -1;
+    mark_pending_last = '0;
     last_lr_addr = '0;
     dispatch_enable = 1'b0;
     preg_next = 1;
