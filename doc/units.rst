@@ -161,8 +161,9 @@ Every wakeup, confirm and ready input of the issue queues comes directly from
 a flop of the unit that drives it, with no logic between the flop and the
 port, so no select or ready path starts in another unit's queue.
 
-A unit never broadcasts a wakeup, writes a register or completes a micro-op
-that a flush or branch kill has removed. The ready table in rename is set by
+A unit never broadcasts a wakeup or completes a micro-op that a flush or
+branch kill has removed. A register write in the cycle of the broadcast that
+kills its micro-op can still happen (Timing decisions). The ready table in rename is set by
 non-speculative wakeups and hit confirms, and cleared when the register is
 allocated.
 
@@ -470,8 +471,8 @@ on them.
   result would collide with the divider's.
 - The execute stage registers come from flops in the bypass. A flush or
   release that arrives while a micro-op is in execute is applied by the
-  execution unit. The ALU and the multiply and divide unit gate their
-  completion and resolution in writeback with the broadcast of that cycle,
+  execution unit. The ALU, the multiply and divide unit and the load/store
+  writeback gate their completion and resolution with the broadcast of that cycle,
   but not their register write, which keeps the kill off the bypass path.
   The register of a killed micro-op is free, and only micro-ops that the
   same broadcast kills read it.

@@ -304,12 +304,14 @@ module bsm_lsu_wb
   assign performed_pending_o = performed_q;
   assign pending_preg_o = pending_preg_q;
 
-  // Write the register and complete
+  // Write the register and complete. The register write is not gated by the
+  // broadcast, which keeps the kill off the bypass into execute: the register
+  // of a killed load is free, and only micro-ops of the same broadcast read it.
   assign wb_killed = !wb_slot_q.keep && is_killed(flush_i, wb_slot_q.thread, wb_slot_q.br_mask);
 
   always_comb begin
     wb_o = '0;
-    wb_o.valid = wb_slot_q.valid && !wb_killed && wb_slot_q.rd_used && !wb_slot_q.exc_valid;
+    wb_o.valid = wb_slot_q.valid && wb_slot_q.rd_used && !wb_slot_q.exc_valid;
     wb_o.prd = wb_slot_q.prd;
     wb_o.value = wb_slot_q.value;
     complete_o = '0;
