@@ -153,97 +153,119 @@ module bsm_thread_select
     end
   end
 
-  // Room left by the owners' counts and the groups in flight. The room is
-  // registered and then reduced by the group chosen in the last cycle, which
-  // takes the resource sums off the path to the fetch-queue pops. The owners'
-  // counts therefore lag a release by one more cycle.
+  // Room left by the owners' counts, the groups in flight and the group chosen
+  // in this cycle. The chosen group is taken off before the room registers, so
+  // the checks of the next cycle compare against flops. A take shows at once,
+  // and a release one cycle after the owner's count shows it.
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_rob_d;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_lq_d;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_sq_d;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_preg_d;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_ckpt_d;
-  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] cap_room_d;
-  logic [NUM_IQS-1:0][ROOM_W-1:0] queue_room_d;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] iq_room_d;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_rob_q;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_lq_q;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_sq_q;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_preg_q;
   logic [NUM_THREADS-1:0][SUM_W-1:0] room_ckpt_q;
-  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] cap_room_q;
-  logic [NUM_IQS-1:0][ROOM_W-1:0] queue_room_q;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] iq_room_q;
 
+  // Work out the room for every size of the chosen group beside the choice,
+  // which then only selects one
   always_comb begin
     logic [SUM_W-1:0] total;
     logic [SUM_W-1:0] own;
+    logic [GROUP_WIDTH:0][ROOM_W-1:0] cap_room;
+    logic [GROUP_WIDTH:0][ROOM_W-1:0] queue_room;
+    logic [GROUP_WIDTH:0][ROOM_W-1:0] room_own;
+    logic [GROUP_WIDTH:0][ROOM_W-1:0] room_other;
+    logic chosen_own;
+    logic [GROUP_CNT_W-1:0] take;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      room_rob_d[t]  = left_of(SUM_W'(rob_free_i[t]), flight_rob[t]);
-      room_lq_d[t]   = left_of(SUM_W'(lq_free_i[t]), flight_lq[t]);
-      room_sq_d[t]   = left_of(SUM_W'(sq_free_i[t]), flight_sq[t]);
+      chosen_own = shadow_d[STAGE_RN1].valid && (shadow_d[STAGE_RN1].thread == t[0]);
+      room_rob_d[t] = left_of(SUM_W'(rob_free_i[t]), flight_rob[t]);
+      room_lq_d[t] = left_of(SUM_W'(lq_free_i[t]), flight_lq[t]);
+      room_sq_d[t] = left_of(SUM_W'(sq_free_i[t]), flight_sq[t]);
       room_preg_d[t] = left_of(SUM_W'(freelist_count_i[t]), flight_preg[t]);
       room_ckpt_d[t] = left_of(SUM_W'(ckpt_free_i[t]), flight_ckpt[t]);
+      room_rob_d[t] = left_of(room_rob_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].uops) : '0);
+      room_lq_d[t] = left_of(room_lq_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].loads) : '0);
+      room_sq_d[t] = left_of(room_sq_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].stores) : '0);
+      room_preg_d[t] = left_of(room_preg_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].pregs) : '0);
+      room_ckpt_d[t] = left_of(room_ckpt_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].ckpts) : '0);
     end
     for (int q = 0; q < NUM_IQS; q++) begin
       total = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         total += SUM_W'(iq_count_i[q][t]) + flight_iq[q][t];
       end
-      queue_room_d[q] = room_of(SUM_W'(IQ_ENTRIES), total);
+      take = shadow_d[STAGE_RN1].valid ? shadow_d[STAGE_RN1].iq_uops[q] : '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
+        chosen_own = shadow_d[STAGE_RN1].valid && (shadow_d[STAGE_RN1].thread == t[0]);
         own = SUM_W'(iq_count_i[q][t]) + flight_iq[q][t];
-        cap_room_d[q][t] = room_of(SUM_W'(iq_cap(cfg_i, t[0])), own);
+        for (int n = 0; n <= GROUP_WIDTH; n++) begin
+          cap_room[n]   = room_of(SUM_W'(iq_cap(cfg_i, t[0])), own + SUM_W'(n));
+          queue_room[n] = room_of(SUM_W'(IQ_ENTRIES), total + SUM_W'(n));
+        end
+        for (int n = 0; n <= GROUP_WIDTH; n++) begin
+          room_own[n]   = (cap_room[n] < queue_room[n]) ? cap_room[n] : queue_room[n];
+          room_other[n] = (cap_room[0] < queue_room[n]) ? cap_room[0] : queue_room[n];
+        end
+        iq_room_d[q][t] = chosen_own ? room_own[take] : room_other[take];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_rob_q <= '0;
-      room_lq_q <= '0;
-      room_sq_q <= '0;
+      room_rob_q  <= '0;
+      room_lq_q   <= '0;
+      room_sq_q   <= '0;
       room_preg_q <= '0;
       room_ckpt_q <= '0;
-      cap_room_q <= '0;
-      queue_room_q <= '0;
+      iq_room_q   <= '0;
     end else begin
-      room_rob_q <= room_rob_d;
-      room_lq_q <= room_lq_d;
-      room_sq_q <= room_sq_d;
+      room_rob_q  <= room_rob_d;
+      room_lq_q   <= room_lq_d;
+      room_sq_q   <= room_sq_d;
       room_preg_q <= room_preg_d;
       room_ckpt_q <= room_ckpt_d;
-      cap_room_q <= cap_room_d;
-      queue_room_q <= queue_room_d;
+      iq_room_q   <= iq_room_d;
     end
   end
 
-  // Take off what the last chosen group needs
-  logic [NUM_THREADS-1:0][SUM_W-1:0] room_rob;
-  logic [NUM_THREADS-1:0][SUM_W-1:0] room_lq;
-  logic [NUM_THREADS-1:0][SUM_W-1:0] room_sq;
-  logic [NUM_THREADS-1:0][SUM_W-1:0] room_preg;
-  logic [NUM_THREADS-1:0][SUM_W-1:0] room_ckpt;
-  logic [NUM_IQS-1:0][NUM_THREADS-1:0][ROOM_W-1:0] iq_room;
+  // Test, from the room registers alone, whether n more of each resource fit
+  // and how queue A's room compares with queue B's less an offset. The group
+  // builder below then only picks among these flags.
+  localparam int unsigned OFFSETS = 2 * GROUP_WIDTH + 1;
+  localparam int unsigned OFFSET_W = $clog2(OFFSETS);
+
+  logic [NUM_THREADS-1:0][GROUP_WIDTH:0] fits_rob;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH:0] fits_lq;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH:0] fits_sq;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH:0] fits_preg;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH:0] fits_ckpt;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][GROUP_WIDTH:0] fits_iq;
+  logic [NUM_THREADS-1:0][OFFSETS-1:0] a_above;
+  logic [NUM_THREADS-1:0][OFFSETS-1:0] a_below;
 
   always_comb begin
-    logic signed [ROOM_W-1:0] cap_room;
-    logic signed [ROOM_W-1:0] queue_room;
+    int room_a;
+    int room_b;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic own;
-      own = shadow_q[STAGE_RN1].valid && (shadow_q[STAGE_RN1].thread == t[0]);
-      room_rob[t] = own ? left_of(room_rob_q[t], widen(shadow_q[STAGE_RN1].uops)) : room_rob_q[t];
-      room_lq[t] = own ? left_of(room_lq_q[t], widen(shadow_q[STAGE_RN1].loads)) : room_lq_q[t];
-      room_sq[t] = own ? left_of(room_sq_q[t], widen(shadow_q[STAGE_RN1].stores)) : room_sq_q[t];
-      room_preg[t] = own ? left_of(room_preg_q[t], widen(shadow_q[STAGE_RN1].pregs)) :
-          room_preg_q[t];
-      room_ckpt[t] = own ? left_of(room_ckpt_q[t], widen(shadow_q[STAGE_RN1].ckpts)) :
-          room_ckpt_q[t];
-    end
-    for (int q = 0; q < NUM_IQS; q++) begin
-      queue_room = shadow_q[STAGE_RN1].valid ?
-          room_of(SUM_W'(queue_room_q[q]), widen(shadow_q[STAGE_RN1].iq_uops[q])) : queue_room_q[q];
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        cap_room = (shadow_q[STAGE_RN1].valid && (shadow_q[STAGE_RN1].thread == t[0])) ? room_of(
-            SUM_W'(cap_room_q[q][t]), widen(shadow_q[STAGE_RN1].iq_uops[q])) : cap_room_q[q][t];
-        iq_room[q][t] = (cap_room < queue_room) ? cap_room : queue_room;
+      for (int n = 0; n <= GROUP_WIDTH; n++) begin
+        fits_rob[t][n]  = room_rob_q[t] >= SUM_W'(n);
+        fits_lq[t][n]   = room_lq_q[t] >= SUM_W'(n);
+        fits_sq[t][n]   = room_sq_q[t] >= SUM_W'(n);
+        fits_preg[t][n] = room_preg_q[t] >= SUM_W'(n);
+        fits_ckpt[t][n] = room_ckpt_q[t] >= SUM_W'(n);
+        for (int q = 0; q < NUM_IQS; q++) fits_iq[q][t][n] = iq_room_q[q][t] >= ROOM_W'(n);
+      end
+      room_a = int'(iq_room_q[IQ_A][t]);
+      room_b = int'(iq_room_q[IQ_B][t]);
+      for (int x = 0; x < OFFSETS; x++) begin
+        a_above[t][x] = (room_a - room_b) > (x - int'(GROUP_WIDTH));
+        a_below[t][x] = (room_a - room_b) < (x - int'(GROUP_WIDTH));
       end
     end
   end
@@ -252,23 +274,22 @@ module bsm_thread_select
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_candidate
     always_comb begin
       entry_need_t need;
-      logic [SUM_W-1:0] use_rob;
-      logic [SUM_W-1:0] use_lq;
-      logic [SUM_W-1:0] use_sq;
-      logic [SUM_W-1:0] use_preg;
-      logic [SUM_W-1:0] use_ckpt;
-      logic signed [ROOM_W-1:0] left[NUM_IQS];
+      logic [GROUP_CNT_W-1:0] used_iq[NUM_IQS];
+      logic [GROUP_CNT_W-1:0] loads;
+      logic [GROUP_CNT_W-1:0] stores;
+      logic [GROUP_CNT_W-1:0] pregs;
+      logic [GROUP_CNT_W-1:0] ckpts;
       logic [1:0] head_only_seen;
       logic prefix_ok;
       logic pref;
+      logic [OFFSET_W-1:0] offset;
       iq_sel_e queue;
 
-      use_rob  = '0;
-      use_lq   = '0;
-      use_sq   = '0;
-      use_preg = '0;
-      use_ckpt = '0;
-      for (int q = 0; q < NUM_IQS; q++) left[q] = signed'(iq_room[q][t]);
+      for (int q = 0; q < NUM_IQS; q++) used_iq[q] = '0;
+      loads = '0;
+      stores = '0;
+      pregs = '0;
+      ckpts = '0;
       head_only_seen = '0;
       prefix_ok = thread_runs(cfg_i, t[0]);
       pref = alu_pref_q;
@@ -278,16 +299,17 @@ module bsm_thread_select
       group_len[t] = '0;
 
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        need  = need_of(fq_head_i[t][k]);
+        need   = need_of(fq_head_i[t][k]);
 
         // Steer ALU work to the roomier of queues A and B
-        queue = IQ_NONE;
+        offset = OFFSET_W'(GROUP_WIDTH) + OFFSET_W'(used_iq[IQ_A]) - OFFSET_W'(used_iq[IQ_B]);
+        queue  = IQ_NONE;
         case (need.queue_class)
           CLASS_M: queue = IQ_M;
           CLASS_B: queue = IQ_B;
           CLASS_ALU: begin
-            if (left[IQ_A] > left[IQ_B]) queue = IQ_A;
-            else if (left[IQ_B] > left[IQ_A]) queue = IQ_B;
+            if (a_above[t][offset]) queue = IQ_A;
+            else if (a_below[t][offset]) queue = IQ_B;
             else begin
               queue = pref ? IQ_B : IQ_A;
               pref  = !pref;
@@ -297,38 +319,35 @@ module bsm_thread_select
         endcase
 
         // Take this entry's resources
-        use_rob += SUM_W'(1);
-        use_lq += SUM_W'(need.load);
-        use_sq += SUM_W'(need.store);
-        use_preg += SUM_W'(need.preg);
-        use_ckpt += SUM_W'(need.ckpt);
+        loads += GROUP_CNT_W'(need.load);
+        stores += GROUP_CNT_W'(need.store);
+        pregs += GROUP_CNT_W'(need.preg);
+        ckpts += GROUP_CNT_W'(need.ckpt);
         for (int q = 0; q < NUM_IQS; q++) begin
-          if (queue == iq_sel_e'(q)) left[q] -= ROOM_W'(1);
+          if (queue == iq_sel_e'(q)) used_iq[q] += GROUP_CNT_W'(1);
         end
         head_only_seen += 2'(need.head_only);
 
         prefix_ok = prefix_ok
                   && (k < int'(fq_count_i[t]))
-                  && (use_rob <= room_rob[t])
-                  && (use_lq <= room_lq[t])
-                  && (use_sq <= room_sq[t])
-                  && (use_preg <= room_preg[t])
-                  && (use_ckpt <= room_ckpt[t])
-                  && (left[IQ_A] >= 0)
-                  && (left[IQ_B] >= 0)
-                  && (left[IQ_M] >= 0)
+                  && fits_rob[t][k+1]
+                  && fits_lq[t][loads]
+                  && fits_sq[t][stores]
+                  && fits_preg[t][pregs]
+                  && fits_ckpt[t][ckpts]
+                  && fits_iq[IQ_A][t][used_iq[IQ_A]]
+                  && fits_iq[IQ_B][t][used_iq[IQ_B]]
+                  && fits_iq[IQ_M][t][used_iq[IQ_M]]
                   && (head_only_seen < 2'd2);
 
         if (prefix_ok) begin
           group_len[t] = GROUP_CNT_W'(k + 1);
           candidate[t].uops = GROUP_CNT_W'(k + 1);
-          candidate[t].loads += GROUP_CNT_W'(need.load);
-          candidate[t].stores += GROUP_CNT_W'(need.store);
-          candidate[t].pregs += GROUP_CNT_W'(need.preg);
-          candidate[t].ckpts += GROUP_CNT_W'(need.ckpt);
-          for (int q = 0; q < NUM_IQS; q++) begin
-            if (queue == iq_sel_e'(q)) candidate[t].iq_uops[q] += GROUP_CNT_W'(1);
-          end
+          candidate[t].loads = loads;
+          candidate[t].stores = stores;
+          candidate[t].pregs = pregs;
+          candidate[t].ckpts = ckpts;
+          for (int q = 0; q < NUM_IQS; q++) candidate[t].iq_uops[q] = used_iq[q];
           candidate[t].slot_iq[k] = queue;
           alu_pref_out[t] = pref;
         end
@@ -383,18 +402,29 @@ module bsm_thread_select
     end
   end
 
-  // Count micro-ops in flight and queued, for fetch
+  // Count micro-ops in flight and queued, for fetch. The count leaves a flop,
+  // so fetch sees it one cycle late.
+  logic [NUM_THREADS-1:0][ICOUNT_W-1:0] icount_d;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      fetch_icount_o[t] = '0;
+      icount_d[t] = '0;
       for (int s = 0; s < NUM_STAGES; s++) begin
         if (shadow_q[s].valid && (shadow_q[s].thread == t[0])) begin
-          fetch_icount_o[t] += ICOUNT_W'(shadow_q[s].uops);
+          icount_d[t] += ICOUNT_W'(shadow_q[s].uops);
         end
       end
       for (int q = 0; q < NUM_IQS; q++) begin
-        fetch_icount_o[t] += ICOUNT_W'(iq_count_i[q][t]);
+        icount_d[t] += ICOUNT_W'(iq_count_i[q][t]);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_icount_o <= '0;
+    end else begin
+      fetch_icount_o <= icount_d;
     end
   end
 

@@ -5,6 +5,7 @@ module tb_thread_select;
 
   localparam time PERIOD = 10ns;
   localparam int CYCLES_PER_PHASE = 6000;
+  localparam int CAP_CYCLES = 2000;
   localparam int ARCH_REGS = NUM_AREGS - 1;
 
   // Instruction kinds the stimulus draws from
@@ -121,6 +122,10 @@ module tb_thread_select;
   int flush_rate;
   int stop_rate;
   int release_rate;
+  int only_class;
+  int phase_cycle;
+  int icount_expected[NUM_THREADS];
+  int cap_hits[NUM_IQS][NUM_THREADS];
 
   int passed;
   int failed;
@@ -235,6 +240,12 @@ module tb_thread_select;
   function automatic int draw_kind();
     int pick;
     pick = $urandom_range(0, 99);
+    case (only_class)
+      CLASS_ALU: return (pick < 50) ? K_ADDI : K_ADD;
+      CLASS_B:   return K_MUL;
+      CLASS_M:   return (pick < 60) ? K_LOAD : K_STORE;
+      default:   ;
+    endcase
     if (pick < 30) return K_ADDI;
     if (pick < 40) return K_ADD;
     if (pick < 44) return K_LUI;
@@ -446,6 +457,10 @@ module tb_thread_select;
       flush[t].valid = ($urandom_range(0, 999) < flush_rate);
       flush[t].kind = flush_kind_e'($urandom_range(0, 2));
       dispatch_stop[t] = ($urandom_range(0, 99) < stop_rate);
+
+      // Stop each thread in turn for a while, so the other one can fill the
+      // shared queue up to its own cap
+      if ((only_class != CLASS_NONE) && ((phase_cycle / 250) % 3 == t + 1)) dispatch_stop[t] = 1'b1;
     end
     rename_busy = ($urandom_range(0, 99) < 2);
     for (int c = 0; c < 2; c++) begin
@@ -516,8 +531,9 @@ module tb_thread_select;
       expected_icount = in_flight(stage_rn1, t[0]) + in_flight(stage_rn2, t[0]) +
           in_flight(stage_ds, t[0]);
       for (int q = 0; q < NUM_IQS; q++) expected_icount += iq_used[q][t];
-      check(int'(fetch_icount[t]) == expected_icount, $sformatf(
-            "icount %0d, expected %0d", fetch_icount[t], expected_icount));
+      check(int'(fetch_icount[t]) == icount_expected[t], $sformatf(
+            "icount %0d, expected %0d", fetch_icount[t], icount_expected[t]));
+      icount_expected[t] = expected_icount;
     end
   endtask
 
@@ -638,9 +654,44 @@ module tb_thread_select;
       ckpt_used[stage_rn1.thread] += group_sum(stage_rn1, stage_rn1.thread, 3);
     end
 
+    // Check the caps before this cycle's releases, which thread select only
+    // sees a cycle later
+    for (int q = 0; q < NUM_IQS; q++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        check(iq_used[q][t] <= int'(iq_cap(cfg, t[0])), $sformatf(
+              "queue %0d thread %0d holds %0d over its cap before releases", q, t, iq_used[q][t]));
+      end
+      check(iq_used[q][0] + iq_used[q][1] <= IQ_ENTRIES, "issue queue overrun before releases");
+    end
+
+    // Drain the other resources, and release at most one issue-queue entry of
+    // each thread per cycle, often in a cycle whose writes reach the cap
+    if (only_class != CLASS_NONE) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        rob_used[t]  = shrink(rob_used[t], 8);
+        lq_used[t]   = shrink(lq_used[t], 4);
+        sq_used[t]   = shrink(sq_used[t], 4);
+        preg_used[t] = shrink(preg_used[t], 8);
+        ckpt_used[t] = shrink(ckpt_used[t], NUM_CKPTS);
+        for (int q = 0; q < NUM_IQS; q++) begin
+          bit filled;
+          filled = (ds_thread == t[0]) && (taken_iq[q] != 0) && (iq_used[q][t] != 0)
+                && (iq_used[q][t] >= int'(iq_cap(cfg, t[0])));
+          if (filled && ($urandom_range(0, 1) == 0)) begin
+            cap_hits[q][t]++;
+            iq_used[q][t]--;
+          end else if ($urandom_range(0, 2) == 0) begin
+            iq_used[q][t] = shrink(iq_used[q][t], 1);
+          end
+        end
+      end
+    end
+
     // Releases, more of them for a flushed thread
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if ($urandom_range(0, 99) < release_rate || flush[t].valid) begin
+      if ((only_class == CLASS_NONE) && (($urandom_range(
+              0, 99
+          ) < release_rate) || flush[t].valid)) begin
         rob_used[t]  = shrink(rob_used[t], flush[t].valid ? 16 : 3);
         lq_used[t]   = shrink(lq_used[t], flush[t].valid ? 8 : 1);
         sq_used[t]   = shrink(sq_used[t], 1);
@@ -706,6 +757,7 @@ module tb_thread_select;
       ckpt_used[t] = 0;
       for (int q = 0; q < NUM_IQS; q++) iq_used[q][t] = 0;
     end
+    for (int t = 0; t < NUM_THREADS; t++) icount_expected[t] = 0;
     stage_rn1 = '0;
     stage_rn2 = '0;
     stage_ds = '0;
@@ -731,6 +783,7 @@ module tb_thread_select;
     $display("phase: %s", name);
     reset_to(config_value);
     for (int i = 0; i < cycles; i++) begin
+      phase_cycle = i;
       @(negedge clk);
       drive_inputs();
       #1;
@@ -760,6 +813,7 @@ module tb_thread_select;
     clear_model();
     drive_inputs();
 
+    only_class = CLASS_NONE;
     flush_rate = 30;
     stop_rate = 5;
     release_rate = 60;
@@ -776,6 +830,36 @@ module tb_thread_select;
     flush_rate   = 80;
     release_rate = 50;
     run_phase("redundant caps, many flushes", CFG_REDUNDANT, CYCLES_PER_PHASE);
+
+    // Every cap of every configuration, with releases in the cycles that
+    // dispatch fills the queue up to its cap
+    flush_rate = 2;
+    stop_rate  = 2;
+    for (int c = 0; c < 3; c++) begin
+      config_e config_value;
+      config_value = (c == 0) ? CFG_SPLIT_BOTH : (c == 1) ? CFG_SPLIT_PARKED : CFG_REDUNDANT;
+      for (only_class = CLASS_ALU; only_class <= CLASS_M; only_class++) begin
+        int queue;
+        queue = (only_class == CLASS_M) ? int'(IQ_M) : (only_class == CLASS_B) ? int'(IQ_B) :
+            int'(IQ_A);
+        for (int q = 0; q < NUM_IQS; q++) cap_hits[q] = '{default: 0};
+        run_phase(
+            $sformatf(
+            "caps of %s, queue class %0d, releases at the cap", config_value.name(), only_class),
+            config_value, CAP_CYCLES);
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (thread_runs(config_value, t[0])) begin
+            $display("  thread %0d: %0d releases in cycles that filled queue %0d to its cap of %0d",
+                     t, cap_hits[queue][t], queue, iq_cap(config_value, t[0]));
+            check(
+                cap_hits[queue][t] > 10, $sformatf(
+                "thread %0d reached its cap of queue %0d with a release in the same cycle", t, queue
+                ));
+          end
+        end
+      end
+    end
+    only_class = CLASS_NONE;
 
     check(
         groups_seen > 1000 && full_groups > 100 && kills_seen > 50 && ds_kills > 20
