@@ -47,6 +47,17 @@ module bsm_fetch
     logic [XLEN-1:0]      pc;
   } restore_t;
 
+  // Predecode redirect, applied to the return stack and the BTB a cycle late
+  typedef struct packed {
+    logic                 valid;
+    logic                 thread;
+    logic [RAS_PTR_W-1:0] ras_ptr;
+    logic [XLEN-1:0]      ras_top;
+    logic                 call;
+    logic [XLEN-1:0]      return_addr;
+    btb_update_t          btb_update;
+  } fix_t;
+
   // Per-thread state
   logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         pc_q;
   logic        [ NUM_THREADS-1:0][     GHIST_W-1:0]                         ghist_q;
@@ -54,8 +65,11 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0]                                           recover_q;
   logic        [ NUM_THREADS-1:0]                                           idle_q;
   logic                                                                     boot_q;
+  fix_t                                                                     fix_q;
+  logic        [ NUM_THREADS-1:0]                                           retire_valid_q;
+  logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         retire_idx_q;
+  logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         seq_pc;
   logic                                                                     tie_q;
-  logic        [ NUM_THREADS-1:0][    ICOUNT_W-1:0]                         icount_q;
   logic                                                                     victim_q;
 
   // Port slots
@@ -117,6 +131,8 @@ module bsm_fetch
   // Stage _f3
   logic                                                                     valid_f3;
   logic        [FETCH_DATA_W-1:0]                                           data_f3;
+  predecode_t  [FETCH_INSTRS-1:0]                                           decode_f3;
+  logic        [        XLEN-1:0]                                           next_block_f3;
   logic                                                                     error_f3;
   request_t                                                                 req_f3;
   logic                                                                     thread_f3;
@@ -238,8 +254,8 @@ module bsm_fetch
         thread_f1 = restart_q[1];
       end else if (valid_f2_q) begin
         thread_f1 = !thread_f2_q;
-      end else if (icount_q[0] != icount_q[1]) begin
-        thread_f1 = (icount_q[1] < icount_q[0]);
+      end else if (icount_i[0] != icount_i[1]) begin
+        thread_f1 = (icount_i[1] < icount_i[0]);
       end else begin
         thread_f1 = tie_q;
         tie_f1 = 1'b1;
@@ -403,6 +419,8 @@ module bsm_fetch
   bsm_fetch_block u_block (
       .data_i       (data_f3),
       .error_i      (error_f3),
+      .decode_i     (decode_f3),
+      .next_block_i (next_block_f3),
       .request_i    (req_f3),
       .victim_i     (victim_q),
       .fix_o        (fix_f3),
@@ -415,6 +433,25 @@ module bsm_fetch
   );
 
   assign redirect_f3 = live_f3 && fix_f3;
+
+  // Keep the redirect for the return stack and the BTB. Its thread has no
+  // live block in fetch 2 in the next cycle, and the restarted block reads
+  // the return stack two cycles later, so the wide writes can wait a cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_q <= '0;
+    end else begin
+      fix_q.valid <= redirect_f3;
+      if (redirect_f3) begin
+        fix_q.thread <= thread_f3;
+        fix_q.ras_ptr <= req_f3.ras_ptr;
+        fix_q.ras_top <= req_f3.ras_top;
+        fix_q.call <= call_f3;
+        fix_q.return_addr <= return_addr_f3;
+        fix_q.btb_update <= btb_update_f3;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Port slots
@@ -444,6 +481,7 @@ module bsm_fetch
       .accept_thread_i (thread_f1),
       .accept_slot_i   (slot_f1),
       .accept_pc_i     (pc_f1),
+      .accept_next_i   (seq_pc[thread_f1]),
       .accept_restart_i(restart_f1),
       .accept_dropped_i(kill_f1),
       .predict_i       (live_f2),
@@ -465,6 +503,8 @@ module bsm_fetch
       .req_f3_o        (req_f3),
       .data_f3_o       (data_f3),
       .error_f3_o      (error_f3),
+      .decode_f3_o     (decode_f3),
+      .next_block_f3_o (next_block_f3),
       .rsp_discard_o   (rsp_discard)
   );
 
@@ -481,21 +521,14 @@ module bsm_fetch
     end
   end
 
-  // Find the mispredicted transfer behind each branch kill in this cycle's or
-  // the last cycle's resolutions, and read its block in the next cycle
+  // Find the mispredicted transfer behind each branch kill among the last
+  // cycle's resolutions, and read its block in the next cycle
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       flush_entry[t]   = ftq_entry_t'(ftq_read_data[t][FTQ_READ_FLUSH]);
-      flush_branch[t]  = flush_i[t].valid && (flush_i[t].kind == FLUSH_BRANCH);
+      flush_branch[t]  = flush_i[t].valid && !flush_i[t].kill_all;
       flush_match[t]   = 1'b0;
       flush_resolve[t] = '0;
-      for (int k = NUM_RESOLVE - 1; k >= 0; k--) begin
-        if (resolve_i[k].valid && resolve_i[k].mispredict && (resolve_i[k].thread == t[0])
-            && resolve_i[k].ckpt_valid && (resolve_i[k].ckpt_id == flush_i[t].ckpt_id)) begin
-          flush_match[t]   = 1'b1;
-          flush_resolve[t] = resolve_i[k];
-        end
-      end
       for (int k = NUM_RESOLVE - 1; k >= 0; k--) begin
         if (resolve_q[k].valid && resolve_q[k].mispredict && (resolve_q[k].thread == t[0])
             && resolve_q[k].ckpt_valid && (resolve_q[k].ckpt_id == flush_i[t].ckpt_id)) begin
@@ -510,10 +543,11 @@ module bsm_fetch
   // Per-thread state
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    logic                 retire_valid;
-    logic [FTQ_IDX_W-1:0] retire_idx;
     logic                 own_f2;
     logic                 own_f3;
+    logic                 own_fix;
+    logic                 retire_valid;
+    logic [FTQ_IDX_W-1:0] retire_idx;
     logic                 ras_restore;
     logic [RAS_PTR_W-1:0] ras_restore_ptr;
     logic [     XLEN-1:0] ras_restore_top;
@@ -523,10 +557,13 @@ module bsm_fetch
     logic                 ftq_cut;
     logic [FTQ_IDX_W-1:0] ftq_cut_idx;
 
-    assign own_f2 = (thread_f2_q == t[0]);
-    assign own_f3 = redirect_f3 && (thread_f3 == t[0]);
+    assign own_f2  = (thread_f2_q == t[0]);
+    assign own_f3  = redirect_f3 && (thread_f3 == t[0]);
+    assign own_fix = fix_q.valid && (fix_q.thread == t[0]);
 
-    // Free blocks behind the youngest retiring instruction
+    // Free blocks behind the youngest retiring instruction, a cycle after the
+    // retirement, which comes late in its cycle. A retirement in the cycle of
+    // a queue clear is dropped, because the clear has already freed its block.
     always_comb begin
       retire_valid = 1'b0;
       retire_idx   = '0;
@@ -535,6 +572,16 @@ module bsm_fetch
           retire_valid = 1'b1;
           retire_idx   = retire_i[t][k].ftq_idx;
         end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        retire_valid_q[t] <= 1'b0;
+        retire_idx_q[t]   <= '0;
+      end else begin
+        retire_valid_q[t] <= retire_valid && !(flush_i[t].valid && !flush_branch[t]);
+        if (retire_valid) retire_idx_q[t] <= retire_idx;
       end
     end
 
@@ -550,12 +597,12 @@ module bsm_fetch
         ras_restore = 1'b1;
         ras_push = restore_q[t].push;
         ras_pop = restore_q[t].pop;
-      end else if (own_f3) begin
+      end else if (own_fix) begin
         ras_restore = 1'b1;
-        ras_restore_ptr = req_f3.ras_ptr;
-        ras_restore_top = req_f3.ras_top;
-        ras_push = call_f3;
-        ras_push_addr = return_addr_f3;
+        ras_restore_ptr = fix_q.ras_ptr;
+        ras_restore_top = fix_q.ras_top;
+        ras_push = fix_q.call;
+        ras_push_addr = fix_q.return_addr;
       end else if (own_f2) begin
         ras_push = push_f2;
         ras_push_addr = prefix_add(slot_pc_f2, XLEN'(4));
@@ -600,8 +647,8 @@ module bsm_fetch
           ghist_q[t], row_f2_q, pht_f2, ras_ptr[t], ras_top[t], match_f2, way_valid_f2, way_slot_f2
         }),
         .alloc_idx_o(ftq_tail[t]),
-        .retire_valid_i(retire_valid),
-        .retire_idx_i(retire_idx),
+        .retire_valid_i(retire_valid_q[t]),
+        .retire_idx_i(retire_idx_q[t]),
         .count_o(ftq_count[t]),
         .read_idx_i(ftq_read_idx[t]),
         .read_data_o(ftq_read_data[t])
@@ -659,6 +706,15 @@ module bsm_fetch
       end
     end
 
+    // Step the PC from registers alone, off the thread choice
+    assign seq_pc[t] = prefix_add(
+        {
+          (hold_q && (hold_thread_q == t[0])) ? hold_pc_q[XLEN-1:BLOCK_W] : pc_q[t][XLEN-1:BLOCK_W],
+          BLOCK_W'(0)
+        },
+        XLEN'(FETCH_BYTES)
+    );
+
     // PC and restart state
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -671,7 +727,7 @@ module bsm_fetch
       end else if (flush_i[t].valid) begin
         if (flush_i[t].redirect) pc_q[t] <= flush_i[t].target;
         restart_q[t] <= flush_i[t].redirect;
-        recover_q[t] <= flush_i[t].redirect && (flush_i[t].kind != FLUSH_BRANCH);
+        recover_q[t] <= flush_i[t].redirect && flush_i[t].kill_all;
         idle_q[t] <= !flush_i[t].redirect;
       end else begin
         if (own_f3) begin
@@ -679,7 +735,7 @@ module bsm_fetch
         end else if (redirect_f2 && own_f2) begin
           pc_q[t] <= target_f2;
         end else if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
-          pc_q[t] <= prefix_add({pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
+          pc_q[t] <= seq_pc[t];
         end
         if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
           restart_q[t] <= 1'b0;
@@ -691,16 +747,13 @@ module bsm_fetch
 
   assign fq_count_o = fq_count;
 
-  // Load the boot addresses once after reset, alternate ties. The counts of
-  // thread select are sums over its stages, so they are taken a cycle late.
+  // Load the boot addresses once after reset, alternate ties
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boot_q <= 1'b1;
-      tie_q <= 1'b0;
-      icount_q <= '0;
+      tie_q  <= 1'b0;
     end else begin
-      boot_q   <= 1'b0;
-      icount_q <= icount_i;
+      boot_q <= 1'b0;
       if (accept_f1 && tie_f1) tie_q <= !tie_q;
     end
   end
@@ -733,9 +786,9 @@ module bsm_fetch
   always_comb begin
     btb_push = '0;
     btb_push_update = '0;
-    if (redirect_f3) begin
+    if (fix_q.valid) begin
       btb_push[0] = 1'b1;
-      btb_push_update[0] = btb_update_f3;
+      btb_push_update[0] = fix_q.btb_update;
       btb_push[1] = btb_train[0] || btb_train[1];
       btb_push_update[1] = btb_train[0] ? btb_train_update[0] : btb_train_update[1];
     end else begin

@@ -6,6 +6,8 @@ module bsm_fetch_block
 (
     input  logic        [FETCH_DATA_W-1:0] data_i,
     input  logic                           error_i,
+    input  predecode_t  [FETCH_INSTRS-1:0] decode_i,
+    input  logic        [        XLEN-1:0] next_block_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  request_t                       request_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,41 +44,24 @@ module bsm_fetch_block
 
   assign start = request_i.pc[BLOCK_W-1:2];
 
-  // Predecode every slot
-  for (genvar j = 0; j < FETCH_INSTRS; j++) begin : g_predecode
-    logic [XLEN-1:0] jal_offset;
-
+  // Take the predecode of every slot
+  for (genvar j = 0; j < FETCH_INSTRS; j++) begin : g_slot
     assign instr[j] = data_i[j*ILEN+:ILEN];
-
-    bsm_predecode u_predecode (
-        .instr_i     (instr[j]),
-        .ctrl_o      (ctrl[j]),
-        .needs_ckpt_o(ckpt[j]),
-        .writes_rd_o (writes_rd[j]),
-        .is_load_o   (load[j]),
-        .is_store_o  (store[j]),
-        .iq_o        (iq[j]),
-        .is_jal_o    (jal[j])
-    );
-
-    assign jal_offset = {
-      {(XLEN - 21) {instr[j][31]}},
-      instr[j][31],
-      instr[j][19:12],
-      instr[j][20],
-      instr[j][30:21],
-      1'b0
-    };
+    assign ctrl[j] = decode_i[j].ctrl;
+    assign ckpt[j] = decode_i[j].needs_ckpt;
+    assign writes_rd[j] = decode_i[j].writes_rd;
+    assign load[j] = decode_i[j].is_load;
+    assign store[j] = decode_i[j].is_store;
+    assign iq[j] = decode_i[j].iq;
+    assign jal[j] = decode_i[j].is_jal;
+    assign jal_target[j] = decode_i[j].jal_target;
     assign slot_pc[j] = {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(j), 2'b00};
-    assign jal_target[j] = prefix_add(slot_pc[j], jal_offset);
   end
 
-  // Fall-through addresses share one block increment
+  // Fall-through addresses, the block increment made a cycle ahead
   always_comb begin
-    logic [XLEN-1:0] next_block;
-    next_block = prefix_add({request_i.pc[XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
     for (int j = 0; j < FETCH_INSTRS; j++) begin
-      if (j == FETCH_INSTRS - 1) next_pc[j] = next_block;
+      if (j == FETCH_INSTRS - 1) next_pc[j] = next_block_i;
       else next_pc[j] = {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(j + 1), 2'b00};
     end
   end

@@ -54,6 +54,18 @@ package bsm_fetch_pkg;
     logic [BTB_WAY_W-1:0]                  pred_way;
   } request_t;
 
+  // Predecode of one instruction of a block, made before fetch 3
+  typedef struct packed {
+    ctrl_kind_e      ctrl;
+    logic            needs_ckpt;
+    logic            writes_rd;
+    logic            is_load;
+    logic            is_store;
+    iq_sel_e         iq;
+    logic            is_jal;
+    logic [XLEN-1:0] jal_target;
+  } predecode_t;
+
   // Prediction state of one fetch block
   typedef struct packed {
     logic [GHIST_W-1:0]                    ghist;

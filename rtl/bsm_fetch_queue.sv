@@ -17,40 +17,48 @@ module bsm_fetch_queue
 );
 
   localparam int unsigned MAX_POP = (1 << GROUP_CNT_W) - 1;
+  localparam int unsigned MERGE_DEPTH = FQ_DEPTH + MAX_POP;
 
-  fq_entry_t [FQ_DEPTH-1:0] entry_q;
-  fq_entry_t [FQ_DEPTH-1:0] entry_d;
-  logic      [FQ_DEPTH-1:0] entry_en;
-  logic      [FQ_CNT_W-1:0] count_q;
-  logic      [FQ_CNT_W-1:0] count_d;
-  logic      [FQ_CNT_W-1:0] kept;
+  fq_entry_t [   FQ_DEPTH-1:0] entry_q;
+  fq_entry_t [   FQ_DEPTH-1:0] entry_d;
+  fq_entry_t [MERGE_DEPTH-1:0] merged;
+  logic      [   FQ_DEPTH-1:0] entry_en;
+  logic      [   FQ_CNT_W-1:0] count_q;
+  logic      [   FQ_CNT_W-1:0] count_d;
 
-  // Shift the survivors to the front and append the new block. Every slot of
-  // the block is written behind the survivors, because places past the new
-  // count are never read, so the late block length reaches only the count.
+  // Append the new block behind the stored entries, then shift by the pop.
+  // The pop arrives late from thread select, so it drives only the last
+  // multiplexer of each entry. Places past the new count are never read, so
+  // the whole block is placed there whatever its length.
   always_comb begin
-    logic [FQ_CNT_W-1:0] slot;
-    kept = count_q - FQ_CNT_W'(pop_i);
-    count_d = kept;
-    if (write_valid_i) count_d = kept + FQ_CNT_W'(write_count_i);
-    if (clear_i) count_d = '0;
-    for (int i = 0; i < FQ_DEPTH; i++) begin
-      entry_d[i] = entry_q[i];
-      entry_en[i] = 1'b0;
-      slot = FQ_CNT_W'(i) - kept;
-      if (FQ_CNT_W'(i) < kept) begin
-        entry_en[i] = (pop_i != '0);
-        for (int p = 1; p <= MAX_POP; p++) begin
-          if ((int'(pop_i) == p) && (i + p < FQ_DEPTH)) entry_d[i] = entry_q[i+p];
-        end
-      end else if (write_valid_i && (slot < FQ_CNT_W'(FETCH_INSTRS))) begin
-        entry_en[i] = 1'b1;
-        for (int j = 0; j < FETCH_INSTRS; j++) begin
-          if (slot == FQ_CNT_W'(j)) entry_d[i] = write_entry_i[j];
+    logic [FQ_CNT_W:0] slot;
+    for (int j = 0; j < MERGE_DEPTH; j++) begin
+      slot = (FQ_CNT_W + 1)'(j) - (FQ_CNT_W + 1)'(count_q);
+      merged[j] = (j < FQ_DEPTH) ? entry_q[j%FQ_DEPTH] : '0;
+      if ((FQ_CNT_W + 1)'(j) >= (FQ_CNT_W + 1)'(count_q)) begin
+        merged[j] = '0;
+        for (int k = 0; k < FETCH_INSTRS; k++) begin
+          if (slot == (FQ_CNT_W + 1)'(k)) merged[j] = write_entry_i[k];
         end
       end
-      if (clear_i) entry_en[i] = 1'b0;
     end
+  end
+
+  always_comb begin
+    for (int i = 0; i < FQ_DEPTH; i++) begin
+      entry_d[i] = merged[i];
+      for (int p = 1; p <= MAX_POP; p++) begin
+        if (int'(pop_i) == p) entry_d[i] = merged[i+p];
+      end
+      entry_en[i] = !clear_i && ((pop_i != '0) || (write_valid_i && (FQ_CNT_W'(i) >= count_q)));
+    end
+  end
+
+  // Count the entries
+  always_comb begin
+    count_d = count_q - FQ_CNT_W'(pop_i);
+    if (write_valid_i) count_d = count_d + FQ_CNT_W'(write_count_i);
+    if (clear_i) count_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -6,72 +6,87 @@ module bsm_fetch_slots
 #(
     parameter int unsigned ROOM_W = FQ_CNT_W + 2
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          accept_i,
-    input  logic                                          accept_thread_i,
-    input  logic     [      SLOT_W-1:0]                   accept_slot_i,
-    input  logic     [        XLEN-1:0]                   accept_pc_i,
-    input  logic                                          accept_restart_i,
-    input  logic                                          accept_dropped_i,
-    input  logic                                          predict_i,
-    input  logic                                          predict_thread_i,
-    input  logic     [      SLOT_W-1:0]                   predict_slot_i,
-    input  request_t                                      predict_data_i,
-    input  logic                                          rsp_valid_i,
-    input  logic     [ IFETCH_ID_W-1:0]                   rsp_id_i,
-    input  logic     [FETCH_DATA_W-1:0]                   rsp_data_i,
-    input  logic                                          rsp_error_i,
-    input  logic     [ NUM_THREADS-1:0]                   flush_i,
-    input  logic                                          redirect_f3_i,
-    output logic     [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0] taken_o,
-    output logic     [ NUM_THREADS-1:0][  SLOT_COUNT-1:0] dropped_o,
-    output logic     [ NUM_THREADS-1:0][      ROOM_W-1:0] inflight_o,
-    output logic                                          valid_f3_o,
-    output logic                                          thread_f3_o,
-    output logic     [      SLOT_W-1:0]                   slot_f3_o,
-    output request_t                                      req_f3_o,
-    output logic     [FETCH_DATA_W-1:0]                   data_f3_o,
-    output logic                                          error_f3_o,
-    output logic                                          rsp_discard_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            accept_i,
+    input  logic                                            accept_thread_i,
+    input  logic       [      SLOT_W-1:0]                   accept_slot_i,
+    input  logic       [        XLEN-1:0]                   accept_pc_i,
+    input  logic       [        XLEN-1:0]                   accept_next_i,
+    input  logic                                            accept_restart_i,
+    input  logic                                            accept_dropped_i,
+    input  logic                                            predict_i,
+    input  logic                                            predict_thread_i,
+    input  logic       [      SLOT_W-1:0]                   predict_slot_i,
+    input  request_t                                        predict_data_i,
+    input  logic                                            rsp_valid_i,
+    input  logic       [ IFETCH_ID_W-1:0]                   rsp_id_i,
+    input  logic       [FETCH_DATA_W-1:0]                   rsp_data_i,
+    input  logic                                            rsp_error_i,
+    input  logic       [ NUM_THREADS-1:0]                   flush_i,
+    input  logic                                            redirect_f3_i,
+    output logic       [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0] taken_o,
+    output logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0] dropped_o,
+    output logic       [ NUM_THREADS-1:0][      ROOM_W-1:0] inflight_o,
+    output logic                                            valid_f3_o,
+    output logic                                            thread_f3_o,
+    output logic       [      SLOT_W-1:0]                   slot_f3_o,
+    output request_t                                        req_f3_o,
+    output logic       [FETCH_DATA_W-1:0]                   data_f3_o,
+    output predecode_t [FETCH_INSTRS-1:0]                   decode_f3_o,
+    output logic       [        XLEN-1:0]                   next_block_f3_o,
+    output logic                                            error_f3_o,
+    output logic                                            rsp_discard_o
 );
 
   localparam int unsigned ORDER_CNT_W = $clog2(IFETCH_SLOTS + 1);
 
   // Slot state: waiting on the port, or holding a response for fetch 3
-  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   busy_q;
-  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   done_q;
-  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   dropped_q;
-  request_t [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   req_q;
-  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0][FETCH_DATA_W-1:0] data_q;
-  logic     [NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   error_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   busy_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   done_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   dropped_q;
+  request_t   [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   req_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0][FETCH_DATA_W-1:0] data_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   error_q;
 
   // Live slots of each thread in request order
-  logic     [NUM_THREADS-1:0][IFETCH_SLOTS-1:0][      SLOT_W-1:0] order_q;
-  logic     [NUM_THREADS-1:0][ ORDER_CNT_W-1:0]                   order_count_q;
+  logic       [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0][      SLOT_W-1:0] order_q;
+  logic       [ NUM_THREADS-1:0][ ORDER_CNT_W-1:0]                   order_count_q;
 
   // Block in fetch 3, taken out of its slot in the cycle before
-  logic                                                           f3_valid_q;
-  logic                                                           f3_thread_q;
-  logic     [     SLOT_W-1:0]                                     f3_slot_q;
-  request_t                                                       f3_req_q;
-  logic     [FETCH_DATA_W-1:0]                                    f3_data_q;
-  logic                                                           f3_error_q;
+  logic                                                              f3_valid_q;
+  logic                                                              f3_thread_q;
+  logic       [      SLOT_W-1:0]                                     f3_slot_q;
+  request_t                                                          f3_req_q;
+  logic       [FETCH_DATA_W-1:0]                                     f3_data_q;
+  logic                                                              f3_error_q;
+  predecode_t [FETCH_INSTRS-1:0]                                     f3_decode_q;
+  logic       [        XLEN-1:0]                                     f3_next_block_q;
 
-  logic     [NUM_THREADS-1:0][      SLOT_W-1:0]                   head_slot;
-  logic     [NUM_THREADS-1:0]                                     head_arriving;
-  logic     [NUM_THREADS-1:0]                                     ready;
-  logic     [NUM_THREADS-1:0]                                     take;
-  logic     [NUM_THREADS-1:0]                                     kill_now;
-  logic                                                           pick_q;
-  logic                                                           pick_valid;
-  logic                                                           pick_thread;
-  logic     [     SLOT_W-1:0]                                     pick_slot;
-  request_t                                                       pick_req;
-  logic     [FETCH_DATA_W-1:0]                                    pick_data;
-  logic                                                           pick_error;
-  logic                                                           rsp_thread;
-  logic     [     SLOT_W-1:0]                                     rsp_slot;
+  logic       [ NUM_THREADS-1:0][      SLOT_W-1:0]                   head_slot;
+  logic       [ NUM_THREADS-1:0]                                     head_arriving;
+  logic       [ NUM_THREADS-1:0][        XLEN-1:0]                   head_pc;
+  logic       [ NUM_THREADS-1:0][FETCH_DATA_W-1:0]                   head_data;
+  logic       [ NUM_THREADS-1:0]                                     head_error;
+  logic       [   NUM_THREADS:0][FETCH_DATA_W-1:0]                   source_data;
+  logic       [   NUM_THREADS:0][        XLEN-1:0]                   source_pc;
+  predecode_t [   NUM_THREADS:0][FETCH_INSTRS-1:0]                   source_decode;
+  predecode_t [ NUM_THREADS-1:0][FETCH_INSTRS-1:0]                   head_decode;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0][        XLEN-1:0] next_block_q;
+  logic       [ NUM_THREADS-1:0]                                     ready;
+  logic       [ NUM_THREADS-1:0]                                     take;
+  logic       [ NUM_THREADS-1:0]                                     kill_now;
+  logic                                                              pick_q;
+  logic                                                              pick_valid;
+  logic                                                              pick_thread;
+  logic       [      SLOT_W-1:0]                                     pick_slot;
+  request_t                                                          pick_req;
+  logic       [FETCH_DATA_W-1:0]                                     pick_data;
+  logic                                                              pick_error;
+  predecode_t [FETCH_INSTRS-1:0]                                     pick_decode;
+  logic       [        XLEN-1:0]                                     pick_next_block;
+  logic                                                              rsp_thread;
+  logic       [      SLOT_W-1:0]                                     rsp_slot;
 
   assign rsp_thread = rsp_id_i[SLOT_W+:THREAD_W];
   assign rsp_slot   = rsp_id_i[SLOT_W-1:0];
@@ -104,24 +119,74 @@ module bsm_fetch_slots
                && !flush_i[t];
     end
     pick_thread = (&ready) ? pick_q : ready[1];
-    pick_valid = |ready;
-    pick_slot = head_slot[pick_thread];
+    pick_valid  = |ready;
+    pick_slot   = head_slot[pick_thread];
     for (int t = 0; t < NUM_THREADS; t++) take[t] = pick_valid && (pick_thread == t[0]);
   end
 
-  // Take the block from the port or from its slot, with a prediction of this cycle
+  // Take the head block of each thread from the port or from its slot
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_pc[t] = req_q[t][head_slot[t]].pc;
+      source_data[t] = data_q[t][head_slot[t]];
+      source_pc[t] = head_pc[t];
+      if (head_arriving[t]) begin
+        head_data[t]  = rsp_data_i;
+        head_error[t] = rsp_error_i;
+      end else begin
+        head_data[t]  = data_q[t][head_slot[t]];
+        head_error[t] = error_q[t][head_slot[t]];
+      end
+    end
+    source_data[NUM_THREADS] = rsp_data_i;
+    source_pc[NUM_THREADS]   = head_pc[rsp_thread];
+  end
+
+  // Predecode the stored head block of each thread and the block on the port,
+  // a cycle ahead of fetch 3. The port data is decoded apart from the stored
+  // blocks, so the late response only picks a result.
+  for (genvar b = 0; b <= NUM_THREADS; b++) begin : g_source
+    for (genvar j = 0; j < FETCH_INSTRS; j++) begin : g_predecode
+      logic [ILEN-1:0] instr;
+      logic [XLEN-1:0] slot_pc;
+      logic [XLEN-1:0] jal_offset;
+
+      assign instr = source_data[b][j*ILEN+:ILEN];
+      assign slot_pc = {source_pc[b][XLEN-1:BLOCK_W], FETCH_SLOT_W'(j), 2'b00};
+      assign jal_offset = {
+        {(XLEN - 21) {instr[31]}}, instr[31], instr[19:12], instr[20], instr[30:21], 1'b0
+      };
+      assign source_decode[b][j].jal_target = prefix_add(slot_pc, jal_offset);
+
+      bsm_predecode u_predecode (
+          .instr_i     (instr),
+          .ctrl_o      (source_decode[b][j].ctrl),
+          .needs_ckpt_o(source_decode[b][j].needs_ckpt),
+          .writes_rd_o (source_decode[b][j].writes_rd),
+          .is_load_o   (source_decode[b][j].is_load),
+          .is_store_o  (source_decode[b][j].is_store),
+          .iq_o        (source_decode[b][j].iq),
+          .is_jal_o    (source_decode[b][j].is_jal)
+      );
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_decode[t] = head_arriving[t] ? source_decode[NUM_THREADS] : source_decode[t];
+    end
+  end
+
+  // Choose the picked thread's block, with a prediction of this cycle
   always_comb begin
     pick_req = req_q[pick_thread][pick_slot];
     if (predict_i && (predict_thread_i == pick_thread) && (predict_slot_i == pick_slot)) begin
       pick_req = add_prediction(pick_req, predict_data_i);
     end
-    if (head_arriving[pick_thread]) begin
-      pick_data  = rsp_data_i;
-      pick_error = rsp_error_i;
-    end else begin
-      pick_data  = data_q[pick_thread][pick_slot];
-      pick_error = error_q[pick_thread][pick_slot];
-    end
+    pick_data = head_data[pick_thread];
+    pick_error = head_error[pick_thread];
+    pick_decode = head_decode[pick_thread];
+    pick_next_block = next_block_q[pick_thread][pick_slot];
   end
 
   // Kill every request of a flushed thread, and every request behind a
@@ -152,8 +217,7 @@ module bsm_fetch_slots
 
   assign dropped_o = dropped_q;
 
-  assign rsp_discard_o = rsp_valid_i
-                       && (dropped_q[rsp_thread][rsp_slot] || kill_now[rsp_thread]);
+  assign rsp_discard_o = rsp_valid_i && (dropped_q[rsp_thread][rsp_slot] || kill_now[rsp_thread]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,6 +225,7 @@ module bsm_fetch_slots
       done_q <= '0;
       dropped_q <= '0;
       req_q <= '0;
+      next_block_q <= '0;
       data_q <= '0;
       error_q <= '0;
       order_q <= '0;
@@ -203,6 +268,7 @@ module bsm_fetch_slots
             req_q[t][s].valid <= 1'b1;
             req_q[t][s].thread <= accept_thread_i;
             req_q[t][s].pc <= accept_pc_i;
+            next_block_q[t][s] <= accept_next_i;
             req_q[t][s].dropped <= accept_dropped_i;
             req_q[t][s].restart <= accept_restart_i;
           end
@@ -240,6 +306,8 @@ module bsm_fetch_slots
       f3_req_q <= '0;
       f3_data_q <= '0;
       f3_error_q <= 1'b0;
+      f3_decode_q <= '0;
+      f3_next_block_q <= '0;
     end else begin
       f3_valid_q <= pick_valid && !kill_now[pick_thread];
       if (pick_valid) begin
@@ -248,6 +316,8 @@ module bsm_fetch_slots
         f3_req_q <= pick_req;
         f3_data_q <= pick_data;
         f3_error_q <= pick_error;
+        f3_decode_q <= pick_decode;
+        f3_next_block_q <= pick_next_block;
       end
     end
   end
@@ -258,5 +328,7 @@ module bsm_fetch_slots
   assign req_f3_o    = f3_req_q;
   assign data_f3_o   = f3_data_q;
   assign error_f3_o  = f3_error_q;
+  assign decode_f3_o = f3_decode_q;
+  assign next_block_f3_o = f3_next_block_q;
 
 endmodule

@@ -30,26 +30,23 @@ module bsm_fetch_train
     logic [XLEN-1:0]      target;
     logic                 mispredict;
     logic [FTQ_IDX_W-1:0] ftq_idx;
-    logic                 ckpt_valid;
-    logic [CKPT_ID_W-1:0] ckpt_id;
     br_mask_t             br_mask;
   } train_t;
 
   train_t [NUM_RESOLVE-1:0] train_q;
   logic   [NUM_RESOLVE-1:0] train_live;
 
-  // Keep resolutions that a same-cycle kill of their thread does not remove
+  // Keep resolutions that the broadcast of their own cycle does not kill. The
+  // mask leaves out the resolution's own checkpoint, so a mispredict is still
+  // trained when its own kill arrives in the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       train_q <= '0;
     end else begin
       for (int k = 0; k < NUM_RESOLVE; k++) begin
-        train_q[k].valid <= resolve_i[k].valid
-                          && (!flush_i[resolve_i[k].thread].valid
-                              || ((flush_i[resolve_i[k].thread].kind == FLUSH_BRANCH)
-                                  && resolve_i[k].mispredict
-                                  && resolve_i[k].ckpt_valid
-                                  && (resolve_i[k].ckpt_id == flush_i[resolve_i[k].thread].ckpt_id)));
+        train_q[k].valid <= resolve_i[k].valid && !is_killed(
+            flush_i, resolve_i[k].thread, resolve_i[k].br_mask
+        );
         if (resolve_i[k].valid) begin
           train_q[k].thread <= resolve_i[k].thread;
           train_q[k].pc <= resolve_i[k].pc;
@@ -58,9 +55,9 @@ module bsm_fetch_train
           train_q[k].target <= resolve_i[k].target;
           train_q[k].mispredict <= resolve_i[k].mispredict;
           train_q[k].ftq_idx <= resolve_i[k].ftq_idx;
-          train_q[k].ckpt_valid <= resolve_i[k].ckpt_valid;
-          train_q[k].ckpt_id <= resolve_i[k].ckpt_id;
-          train_q[k].br_mask <= resolve_i[k].br_mask;
+          train_q[k].br_mask <= resolve_i[k].br_mask & ~(resolve_i[k].ckpt_valid ? ckpt_bit(
+              resolve_i[k].ckpt_id
+          ) : '0);
         end
       end
     end
@@ -70,17 +67,8 @@ module bsm_fetch_train
   // flush register, a kill by an older branch of the same cycle arrives here.
   always_comb begin
     for (int k = 0; k < NUM_RESOLVE; k++) begin
-      train_live[k] = train_q[k].valid;
-      if (flush_i[train_q[k].thread].valid) begin
-        if (flush_i[train_q[k].thread].kind != FLUSH_BRANCH) begin
-          train_live[k] = 1'b0;
-        end else if (ckpt_held(
-                train_q[k].br_mask, flush_i[train_q[k].thread].ckpt_id
-            ) && !(train_q[k].ckpt_valid &&
-                   (train_q[k].ckpt_id == flush_i[train_q[k].thread].ckpt_id))) begin
-          train_live[k] = 1'b0;
-        end
-      end
+      train_live[k] = train_q[k].valid &&
+          !is_killed(flush_i, train_q[k].thread, train_q[k].br_mask);
     end
   end
 

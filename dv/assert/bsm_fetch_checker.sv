@@ -11,7 +11,7 @@ module bsm_fetch_checker
     input logic                                       rst_ni,
     input config_e                                    cfg_i,
     input logic    [NUM_THREADS-1:0]                  fetch_stop_i,
-    input logic    [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_q,
+    input logic    [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
     input logic                                       ifetch_req_valid_o,
     input logic                                       ifetch_req_ready_i,
     input logic    [       XLEN-1:0]                  ifetch_req_addr_o,
@@ -74,7 +74,7 @@ module bsm_fetch_checker
 
   // Alternate the winner of equal threads
   assign tie_cycle = !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
-                && (icount_q[0] == icount_q[1]);
+                && (icount_i[0] == icount_i[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,8 +143,8 @@ module bsm_fetch_checker
   a_icount_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
-    && (icount_q[0] != icount_q[1])
-    |-> (thread_f1 == (icount_q[1] < icount_q[0])));
+    && (icount_i[0] != icount_i[1])
+    |-> (thread_f1 == (icount_i[1] < icount_i[0])));
 
   a_tie_alternates :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tie_cycle |-> (thread_f1 == tie_pick_q));
