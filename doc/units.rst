@@ -55,6 +55,14 @@ A direct jump (``jal``) whose target was not predicted is redirected by fetch in
 checkpoint. Conditional branches and ``jalr`` take a checkpoint
 (``needs_ckpt``).
 
+The head block of each thread is predecoded in the cycle before ``_f3``,
+beside the choice of the block, and the results (the instruction class and
+every ``jal`` target) enter the ``_f3`` register with the block. In ``_f3``
+fetch only checks the prediction against them and builds the queue entries.
+The fetch queue first places the new block behind its stored entries and then
+shifts the result by ``fq_pop_i``, so the pop drives only the last multiplexer
+in front of each entry.
+
 Resource accounting
 -------------------
 
@@ -68,10 +76,12 @@ take. Rename takes physical registers and checkpoints in ``_rn1``, and the
 reorder buffer, the load and store queues and the issue queues take their
 entries in ``_ds``. Each owner's count shows a take from the next clock edge.
 Free counts may lag a release by a cycle, which only delays a group. Thread
-select registers the room that the owners' counts and the groups in flight
-leave, and takes off the group it chose in the last cycle, so it sees a
-release one cycle after the owner's count shows it. A group needs, per
-thread:
+select registers the room that the owners' counts, the groups in flight and
+the group it chooses in the same cycle leave, so each check of a group
+compares against flops. A take shows in that room at once and a release one
+cycle after the owner's count shows it, so the room never exceeds what is
+free, and no share or cap is passed even when entries are released in the
+cycle that fills them. A group needs, per thread:
 
 - one reorder-buffer entry per micro-op,
 - one load-queue entry per load, one store-queue entry per store, and one
@@ -400,13 +410,28 @@ on them.
   read of the line in that cycle gets the registered write merged into its
   data. After reset the table stays busy for one cycle after the last line
   of its initial sweep.
-- The block for ``_f3`` is chosen a cycle ahead and held in a register.
+- The block for ``_f3`` is chosen and predecoded a cycle ahead and held in a
+  register.
   The oldest block of a thread whose response has arrived, or arrives in that
   cycle, is taken, alternating between the threads when both have one, and
   its slot is free for a request in the next cycle. A flushed thread is left
   out of that choice. A block taken in a cycle in which predecode redirects
   its thread is dropped, and a ready block of the other thread then waits one
   cycle.
+- A predecode redirect moves the PC, the global history and the target queue
+  in its own cycle, but it restores the return stack and sends its BTB
+  update one cycle later. Its thread has no live block in ``_f2`` in that
+  cycle, and the restarted block reads the return stack in its ``_f2``, two
+  cycles after the redirect.
+- Fetch frees target-queue entries one cycle after the retirement that
+  releases them. A retirement in the cycle of a thread or recovery flush
+  frees nothing, because the flush empties the queue.
+- The ICOUNT counts leave flops of thread select and show the stages and
+  issue queues of the cycle before. Fetch uses them without a further
+  register.
+- The address of the next sequential block is computed from the PC
+  registers, kept with each request, and used by ``_f3`` for the
+  fall-through targets.
 - The outputs of rename in ``_ds`` come from flops, so thread select applies
   a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
   include the wakeups and hit confirms of that cycle.
