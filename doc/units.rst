@@ -410,6 +410,15 @@ on them.
   read of the line in that cycle gets the registered write merged into its
   data. After reset the table stays busy for one cycle after the last line
   of its initial sweep.
+- BTB updates (the predecode correction and both trainings of a cycle) wait
+  in an eight-entry queue in front of the single-port BTB RAMs, and the
+  oldest is written in a cycle without a fetch request. Once the queue holds
+  four updates, or its oldest has waited 31 cycles, fetch leaves the cycle
+  without a new request, so updates are written even when fetch never
+  idles. A request that a stalled port holds still reads the
+  BTB. An update must never be dropped, and the fetch checker asserts it.
+  The queue grew from four to eight entries of 73 bits and takes a third
+  write, which adds about 300 flops.
 - The block for ``_f3`` is chosen and predecoded a cycle ahead and held in a
   register.
   The oldest block of a thread whose response has arrived, or arrives in that

@@ -32,7 +32,7 @@ module bsm_fetch
   localparam int unsigned ROOM_W = FQ_CNT_W + 2;
   localparam int unsigned FTQ_READS = NUM_RESOLVE + 1;
   localparam int unsigned FTQ_READ_FLUSH = NUM_RESOLVE;
-  localparam int unsigned BTB_PUSH = 2;
+  localparam int unsigned BTB_PUSH = 3;
 
   // Branch kill restore, applied in the cycle after the kill
   typedef struct packed {
@@ -175,6 +175,9 @@ module bsm_fetch
   btb_update_t [ NUM_RESOLVE-1:0]                                           btb_train_update;
   logic        [    BTB_PUSH-1:0]                                           btb_push;
   btb_update_t [    BTB_PUSH-1:0]                                           btb_push_update;
+  logic        [    BTB_PUSH-1:0][   BTB_SET_W-1:0]                         btb_push_set;
+  logic        [    BTB_PUSH-1:0][   BTB_WAY_W-1:0]                         btb_push_way;
+  logic        [    BTB_PUSH-1:0][ BTB_ENTRY_W-1:0]                         btb_push_entry;
   logic                                                                     btb_alloc;
 
   // Events counted by the bound checker
@@ -187,6 +190,7 @@ module bsm_fetch
 
   // Predictor RAMs
   logic                                                                     btb_busy;
+  logic                                                                     btb_drain;
   logic                                                                     pht_busy;
   logic        [    BTB_WAYS-1:0][ BTB_ENTRY_W-1:0]                         btb_rdata;
 
@@ -228,9 +232,11 @@ module bsm_fetch
     end
   end
 
-  // Find the threads that can fetch
-  assign active_f1 = !boot_q && !btb_busy && !pht_busy;
+  // Leave the BTB a cycle without a read while it holds an update, so its
+  // single-port RAMs are written even when fetch never idles
+  assign active_f1 = !boot_q && !btb_busy && !btb_drain && !pht_busy;
 
+  // Find the threads that can fetch
   always_comb begin
     logic [ROOM_W-1:0] need;
     logic ftq_room;
@@ -321,13 +327,14 @@ module bsm_fetch
       .clk_i,
       .rst_ni,
       .busy_o          (btb_busy),
+      .drain_o         (btb_drain),
       .read_i          (valid_f1),
       .read_set_i      (pc_f1[BLOCK_W+:BTB_SET_W]),
       .read_data_o     (btb_rdata),
       .update_i        (btb_push),
-      .update_set_i    ({btb_push_update[1].set, btb_push_update[0].set}),
-      .update_way_i    ({btb_push_update[1].way, btb_push_update[0].way}),
-      .update_data_i   ({btb_push_update[1].entry, btb_push_update[0].entry}),
+      .update_set_i    (btb_push_set),
+      .update_way_i    (btb_push_way),
+      .update_data_i   (btb_push_entry),
       .update_dropped_o(btb_dropped)
   );
 
@@ -782,18 +789,18 @@ module bsm_fetch
     assign train_entry[k] = ftq_entry_t'(ftq_read_data[train_thread[k]][k]);
   end
 
-  // Send at most two BTB updates a cycle, predecode first
+  // Send the predecode correction and both trainings to the BTB queue
   always_comb begin
-    btb_push = '0;
-    btb_push_update = '0;
-    if (fix_q.valid) begin
-      btb_push[0] = 1'b1;
-      btb_push_update[0] = fix_q.btb_update;
-      btb_push[1] = btb_train[0] || btb_train[1];
-      btb_push_update[1] = btb_train[0] ? btb_train_update[0] : btb_train_update[1];
-    end else begin
-      btb_push = btb_train;
-      btb_push_update = btb_train_update;
+    btb_push[0] = fix_q.valid;
+    btb_push_update[0] = fix_q.btb_update;
+    for (int k = 0; k < NUM_RESOLVE; k++) begin
+      btb_push[k+1] = btb_train[k];
+      btb_push_update[k+1] = btb_train_update[k];
+    end
+    for (int p = 0; p < BTB_PUSH; p++) begin
+      btb_push_set[p]   = btb_push_update[p].set;
+      btb_push_way[p]   = btb_push_update[p].way;
+      btb_push_entry[p] = btb_push_update[p].entry;
     end
   end
 

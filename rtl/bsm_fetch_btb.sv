@@ -4,12 +4,13 @@ module bsm_fetch_btb
   import bsm_pkg::*;
 #(
     parameter int unsigned ENTRY_W = 64,
-    parameter int unsigned NUM_PUSH = 2,
-    parameter int unsigned QUEUE_DEPTH = 4
+    parameter int unsigned NUM_PUSH = 3,
+    parameter int unsigned QUEUE_DEPTH = 8
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     output logic                                       busy_o,
+    output logic                                       drain_o,
     input  logic                                       read_i,
     input  logic [BTB_SET_W-1:0]                       read_set_i,
     output logic [ BTB_WAYS-1:0][         ENTRY_W-1:0] read_data_o,
@@ -21,6 +22,9 @@ module bsm_fetch_btb
 );
 
   localparam int unsigned WAY_W = $clog2(BTB_WAYS);
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned DRAIN_LEVEL = QUEUE_DEPTH / 2;
+  localparam int unsigned WAIT_W = 5;
 
   typedef struct packed {
     logic [BTB_SET_W-1:0] set;
@@ -31,6 +35,8 @@ module bsm_fetch_btb
   update_t [ NUM_PUSH-1:0] push_data;
   update_t                 head;
   logic                    head_valid;
+  logic    [  COUNT_W-1:0] count;
+  logic    [   WAIT_W-1:0] wait_q;
   logic                    write;
   logic                    sweep_q;
   logic    [BTB_SET_W-1:0] sweep_set_q;
@@ -51,6 +57,7 @@ module bsm_fetch_btb
       .pop_i      (write),
       .valid_o    (head_valid),
       .data_o     (head),
+      .count_o    (count),
       .dropped_o  (update_dropped_o)
   );
 
@@ -106,6 +113,21 @@ module bsm_fetch_btb
     );
   end
 
-  assign busy_o = sweep_q;
+  // Count the cycles that the oldest update has waited for a free cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!head_valid || write) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // Ask fetch for a cycle without a read once the queue is half full or its
+  // oldest update has waited the longest count. Below that, updates go in
+  // the cycles that fetch leaves free anyway.
+  assign busy_o  = sweep_q;
+  assign drain_o = head_valid && ((count >= COUNT_W'(DRAIN_LEVEL)) || (wait_q == '1));
 
 endmodule

@@ -66,6 +66,10 @@ module bsm_fetch_gshare
   end
 
   // Queue training, one write a cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bsm_fetch_update_queue #(
       .WIDTH   ($bits(update_t)),
       .DEPTH   (QUEUE_DEPTH),
@@ -78,6 +82,7 @@ module bsm_fetch_gshare
       .pop_i      (!sweep_q),
       .valid_o    (head_valid),
       .data_o     (head),
+      .count_o    (queue_count),
       .dropped_o  (update_dropped_o)
   );
 

@@ -5,14 +5,15 @@ module bsm_fetch_update_queue #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned NUM_PUSH = 2
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic [NUM_PUSH-1:0]            push_i,
-    input  logic [NUM_PUSH-1:0][WIDTH-1:0] push_data_i,
-    input  logic                           pop_i,
-    output logic                           valid_o,
-    output logic [   WIDTH-1:0]            data_o,
-    output logic [NUM_PUSH-1:0]            dropped_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic [       NUM_PUSH-1:0]            push_i,
+    input  logic [       NUM_PUSH-1:0][WIDTH-1:0] push_data_i,
+    input  logic                                  pop_i,
+    output logic                                  valid_o,
+    output logic [          WIDTH-1:0]            data_o,
+    output logic [$clog2(DEPTH+1)-1:0]            count_o,
+    output logic [       NUM_PUSH-1:0]            dropped_o
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -71,5 +72,6 @@ module bsm_fetch_update_queue #(
 
   assign valid_o = (count_q != '0);
   assign data_o  = entry_q[head_q];
+  assign count_o = count_q;
 
 endmodule

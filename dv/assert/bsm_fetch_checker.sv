@@ -34,7 +34,7 @@ module bsm_fetch_checker
     input logic                                       redirect_f3,
     input logic                                       rsp_discard,
     input logic    [NUM_RESOLVE-1:0]                  pht_dropped,
-    input logic    [            1:0]                  btb_dropped,
+    input logic    [            2:0]                  btb_dropped,
     input flush_t  [NUM_THREADS-1:0]                  flush_i,
     input logic    [NUM_THREADS-1:0]                  slot_found,
     input logic    [NUM_THREADS-1:0]                  idle_q,
@@ -148,6 +148,10 @@ module bsm_fetch_checker
 
   a_tie_alternates :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tie_cycle |-> (thread_f1 == tie_pick_q));
+
+  // BTB updates are never lost
+  a_btb_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) btb_dropped == '0);
 
   // Queue invariants of each thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
