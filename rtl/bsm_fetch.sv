@@ -85,6 +85,7 @@ module bsm_fetch
   logic                                                                     hold_thread_q;
   logic        [      SLOT_W-1:0]                                           hold_slot_q;
   logic        [        XLEN-1:0]                                           hold_pc_q;
+  logic        [        XLEN-1:0]                                           hold_next_q;
   logic                                                                     hold_restart_q;
   logic                                                                     hold_dropped_q;
 
@@ -304,6 +305,7 @@ module bsm_fetch
       hold_thread_q <= 1'b0;
       hold_slot_q <= '0;
       hold_pc_q <= '0;
+      hold_next_q <= '0;
       hold_restart_q <= 1'b0;
       hold_dropped_q <= 1'b0;
     end else if (valid_f1 && !ifetch_req_ready_i) begin
@@ -311,6 +313,7 @@ module bsm_fetch
       hold_thread_q <= thread_f1;
       hold_slot_q <= slot_f1;
       hold_pc_q <= pc_f1;
+      hold_next_q <= seq_pc[thread_f1];
       hold_restart_q <= restart_f1;
       hold_dropped_q <= kill_f1;
     end else begin
@@ -713,13 +716,10 @@ module bsm_fetch
       end
     end
 
-    // Step the PC from registers alone, off the thread choice
-    assign seq_pc[t] = prefix_add(
-        {
-          (hold_q && (hold_thread_q == t[0])) ? hold_pc_q[XLEN-1:BLOCK_W] : pc_q[t][XLEN-1:BLOCK_W],
-          BLOCK_W'(0)
-        },
-        XLEN'(FETCH_BYTES)
+    // Step the PC from its register alone, off the thread choice. A held
+    // request keeps its own next address.
+    assign seq_pc[t] = (hold_q && (hold_thread_q == t[0])) ? hold_next_q : prefix_add(
+        {pc_q[t][XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES)
     );
 
     // PC and restart state
