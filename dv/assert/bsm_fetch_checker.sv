@@ -11,7 +11,7 @@ module bsm_fetch_checker
     input logic                                       rst_ni,
     input config_e                                    cfg_i,
     input logic    [NUM_THREADS-1:0]                  fetch_stop_i,
-    input logic    [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_q,
+    input logic    [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
     input logic                                       ifetch_req_valid_o,
     input logic                                       ifetch_req_ready_i,
     input logic    [       XLEN-1:0]                  ifetch_req_addr_o,
@@ -34,7 +34,7 @@ module bsm_fetch_checker
     input logic                                       redirect_f3,
     input logic                                       rsp_discard,
     input logic    [NUM_RESOLVE-1:0]                  pht_dropped,
-    input logic    [            1:0]                  btb_dropped,
+    input logic    [            2:0]                  btb_dropped,
     input flush_t  [NUM_THREADS-1:0]                  flush_i,
     input logic    [NUM_THREADS-1:0]                  slot_found,
     input logic    [NUM_THREADS-1:0]                  idle_q,
@@ -74,7 +74,7 @@ module bsm_fetch_checker
 
   // Alternate the winner of equal threads
   assign tie_cycle = !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
-                && (icount_q[0] == icount_q[1]);
+                && (icount_i[0] == icount_i[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,11 +143,15 @@ module bsm_fetch_checker
   a_icount_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
-    && (icount_q[0] != icount_q[1])
-    |-> (thread_f1 == (icount_q[1] < icount_q[0])));
+    && (icount_i[0] != icount_i[1])
+    |-> (thread_f1 == (icount_i[1] < icount_i[0])));
 
   a_tie_alternates :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tie_cycle |-> (thread_f1 == tie_pick_q));
+
+  // BTB updates are never lost
+  a_btb_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) btb_dropped == '0);
 
   // Queue invariants of each thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
