@@ -156,6 +156,17 @@ dependant of a dependant. The confirm with a hit also acts as a wakeup of the
 load's register for entries that were not yet ready. A cancelled load's later
 data return broadcasts again on bus 5.
 
+The queue carries the index of a speculative issue into execute and, when the
+confirm of that cycle is not a hit, drives ``cancel_o`` for the port. The
+bypass clears the valid of that port's ``exec_t``, so the ALUs, the multiply
+and divide unit and address generation never see a cancelled consumer, and
+its register write does not happen either. The queue does not compare the
+confirm's register with the consumer's sources. A speculative operand is
+usable only in the cycle after its wakeup, and the single load port confirms
+each speculative wakeup exactly three cycles after sending it, so the confirm
+in the consumer's execute cycle is always that of its load. The issue-queue
+checker asserts this.
+
 Every wakeup, confirm and ready input of the issue queues comes directly from
 a flop of the unit that drives it, with no logic between the flop and the
 port, so no select or ready path starts in another unit's queue.

@@ -11,6 +11,7 @@ module bsm_bypass
     input  wb_t       [   NUM_WB_PORTS-1:0]             wb_i,
     input  flush_t    [    NUM_THREADS-1:0]             flush_i,
     input  br_clear_t [                1:0]             br_clear_i,
+    input  logic      [NUM_ISSUE_PORTS-1:0]             cancel_ex_i,
     output exec_t     [NUM_ISSUE_PORTS-1:0]             exec_o
 );
 
@@ -69,11 +70,12 @@ module bsm_bypass
     end
   end
 
-  // Forward this cycle's results into execute
+  // Forward this cycle's results into execute and drop consumers of a
+  // cancelled load wakeup
   always_comb begin
     for (int port = 0; port < NUM_ISSUE_PORTS; port++) begin
       exec_o[port] = ex_q[port];
-      exec_o[port].valid = ex_valid_q[port];
+      exec_o[port].valid = ex_valid_q[port] && !cancel_ex_i[port];
       exec_o[port].src1 =
           forward(ex_q[port].payload.rs1_used, ex_q[port].payload.prs1, ex_q[port].src1, wb_i);
       exec_o[port].src2 =

@@ -108,6 +108,8 @@ module bsm_core
   wakeup_t       [        NUM_IQS-1:0][NUM_IQ_WAKEUP-1:0]                iq_wakeup;
   load_confirm_t                                                         load_confirm;
   issue_t        [        NUM_IQS-1:0][              1:0]                iq_issue;
+  logic          [        NUM_IQS-1:0][              1:0]                iq_cancel;
+  logic          [NUM_ISSUE_PORTS-1:0]                                   cancel_ex;
   issue_t        [NUM_ISSUE_PORTS-1:0]                                   issue_rf;
   exec_t         [NUM_ISSUE_PORTS-1:0]                                   exec;
   logic          [    NUM_RF_READ-1:0][       PREG_W-1:0]                rf_raddr;
@@ -345,6 +347,7 @@ module bsm_core
       .load_confirm_i(load_confirm),
       .wakeup_o      (iq_wakeup[IQ_A]),
       .issue_o       (iq_issue[IQ_A]),
+      .cancel_o      (iq_cancel[IQ_A]),
       .port0_ready_i (1'b1),
       .mul_ready_i   (1'b0),
       .div_ready_i   (1'b0),
@@ -367,6 +370,7 @@ module bsm_core
       .load_confirm_i(load_confirm),
       .wakeup_o      (iq_wakeup[IQ_B]),
       .issue_o       (iq_issue[IQ_B]),
+      .cancel_o      (iq_cancel[IQ_B]),
       .port0_ready_i (1'b1),
       .mul_ready_i   (mul_ready),
       .div_ready_i   (div_ready),
@@ -389,6 +393,7 @@ module bsm_core
       .load_confirm_i(load_confirm),
       .wakeup_o      (iq_wakeup[IQ_M]),
       .issue_o       (iq_issue[IQ_M]),
+      .cancel_o      (iq_cancel[IQ_M]),
       .port0_ready_i (lsu_ready),
       .mul_ready_i   (1'b0),
       .div_ready_i   (1'b0),
@@ -400,10 +405,13 @@ module bsm_core
   );
 
   // Gather wakeup buses
-  assign wakeup   = {lsu_wakeup, muldiv_wakeup, iq_wakeup[IQ_B], iq_wakeup[IQ_A]};
+  assign wakeup = {lsu_wakeup, muldiv_wakeup, iq_wakeup[IQ_B], iq_wakeup[IQ_A]};
 
   // Map queues to issue ports
   assign issue_rf = {iq_issue[IQ_M][0], iq_issue[IQ_B][1], iq_issue[IQ_B][0], iq_issue[IQ_A][0]};
+  assign cancel_ex = {
+    iq_cancel[IQ_M][0], iq_cancel[IQ_B][1], iq_cancel[IQ_B][0], iq_cancel[IQ_A][0]
+  };
 
   // Register file and bypass
   bsm_regfile u_regfile (
@@ -428,13 +436,14 @@ module bsm_core
   bsm_bypass u_bypass (
       .clk_i,
       .rst_ni,
-      .issue_rf_i(issue_rf),
-      .rf_raddr_o(bypass_raddr),
-      .rf_rdata_i(rf_rdata),
-      .wb_i      (wb),
-      .flush_i   (flush),
-      .br_clear_i(br_clear),
-      .exec_o    (exec)
+      .issue_rf_i (issue_rf),
+      .rf_raddr_o (bypass_raddr),
+      .rf_rdata_i (rf_rdata),
+      .wb_i       (wb),
+      .flush_i    (flush),
+      .br_clear_i (br_clear),
+      .cancel_ex_i(cancel_ex),
+      .exec_o     (exec)
   );
 
   // Execution units

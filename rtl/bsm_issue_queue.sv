@@ -14,6 +14,7 @@ module bsm_issue_queue
     input  load_confirm_t                                    load_confirm_i,
     output wakeup_t       [NUM_IQ_WAKEUP-1:0]                wakeup_o,
     output issue_t        [              1:0]                issue_o,
+    output logic          [              1:0]                cancel_o,
     input  logic                                             port0_ready_i,
     input  logic                                             mul_ready_i,
     input  logic                                             div_ready_i,
@@ -33,7 +34,7 @@ module bsm_issue_queue
 
   // Operand readiness. A speculative ready bit is usable only in the cycle
   // after the load's wakeup, because a consumer selected later would miss the
-  // load's confirm in register read.
+  // load's confirm in execute.
   typedef struct packed {
     logic ready;
     logic spec;
@@ -61,7 +62,6 @@ module bsm_issue_queue
   logic        [ IQ_ENTRIES-1:0]                 entry_killed;
   logic        [ IQ_ENTRIES-1:0]                 entry_ready;
   logic        [ IQ_ENTRIES-1:0]                 entry_spec;
-  logic        [ IQ_ENTRIES-1:0][    PREG_W-1:0] entry_spec_preg;
   logic        [ IQ_ENTRIES-1:0]                 head_ok_q;
   logic        [ IQ_ENTRIES-1:0]                 head_ok_d;
   logic        [ IQ_ENTRIES-1:0]                 parity_mismatch;
@@ -81,18 +81,25 @@ module bsm_issue_queue
   logic        [  NUM_PORTS-1:0]                 rf_valid_q;
   logic        [  NUM_PORTS-1:0][  IQ_IDX_W-1:0] rf_index_q;
   logic        [  NUM_PORTS-1:0]                 rf_spec_q;
-  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] rf_spec_preg_q;
   logic        [     PREG_W-1:0]                 rf_prd_q;
   logic                                          rf_rd_used_q;
   logic        [  NUM_PORTS-1:0]                 rf_div_q;
-  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_spec_preg;
   logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_prd;
   logic        [  NUM_PORTS-1:0]                 select_rd_used;
   logic        [  NUM_PORTS-1:0]                 select_div;
   iq_payload_t [  NUM_PORTS-1:0]                 rf_payload;
   logic        [  NUM_PORTS-1:0]                 rf_parity_ok;
   logic        [  NUM_PORTS-1:0]                 rf_killed;
-  logic        [  NUM_PORTS-1:0]                 rf_confirm_hit;
+
+  // Execute stage of speculative issues
+  logic        [  NUM_PORTS-1:0]                 ex_spec_q;
+  logic        [  NUM_PORTS-1:0][  IQ_IDX_W-1:0] ex_index_q;
+  logic                                          ex_thread_q;
+  br_mask_t                                      ex_mask_q;
+  logic        [     PREG_W-1:0]                 ex_prd_q;
+  logic                                          ex_rd_used_q;
+  logic                                          ex_confirm_hit;
+  logic                                          ex_killed;
 
   logic        [NUM_THREADS-1:0]                 thread_clear;
   br_mask_t    [NUM_THREADS-1:0]                 clear_mask;
@@ -154,7 +161,6 @@ module bsm_issue_queue
       end
       entry_ready[entry] = &src_ok;
       entry_spec[entry] = (used[0] && src_q[entry][0].spec) || (used[1] && src_q[entry][1].spec);
-      entry_spec_preg[entry] = (used[0] && src_q[entry][0].spec) ? payload.prs1 : payload.prs2;
       entry_killed[entry] = valid_q[entry] && is_killed(flush_i, payload.thread, payload.br_mask);
       parity_mismatch[entry] = valid_q[entry] && ((^payload) != entry_parity_q[entry]);
     end
@@ -195,14 +201,12 @@ module bsm_issue_queue
     for (int port = 0; port < NUM_PORTS; port++) begin
       select_live[port] = select_grant[port] & ~entry_killed;
       select_index[port] = '0;
-      select_spec_preg[port] = '0;
       select_prd[port] = '0;
       select_rd_used[port] = 1'b0;
       select_div[port] = 1'b0;
       for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
         if (select_grant[port][entry]) begin
           select_index[port] = select_index[port] | IQ_IDX_W'(entry);
-          select_spec_preg[port] = select_spec_preg[port] | entry_spec_preg[entry];
           select_prd[port] = select_prd[port] | entry_payload_q[entry].prd;
           select_rd_used[port] = select_rd_used[port] | entry_payload_q[entry].rd_used;
           select_div[port] = select_div[port] | (entry_payload_q[entry].fu == FU_DIV);
@@ -211,11 +215,22 @@ module bsm_issue_queue
     end
   end
 
-  // Broadcast single-cycle results at select. The delayed wakeup of a
-  // confirmed load consumer leaves out the parity check and the kill of the
-  // issued payload, which would put the payload read on the wakeup path. A
-  // consumer it wakes is killed with it, or never retires before the
-  // recovery flush that the parity error raises.
+  // Settle speculative issues in execute. The confirm in this cycle belongs to
+  // the load whose wakeup the consumer was selected on, because wakeups and
+  // confirms of the single load port are three cycles apart, so its register
+  // is not compared here.
+  assign ex_confirm_hit = load_confirm_i.valid && load_confirm_i.hit;
+  assign ex_killed = is_killed(flush_i, ex_thread_q, ex_mask_q);
+
+  always_comb begin
+    cancel_o = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cancel_o[port] = ex_spec_q[port] && !ex_confirm_hit;
+    end
+  end
+
+  // Broadcast single-cycle results at select, and those of confirmed load
+  // consumers in execute
   always_comb begin
     wakeup_o = '0;
     if (WAKES_AT_SELECT) begin
@@ -226,10 +241,10 @@ module bsm_issue_queue
       end
     end
     if (WAKES_AT_SELECT) wakeup_o[0].preg = select_prd[0];
-    if (WAKES_AT_SELECT && rf_valid_q[0] && rf_spec_q[0] && rf_confirm_hit[0] && rf_rd_used_q) begin
+    if (WAKES_AT_SELECT && ex_spec_q[0] && ex_confirm_hit && ex_rd_used_q && !ex_killed) begin
       wakeup_o[1].valid = 1'b1;
-      wakeup_o[1].preg  = rf_prd_q;
     end
+    if (WAKES_AT_SELECT) wakeup_o[1].preg = ex_prd_q;
   end
 
   // Read the selected payload in register read and check it again
@@ -240,12 +255,9 @@ module bsm_issue_queue
       raw = entry_payload_q[rf_index_q[port]];
       rf_parity_ok[port] = (^raw) == entry_parity_q[rf_index_q[port]];
       rf_killed[port] = is_killed(flush_i, raw.thread, raw.br_mask);
-      rf_confirm_hit[port] = load_confirm_i.valid && load_confirm_i.hit &&
-          load_confirm_i.preg == rf_spec_preg_q[port];
       rf_payload[port] = raw;
       rf_payload[port].br_mask = raw.br_mask & ~clear_mask[raw.thread];
-      issue_o[port].valid = rf_valid_q[port] && !rf_killed[port] && rf_parity_ok[port] &&
-          (!rf_spec_q[port] || rf_confirm_hit[port]);
+      issue_o[port].valid = rf_valid_q[port] && !rf_killed[port] && rf_parity_ok[port];
       issue_o[port].payload = rf_payload[port];
     end
   end
@@ -293,12 +305,12 @@ module bsm_issue_queue
         if (select_grant[port][entry] && !entry_spec[entry]) valid_d[entry] = 1'b0;
       end
 
-      // Settle speculative issues in register read. A cancelled entry drops
+      // Free or reopen speculative issues in execute. A cancelled entry drops
       // its speculative operands before this cycle's wakeups are applied, so a
       // data return in the same cycle is kept.
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (rf_valid_q[port] && rf_spec_q[port] && rf_index_q[port] == IQ_IDX_W'(entry)) begin
-          if (rf_confirm_hit[port]) begin
+        if (ex_spec_q[port] && ex_index_q[port] == IQ_IDX_W'(entry)) begin
+          if (ex_confirm_hit) begin
             valid_d[entry] = 1'b0;
           end else begin
             for (int src = 0; src < NUM_SRCS; src++) begin
@@ -430,10 +442,15 @@ module bsm_issue_queue
       rf_valid_q <= '0;
       rf_index_q <= '0;
       rf_spec_q <= '0;
-      rf_spec_preg_q <= '0;
       rf_prd_q <= '0;
       rf_rd_used_q <= '0;
       rf_div_q <= '0;
+      ex_spec_q <= '0;
+      ex_index_q <= '0;
+      ex_thread_q <= '0;
+      ex_mask_q <= '0;
+      ex_prd_q <= '0;
+      ex_rd_used_q <= '0;
       count_q <= '0;
       err_q <= '0;
     end else begin
@@ -446,14 +463,23 @@ module bsm_issue_queue
         rf_valid_q[port] <= |select_live[port];
         rf_spec_q[port]  <= |(select_grant[port] & entry_spec);
         rf_div_q[port]   <= |select_live[port] && select_div[port];
-        if (|select_grant[port]) begin
-          rf_spec_preg_q[port] <= select_spec_preg[port];
-        end
         if (|select_grant[port]) rf_index_q[port] <= select_index[port];
       end
       if (|select_grant[0]) begin
         rf_prd_q <= select_prd[0];
         rf_rd_used_q <= select_rd_used[0];
+      end
+
+      // Carry speculative issues into execute for the confirm
+      ex_spec_q <= rf_valid_q & rf_spec_q & ~rf_killed & rf_parity_ok;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rf_valid_q[port]) ex_index_q[port] <= rf_index_q[port];
+      end
+      if (rf_valid_q[0]) begin
+        ex_thread_q <= rf_payload[0].thread;
+        ex_mask_q <= rf_payload[0].br_mask;
+        ex_prd_q <= rf_prd_q;
+        ex_rd_used_q <= rf_rd_used_q;
       end
       count_q <= count_d;
       err_q   <= err_d;

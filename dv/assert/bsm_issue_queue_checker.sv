@@ -13,8 +13,8 @@ module bsm_issue_queue_checker
     input logic          [  GROUP_WIDTH-1:0]                 write_request,
     input logic          [   IQ_ENTRIES-1:0]                 entry_written,
     input logic          [    NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_grant,
-    input logic          [    NUM_PORTS-1:0]                 rf_valid_q,
-    input logic          [    NUM_PORTS-1:0]                 rf_spec_q,
+    input logic          [    NUM_PORTS-1:0]                 ex_spec_q,
+    input logic          [    NUM_PORTS-1:0][  IQ_IDX_W-1:0] ex_index_q,
     input logic          [  NUM_THREADS-1:0][  IQ_CNT_W-1:0] count_o,
     input load_confirm_t                                     load_confirm_i,
     input flush_t        [  NUM_THREADS-1:0]                 flush_i,
@@ -27,12 +27,17 @@ module bsm_issue_queue_checker
   logic [IQ_ENTRIES-1:0][IQ_ENTRIES-1:0] older;
   assign older = u_age.older_q;
 
-  // Flushes of the last two cycles, which may drop a load confirm
-  logic [1:0] flush_seen;
+  // Flushes of the last three cycles, which may drop a load confirm
+  logic [2:0] flush_seen;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) flush_seen <= '0;
-    else flush_seen <= {flush_seen[0], flush_i[0].valid || flush_i[1].valid};
+    else flush_seen <= {flush_seen[1:0], flush_i[0].valid || flush_i[1].valid};
   end
+
+  // Sources of the micro-op that each port has in execute
+  function automatic logic reads_preg(iq_payload_t payload, logic [PREG_W-1:0] preg);
+    return (payload.rs1_used && payload.prs1 == preg) || (payload.rs2_used && payload.prs2 == preg);
+  endfunction
 
   // Occupancy may lag a release by a cycle, never a write
   a_count_covers_entries :
@@ -62,10 +67,14 @@ module bsm_issue_queue_checker
     a_grant_waiting_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (select_grant[port] & ~valid_q) == '0);
 
+    // The queue takes the confirm of the cycle without comparing its register
     a_speculative_issue_confirmed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rf_valid_q[port] && rf_spec_q[port] |->
-        load_confirm_i.valid || flush_i[0].valid || flush_i[1].valid || (|flush_seen));
+      ex_spec_q[port] |->
+        (load_confirm_i.valid &&
+         reads_preg(
+        entry_payload_q[ex_index_q[port]], load_confirm_i.preg
+    )) || flush_i[0].valid || flush_i[1].valid || (|flush_seen));
 
     for (genvar entry = 0; entry < IQ_ENTRIES; entry++) begin : g_entry
       if (QUEUE == IQ_B && port == 1) begin : g_muldiv
@@ -100,23 +109,25 @@ module bsm_issue_queue_checker
       !wakeup_o[0].valid && !wakeup_o[1].valid);
   end
 
-  // A speculative wakeup is confirmed two cycles later unless a flush came
+  // A speculative wakeup is confirmed three cycles later unless a flush came
   // in between, and the register gets no firm wakeup before the confirm
   a_confirm_follows_speculation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wakeup_i[NUM_WAKEUP-1].valid && wakeup_i[NUM_WAKEUP-1].speculative |->
-      ##2 (load_confirm_i.valid && load_confirm_i.preg == $past(
-      wakeup_i[NUM_WAKEUP-1].preg, 2
+      ##3 (load_confirm_i.valid && load_confirm_i.preg == $past(
+      wakeup_i[NUM_WAKEUP-1].preg, 3
   )) || flush_i[0].valid || flush_i[1].valid || (|flush_seen));
 
   for (genvar bus = 0; bus < NUM_WAKEUP; bus++) begin : g_bus
-    a_no_firm_wakeup_before_confirm :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wakeup_i[NUM_WAKEUP-1].valid && wakeup_i[NUM_WAKEUP-1].speculative |=>
-        !(wakeup_i[bus].valid && !wakeup_i[bus].speculative &&
-          wakeup_i[bus].preg == $past(
-        wakeup_i[NUM_WAKEUP-1].preg
-    )));
+    for (genvar delay = 1; delay <= 2; delay++) begin : g_delay
+      a_no_firm_wakeup_before_confirm :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wakeup_i[NUM_WAKEUP-1].valid && wakeup_i[NUM_WAKEUP-1].speculative |-> ##delay
+          !(wakeup_i[bus].valid && !wakeup_i[bus].speculative &&
+            wakeup_i[bus].preg == $past(
+          wakeup_i[NUM_WAKEUP-1].preg, delay
+      )));
+    end
   end
 
   a_err_kind :

@@ -75,15 +75,16 @@ module tb_execute;
   );
 
   bsm_bypass u_bypass (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .issue_rf_i(bp_issue),
-      .rf_raddr_o(bp_raddr),
-      .rf_rdata_i(bp_rdata),
-      .wb_i      (bp_wb),
-      .flush_i   ({decode_flush(flush[1]), decode_flush(flush[0])}),
-      .br_clear_i({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
-      .exec_o    (bp_exec)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .issue_rf_i (bp_issue),
+      .rf_raddr_o (bp_raddr),
+      .rf_rdata_i (bp_rdata),
+      .wb_i       (bp_wb),
+      .flush_i    ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .br_clear_i ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
+      .cancel_ex_i('0),
+      .exec_o     (bp_exec)
   );
 
   // Queue A, register file, bypass and ALU 0 wired as in the core
@@ -94,6 +95,7 @@ module tb_execute;
   wakeup_t     [     NUM_WAKEUP-1:0]               chain_wakeup_in;
   wakeup_t     [  NUM_IQ_WAKEUP-1:0]               chain_wakeup;
   issue_t      [                1:0]               chain_issue;
+  logic        [                1:0]               chain_cancel;
   issue_t      [NUM_ISSUE_PORTS-1:0]               chain_issue_rf;
   logic        [    NUM_RF_READ-1:0][  PREG_W-1:0] chain_raddr;
   logic        [    NUM_RF_READ-1:0][    XLEN-1:0] chain_rdata;
@@ -127,6 +129,7 @@ module tb_execute;
       .load_confirm_i('0),
       .wakeup_o      (chain_wakeup),
       .issue_o       (chain_issue),
+      .cancel_o      (chain_cancel),
       .port0_ready_i (1'b1),
       .mul_ready_i   (1'b0),
       .div_ready_i   (1'b0),
@@ -145,15 +148,16 @@ module tb_execute;
   );
 
   bsm_bypass u_chain_bypass (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .issue_rf_i(chain_issue_rf),
-      .rf_raddr_o(chain_raddr),
-      .rf_rdata_i(chain_rdata),
-      .wb_i      (chain_wb),
-      .flush_i   ('0),
-      .br_clear_i('0),
-      .exec_o    (chain_exec)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .issue_rf_i (chain_issue_rf),
+      .rf_raddr_o (chain_raddr),
+      .rf_rdata_i (chain_rdata),
+      .wb_i       (chain_wb),
+      .flush_i    ('0),
+      .br_clear_i ('0),
+      .cancel_ex_i({2'b00, chain_cancel}),
+      .exec_o     (chain_exec)
   );
 
   bsm_alu #(
@@ -170,6 +174,134 @@ module tb_execute;
       .csr_access_o(chain_csr),
       .csr_result_i('0)
   );
+
+  // Queues A and B, register file, bypass and both ALUs wired as in the
+  // core, with the load/store unit's wakeup, confirm and writeback driven here
+  localparam int unsigned LOAD_PREG = 60;
+  localparam int unsigned LOAD_OPS = 5;
+  localparam int unsigned LOAD_KILLED_OP = 5;
+
+  iq_write_t     [    GROUP_WIDTH-1:0]               pair_write_a;
+  iq_write_t     [    GROUP_WIDTH-1:0]               pair_write_b;
+  logic          [    NUM_THREADS-1:0][IQ_CNT_W-1:0] pair_count_a;
+  logic          [    NUM_THREADS-1:0][IQ_CNT_W-1:0] pair_count_b;
+  wakeup_t                                           pair_load_wakeup;
+  load_confirm_t                                     pair_confirm;
+  wb_t                                               pair_load_wb;
+  flush_t        [    NUM_THREADS-1:0]               pair_flush;
+  wakeup_t       [     NUM_WAKEUP-1:0]               pair_wakeup;
+  wakeup_t       [  NUM_IQ_WAKEUP-1:0]               pair_wakeup_a;
+  wakeup_t       [  NUM_IQ_WAKEUP-1:0]               pair_wakeup_b;
+  issue_t        [                1:0]               pair_issue_a;
+  issue_t        [                1:0]               pair_issue_b;
+  logic          [                1:0]               pair_cancel_a;
+  logic          [                1:0]               pair_cancel_b;
+  issue_t        [NUM_ISSUE_PORTS-1:0]               pair_issue_rf;
+  logic          [NUM_ISSUE_PORTS-1:0]               pair_cancel_ex;
+  logic          [    NUM_RF_READ-1:0][  PREG_W-1:0] pair_raddr;
+  logic          [    NUM_RF_READ-1:0][    XLEN-1:0] pair_rdata;
+  wb_t           [   NUM_WB_PORTS-1:0]               pair_wb;
+  exec_t         [NUM_ISSUE_PORTS-1:0]               pair_exec;
+  complete_t     [                1:0]               pair_complete;
+  br_resolve_t   [                1:0]               pair_resolve;
+  csr_access_t   [                1:0]               pair_csr;
+  err_t          [                1:0]               pair_err;
+
+  always_comb begin
+    pair_wakeup = '0;
+    pair_wakeup[1:0] = pair_wakeup_a;
+    pair_wakeup[3:2] = pair_wakeup_b;
+    pair_wakeup[5] = pair_load_wakeup;
+    pair_issue_rf = '0;
+    pair_issue_rf[0] = pair_issue_a[0];
+    pair_issue_rf[1] = pair_issue_b[0];
+    pair_cancel_ex = {2'b00, pair_cancel_b[0], pair_cancel_a[0]};
+    pair_wb[2] = '0;
+    pair_wb[3] = pair_load_wb;
+  end
+
+  bsm_issue_queue #(
+      .QUEUE(IQ_A)
+  ) u_pair_iq_a (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (CFG_SPLIT_BOTH),
+      .write_i       (pair_write_a),
+      .count_o       (pair_count_a),
+      .wakeup_i      (pair_wakeup),
+      .load_confirm_i(pair_confirm),
+      .wakeup_o      (pair_wakeup_a),
+      .issue_o       (pair_issue_a),
+      .cancel_o      (pair_cancel_a),
+      .port0_ready_i (1'b1),
+      .mul_ready_i   (1'b0),
+      .div_ready_i   (1'b0),
+      .flush_i       (pair_flush),
+      .br_clear_i    ('0),
+      .rob_head_i    ('0),
+      .sq_drained_i  ('1),
+      .err_o         (pair_err[0])
+  );
+
+  bsm_issue_queue #(
+      .QUEUE(IQ_B)
+  ) u_pair_iq_b (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (CFG_SPLIT_BOTH),
+      .write_i       (pair_write_b),
+      .count_o       (pair_count_b),
+      .wakeup_i      (pair_wakeup),
+      .load_confirm_i(pair_confirm),
+      .wakeup_o      (pair_wakeup_b),
+      .issue_o       (pair_issue_b),
+      .cancel_o      (pair_cancel_b),
+      .port0_ready_i (1'b1),
+      .mul_ready_i   (1'b0),
+      .div_ready_i   (1'b0),
+      .flush_i       (pair_flush),
+      .br_clear_i    ('0),
+      .rob_head_i    ('0),
+      .sq_drained_i  ('1),
+      .err_o         (pair_err[1])
+  );
+
+  bsm_regfile u_pair_regfile (
+      .clk_i  (clk),
+      .raddr_i(pair_raddr),
+      .rdata_o(pair_rdata),
+      .write_i(pair_wb)
+  );
+
+  bsm_bypass u_pair_bypass (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .issue_rf_i (pair_issue_rf),
+      .rf_raddr_o (pair_raddr),
+      .rf_rdata_i (pair_rdata),
+      .wb_i       (pair_wb),
+      .flush_i    (pair_flush),
+      .br_clear_i ('0),
+      .cancel_ex_i(pair_cancel_ex),
+      .exec_o     (pair_exec)
+  );
+
+  for (genvar alu = 0; alu < 2; alu++) begin : g_pair_alu
+    bsm_alu #(
+        .CSR_PORT(1'b0)
+    ) u_pair_alu (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .exec_i      (pair_exec[alu]),
+        .flush_i     (pair_flush),
+        .br_clear_i  ('0),
+        .wb_o        (pair_wb[alu]),
+        .complete_o  (pair_complete[alu]),
+        .resolve_o   (pair_resolve[alu]),
+        .csr_access_o(pair_csr[alu]),
+        .csr_result_i('0)
+    );
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -326,6 +458,12 @@ module tb_execute;
 
   task automatic idle_inputs();
     chain_write = '0;
+    pair_write_a = '0;
+    pair_write_b = '0;
+    pair_load_wakeup = '0;
+    pair_confirm = '0;
+    pair_load_wb = '0;
+    pair_flush = '0;
     bp_issue = '0;
     bp_wb = '0;
     alu_exec = '0;
@@ -1076,6 +1214,145 @@ module tb_execute;
     finish_test(name, errors_before);
   endtask
 
+  // Load consumers woken speculatively: three dependent ALU operations in
+  // queue A, a dependant of the first one and a second consumer of the load in
+  // queue B. The second consumer is younger than checkpoint 0, which a branch
+  // kill may remove in the cycle of the confirm.
+  task automatic run_load_consumers(string name, logic hit, logic with_kill);
+    int unsigned errors_before;
+    iq_payload_t payload[LOAD_OPS+1];
+    logic [XLEN-1:0] expected[LOAD_OPS+1];
+    int completions[LOAD_OPS+1];
+    int done_at[LOAD_OPS+1];
+    int want_at[LOAD_OPS+1];
+    logic [XLEN-1:0] load_value;
+    int data_at;
+    errors_before = errors;
+    do_reset();
+    load_value = random_operand();
+
+    // Build the operations, each adding its immediate to one source
+    for (int index = 1; index <= LOAD_OPS; index++) begin
+      logic [31:0] imm;
+      imm = $urandom;
+      payload[index] = '0;
+      payload[index].rob_idx = ROB_IDX_W'(index);
+      payload[index].fu = FU_ALU;
+      payload[index].op = OP_W'(ALU_ADD);
+      payload[index].prd = PREG_W'(index);
+      payload[index].rd_used = 1'b1;
+      payload[index].rs1_used = 1'b1;
+      payload[index].src2_imm = 1'b1;
+      payload[index].imm = imm;
+      completions[index] = 0;
+      done_at[index] = -1;
+    end
+    payload[1].prs1 = PREG_W'(LOAD_PREG);
+    payload[2].prs1 = PREG_W'(1);
+    payload[3].prs1 = PREG_W'(2);
+    payload[4].prs1 = PREG_W'(1);
+    payload[5].prs1 = PREG_W'(LOAD_PREG);
+    payload[5].br_mask = br_mask_t'(1);
+    expected[1] = load_value + sext32(payload[1].imm);
+    expected[2] = expected[1] + sext32(payload[2].imm);
+    expected[3] = expected[2] + sext32(payload[3].imm);
+    expected[4] = expected[1] + sext32(payload[4].imm);
+    expected[5] = load_value + sext32(payload[5].imm);
+
+    // Completion cycles after the speculative wakeup. A hit gives the data
+    // with the confirm, and the consumer wakes its dependants from execute. A
+    // miss returns the data three cycles after a firm wakeup, and the
+    // consumer then wakes its dependants at select.
+    data_at = hit ? 3 : 9;
+    want_at[1] = data_at + 1;
+    want_at[5] = data_at + 1;
+    want_at[2] = data_at + (hit ? 4 : 2);
+    want_at[4] = want_at[2];
+    want_at[3] = want_at[2] + 1;
+
+    // Dispatch
+    @(negedge clk);
+    for (int slot = 0; slot < 3; slot++) begin
+      pair_write_a[slot] = '{
+          valid: 1'b1,
+          payload: payload[slot+1],
+          prs1_ready: 1'b0,
+          prs2_ready: 1'b1
+      };
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      pair_write_b[slot] = '{
+          valid: 1'b1,
+          payload: payload[slot+4],
+          prs1_ready: 1'b0,
+          prs2_ready: 1'b1
+      };
+    end
+    @(negedge clk);
+    pair_write_a = '0;
+    pair_write_b = '0;
+    @(negedge clk);
+
+    // Run from the speculative wakeup
+    for (int step = 0; step < 24; step++) begin
+      pair_load_wakeup = '0;
+      pair_confirm = '0;
+      pair_load_wb = '0;
+      pair_flush = '0;
+      if (step == 0) begin
+        pair_load_wakeup = '{valid: 1'b1, preg: PREG_W'(LOAD_PREG), speculative: 1'b1};
+      end
+      if (step == 3) begin
+        pair_confirm = '{valid: 1'b1, preg: PREG_W'(LOAD_PREG), hit: hit};
+        if (with_kill) begin
+          pair_flush[0] =
+              decode_flush('{valid: 1'b1, kind: FLUSH_BRANCH, ckpt_id: '0, default: '0});
+        end
+      end
+      if (!hit && step == 6) begin
+        pair_load_wakeup = '{valid: 1'b1, preg: PREG_W'(LOAD_PREG), speculative: 1'b0};
+      end
+      if (step == data_at)
+        pair_load_wb = '{valid: 1'b1, prd: PREG_W'(LOAD_PREG), value: load_value};
+      #1;
+      if (step == 3) begin
+        check("both consumers in execute",
+              u_pair_bypass.ex_valid_q[0] && u_pair_bypass.ex_valid_q[1]);
+        check("cancel drops both consumers", pair_cancel_a[0] == !hit && pair_cancel_b[0] == !hit);
+        check("first consumer wakes its dependants only on a hit", pair_wakeup_a[1].valid == hit);
+        check("second consumer wakes nothing when killed or cancelled",
+              pair_wakeup_b[1].valid == (hit && !with_kill));
+      end
+      for (int alu = 0; alu < 2; alu++) begin
+        if (pair_complete[alu].valid) begin
+          int index;
+          index = int'(pair_complete[alu].rob_idx);
+          completions[index]++;
+          done_at[index] = step;
+          check($sformatf("op %0d value %h want %h", index, pair_wb[alu].value, expected[index]),
+                pair_wb[alu].valid && pair_wb[alu].prd == PREG_W'(index) &&
+                pair_wb[alu].value == expected[index]);
+        end
+      end
+      @(negedge clk);
+    end
+    idle_inputs();
+
+    // Every operation completes once, at the cycle the wakeup rules give
+    for (int index = 1; index <= LOAD_OPS; index++) begin
+      if (with_kill && index == LOAD_KILLED_OP) begin
+        check("killed consumer never completes", completions[index] == 0);
+      end else begin
+        check($sformatf("op %0d completed %0d times", index, completions[index]),
+              completions[index] == 1);
+        check($sformatf("op %0d completed at %0d, want %0d", index, done_at[index], want_at[index]),
+              done_at[index] == want_at[index]);
+      end
+    end
+    check("queues empty", pair_count_a == '0 && pair_count_b == '0);
+    finish_test(name, errors_before);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1097,6 +1374,10 @@ module tb_execute;
     run_muldiv("muldiv reset in traffic", MULDIV_OPS / 5, 1'b0, 30, MULDIV_OPS / 10);
     run_divider_flush("divider flush while busy");
     run_chain("dependent chain through queue, bypass and ALU");
+    run_load_consumers("load hit wakes a chain on both ALUs", 1'b1, 1'b0);
+    run_load_consumers("load miss cancels one level on both ALUs", 1'b0, 1'b0);
+    run_load_consumers("load miss with a consumer killed at the cancel", 1'b0, 1'b1);
+    run_load_consumers("load hit with a consumer killed at the confirm", 1'b1, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("execute testbench failed");

@@ -25,6 +25,7 @@ module tb_issue_queue;
   load_confirm_t                                    confirm;
   wakeup_t       [NUM_IQ_WAKEUP-1:0]                wakeup_out;
   issue_t        [              1:0]                issue;
+  logic          [              1:0]                cancel;
   logic                                             mul_ready;
   logic                                             div_ready;
   flush_t        [  NUM_THREADS-1:0]                flush;
@@ -38,6 +39,7 @@ module tb_issue_queue;
   logic          [  NUM_THREADS-1:0][ IQ_CNT_W-1:0] count_m;
   wakeup_t       [NUM_IQ_WAKEUP-1:0]                wakeup_out_m;
   issue_t        [              1:0]                issue_m;
+  logic          [              1:0]                cancel_m;
   logic                                             lsu_ready;
   err_t                                             err_m;
 
@@ -61,6 +63,7 @@ module tb_issue_queue;
       .load_confirm_i(confirm),
       .wakeup_o      (wakeup_out),
       .issue_o       (issue),
+      .cancel_o      (cancel),
       .port0_ready_i (1'b1),
       .mul_ready_i   (mul_ready),
       .div_ready_i   (div_ready),
@@ -83,6 +86,7 @@ module tb_issue_queue;
       .load_confirm_i(confirm),
       .wakeup_o      (wakeup_out_m),
       .issue_o       (issue_m),
+      .cancel_o      (cancel_m),
       .port0_ready_i (lsu_ready),
       .mul_ready_i   (1'b0),
       .div_ready_i   (1'b0),
@@ -121,6 +125,7 @@ module tb_issue_queue;
   int       next_seq;
   int       expect_rf         [          2];
   logic     expect_rf_spec    [          2];
+  int       expect_ex         [          2];
   logic     div_selected_last;
   int       head_last          [NUM_THREADS];
   int       sched_wake        [int];
@@ -208,6 +213,7 @@ module tb_issue_queue;
     held_last = '{0, 0};
     expect_rf = '{-1, -1};
     expect_rf_spec = '{1'b0, 1'b0};
+    expect_ex = '{-1, -1};
     div_selected_last = 1'b0;
     head_last = '{-1, -1};
     sched_wake.delete();
@@ -266,11 +272,60 @@ module tb_issue_queue;
     return best;
   endfunction
 
+  function automatic logic reads_preg(iq_payload_t payload, logic [PREG_W-1:0] preg);
+    return (payload.rs1_used && payload.prs1 == preg) || (payload.rs2_used && payload.prs2 == preg);
+  endfunction
+
+  // Settle a micro-op that leaves the queue for good
+  task automatic retire_op(int id, int delay);
+    iq_payload_t payload;
+    payload = ops[id].payload;
+    ops[id].valid = 1'b0;
+    ops[id].inflight = 1'b0;
+    ops[id].done = 1'b1;
+    issued_ops++;
+    if (payload.fu == FU_MUL && payload.rd_used) schedule_wake(payload.prd, cycle + 2 - delay);
+    if (payload.fu == FU_DIV && payload.rd_used)
+      schedule_wake(payload.prd, cycle + DIV_WAKE_DELAY - delay);
+  endtask
+
   // Check this cycle's outputs and advance the model to the next cycle
   task automatic model_step();
     int selected[2];
     logic selected_spec[2];
-    logic [PREG_W-1:0] spec_preg;
+
+    // Speculative issues in execute meet their load confirm
+    for (int port = 0; port < 2; port++) begin
+      int id;
+      id = expect_ex[port];
+      if (id < 0) begin
+        check($sformatf("port %0d no cancel", port), !cancel[port]);
+        if (port == 0) check("no delayed wakeup", !wakeup_out[1].valid);
+      end else begin
+        logic live;
+        logic hit;
+        iq_payload_t payload;
+        payload = ops[id].payload;
+        live = !killed_by(flush, payload.thread, payload.br_mask);
+        hit = confirm.valid && confirm.hit && reads_preg(payload, confirm.preg);
+        check($sformatf("speculative issue of rob %0d needs its confirm", id),
+              confirm.valid && reads_preg(payload, confirm.preg));
+        check($sformatf("port %0d cancel of rob %0d", port, id), cancel[port] == !hit);
+        if (port == 0) begin
+          logic want;
+          want = hit && live && payload.rd_used;
+          check("delayed wakeup",
+                wakeup_out[1].valid == want && (!want || wakeup_out[1].preg == payload.prd));
+        end
+        if (hit && live) begin
+          retire_op(id, 1);
+          hits++;
+        end else if (live) begin
+          ops[id].inflight = 1'b0;
+          cancels++;
+        end
+      end
+    end
 
     // Register read of last cycle's selects
     for (int port = 0; port < 2; port++) begin
@@ -280,56 +335,25 @@ module tb_issue_queue;
         check($sformatf("port %0d idle in register read", port), !issue[port].valid);
       end else begin
         logic live;
-        logic hit;
         iq_payload_t payload;
         payload = ops[id].payload;
         live = !killed_by(flush, payload.thread, payload.br_mask);
-        hit = confirm.valid && confirm.hit &&
-            ((payload.rs1_used && payload.prs1 == confirm.preg) ||
-             (payload.rs2_used && payload.prs2 == confirm.preg));
-        if (expect_rf_spec[port]) begin
-          check($sformatf("speculative issue of rob %0d needs its confirm", id),
-                confirm.valid &&
-                ((payload.rs1_used && payload.prs1 == confirm.preg) ||
-                 (payload.rs2_used && payload.prs2 == confirm.preg)));
-        end
         check($sformatf(
               "port %0d issue valid for rob %0d (got %0d rob %0d)",
               port,
               id,
               issue[port].valid,
               issue[port].payload.rob_idx
-              ), issue[port].valid == (live && (!expect_rf_spec[port] || hit)));
+              ), issue[port].valid == live);
         if (issue[port].valid) begin
           check("issued payload",
                 issue[port].payload.rob_idx == payload.rob_idx &&
                 issue[port].payload.prd == payload.prd &&
                 issue[port].payload.br_mask == mask_after(
                 payload.br_mask, payload.thread));
-        end
-        if (port == 0) begin
-          logic want;
-          want = expect_rf_spec[0] && hit && payload.rd_used;
-          check("delayed wakeup",
-                wakeup_out[1].valid == want && (!want || wakeup_out[1].preg == payload.prd));
-        end
-        if (issue[port].valid) begin
-          ops[id].valid = 1'b0;
-          ops[id].inflight = 1'b0;
-          ops[id].done = 1'b1;
           ops[id].issue_cycle = cycle;
-          issued_ops++;
-          if (payload.fu == FU_MUL && payload.rd_used) schedule_wake(payload.prd, cycle + 2);
-          if (payload.fu == FU_DIV && payload.rd_used)
-            schedule_wake(payload.prd, cycle + DIV_WAKE_DELAY);
-          if (expect_rf_spec[port]) hits++;
-        end else if (expect_rf_spec[port] && live) begin
-          ops[id].inflight = 1'b0;
-          cancels++;
+          if (!expect_rf_spec[port]) retire_op(id, 0);
         end
-      end
-      if (port == 1 || expect_rf[0] < 0) begin
-        if (port == 0) check("no delayed wakeup", !wakeup_out[1].valid);
       end
     end
 
@@ -369,8 +393,10 @@ module tb_issue_queue;
     if (confirm.valid && confirm.hit && firm_cycle[confirm.preg] < 0)
       firm_cycle[confirm.preg] = cycle;
 
-    // Move selects into register read
+    // Move register read into execute and selects into register read
     for (int port = 0; port < 2; port++) begin
+      expect_ex[port] = (expect_rf[port] >= 0 && expect_rf_spec[port] && issue[port].valid) ?
+          expect_rf[port] : -1;
       expect_rf[port] = -1;
       expect_rf_spec[port] = 1'b0;
       if (selected[port] >= 0) begin
@@ -548,8 +574,8 @@ module tb_issue_queue;
         external_pending[preg] = 1'b0;
         if (with_spec && $urandom_range(0, 1) == 0) begin
           wakeup_tb[BUS_LSU] = '{valid: 1'b1, preg: PREG_W'(preg), speculative: 1'b1};
-          sched_confirm_preg[cycle+2] = preg;
-          sched_confirm_hit[cycle+2] = $urandom_range(0, 9) < 6;
+          sched_confirm_preg[cycle+3] = preg;
+          sched_confirm_hit[cycle+3] = $urandom_range(0, 9) < 6;
         end else if ($urandom_range(0, 1) == 0) begin
           wakeup_tb[BUS_LSU] = '{valid: 1'b1, preg: PREG_W'(preg), speculative: 1'b0};
         end else begin
@@ -637,7 +663,7 @@ module tb_issue_queue;
     guard = 0;
     model_on = 1'b1;
     while ((next_id < int'(ops_total) || occupancy() != 0 || expect_rf[0] >= 0 || expect_rf[1] >= 0 ||
-            sched_confirm_preg.size() != 0) &&
+            expect_ex[0] >= 0 || expect_ex[1] >= 0 || sched_confirm_preg.size() != 0) &&
            guard < PHASE_TIMEOUT) begin
       int room;
       guard++;
@@ -773,8 +799,7 @@ module tb_issue_queue;
     directed_cycle();
     load_cycle = cycle;
     wakeup_tb[BUS_LSU] = '{valid: 1'b1, preg: PREG_W'(FIRST_EXTERNAL), speculative: 1'b1};
-    directed_cycle();
-    directed_cycle();
+    repeat (3) directed_cycle();
     confirm = '{valid: 1'b1, preg: PREG_W'(FIRST_EXTERNAL), hit: hit};
     check("consumer waits in the queue for the confirm", count[1] == 2);
     directed_cycle();
@@ -787,7 +812,7 @@ module tb_issue_queue;
             ops[0].issue_cycle,
             ops[1].issue_cycle,
             load_cycle
-            ), ops[0].issue_cycle == load_cycle + 2 && ops[1].issue_cycle == load_cycle + 4);
+            ), ops[0].issue_cycle == load_cycle + 2 && ops[1].issue_cycle == load_cycle + 5);
     end else begin
       check("cancel keeps the consumer", count[1] == 2);
       repeat (3) directed_cycle();
