@@ -7,6 +7,7 @@ module bsm_bypass_checker
     input logic                         rst_ni,
     input issue_t [NUM_ISSUE_PORTS-1:0] issue_rf_i,
     input wb_t    [   NUM_WB_PORTS-1:0] wb_i,
+    input logic   [NUM_ISSUE_PORTS-1:0] cancel_ex_i,
     input exec_t  [NUM_ISSUE_PORTS-1:0] exec_o
 );
 
@@ -15,6 +16,9 @@ module bsm_bypass_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) exec_o[port].valid |-> $past(
         issue_rf_i[port].valid
     ));
+
+    a_cancel_drops_execute :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_ex_i[port] |-> !exec_o[port].valid);
 
     a_unused_source_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
