@@ -220,6 +220,14 @@ what it receives. When a thread mispredicts in two consecutive cycles, the
 younger branch first gives two kills with the older checkpoint last, while the
 older branch first gives one kill, which drops the younger resolution.
 
+The ALU decides the mispredict in execute. It compares the branch target and
+the link PC with the predicted next PC while the condition settles, and the
+condition then picks one of the two results. Every field of ``br_resolve_t``
+leaves a flop of the writeback stage, and only its valid passes the kill test
+against the broadcast of that cycle (``is_killed``), so the arbiter's path
+from a resolution to its broadcast register starts with a few gate levels.
+The completion valid takes the same test and nothing else.
+
 The redirect of a mispredict reaches fetch in the cycle after the branch's
 writeback stage, so the mispredict penalty is one cycle longer than the
 pipeline table suggests. Wrong-path micro-ops can issue, execute and send a

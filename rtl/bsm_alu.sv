@@ -37,9 +37,9 @@ module bsm_alu
   logic        [XLEN-1:0] link_pc;
   logic        [XLEN-1:0] branch_target;
   logic        [XLEN-1:0] next_pc;
-  logic        [XLEN-1:0] pred_next_pc;
   logic                   taken;
   logic                   misaligned;
+  logic                   mispredict;
   logic                   is_branch;
   logic                   is_csr;
   logic                   csr_illegal;
@@ -53,10 +53,22 @@ module bsm_alu
   wb_t                    wb_q;
   complete_t              complete_q;
   br_resolve_t            resolve_q;
-  logic        [XLEN-1:0] pred_next_pc_q;
 
   function automatic logic [XLEN-1:0] sext_word(logic [WORD_W-1:0] value);
     return {{(XLEN - WORD_W) {value[WORD_W-1]}}, value};
+  endfunction
+
+  // Subtract as the complement of (~a + b), which keeps the prefix adder
+  // free of a carry input
+  function automatic logic [XLEN-1:0] prefix_sub(logic [XLEN-1:0] a, logic [XLEN-1:0] b);
+    return ~prefix_add(~a, b);
+  endfunction
+
+  // Compare from the sign of the difference, exact when the top bits agree
+  function automatic logic less_from(logic [XLEN-1:0] a, logic [XLEN-1:0] b,
+                                     logic [XLEN-1:0] difference, logic is_signed);
+    if (a[XLEN-1] != b[XLEN-1]) return is_signed ? a[XLEN-1] : b[XLEN-1];
+    return difference[XLEN-1];
   endfunction
 
   // Select operands
@@ -76,8 +88,8 @@ module bsm_alu
     logic [SHAMT_W-1:0] shamt;
     logic [WORD_W-1:0] low;
 
-    sum = operand1 + operand2;
-    difference = operand1 - operand2;
+    sum = prefix_add(operand1, operand2);
+    difference = prefix_sub(operand1, operand2);
     shamt = payload.word ? {1'b0, operand2[SHAMT_W-2:0]} : operand2[SHAMT_W-1:0];
     low = operand1[WORD_W-1:0];
     unique case (alu_op_e'(payload.op))
@@ -87,8 +99,8 @@ module bsm_alu
         alu_result = operand1 << shamt;
         if (payload.word) alu_result = sext_word(alu_result[WORD_W-1:0]);
       end
-      ALU_SLT:  alu_result = XLEN'($signed(operand1) < $signed(operand2));
-      ALU_SLTU: alu_result = XLEN'(operand1 < operand2);
+      ALU_SLT:  alu_result = XLEN'(less_from(operand1, operand2, difference, 1'b1));
+      ALU_SLTU: alu_result = XLEN'(less_from(operand1, operand2, difference, 1'b0));
       ALU_XOR:  alu_result = operand1 ^ operand2;
       ALU_SRL:  alu_result = payload.word ? sext_word(low >> shamt) : operand1 >> shamt;
       ALU_SRA: begin
@@ -102,15 +114,23 @@ module bsm_alu
     endcase
   end
 
-  // Resolve branches and jumps
+  // Resolve branches and jumps. Both possible next PCs are compared with the
+  // prediction while the condition settles, and the condition only picks one
+  // match, so the mispredict leaves a flop and the flush arbiter sees it at the
+  // start of writeback.
   always_comb begin
+    logic [XLEN-1:0] compare_difference;
+    logic [XLEN-1:0] pred_next_pc;
     logic equal;
     logic less;
     logic less_unsigned;
+    logic target_match;
+    logic link_match;
 
+    compare_difference = prefix_sub(exec_i.src1, exec_i.src2);
     equal = exec_i.src1 == exec_i.src2;
-    less = $signed(exec_i.src1) < $signed(exec_i.src2);
-    less_unsigned = exec_i.src1 < exec_i.src2;
+    less = less_from(exec_i.src1, exec_i.src2, compare_difference, 1'b1);
+    less_unsigned = less_from(exec_i.src1, exec_i.src2, compare_difference, 1'b0);
     unique case (br_op_e'(payload.op))
       BR_BEQ: taken = equal;
       BR_BNE: taken = !equal;
@@ -121,15 +141,20 @@ module bsm_alu
       BR_JAL, BR_JALR: taken = 1'b1;
       default: taken = 1'b0;
     endcase
-    link_pc = payload.pc + INSTR_BYTES;
+    link_pc = prefix_add(payload.pc, INSTR_BYTES);
     if (br_op_e'(payload.op) == BR_JALR) begin
-      branch_target = (exec_i.src1 + imm_ext) & ~XLEN'(1);
+      branch_target = prefix_add(exec_i.src1, imm_ext) & ~XLEN'(1);
     end else begin
-      branch_target = payload.pc + imm_ext;
+      branch_target = prefix_add(payload.pc, imm_ext);
     end
     next_pc = taken ? branch_target : link_pc;
-    pred_next_pc = payload.pred_taken ? payload.pred_target : link_pc;
     misaligned = taken && branch_target[1:0] != 2'b00;
+
+    pred_next_pc = payload.pred_taken ? payload.pred_target : link_pc;
+    target_match = branch_target == pred_next_pc;
+    link_match = !payload.pred_taken || payload.pred_target == link_pc;
+    mispredict = br_op_e'(payload.op) != BR_JAL && !misaligned &&
+        (taken ? !target_match : !link_match);
   end
 
   // Send CSR instructions to the CSR unit
@@ -201,8 +226,7 @@ module bsm_alu
       resolve_q.ctrl <= payload.ctrl;
       resolve_q.taken <= taken;
       resolve_q.target <= next_pc;
-      resolve_q.mispredict <= is_branch && br_op_e'(payload.op) != BR_JAL && !misaligned;
-      pred_next_pc_q <= pred_next_pc;
+      resolve_q.mispredict <= is_branch && mispredict;
       resolve_q.ftq_idx <= payload.ftq_idx;
       resolve_q.ckpt_valid <= payload.ckpt_valid;
       resolve_q.ckpt_id <= payload.ckpt_id;
@@ -223,8 +247,6 @@ module bsm_alu
     complete_o.valid = live && complete_q.valid;
     resolve_o = resolve_q;
     resolve_o.valid = live && resolve_q.valid;
-    // Compare with the prediction here, off the execute path
-    resolve_o.mispredict = resolve_q.mispredict && (resolve_q.target != pred_next_pc_q);
   end
 
 endmodule
