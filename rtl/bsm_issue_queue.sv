@@ -68,8 +68,11 @@ module bsm_issue_queue
 
   // Allocation
   logic        [GROUP_WIDTH-1:0]                 write_request;
+  logic        [GROUP_WIDTH-1:0]                 write_live;
+  logic        [ IQ_ENTRIES-1:0]                 entry_granted;
   logic        [GROUP_WIDTH-1:0][IQ_ENTRIES-1:0] write_grant;
   iq_payload_t [GROUP_WIDTH-1:0]                 write_payload;
+  logic        [GROUP_WIDTH-1:0]                 write_parity;
 
   // Select
   logic        [  NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_request;
@@ -262,13 +265,18 @@ module bsm_issue_queue
     end
   end
 
-  // Take writes from dispatch unless this cycle's flush removes them
+  // Take writes from dispatch. A write that this cycle's flush removes still
+  // takes an entry but leaves it free, which keeps the flush out of the
+  // allocation and age paths.
   always_comb begin
     for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
       write_payload[slot] = write_i[slot].payload;
       write_payload[slot].br_mask = write_i[slot].payload.br_mask &
           ~clear_mask[write_i[slot].payload.thread];
-      write_request[slot] = write_i[slot].valid &&
+      write_parity[slot] = (^write_i[slot].payload) ^
+          (^(write_i[slot].payload.br_mask & clear_mask[write_i[slot].payload.thread]));
+      write_request[slot] = write_i[slot].valid;
+      write_live[slot] = write_i[slot].valid &&
           !is_killed(flush_i, write_i[slot].payload.thread, write_i[slot].payload.br_mask);
     end
   end
@@ -294,6 +302,7 @@ module bsm_issue_queue
       cleared = payload.br_mask & clear_mask[payload.thread];
       valid_d[entry] = valid_q[entry];
       entry_written[entry] = 1'b0;
+      entry_granted[entry] = 1'b0;
       entry_payload_d[entry] = payload;
       entry_payload_d[entry].br_mask = payload.br_mask & ~cleared;
       entry_parity_d[entry] = entry_parity_q[entry] ^ (^cleared);
@@ -330,10 +339,11 @@ module bsm_issue_queue
         if (write_grant[slot][entry]) begin
           ready1 = '{ready: write_i[slot].prs1_ready, spec: 1'b0, spec_old: 1'b0};
           ready2 = '{ready: write_i[slot].prs2_ready, spec: 1'b0, spec_old: 1'b0};
-          entry_written[entry] = 1'b1;
-          valid_d[entry] = 1'b1;
+          entry_granted[entry] = 1'b1;
+          entry_written[entry] = write_live[slot];
+          valid_d[entry] = write_live[slot];
           entry_payload_d[entry] = write_payload[slot];
-          entry_parity_d[entry] = ^write_payload[slot];
+          entry_parity_d[entry] = write_parity[slot];
           src_d[entry][0] = update_src(ready1, write_payload[slot].prs1, wakeup_i, load_confirm_i);
           src_d[entry][1] = update_src(ready2, write_payload[slot].prs2, wakeup_i, load_confirm_i);
         end
@@ -387,7 +397,7 @@ module bsm_issue_queue
         held[entry] = valid_q[entry] && (entry_payload_q[entry].thread == t[0]);
       end
       for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
-        written[slot] = write_request[slot] && (write_i[slot].payload.thread == t[0]);
+        written[slot] = write_live[slot] && (write_i[slot].payload.thread == t[0]);
       end
       count_d[t] = IQ_CNT_W'($countones(held)) + IQ_CNT_W'($countones(written));
     end
@@ -489,7 +499,7 @@ module bsm_issue_queue
   // Payload storage, written at dispatch and on checkpoint releases
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-      if (entry_written[entry] || (|thread_clear)) begin
+      if (entry_granted[entry] || (|thread_clear)) begin
         entry_payload_q[entry] <= entry_payload_d[entry];
         entry_parity_q[entry]  <= entry_parity_d[entry];
       end
