@@ -56,7 +56,6 @@ module bsm_issue_queue
   logic        [ IQ_ENTRIES-1:0]                 parity_err_d;
   logic        [ IQ_ENTRIES-1:0]                 err_reported_q;
   logic        [ IQ_ENTRIES-1:0]                 err_reported_d;
-  logic        [ IQ_ENTRIES-1:0]                 entry_written;
 
   // Per-entry decode
   logic        [ IQ_ENTRIES-1:0]                 entry_killed;
@@ -90,6 +89,8 @@ module bsm_issue_queue
   logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_prd;
   logic        [  NUM_PORTS-1:0]                 select_rd_used;
   logic        [  NUM_PORTS-1:0]                 select_div;
+  src_pregs_t  [  NUM_PORTS-1:0]                 select_prs;
+  src_pregs_t  [  NUM_PORTS-1:0]                 rf_prs_q;
   iq_payload_t [  NUM_PORTS-1:0]                 rf_payload;
   logic        [  NUM_PORTS-1:0]                 rf_parity_ok;
   logic        [  NUM_PORTS-1:0]                 rf_killed;
@@ -207,12 +208,15 @@ module bsm_issue_queue
       select_prd[port] = '0;
       select_rd_used[port] = 1'b0;
       select_div[port] = 1'b0;
+      select_prs[port] = '0;
       for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
         if (select_grant[port][entry]) begin
           select_index[port] = select_index[port] | IQ_IDX_W'(entry);
           select_prd[port] = select_prd[port] | entry_payload_q[entry].prd;
           select_rd_used[port] = select_rd_used[port] | entry_payload_q[entry].rd_used;
           select_div[port] = select_div[port] | (entry_payload_q[entry].fu == FU_DIV);
+          select_prs[port] = select_prs[port] |
+              {entry_payload_q[entry].prs2, entry_payload_q[entry].prs1};
         end
       end
     end
@@ -250,7 +254,9 @@ module bsm_issue_queue
     if (WAKES_AT_SELECT) wakeup_o[1].preg = ex_prd_q;
   end
 
-  // Read the selected payload in register read and check it again
+  // Read the selected payload in register read and check it again. The
+  // source registers come from flops set at select, which takes the payload
+  // read off the register-file address.
   always_comb begin
     issue_o = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -260,6 +266,8 @@ module bsm_issue_queue
       rf_killed[port] = is_killed(flush_i, raw.thread, raw.br_mask);
       rf_payload[port] = raw;
       rf_payload[port].br_mask = raw.br_mask & ~clear_mask[raw.thread];
+      rf_payload[port].prs1 = rf_prs_q[port][0];
+      rf_payload[port].prs2 = rf_prs_q[port][1];
       issue_o[port].valid = rf_valid_q[port] && !rf_killed[port] && rf_parity_ok[port];
       issue_o[port].payload = rf_payload[port];
     end
@@ -301,7 +309,6 @@ module bsm_issue_queue
       payload = entry_payload_q[entry];
       cleared = payload.br_mask & clear_mask[payload.thread];
       valid_d[entry] = valid_q[entry];
-      entry_written[entry] = 1'b0;
       entry_granted[entry] = 1'b0;
       entry_payload_d[entry] = payload;
       entry_payload_d[entry].br_mask = payload.br_mask & ~cleared;
@@ -340,7 +347,6 @@ module bsm_issue_queue
           ready1 = '{ready: write_i[slot].prs1_ready, spec: 1'b0, spec_old: 1'b0};
           ready2 = '{ready: write_i[slot].prs2_ready, spec: 1'b0, spec_old: 1'b0};
           entry_granted[entry] = 1'b1;
-          entry_written[entry] = write_live[slot];
           valid_d[entry] = write_live[slot];
           entry_payload_d[entry] = write_payload[slot];
           entry_parity_d[entry] = write_parity[slot];
@@ -382,8 +388,11 @@ module bsm_issue_queue
     end
   end
 
-  // Block an entry from the cycle after its parity error is seen
-  assign parity_err_d   = valid_d & ~entry_written & (parity_err_q | parity_mismatch);
+  // Block an entry from the cycle after its parity error is seen. The error
+  // bit of an entry that leaves in this cycle stays set for one more cycle,
+  // and every use tests it with the entry's valid, which keeps select and
+  // kills out of the check.
+  assign parity_err_d   = (valid_q & parity_err_q) | parity_mismatch;
   assign err_reported_d = parity_err_d & err_reported_q;
 
   // Count entries per thread. Entries freed in this cycle are still counted,
@@ -407,7 +416,7 @@ module bsm_issue_queue
   always_comb begin
     err_d = '0;
     for (int entry = IQ_ENTRIES - 1; entry >= 0; entry--) begin
-      if (parity_err_q[entry] && !err_reported_q[entry]) begin
+      if (valid_q[entry] && parity_err_q[entry] && !err_reported_q[entry]) begin
         err_d.valid = 1'b1;
         err_d.kind = ERR_IQ_PARITY;
         err_d.thread = entry_payload_q[entry].thread;
@@ -436,7 +445,9 @@ module bsm_issue_queue
     report_now = '0;
     if (!(|(rf_valid_q & ~rf_parity_ok & ~rf_killed))) begin
       for (int entry = IQ_ENTRIES - 1; entry >= 0; entry--) begin
-        if (parity_err_q[entry] && !err_reported_q[entry]) report_now = IQ_ENTRIES'(1) << entry;
+        if (valid_q[entry] && parity_err_q[entry] && !err_reported_q[entry]) begin
+          report_now = IQ_ENTRIES'(1) << entry;
+        end
       end
     end
   end
@@ -451,6 +462,7 @@ module bsm_issue_queue
       err_reported_q <= '0;
       rf_valid_q <= '0;
       rf_index_q <= '0;
+      rf_prs_q <= '0;
       rf_spec_q <= '0;
       rf_prd_q <= '0;
       rf_rd_used_q <= '0;
@@ -473,7 +485,10 @@ module bsm_issue_queue
         rf_valid_q[port] <= |select_live[port];
         rf_spec_q[port]  <= |(select_grant[port] & entry_spec);
         rf_div_q[port]   <= |select_live[port] && select_div[port];
-        if (|select_grant[port]) rf_index_q[port] <= select_index[port];
+        if (|select_grant[port]) begin
+          rf_index_q[port] <= select_index[port];
+          rf_prs_q[port]   <= select_prs[port];
+        end
       end
       if (|select_grant[0]) begin
         rf_prd_q <= select_prd[0];

@@ -11,7 +11,7 @@ module bsm_issue_queue_checker
     input logic          [   IQ_ENTRIES-1:0]                 valid_q,
     input iq_payload_t   [   IQ_ENTRIES-1:0]                 entry_payload_q,
     input logic          [  GROUP_WIDTH-1:0]                 write_request,
-    input logic          [   IQ_ENTRIES-1:0]                 entry_written,
+    input logic          [  GROUP_WIDTH-1:0]                 write_live,
     input logic          [    NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_grant,
     input logic          [    NUM_PORTS-1:0]                 ex_spec_q,
     input logic          [    NUM_PORTS-1:0][  IQ_IDX_W-1:0] ex_index_q,
@@ -49,7 +49,7 @@ module bsm_issue_queue_checker
   a_count_one_cycle_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(count_o[0]) + 32'(count_o[1]) == $past(
-      $countones(valid_q | entry_written)
+      $countones(valid_q) + $countones(write_live)
   ));
 
   a_writes_fit :
