@@ -431,7 +431,7 @@ on them.
   include the wakeups and hit confirms of that cycle.
 - A speculative ready bit can be used only in the cycle after the load's
   wakeup. The load/store unit confirms or cancels every speculative wakeup
-  exactly two cycles later, unless a flush intervenes, and sends no other
+  exactly three cycles later, unless a flush intervenes, and sends no other
   wakeup of that register in between. A load whose request is not accepted in
   its address stage gets no speculative wakeup. It is sent again and woken
   when its data arrives, in the cycle after the response, with the register
@@ -440,10 +440,10 @@ on them.
   micro-op can be selected from the cycle after the first one in which it is
   at the reorder-buffer head and, for a memory access, its thread's store
   queue is drained.
-- Only port 0 of queues A and B drives the delayed wakeup bus. That wakeup is
-  not gated by the kill or the parity check of the issued payload. A
-  consumer that it wakes is either killed with the payload or held behind it
-  until the recovery flush of the parity error.
+- Only port 0 of queues A and B drives the delayed wakeup bus, from the
+  consumer's execute stage. A consumer that the broadcast of that cycle kills
+  wakes nothing, and one whose payload failed the parity check in register
+  read never reaches execute.
 - The divider has a fixed latency: its result is on the writeback bus 66
   cycles after its execute stage (34 for the W forms), and its wakeup comes
   three cycles before. The multiplier is held back only in the cycle whose
