@@ -33,6 +33,7 @@ module bsm_alu
   logic        [XLEN-1:0] imm_ext;
   logic        [XLEN-1:0] operand1;
   logic        [XLEN-1:0] operand2;
+  logic        [XLEN-1:0] sum;
   logic        [XLEN-1:0] alu_result;
   logic        [XLEN-1:0] link_pc;
   logic        [XLEN-1:0] branch_target;
@@ -74,8 +75,12 @@ module bsm_alu
   // Select operands
   assign payload = exec_i.payload;
   assign imm_ext = {{(XLEN - 32) {payload.imm[31]}}, payload.imm};
-  assign operand1 = payload.src1_pc ? payload.pc : exec_i.src1;
-  assign operand2 = payload.src2_imm ? imm_ext : exec_i.src2;
+
+  // Form the link PC of a branch in the main adder. Synthesis folds an add of
+  // a constant into a ripple chain, which would be the longest path of execute.
+  assign operand1 = (payload.src1_pc || is_branch) ? payload.pc : exec_i.src1;
+  assign operand2 = is_branch ? INSTR_BYTES : (payload.src2_imm ? imm_ext : exec_i.src2);
+  assign sum = prefix_add(operand1, operand2);
   assign is_branch = payload.fu == FU_BRANCH;
   assign is_csr = CSR_PORT && payload.fu == FU_CSR;
   assign ex_request = exec_i.valid && (payload.fu inside {FU_ALU, FU_BRANCH} || is_csr);
@@ -83,12 +88,10 @@ module bsm_alu
 
   // Compute the arithmetic result
   always_comb begin
-    logic [XLEN-1:0] sum;
     logic [XLEN-1:0] difference;
     logic [SHAMT_W-1:0] shamt;
     logic [WORD_W-1:0] low;
 
-    sum = prefix_add(operand1, operand2);
     difference = prefix_sub(operand1, operand2);
     shamt = payload.word ? {1'b0, operand2[SHAMT_W-2:0]} : operand2[SHAMT_W-1:0];
     low = operand1[WORD_W-1:0];
@@ -141,7 +144,7 @@ module bsm_alu
       BR_JAL, BR_JALR: taken = 1'b1;
       default: taken = 1'b0;
     endcase
-    link_pc = prefix_add(payload.pc, INSTR_BYTES);
+    link_pc = sum;
     if (br_op_e'(payload.op) == BR_JALR) begin
       branch_target = prefix_add(exec_i.src1, imm_ext) & ~XLEN'(1);
     end else begin
