@@ -349,6 +349,8 @@ module tb_issue_queue;
           check("issued payload",
                 issue[port].payload.rob_idx == payload.rob_idx &&
                 issue[port].payload.prd == payload.prd &&
+                issue[port].payload.prs1 == payload.prs1 &&
+                issue[port].payload.prs2 == payload.prs2 &&
                 issue[port].payload.br_mask == mask_after(
                 payload.br_mask, payload.thread));
           ops[id].issue_cycle = cycle;
