@@ -119,8 +119,9 @@ Bus    Source                    Timing
 0      Queue A select            Cycle of select, for single-cycle operations
 1      Queue A delayed           Cycle of a load hit confirm, for operations
                                  selected on its speculative wakeup
-2      Queue B select            As bus 0
-3      Queue B delayed           As bus 1
+2      Queue B select            As bus 0, except for CSR instructions
+3      Queue B delayed           As bus 1, and for a CSR instruction the
+                                 cycle of its execute stage
 4      Multiply and divide       Multiply: three cycles after its select.
                                  Divide: between three cycles and one cycle
                                  before its writeback
@@ -197,6 +198,16 @@ execute stage it sends
 ``csr_access_t`` to ``bsm_csr``, which returns the old value and an illegal
 flag in the same cycle. The CSR unit keeps the new value pending and writes it
 when the instruction retires (``retire_t.fu == FU_CSR``), so a flush drops it.
+
+ALU 1 registers the old value and the illegal flag at the end of the execute
+stage and completes a CSR instruction one cycle later than other operations.
+This keeps the CSR read out of the writeback and completion flops. Queue B
+selects nothing for port 0 in the cycle after it selects a CSR instruction, so
+the late writeback never meets another one, and it wakes the destination on
+its delayed bus in the execute cycle instead of at select. A thread flush that
+comes in the extra cycle drops the completion. The cost is not measurable,
+because a CSR instruction runs only at the head and retires with a refetch.
+Every younger instruction of its thread is fetched again after it retires.
 
 Branch resolution and flushes
 -----------------------------
@@ -441,7 +452,7 @@ on them.
   at the reorder-buffer head and, for a memory access, its thread's store
   queue is drained.
 - Only port 0 of queues A and B drives the delayed wakeup bus, from the
-  consumer's execute stage. A consumer that the broadcast of that cycle kills
+  execute stage of a confirmed consumer or of a CSR instruction. A consumer that the broadcast of that cycle kills
   wakes nothing, and one whose payload failed the parity check in register
   read never reaches execute.
 - The divider has a fixed latency: its result is on the writeback bus 66

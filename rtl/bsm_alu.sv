@@ -26,34 +26,43 @@ module bsm_alu
 
   // Memory and prediction fields of the payload are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  iq_payload_t            payload;
+  iq_payload_t                 payload;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   ex_request;
-  logic                   ex_valid;
-  logic        [XLEN-1:0] imm_ext;
-  logic        [XLEN-1:0] operand1;
-  logic        [XLEN-1:0] operand2;
-  logic        [XLEN-1:0] sum;
-  logic        [XLEN-1:0] alu_result;
-  logic        [XLEN-1:0] link_pc;
-  logic        [XLEN-1:0] branch_target;
-  logic        [XLEN-1:0] next_pc;
-  logic                   taken;
-  logic                   misaligned;
-  logic                   mispredict;
-  logic                   is_branch;
-  logic                   is_csr;
-  logic                   csr_illegal;
-  logic        [XLEN-1:0] result;
-  br_mask_t               mask_ex;
+  logic                        ex_request;
+  logic                        ex_valid;
+  logic        [     XLEN-1:0] imm_ext;
+  logic        [     XLEN-1:0] operand1;
+  logic        [     XLEN-1:0] operand2;
+  logic        [     XLEN-1:0] sum;
+  logic        [     XLEN-1:0] alu_result;
+  logic        [     XLEN-1:0] link_pc;
+  logic        [     XLEN-1:0] branch_target;
+  logic        [     XLEN-1:0] next_pc;
+  logic                        taken;
+  logic                        misaligned;
+  logic                        mispredict;
+  logic                        is_branch;
+  logic                        is_csr;
+  logic        [     XLEN-1:0] result;
+  br_mask_t                    mask_ex;
 
   // Registered writeback stage
-  logic                   wb_valid_q;
-  logic                   wb_thread_q;
-  br_mask_t               wb_mask_q;
-  wb_t                    wb_q;
-  complete_t              complete_q;
-  br_resolve_t            resolve_q;
+  logic                        wb_valid_q;
+  logic                        wb_thread_q;
+  br_mask_t                    wb_mask_q;
+  wb_t                         wb_q;
+  complete_t                   complete_q;
+  br_resolve_t                 resolve_q;
+
+  // CSR completion stage
+  logic                        csr_valid_q;
+  logic                        csr_thread_q;
+  br_mask_t                    csr_mask_q;
+  logic                        csr_rd_used_q;
+  logic        [   PREG_W-1:0] csr_prd_q;
+  logic        [ROB_IDX_W-1:0] csr_rob_idx_q;
+  csr_result_t                 csr_result_q;
+  logic                        csr_live;
 
   function automatic logic [XLEN-1:0] sext_word(logic [WORD_W-1:0] value);
     return {{(XLEN - WORD_W) {value[WORD_W-1]}}, value};
@@ -181,46 +190,81 @@ module bsm_alu
     end
   end
 
-  assign csr_illegal = is_csr && csr_result_i.illegal;
-
-  // Pick the result
-  always_comb begin
-    if (is_branch) result = link_pc;
-    else if (is_csr) result = csr_result_i.rdata;
-    else result = alu_result;
-  end
+  assign result   = is_branch ? link_pc : alu_result;
 
   // Release checkpoints in what moves to writeback
-  assign mask_ex = mask_cleared(br_clear_i, payload.thread, payload.br_mask);
+  assign mask_ex  = mask_cleared(br_clear_i, payload.thread, payload.br_mask);
+
+  // Complete CSR instructions one cycle late. The old value from the CSR unit
+  // is registered here to keep its read off the writeback flops. The issue
+  // queue leaves the following cycle of this port empty, so writeback is free.
+  assign csr_live = csr_valid_q && !is_killed(flush_i, csr_thread_q, csr_mask_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_valid_q <= 1'b0;
+    end else begin
+      csr_valid_q <= ex_valid && is_csr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_request && is_csr) begin
+      csr_thread_q <= payload.thread;
+      csr_mask_q <= mask_ex;
+      csr_rd_used_q <= payload.rd_used;
+      csr_prd_q <= payload.prd;
+      csr_rob_idx_q <= payload.rob_idx;
+      csr_result_q <= csr_result_i;
+    end
+  end
 
   // Writeback control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= ex_valid;
+      wb_valid_q <= (ex_valid && !is_csr) || csr_live;
     end
   end
 
   // Writeback data. The enable leaves out the kill, which only the valid
   // flop needs, to keep the flush broadcast off the data enables.
   always_ff @(posedge clk_i) begin
-    if (ex_request) begin
+    if (csr_valid_q) begin
+      wb_thread_q <= csr_thread_q;
+      wb_mask_q <= mask_cleared(br_clear_i, csr_thread_q, csr_mask_q);
+
+      wb_q.valid <= csr_rd_used_q && !csr_result_q.illegal;
+      wb_q.prd <= csr_prd_q;
+      wb_q.value <= csr_result_q.rdata;
+
+      complete_q.valid <= 1'b1;
+      complete_q.thread <= csr_thread_q;
+      complete_q.rob_idx <= csr_rob_idx_q;
+      complete_q.value <= csr_result_q.illegal ? '0 : csr_result_q.rdata;
+      complete_q.next_pc_valid <= 1'b0;
+      complete_q.next_pc <= '0;
+      complete_q.exc_valid <= csr_result_q.illegal;
+      complete_q.exc_cause <= EXC_ILLEGAL;
+
+      resolve_q.valid <= 1'b0;
+    end else if (ex_request && !is_csr) begin
       wb_thread_q <= payload.thread;
       wb_mask_q <= mask_ex;
 
-      wb_q.valid <= payload.rd_used && !(is_branch && misaligned) && !csr_illegal;
+      wb_q.valid <= payload.rd_used && !(is_branch && misaligned);
       wb_q.prd <= payload.prd;
       wb_q.value <= result;
 
       complete_q.valid <= 1'b1;
       complete_q.thread <= payload.thread;
       complete_q.rob_idx <= payload.rob_idx;
-      complete_q.value <= (is_branch && misaligned) ? branch_target : (csr_illegal ? '0 : result);
+      complete_q.value <= (is_branch && misaligned) ? branch_target : result;
       complete_q.next_pc_valid <= is_branch;
       complete_q.next_pc <= next_pc;
-      complete_q.exc_valid <= (is_branch && misaligned) || csr_illegal;
-      complete_q.exc_cause <= csr_illegal ? EXC_ILLEGAL : EXC_INSTR_MISALIGNED;
+      complete_q.exc_valid <= is_branch && misaligned;
+      complete_q.exc_cause <= EXC_INSTR_MISALIGNED;
 
       resolve_q.valid <= is_branch;
       resolve_q.thread <= payload.thread;

@@ -61,6 +61,7 @@ module bsm_issue_queue
   logic        [ IQ_ENTRIES-1:0]                 entry_killed;
   logic        [ IQ_ENTRIES-1:0]                 entry_ready;
   logic        [ IQ_ENTRIES-1:0]                 entry_spec;
+  logic        [ IQ_ENTRIES-1:0]                 entry_csr;
   logic        [ IQ_ENTRIES-1:0]                 head_ok_q;
   logic        [ IQ_ENTRIES-1:0]                 head_ok_d;
   logic        [ IQ_ENTRIES-1:0]                 parity_mismatch;
@@ -86,6 +87,7 @@ module bsm_issue_queue
   logic        [     PREG_W-1:0]                 rf_prd_q;
   logic                                          rf_rd_used_q;
   logic        [  NUM_PORTS-1:0]                 rf_div_q;
+  logic                                          rf_csr_q;
   logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_prd;
   logic        [  NUM_PORTS-1:0]                 select_rd_used;
   logic        [  NUM_PORTS-1:0]                 select_div;
@@ -102,6 +104,7 @@ module bsm_issue_queue
   br_mask_t                                      ex_mask_q;
   logic        [     PREG_W-1:0]                 ex_prd_q;
   logic                                          ex_rd_used_q;
+  logic                                          ex_csr_q;
   logic                                          ex_confirm_hit;
   logic                                          ex_killed;
 
@@ -165,6 +168,7 @@ module bsm_issue_queue
       end
       entry_ready[entry] = &src_ok;
       entry_spec[entry] = (used[0] && src_q[entry][0].spec) || (used[1] && src_q[entry][1].spec);
+      entry_csr[entry] = QUEUE == IQ_B && payload.fu == FU_CSR;
       entry_killed[entry] = valid_q[entry] && is_killed(flush_i, payload.thread, payload.br_mask);
       parity_mismatch[entry] = valid_q[entry] && ((^payload) != entry_parity_q[entry]);
     end
@@ -180,7 +184,8 @@ module bsm_issue_queue
         if (QUEUE == IQ_B && port == 1) begin
           port_ok = (fu == FU_MUL && mul_ready_i) || (fu == FU_DIV && div_ready_i && !(|rf_div_q));
         end else if (QUEUE == IQ_B) begin
-          port_ok = port0_ready_i && !(fu inside {FU_MUL, FU_DIV});
+          // Keep the cycle after a CSR select free for its late writeback
+          port_ok = port0_ready_i && !(fu inside {FU_MUL, FU_DIV}) && !rf_csr_q;
         end else begin
           port_ok = port0_ready_i;
         end
@@ -237,18 +242,21 @@ module bsm_issue_queue
   end
 
   // Broadcast single-cycle results at select, and those of confirmed load
-  // consumers in execute
+  // consumers and of CSR instructions in execute. ALU 1 completes a CSR
+  // instruction a cycle late, so its wakeup moves to execute.
   always_comb begin
     wakeup_o = '0;
     if (WAKES_AT_SELECT) begin
       for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-        if (select_live[0][entry] && !entry_spec[entry] && entry_payload_q[entry].rd_used) begin
+        if (select_live[0][entry] && !entry_spec[entry] && !entry_csr[entry] &&
+            entry_payload_q[entry].rd_used) begin
           wakeup_o[0].valid = 1'b1;
         end
       end
     end
     if (WAKES_AT_SELECT) wakeup_o[0].preg = select_prd[0];
-    if (WAKES_AT_SELECT && ex_spec_q[0] && ex_confirm_hit && ex_rd_used_q && !ex_killed) begin
+    if (WAKES_AT_SELECT && ((ex_spec_q[0] && ex_confirm_hit) || ex_csr_q) && ex_rd_used_q &&
+        !ex_killed) begin
       wakeup_o[1].valid = 1'b1;
     end
     if (WAKES_AT_SELECT) wakeup_o[1].preg = ex_prd_q;
@@ -374,14 +382,24 @@ module bsm_issue_queue
   always_comb begin
     logic [GROUP_WIDTH-1:0] write_head_ok;
     for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
-      write_head_ok[slot] = at_head(write_i[slot].payload.head_only, write_i[slot].payload.thread,
-                                    write_i[slot].payload.rob_idx, write_i[slot].payload.fu,
-                                    rob_head_i, sq_drained_i);
+      write_head_ok[slot] = at_head(
+        write_i[slot].payload.head_only,
+        write_i[slot].payload.thread,
+        write_i[slot].payload.rob_idx,
+        write_i[slot].payload.fu,
+        rob_head_i,
+        sq_drained_i
+      );
     end
     for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-      head_ok_d[entry] = at_head(entry_payload_q[entry].head_only, entry_payload_q[entry].thread,
-                                 entry_payload_q[entry].rob_idx, entry_payload_q[entry].fu,
-                                 rob_head_i, sq_drained_i);
+      head_ok_d[entry] = at_head(
+        entry_payload_q[entry].head_only,
+        entry_payload_q[entry].thread,
+        entry_payload_q[entry].rob_idx,
+        entry_payload_q[entry].fu,
+        rob_head_i,
+        sq_drained_i
+      );
       for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
         if (write_grant[slot][entry]) head_ok_d[entry] = write_head_ok[slot];
       end
@@ -467,12 +485,14 @@ module bsm_issue_queue
       rf_prd_q <= '0;
       rf_rd_used_q <= '0;
       rf_div_q <= '0;
+      rf_csr_q <= 1'b0;
       ex_spec_q <= '0;
       ex_index_q <= '0;
       ex_thread_q <= '0;
       ex_mask_q <= '0;
       ex_prd_q <= '0;
       ex_rd_used_q <= '0;
+      ex_csr_q <= 1'b0;
       count_q <= '0;
       err_q <= '0;
     end else begin
@@ -490,6 +510,7 @@ module bsm_issue_queue
           rf_prs_q[port]   <= select_prs[port];
         end
       end
+      rf_csr_q <= |(select_live[0] & entry_csr);
       if (|select_grant[0]) begin
         rf_prd_q <= select_prd[0];
         rf_rd_used_q <= select_rd_used[0];
@@ -497,6 +518,7 @@ module bsm_issue_queue
 
       // Carry speculative issues into execute for the confirm
       ex_spec_q <= rf_valid_q & rf_spec_q & ~rf_killed & rf_parity_ok;
+      ex_csr_q  <= rf_csr_q && !rf_spec_q[0] && !rf_killed[0] && rf_parity_ok[0];
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (rf_valid_q[port]) ex_index_q[port] <= rf_index_q[port];
       end

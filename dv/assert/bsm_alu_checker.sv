@@ -10,6 +10,7 @@ module bsm_alu_checker
     input exec_t                         exec_i,
     input flush_t      [NUM_THREADS-1:0] flush_i,
     input logic                          wb_valid_q,
+    input logic                          csr_valid_q,
     input wb_t                           wb_o,
     input complete_t                     complete_o,
     input br_resolve_t                   resolve_o,
@@ -24,6 +25,10 @@ module bsm_alu_checker
     a_csr_port_only :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !csr_access_o.valid);
   end
+
+  // The cycle after a CSR op is left empty for its late writeback
+  a_csr_writeback_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_valid_q |-> !exec_i.valid);
 
   // A write without its completion only happens under a flush
   a_write_completes :

@@ -538,7 +538,7 @@ module tb_execute;
     return result;
   endfunction
 
-  // Expected ALU outputs one cycle after an op is driven
+  // Expected ALU outputs one cycle after an op is driven, two for a CSR op
   typedef struct {
     logic               present;
     logic               killed_ex;
@@ -767,11 +767,13 @@ module tb_execute;
   task automatic run_alu_stream(string name, fu_e fu, int unsigned count, logic with_control);
     int unsigned errors_before;
     alu_expect_t pending;
+    alu_expect_t held_csr;
     alu_expect_t next_expect;
     exec_t exec;
     errors_before = errors;
     pending = no_alu_op();
-    for (int unsigned index = 0; index <= count; index++) begin
+    held_csr = no_alu_op();
+    for (int unsigned index = 0; index <= count + 1; index++) begin
       @(negedge clk);
       if (with_control) random_control();
       else begin
@@ -780,7 +782,15 @@ module tb_execute;
       end
       #1;
       check_alu(pending);
-      if (index < count && $urandom_range(0, 7) != 0) begin
+
+      // Hold a CSR op one more cycle and leave the port empty meanwhile
+      if (held_csr.present) begin
+        if (killed_by(flush, held_csr.payload.thread, held_csr.mask)) held_csr.killed_ex = 1'b1;
+        held_csr.mask = mask_after(held_csr.mask, held_csr.payload.thread, br_clear);
+        exec = '0;
+        next_expect = held_csr;
+        held_csr = no_alu_op();
+      end else if (index < count && $urandom_range(0, 7) != 0) begin
         fu_e kind;
         kind = (fu == FU_NONE) ? fu_e'($urandom_range(0, 2) == 0 ? FU_BRANCH :
                                        ($urandom_range(0, 5) == 0 ? FU_CSR : FU_ALU)) : fu;
@@ -794,7 +804,12 @@ module tb_execute;
       alu_exec = exec;
       #1;
       check_csr_request(exec, next_expect.killed_ex);
-      pending = next_expect;
+      if (exec.valid && exec.payload.fu == FU_CSR) begin
+        held_csr = next_expect;
+        pending  = no_alu_op();
+      end else begin
+        pending = next_expect;
+      end
     end
     @(negedge clk);
     idle_inputs();

@@ -127,7 +127,10 @@ module tb_issue_queue;
   logic     expect_rf_spec    [          2];
   int       expect_ex         [          2];
   logic     div_selected_last;
-  int       head_last          [NUM_THREADS];
+  logic     csr_selected_last;
+  int       expect_csr_ex;
+  br_mask_t csr_ex_mask;
+  int       head_last         [NUM_THREADS];
   int       sched_wake        [int];
   int       sched_confirm_preg[int];
   logic     sched_confirm_hit [int];
@@ -215,6 +218,9 @@ module tb_issue_queue;
     expect_rf_spec = '{1'b0, 1'b0};
     expect_ex = '{-1, -1};
     div_selected_last = 1'b0;
+    csr_selected_last = 1'b0;
+    expect_csr_ex = -1;
+    csr_ex_mask = '0;
     head_last = '{-1, -1};
     sched_wake.delete();
     sched_confirm_preg.delete();
@@ -255,7 +261,7 @@ module tb_issue_queue;
       return 1'b0;
     // The queue compares the head a cycle before the select
     if (payload.head_only && int'(payload.rob_idx) != head_last[payload.thread]) return 1'b0;
-    if (port == 0) port_ok = !(payload.fu inside {FU_MUL, FU_DIV});
+    if (port == 0) port_ok = !(payload.fu inside {FU_MUL, FU_DIV}) && !csr_selected_last;
     else
       port_ok = (payload.fu == FU_MUL && mul_ready) ||
         (payload.fu == FU_DIV && div_ready && !div_selected_last);
@@ -300,7 +306,7 @@ module tb_issue_queue;
       id = expect_ex[port];
       if (id < 0) begin
         check($sformatf("port %0d no cancel", port), !cancel[port]);
-        if (port == 0) check("no delayed wakeup", !wakeup_out[1].valid);
+        if (port == 0 && expect_csr_ex < 0) check("no delayed wakeup", !wakeup_out[1].valid);
       end else begin
         logic live;
         logic hit;
@@ -325,6 +331,16 @@ module tb_issue_queue;
           cancels++;
         end
       end
+    end
+
+    // CSR ops wake their register from execute
+    if (expect_csr_ex >= 0) begin
+      logic want;
+      iq_payload_t payload;
+      payload = ops[expect_csr_ex].payload;
+      want = payload.rd_used && !killed_by(flush, payload.thread, csr_ex_mask);
+      check($sformatf("CSR wakeup of rob %0d in execute", payload.rob_idx),
+            wakeup_out[1].valid == want && (!want || wakeup_out[1].preg == payload.prd));
     end
 
     // Register read of last cycle's selects
@@ -375,6 +391,7 @@ module tb_issue_queue;
       int   id;
       id = selected[0];
       want = id >= 0 && !selected_spec[0] && ops[id].payload.rd_used &&
+          ops[id].payload.fu != FU_CSR &&
           !killed_by(flush, ops[id].payload.thread, ops[id].payload.br_mask);
       check($sformatf(
             "select wakeup (want %0d rob %0d, got %0d preg %0d)",
@@ -396,6 +413,12 @@ module tb_issue_queue;
       firm_cycle[confirm.preg] = cycle;
 
     // Move register read into execute and selects into register read
+    expect_csr_ex = -1;
+    if (expect_rf[0] >= 0 && !expect_rf_spec[0] && issue[0].valid &&
+        ops[expect_rf[0]].payload.fu == FU_CSR) begin
+      expect_csr_ex = expect_rf[0];
+      csr_ex_mask = mask_after(ops[expect_rf[0]].payload.br_mask, ops[expect_rf[0]].payload.thread);
+    end
     for (int port = 0; port < 2; port++) begin
       expect_ex[port] = (expect_rf[port] >= 0 && expect_rf_spec[port] && issue[port].valid) ?
           expect_rf[port] : -1;
@@ -412,6 +435,7 @@ module tb_issue_queue;
       end
     end
     div_selected_last = expect_rf[1] >= 0 && ops[expect_rf[1]].payload.fu == FU_DIV;
+    csr_selected_last = expect_rf[0] >= 0 && ops[expect_rf[0]].payload.fu == FU_CSR;
     for (int thread = 0; thread < NUM_THREADS; thread++) head_last[thread] = int'(rob_head[thread]);
 
     // Kills and releases
