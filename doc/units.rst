@@ -129,8 +129,9 @@ Bus    Source                    Timing
 0      Queue A select            Cycle of select, for single-cycle operations
 1      Queue A delayed           Cycle of a load hit confirm, for operations
                                  selected on its speculative wakeup
-2      Queue B select            As bus 0
-3      Queue B delayed           As bus 1
+2      Queue B select            As bus 0, except for CSR instructions
+3      Queue B delayed           As bus 1, and for a CSR instruction the
+                                 cycle of its execute stage
 4      Multiply and divide       Multiply: three cycles after its select.
                                  Divide: between three cycles and one cycle
                                  before its writeback
@@ -167,6 +168,17 @@ dependant of a dependant. The confirm with a hit also acts as a wakeup of the
 load's register for entries that were not yet ready. A cancelled load's later
 data return broadcasts again on bus 5.
 
+The queue carries the index of a speculative issue into execute and, when the
+confirm of that cycle is not a hit, drives ``cancel_o`` for the port. The
+bypass clears the valid of that port's ``exec_t``, so the ALUs, the multiply
+and divide unit and address generation never see a cancelled consumer, and
+its register write does not happen either. The queue does not compare the
+confirm's register with the consumer's sources. A speculative operand is
+usable only in the cycle after its wakeup, and the single load port confirms
+each speculative wakeup exactly three cycles after sending it, so the confirm
+in the consumer's execute cycle is always that of its load. The issue-queue
+checker asserts this.
+
 Every wakeup, confirm and ready input of the issue queues comes directly from
 a flop of the unit that drives it, with no logic between the flop and the
 port, so no select or ready path starts in another unit's queue.
@@ -199,6 +211,16 @@ execute stage it sends
 flag in the same cycle. The CSR unit keeps the new value pending and writes it
 when the instruction retires (``retire_t.fu == FU_CSR``), so a flush drops it.
 
+ALU 1 registers the old value and the illegal flag at the end of the execute
+stage and completes a CSR instruction one cycle later than other operations.
+This keeps the CSR read out of the writeback and completion flops. Queue B
+selects nothing for port 0 in the cycle after it selects a CSR instruction, so
+the late writeback never meets another one, and it wakes the destination on
+its delayed bus in the execute cycle instead of at select. A thread flush that
+comes in the extra cycle drops the completion. The cost is not measurable,
+because a CSR instruction runs only at the head and retires with a refetch.
+Every younger instruction of its thread is fetched again after it retires.
+
 Branch resolution and flushes
 -----------------------------
 
@@ -220,6 +242,14 @@ ignored. The ALU already drops it, and the arbiter applies the same test to
 what it receives. When a thread mispredicts in two consecutive cycles, the
 younger branch first gives two kills with the older checkpoint last, while the
 older branch first gives one kill, which drops the younger resolution.
+
+The ALU decides the mispredict in execute. It compares the branch target and
+the link PC with the predicted next PC while the condition settles, and the
+condition then picks one of the two results. Every field of ``br_resolve_t``
+leaves a flop of the writeback stage, and only its valid passes the kill test
+against the broadcast of that cycle (``is_killed``), so the arbiter's path
+from a resolution to its broadcast register starts with a few gate levels.
+The completion valid takes the same test and nothing else.
 
 The redirect of a mispredict reaches fetch in the cycle after the branch's
 writeback stage, so the mispredict penalty is one cycle longer than the
@@ -495,10 +525,10 @@ on them.
   micro-op can be selected from the cycle after the first one in which it is
   at the reorder-buffer head and, for a memory access, its thread's store
   queue is drained.
-- Only port 0 of queues A and B drives the delayed wakeup bus. That wakeup is
-  not gated by the kill or the parity check of the issued payload. A
-  consumer that it wakes is either killed with the payload or held behind it
-  until the recovery flush of the parity error.
+- Only port 0 of queues A and B drives the delayed wakeup bus, from the
+  execute stage of a confirmed consumer or of a CSR instruction. A consumer that the broadcast of that cycle kills
+  wakes nothing, and one whose payload failed the parity check in register
+  read never reaches execute.
 - The divider has a fixed latency: its result is on the writeback bus 66
   cycles after its execute stage (34 for the W forms), and its wakeup comes
   three cycles before. The multiplier is held back only in the cycle whose

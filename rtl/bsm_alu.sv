@@ -26,44 +26,70 @@ module bsm_alu
 
   // Memory and prediction fields of the payload are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  iq_payload_t            payload;
+  iq_payload_t                 payload;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   ex_request;
-  logic                   ex_valid;
-  logic        [XLEN-1:0] imm_ext;
-  logic        [XLEN-1:0] operand1;
-  logic        [XLEN-1:0] operand2;
-  logic        [XLEN-1:0] alu_result;
-  logic        [XLEN-1:0] link_pc;
-  logic        [XLEN-1:0] branch_target;
-  logic        [XLEN-1:0] next_pc;
-  logic        [XLEN-1:0] pred_next_pc;
-  logic                   taken;
-  logic                   misaligned;
-  logic                   is_branch;
-  logic                   is_csr;
-  logic                   csr_illegal;
-  logic        [XLEN-1:0] result;
-  br_mask_t               mask_ex;
+  logic                        ex_request;
+  logic                        ex_valid;
+  logic        [     XLEN-1:0] imm_ext;
+  logic        [     XLEN-1:0] operand1;
+  logic        [     XLEN-1:0] operand2;
+  logic        [     XLEN-1:0] sum;
+  logic        [     XLEN-1:0] alu_result;
+  logic        [     XLEN-1:0] link_pc;
+  logic        [     XLEN-1:0] branch_target;
+  logic        [     XLEN-1:0] next_pc;
+  logic                        taken;
+  logic                        misaligned;
+  logic                        mispredict;
+  logic                        is_branch;
+  logic                        is_csr;
+  logic        [     XLEN-1:0] result;
+  br_mask_t                    mask_ex;
 
   // Registered writeback stage
-  logic                   wb_valid_q;
-  logic                   wb_thread_q;
-  br_mask_t               wb_mask_q;
-  wb_t                    wb_q;
-  complete_t              complete_q;
-  br_resolve_t            resolve_q;
-  logic        [XLEN-1:0] pred_next_pc_q;
+  logic                        wb_valid_q;
+  logic                        wb_thread_q;
+  br_mask_t                    wb_mask_q;
+  wb_t                         wb_q;
+  complete_t                   complete_q;
+  br_resolve_t                 resolve_q;
+
+  // CSR completion stage
+  logic                        csr_valid_q;
+  logic                        csr_thread_q;
+  br_mask_t                    csr_mask_q;
+  logic                        csr_rd_used_q;
+  logic        [   PREG_W-1:0] csr_prd_q;
+  logic        [ROB_IDX_W-1:0] csr_rob_idx_q;
+  csr_result_t                 csr_result_q;
+  logic                        csr_live;
 
   function automatic logic [XLEN-1:0] sext_word(logic [WORD_W-1:0] value);
     return {{(XLEN - WORD_W) {value[WORD_W-1]}}, value};
   endfunction
 
+  // Subtract as the complement of (~a + b), which keeps the prefix adder
+  // free of a carry input
+  function automatic logic [XLEN-1:0] prefix_sub(logic [XLEN-1:0] a, logic [XLEN-1:0] b);
+    return ~prefix_add(~a, b);
+  endfunction
+
+  // Compare from the sign of the difference, exact when the top bits agree
+  function automatic logic less_from(logic [XLEN-1:0] a, logic [XLEN-1:0] b,
+                                     logic [XLEN-1:0] difference, logic is_signed);
+    if (a[XLEN-1] != b[XLEN-1]) return is_signed ? a[XLEN-1] : b[XLEN-1];
+    return difference[XLEN-1];
+  endfunction
+
   // Select operands
   assign payload = exec_i.payload;
   assign imm_ext = {{(XLEN - 32) {payload.imm[31]}}, payload.imm};
-  assign operand1 = payload.src1_pc ? payload.pc : exec_i.src1;
-  assign operand2 = payload.src2_imm ? imm_ext : exec_i.src2;
+
+  // Form the link PC of a branch in the main adder. Synthesis folds an add of
+  // a constant into a ripple chain, which would be the longest path of execute.
+  assign operand1 = (payload.src1_pc || is_branch) ? payload.pc : exec_i.src1;
+  assign operand2 = is_branch ? INSTR_BYTES : (payload.src2_imm ? imm_ext : exec_i.src2);
+  assign sum = prefix_add(operand1, operand2);
   assign is_branch = payload.fu == FU_BRANCH;
   assign is_csr = CSR_PORT && payload.fu == FU_CSR;
   assign ex_request = exec_i.valid && (payload.fu inside {FU_ALU, FU_BRANCH} || is_csr);
@@ -71,13 +97,11 @@ module bsm_alu
 
   // Compute the arithmetic result
   always_comb begin
-    logic [XLEN-1:0] sum;
     logic [XLEN-1:0] difference;
     logic [SHAMT_W-1:0] shamt;
     logic [WORD_W-1:0] low;
 
-    sum = operand1 + operand2;
-    difference = operand1 - operand2;
+    difference = prefix_sub(operand1, operand2);
     shamt = payload.word ? {1'b0, operand2[SHAMT_W-2:0]} : operand2[SHAMT_W-1:0];
     low = operand1[WORD_W-1:0];
     unique case (alu_op_e'(payload.op))
@@ -87,8 +111,8 @@ module bsm_alu
         alu_result = operand1 << shamt;
         if (payload.word) alu_result = sext_word(alu_result[WORD_W-1:0]);
       end
-      ALU_SLT:  alu_result = XLEN'($signed(operand1) < $signed(operand2));
-      ALU_SLTU: alu_result = XLEN'(operand1 < operand2);
+      ALU_SLT:  alu_result = XLEN'(less_from(operand1, operand2, difference, 1'b1));
+      ALU_SLTU: alu_result = XLEN'(less_from(operand1, operand2, difference, 1'b0));
       ALU_XOR:  alu_result = operand1 ^ operand2;
       ALU_SRL:  alu_result = payload.word ? sext_word(low >> shamt) : operand1 >> shamt;
       ALU_SRA: begin
@@ -102,15 +126,23 @@ module bsm_alu
     endcase
   end
 
-  // Resolve branches and jumps
+  // Resolve branches and jumps. Both possible next PCs are compared with the
+  // prediction while the condition settles, and the condition only picks one
+  // match, so the mispredict leaves a flop and the flush arbiter sees it at the
+  // start of writeback.
   always_comb begin
+    logic [XLEN-1:0] compare_difference;
+    logic [XLEN-1:0] pred_next_pc;
     logic equal;
     logic less;
     logic less_unsigned;
+    logic target_match;
+    logic link_match;
 
+    compare_difference = prefix_sub(exec_i.src1, exec_i.src2);
     equal = exec_i.src1 == exec_i.src2;
-    less = $signed(exec_i.src1) < $signed(exec_i.src2);
-    less_unsigned = exec_i.src1 < exec_i.src2;
+    less = less_from(exec_i.src1, exec_i.src2, compare_difference, 1'b1);
+    less_unsigned = less_from(exec_i.src1, exec_i.src2, compare_difference, 1'b0);
     unique case (br_op_e'(payload.op))
       BR_BEQ: taken = equal;
       BR_BNE: taken = !equal;
@@ -121,15 +153,20 @@ module bsm_alu
       BR_JAL, BR_JALR: taken = 1'b1;
       default: taken = 1'b0;
     endcase
-    link_pc = payload.pc + INSTR_BYTES;
+    link_pc = sum;
     if (br_op_e'(payload.op) == BR_JALR) begin
-      branch_target = (exec_i.src1 + imm_ext) & ~XLEN'(1);
+      branch_target = prefix_add(exec_i.src1, imm_ext) & ~XLEN'(1);
     end else begin
-      branch_target = payload.pc + imm_ext;
+      branch_target = prefix_add(payload.pc, imm_ext);
     end
     next_pc = taken ? branch_target : link_pc;
-    pred_next_pc = payload.pred_taken ? payload.pred_target : link_pc;
     misaligned = taken && branch_target[1:0] != 2'b00;
+
+    pred_next_pc = payload.pred_taken ? payload.pred_target : link_pc;
+    target_match = branch_target == pred_next_pc;
+    link_match = !payload.pred_taken || payload.pred_target == link_pc;
+    mispredict = br_op_e'(payload.op) != BR_JAL && !misaligned &&
+        (taken ? !target_match : !link_match);
   end
 
   // Send CSR instructions to the CSR unit
@@ -153,46 +190,81 @@ module bsm_alu
     end
   end
 
-  assign csr_illegal = is_csr && csr_result_i.illegal;
-
-  // Pick the result
-  always_comb begin
-    if (is_branch) result = link_pc;
-    else if (is_csr) result = csr_result_i.rdata;
-    else result = alu_result;
-  end
+  assign result   = is_branch ? link_pc : alu_result;
 
   // Release checkpoints in what moves to writeback
-  assign mask_ex = mask_cleared(br_clear_i, payload.thread, payload.br_mask);
+  assign mask_ex  = mask_cleared(br_clear_i, payload.thread, payload.br_mask);
+
+  // Complete CSR instructions one cycle late. The old value from the CSR unit
+  // is registered here to keep its read off the writeback flops. The issue
+  // queue leaves the following cycle of this port empty, so writeback is free.
+  assign csr_live = csr_valid_q && !is_killed(flush_i, csr_thread_q, csr_mask_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_valid_q <= 1'b0;
+    end else begin
+      csr_valid_q <= ex_valid && is_csr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ex_request && is_csr) begin
+      csr_thread_q <= payload.thread;
+      csr_mask_q <= mask_ex;
+      csr_rd_used_q <= payload.rd_used;
+      csr_prd_q <= payload.prd;
+      csr_rob_idx_q <= payload.rob_idx;
+      csr_result_q <= csr_result_i;
+    end
+  end
 
   // Writeback control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= ex_valid;
+      wb_valid_q <= (ex_valid && !is_csr) || csr_live;
     end
   end
 
   // Writeback data. The enable leaves out the kill, which only the valid
   // flop needs, to keep the flush broadcast off the data enables.
   always_ff @(posedge clk_i) begin
-    if (ex_request) begin
+    if (csr_valid_q) begin
+      wb_thread_q <= csr_thread_q;
+      wb_mask_q <= mask_cleared(br_clear_i, csr_thread_q, csr_mask_q);
+
+      wb_q.valid <= csr_rd_used_q && !csr_result_q.illegal;
+      wb_q.prd <= csr_prd_q;
+      wb_q.value <= csr_result_q.rdata;
+
+      complete_q.valid <= 1'b1;
+      complete_q.thread <= csr_thread_q;
+      complete_q.rob_idx <= csr_rob_idx_q;
+      complete_q.value <= csr_result_q.illegal ? '0 : csr_result_q.rdata;
+      complete_q.next_pc_valid <= 1'b0;
+      complete_q.next_pc <= '0;
+      complete_q.exc_valid <= csr_result_q.illegal;
+      complete_q.exc_cause <= EXC_ILLEGAL;
+
+      resolve_q.valid <= 1'b0;
+    end else if (ex_request && !is_csr) begin
       wb_thread_q <= payload.thread;
       wb_mask_q <= mask_ex;
 
-      wb_q.valid <= payload.rd_used && !(is_branch && misaligned) && !csr_illegal;
+      wb_q.valid <= payload.rd_used && !(is_branch && misaligned);
       wb_q.prd <= payload.prd;
       wb_q.value <= result;
 
       complete_q.valid <= 1'b1;
       complete_q.thread <= payload.thread;
       complete_q.rob_idx <= payload.rob_idx;
-      complete_q.value <= (is_branch && misaligned) ? branch_target : (csr_illegal ? '0 : result);
+      complete_q.value <= (is_branch && misaligned) ? branch_target : result;
       complete_q.next_pc_valid <= is_branch;
       complete_q.next_pc <= next_pc;
-      complete_q.exc_valid <= (is_branch && misaligned) || csr_illegal;
-      complete_q.exc_cause <= csr_illegal ? EXC_ILLEGAL : EXC_INSTR_MISALIGNED;
+      complete_q.exc_valid <= is_branch && misaligned;
+      complete_q.exc_cause <= EXC_INSTR_MISALIGNED;
 
       resolve_q.valid <= is_branch;
       resolve_q.thread <= payload.thread;
@@ -201,8 +273,7 @@ module bsm_alu
       resolve_q.ctrl <= payload.ctrl;
       resolve_q.taken <= taken;
       resolve_q.target <= next_pc;
-      resolve_q.mispredict <= is_branch && br_op_e'(payload.op) != BR_JAL && !misaligned;
-      pred_next_pc_q <= pred_next_pc;
+      resolve_q.mispredict <= is_branch && mispredict;
       resolve_q.ftq_idx <= payload.ftq_idx;
       resolve_q.ckpt_valid <= payload.ckpt_valid;
       resolve_q.ckpt_id <= payload.ckpt_id;
@@ -223,8 +294,6 @@ module bsm_alu
     complete_o.valid = live && complete_q.valid;
     resolve_o = resolve_q;
     resolve_o.valid = live && resolve_q.valid;
-    // Compare with the prediction here, off the execute path
-    resolve_o.mispredict = resolve_q.mispredict && (resolve_q.target != pred_next_pc_q);
   end
 
 endmodule

@@ -14,6 +14,7 @@ module bsm_issue_queue
     input  load_confirm_t                                    load_confirm_i,
     output wakeup_t       [NUM_IQ_WAKEUP-1:0]                wakeup_o,
     output issue_t        [              1:0]                issue_o,
+    output logic          [              1:0]                cancel_o,
     input  logic                                             port0_ready_i,
     input  logic                                             mul_ready_i,
     input  logic                                             div_ready_i,
@@ -33,7 +34,7 @@ module bsm_issue_queue
 
   // Operand readiness. A speculative ready bit is usable only in the cycle
   // after the load's wakeup, because a consumer selected later would miss the
-  // load's confirm in register read.
+  // load's confirm in execute.
   typedef struct packed {
     logic ready;
     logic spec;
@@ -55,21 +56,23 @@ module bsm_issue_queue
   logic        [ IQ_ENTRIES-1:0]                 parity_err_d;
   logic        [ IQ_ENTRIES-1:0]                 err_reported_q;
   logic        [ IQ_ENTRIES-1:0]                 err_reported_d;
-  logic        [ IQ_ENTRIES-1:0]                 entry_written;
 
   // Per-entry decode
   logic        [ IQ_ENTRIES-1:0]                 entry_killed;
   logic        [ IQ_ENTRIES-1:0]                 entry_ready;
   logic        [ IQ_ENTRIES-1:0]                 entry_spec;
-  logic        [ IQ_ENTRIES-1:0][    PREG_W-1:0] entry_spec_preg;
+  logic        [ IQ_ENTRIES-1:0]                 entry_csr;
   logic        [ IQ_ENTRIES-1:0]                 head_ok_q;
   logic        [ IQ_ENTRIES-1:0]                 head_ok_d;
   logic        [ IQ_ENTRIES-1:0]                 parity_mismatch;
 
   // Allocation
   logic        [GROUP_WIDTH-1:0]                 write_request;
+  logic        [GROUP_WIDTH-1:0]                 write_live;
+  logic        [ IQ_ENTRIES-1:0]                 entry_granted;
   logic        [GROUP_WIDTH-1:0][IQ_ENTRIES-1:0] write_grant;
   iq_payload_t [GROUP_WIDTH-1:0]                 write_payload;
+  logic        [GROUP_WIDTH-1:0]                 write_parity;
 
   // Select
   logic        [  NUM_PORTS-1:0][IQ_ENTRIES-1:0] select_request;
@@ -81,18 +84,29 @@ module bsm_issue_queue
   logic        [  NUM_PORTS-1:0]                 rf_valid_q;
   logic        [  NUM_PORTS-1:0][  IQ_IDX_W-1:0] rf_index_q;
   logic        [  NUM_PORTS-1:0]                 rf_spec_q;
-  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] rf_spec_preg_q;
   logic        [     PREG_W-1:0]                 rf_prd_q;
   logic                                          rf_rd_used_q;
   logic        [  NUM_PORTS-1:0]                 rf_div_q;
-  logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_spec_preg;
+  logic                                          rf_csr_q;
   logic        [  NUM_PORTS-1:0][    PREG_W-1:0] select_prd;
   logic        [  NUM_PORTS-1:0]                 select_rd_used;
   logic        [  NUM_PORTS-1:0]                 select_div;
+  src_pregs_t  [  NUM_PORTS-1:0]                 select_prs;
+  src_pregs_t  [  NUM_PORTS-1:0]                 rf_prs_q;
   iq_payload_t [  NUM_PORTS-1:0]                 rf_payload;
   logic        [  NUM_PORTS-1:0]                 rf_parity_ok;
   logic        [  NUM_PORTS-1:0]                 rf_killed;
-  logic        [  NUM_PORTS-1:0]                 rf_confirm_hit;
+
+  // Execute stage of speculative issues
+  logic        [  NUM_PORTS-1:0]                 ex_spec_q;
+  logic        [  NUM_PORTS-1:0][  IQ_IDX_W-1:0] ex_index_q;
+  logic                                          ex_thread_q;
+  br_mask_t                                      ex_mask_q;
+  logic        [     PREG_W-1:0]                 ex_prd_q;
+  logic                                          ex_rd_used_q;
+  logic                                          ex_csr_q;
+  logic                                          ex_confirm_hit;
+  logic                                          ex_killed;
 
   logic        [NUM_THREADS-1:0]                 thread_clear;
   br_mask_t    [NUM_THREADS-1:0]                 clear_mask;
@@ -154,7 +168,7 @@ module bsm_issue_queue
       end
       entry_ready[entry] = &src_ok;
       entry_spec[entry] = (used[0] && src_q[entry][0].spec) || (used[1] && src_q[entry][1].spec);
-      entry_spec_preg[entry] = (used[0] && src_q[entry][0].spec) ? payload.prs1 : payload.prs2;
+      entry_csr[entry] = QUEUE == IQ_B && payload.fu == FU_CSR;
       entry_killed[entry] = valid_q[entry] && is_killed(flush_i, payload.thread, payload.br_mask);
       parity_mismatch[entry] = valid_q[entry] && ((^payload) != entry_parity_q[entry]);
     end
@@ -170,7 +184,8 @@ module bsm_issue_queue
         if (QUEUE == IQ_B && port == 1) begin
           port_ok = (fu == FU_MUL && mul_ready_i) || (fu == FU_DIV && div_ready_i && !(|rf_div_q));
         end else if (QUEUE == IQ_B) begin
-          port_ok = port0_ready_i && !(fu inside {FU_MUL, FU_DIV});
+          // Keep the cycle after a CSR select free for its late writeback
+          port_ok = port0_ready_i && !(fu inside {FU_MUL, FU_DIV}) && !rf_csr_q;
         end else begin
           port_ok = port0_ready_i;
         end
@@ -195,44 +210,61 @@ module bsm_issue_queue
     for (int port = 0; port < NUM_PORTS; port++) begin
       select_live[port] = select_grant[port] & ~entry_killed;
       select_index[port] = '0;
-      select_spec_preg[port] = '0;
       select_prd[port] = '0;
       select_rd_used[port] = 1'b0;
       select_div[port] = 1'b0;
+      select_prs[port] = '0;
       for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
         if (select_grant[port][entry]) begin
           select_index[port] = select_index[port] | IQ_IDX_W'(entry);
-          select_spec_preg[port] = select_spec_preg[port] | entry_spec_preg[entry];
           select_prd[port] = select_prd[port] | entry_payload_q[entry].prd;
           select_rd_used[port] = select_rd_used[port] | entry_payload_q[entry].rd_used;
           select_div[port] = select_div[port] | (entry_payload_q[entry].fu == FU_DIV);
+          select_prs[port] = select_prs[port] |
+              {entry_payload_q[entry].prs2, entry_payload_q[entry].prs1};
         end
       end
     end
   end
 
-  // Broadcast single-cycle results at select. The delayed wakeup of a
-  // confirmed load consumer leaves out the parity check and the kill of the
-  // issued payload, which would put the payload read on the wakeup path. A
-  // consumer it wakes is killed with it, or never retires before the
-  // recovery flush that the parity error raises.
+  // Settle speculative issues in execute. The confirm in this cycle belongs to
+  // the load whose wakeup the consumer was selected on, because wakeups and
+  // confirms of the single load port are three cycles apart, so its register
+  // is not compared here.
+  assign ex_confirm_hit = load_confirm_i.valid && load_confirm_i.hit;
+  assign ex_killed = is_killed(flush_i, ex_thread_q, ex_mask_q);
+
+  always_comb begin
+    cancel_o = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cancel_o[port] = ex_spec_q[port] && !ex_confirm_hit;
+    end
+  end
+
+  // Broadcast single-cycle results at select, and those of confirmed load
+  // consumers and of CSR instructions in execute. ALU 1 completes a CSR
+  // instruction a cycle late, so its wakeup moves to execute.
   always_comb begin
     wakeup_o = '0;
     if (WAKES_AT_SELECT) begin
       for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-        if (select_live[0][entry] && !entry_spec[entry] && entry_payload_q[entry].rd_used) begin
+        if (select_live[0][entry] && !entry_spec[entry] && !entry_csr[entry] &&
+            entry_payload_q[entry].rd_used) begin
           wakeup_o[0].valid = 1'b1;
         end
       end
     end
     if (WAKES_AT_SELECT) wakeup_o[0].preg = select_prd[0];
-    if (WAKES_AT_SELECT && rf_valid_q[0] && rf_spec_q[0] && rf_confirm_hit[0] && rf_rd_used_q) begin
+    if (WAKES_AT_SELECT && ((ex_spec_q[0] && ex_confirm_hit) || ex_csr_q) && ex_rd_used_q &&
+        !ex_killed) begin
       wakeup_o[1].valid = 1'b1;
-      wakeup_o[1].preg  = rf_prd_q;
     end
+    if (WAKES_AT_SELECT) wakeup_o[1].preg = ex_prd_q;
   end
 
-  // Read the selected payload in register read and check it again
+  // Read the selected payload in register read and check it again. The
+  // source registers come from flops set at select, which takes the payload
+  // read off the register-file address.
   always_comb begin
     issue_o = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -240,23 +272,27 @@ module bsm_issue_queue
       raw = entry_payload_q[rf_index_q[port]];
       rf_parity_ok[port] = (^raw) == entry_parity_q[rf_index_q[port]];
       rf_killed[port] = is_killed(flush_i, raw.thread, raw.br_mask);
-      rf_confirm_hit[port] = load_confirm_i.valid && load_confirm_i.hit &&
-          load_confirm_i.preg == rf_spec_preg_q[port];
       rf_payload[port] = raw;
       rf_payload[port].br_mask = raw.br_mask & ~clear_mask[raw.thread];
-      issue_o[port].valid = rf_valid_q[port] && !rf_killed[port] && rf_parity_ok[port] &&
-          (!rf_spec_q[port] || rf_confirm_hit[port]);
+      rf_payload[port].prs1 = rf_prs_q[port][0];
+      rf_payload[port].prs2 = rf_prs_q[port][1];
+      issue_o[port].valid = rf_valid_q[port] && !rf_killed[port] && rf_parity_ok[port];
       issue_o[port].payload = rf_payload[port];
     end
   end
 
-  // Take writes from dispatch unless this cycle's flush removes them
+  // Take writes from dispatch. A write that this cycle's flush removes still
+  // takes an entry but leaves it free, which keeps the flush out of the
+  // allocation and age paths.
   always_comb begin
     for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
       write_payload[slot] = write_i[slot].payload;
       write_payload[slot].br_mask = write_i[slot].payload.br_mask &
           ~clear_mask[write_i[slot].payload.thread];
-      write_request[slot] = write_i[slot].valid &&
+      write_parity[slot] = (^write_i[slot].payload) ^
+          (^(write_i[slot].payload.br_mask & clear_mask[write_i[slot].payload.thread]));
+      write_request[slot] = write_i[slot].valid;
+      write_live[slot] = write_i[slot].valid &&
           !is_killed(flush_i, write_i[slot].payload.thread, write_i[slot].payload.br_mask);
     end
   end
@@ -281,7 +317,7 @@ module bsm_issue_queue
       payload = entry_payload_q[entry];
       cleared = payload.br_mask & clear_mask[payload.thread];
       valid_d[entry] = valid_q[entry];
-      entry_written[entry] = 1'b0;
+      entry_granted[entry] = 1'b0;
       entry_payload_d[entry] = payload;
       entry_payload_d[entry].br_mask = payload.br_mask & ~cleared;
       entry_parity_d[entry] = entry_parity_q[entry] ^ (^cleared);
@@ -293,12 +329,12 @@ module bsm_issue_queue
         if (select_grant[port][entry] && !entry_spec[entry]) valid_d[entry] = 1'b0;
       end
 
-      // Settle speculative issues in register read. A cancelled entry drops
+      // Free or reopen speculative issues in execute. A cancelled entry drops
       // its speculative operands before this cycle's wakeups are applied, so a
       // data return in the same cycle is kept.
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (rf_valid_q[port] && rf_spec_q[port] && rf_index_q[port] == IQ_IDX_W'(entry)) begin
-          if (rf_confirm_hit[port]) begin
+        if (ex_spec_q[port] && ex_index_q[port] == IQ_IDX_W'(entry)) begin
+          if (ex_confirm_hit) begin
             valid_d[entry] = 1'b0;
           end else begin
             for (int src = 0; src < NUM_SRCS; src++) begin
@@ -318,10 +354,10 @@ module bsm_issue_queue
         if (write_grant[slot][entry]) begin
           ready1 = '{ready: write_i[slot].prs1_ready, spec: 1'b0, spec_old: 1'b0};
           ready2 = '{ready: write_i[slot].prs2_ready, spec: 1'b0, spec_old: 1'b0};
-          entry_written[entry] = 1'b1;
-          valid_d[entry] = 1'b1;
+          entry_granted[entry] = 1'b1;
+          valid_d[entry] = write_live[slot];
           entry_payload_d[entry] = write_payload[slot];
-          entry_parity_d[entry] = ^write_payload[slot];
+          entry_parity_d[entry] = write_parity[slot];
           src_d[entry][0] = update_src(ready1, write_payload[slot].prs1, wakeup_i, load_confirm_i);
           src_d[entry][1] = update_src(ready2, write_payload[slot].prs2, wakeup_i, load_confirm_i);
         end
@@ -346,22 +382,35 @@ module bsm_issue_queue
   always_comb begin
     logic [GROUP_WIDTH-1:0] write_head_ok;
     for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
-      write_head_ok[slot] = at_head(write_i[slot].payload.head_only, write_i[slot].payload.thread,
-                                    write_i[slot].payload.rob_idx, write_i[slot].payload.fu,
-                                    rob_head_i, sq_drained_i);
+      write_head_ok[slot] = at_head(
+        write_i[slot].payload.head_only,
+        write_i[slot].payload.thread,
+        write_i[slot].payload.rob_idx,
+        write_i[slot].payload.fu,
+        rob_head_i,
+        sq_drained_i
+      );
     end
     for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-      head_ok_d[entry] = at_head(entry_payload_q[entry].head_only, entry_payload_q[entry].thread,
-                                 entry_payload_q[entry].rob_idx, entry_payload_q[entry].fu,
-                                 rob_head_i, sq_drained_i);
+      head_ok_d[entry] = at_head(
+        entry_payload_q[entry].head_only,
+        entry_payload_q[entry].thread,
+        entry_payload_q[entry].rob_idx,
+        entry_payload_q[entry].fu,
+        rob_head_i,
+        sq_drained_i
+      );
       for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
         if (write_grant[slot][entry]) head_ok_d[entry] = write_head_ok[slot];
       end
     end
   end
 
-  // Block an entry from the cycle after its parity error is seen
-  assign parity_err_d   = valid_d & ~entry_written & (parity_err_q | parity_mismatch);
+  // Block an entry from the cycle after its parity error is seen. The error
+  // bit of an entry that leaves in this cycle stays set for one more cycle,
+  // and every use tests it with the entry's valid, which keeps select and
+  // kills out of the check.
+  assign parity_err_d   = (valid_q & parity_err_q) | parity_mismatch;
   assign err_reported_d = parity_err_d & err_reported_q;
 
   // Count entries per thread. Entries freed in this cycle are still counted,
@@ -375,7 +424,7 @@ module bsm_issue_queue
         held[entry] = valid_q[entry] && (entry_payload_q[entry].thread == t[0]);
       end
       for (int slot = 0; slot < GROUP_WIDTH; slot++) begin
-        written[slot] = write_request[slot] && (write_i[slot].payload.thread == t[0]);
+        written[slot] = write_live[slot] && (write_i[slot].payload.thread == t[0]);
       end
       count_d[t] = IQ_CNT_W'($countones(held)) + IQ_CNT_W'($countones(written));
     end
@@ -385,7 +434,7 @@ module bsm_issue_queue
   always_comb begin
     err_d = '0;
     for (int entry = IQ_ENTRIES - 1; entry >= 0; entry--) begin
-      if (parity_err_q[entry] && !err_reported_q[entry]) begin
+      if (valid_q[entry] && parity_err_q[entry] && !err_reported_q[entry]) begin
         err_d.valid = 1'b1;
         err_d.kind = ERR_IQ_PARITY;
         err_d.thread = entry_payload_q[entry].thread;
@@ -414,7 +463,9 @@ module bsm_issue_queue
     report_now = '0;
     if (!(|(rf_valid_q & ~rf_parity_ok & ~rf_killed))) begin
       for (int entry = IQ_ENTRIES - 1; entry >= 0; entry--) begin
-        if (parity_err_q[entry] && !err_reported_q[entry]) report_now = IQ_ENTRIES'(1) << entry;
+        if (valid_q[entry] && parity_err_q[entry] && !err_reported_q[entry]) begin
+          report_now = IQ_ENTRIES'(1) << entry;
+        end
       end
     end
   end
@@ -429,11 +480,19 @@ module bsm_issue_queue
       err_reported_q <= '0;
       rf_valid_q <= '0;
       rf_index_q <= '0;
+      rf_prs_q <= '0;
       rf_spec_q <= '0;
-      rf_spec_preg_q <= '0;
       rf_prd_q <= '0;
       rf_rd_used_q <= '0;
       rf_div_q <= '0;
+      rf_csr_q <= 1'b0;
+      ex_spec_q <= '0;
+      ex_index_q <= '0;
+      ex_thread_q <= '0;
+      ex_mask_q <= '0;
+      ex_prd_q <= '0;
+      ex_rd_used_q <= '0;
+      ex_csr_q <= 1'b0;
       count_q <= '0;
       err_q <= '0;
     end else begin
@@ -447,13 +506,27 @@ module bsm_issue_queue
         rf_spec_q[port]  <= |(select_grant[port] & entry_spec);
         rf_div_q[port]   <= |select_live[port] && select_div[port];
         if (|select_grant[port]) begin
-          rf_spec_preg_q[port] <= select_spec_preg[port];
+          rf_index_q[port] <= select_index[port];
+          rf_prs_q[port]   <= select_prs[port];
         end
-        if (|select_grant[port]) rf_index_q[port] <= select_index[port];
       end
+      rf_csr_q <= |(select_live[0] & entry_csr);
       if (|select_grant[0]) begin
         rf_prd_q <= select_prd[0];
         rf_rd_used_q <= select_rd_used[0];
+      end
+
+      // Carry speculative issues into execute for the confirm
+      ex_spec_q <= rf_valid_q & rf_spec_q & ~rf_killed & rf_parity_ok;
+      ex_csr_q  <= rf_csr_q && !rf_spec_q[0] && !rf_killed[0] && rf_parity_ok[0];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rf_valid_q[port]) ex_index_q[port] <= rf_index_q[port];
+      end
+      if (rf_valid_q[0]) begin
+        ex_thread_q <= rf_payload[0].thread;
+        ex_mask_q <= rf_payload[0].br_mask;
+        ex_prd_q <= rf_prd_q;
+        ex_rd_used_q <= rf_rd_used_q;
       end
       count_q <= count_d;
       err_q   <= err_d;
@@ -463,7 +536,7 @@ module bsm_issue_queue
   // Payload storage, written at dispatch and on checkpoint releases
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < IQ_ENTRIES; entry++) begin
-      if (entry_written[entry] || (|thread_clear)) begin
+      if (entry_granted[entry] || (|thread_clear)) begin
         entry_payload_q[entry] <= entry_payload_d[entry];
         entry_parity_q[entry]  <= entry_parity_d[entry];
       end
