@@ -65,7 +65,6 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   retire_stop;
   logic          [    NUM_THREADS-1:0]                                   irq_block;
   logic          [    NUM_THREADS-1:0]                                   store_release_allow;
-  logic                                                                  rebuild_start;
   switch_t                                                               mode_switch;
   logic                                                                  rename_busy;
   logic          [           XLEN-1:0]                                   dev_base;
@@ -263,7 +262,6 @@ module bsm_core
       .wakeup_i        (wakeup),
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
-      .rebuild_start_i (rebuild_start),
       .switch_i        (mode_switch),
       .rf_copy_o       (rf_copy),
       .busy_o          (rename_busy),
@@ -556,7 +554,7 @@ module bsm_core
       .csr_err_i            (csr_err),
       .switch_o             (mode_switch),
       .rename_busy_i        (rename_busy),
-      .rebuild_start_o      (rebuild_start),
+      .rebuild_start_o      (),
       .fetch_stop_o         (fetch_stop),
       .dispatch_stop_o      (dispatch_stop),
       .retire_stop_o        (retire_stop),

@@ -8,5 +8,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*trap_trace*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*alu0_csr_access*"
 // Queue M issues only memory operations, whose wakeups come from the load/store unit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*iq_wakeup*"
-// Rename starts its rebuild from the recovery broadcast, which implies the controller's start
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_rename.sv" -match "*rebuild_start_i*"
+// Only the controller's bound checker and its testbenches read the rebuild start
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bsm_core.sv" -match "*rebuild_start_o*"

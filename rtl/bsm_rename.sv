@@ -21,7 +21,6 @@ module bsm_rename
     input  wakeup_t       [  NUM_WAKEUP-1:0]                  wakeup_i,
     input  load_confirm_t                                     load_confirm_i,
     input  pending_preg_t [ NUM_THREADS-1:0]                  pending_preg_i,
-    input  logic                                              rebuild_start_i,
     input  switch_t                                           switch_i,
     output rf_copy_t      [NUM_WB_PORTS-1:0]                  rf_copy_o,
     output logic                                              busy_o,
@@ -132,9 +131,6 @@ module bsm_rename
   endfunction
 
   // Decode flushes
-  //
-  // rebuild_start_i is not used. The controller raises it only with a
-  // recovery broadcast on channel 0, which starts the rebuild here anyway.
   assign rebuild_start = switch_i.valid
       || (flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
       || (flush_i[1].valid && flush_i[1].kind == FLUSH_RECOVERY);

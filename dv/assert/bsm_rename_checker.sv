@@ -28,8 +28,7 @@ module bsm_rename_checker
     input logic     [   NUM_PREGS-1:0]                            alloc,
     input rf_copy_t [NUM_WB_PORTS-1:0]                            rf_copy_o,
     input switch_t                                                switch_i,
-    input flush_t   [ NUM_THREADS-1:0]                            flush_i,
-    input logic                                                   rebuild_start_i
+    input flush_t   [ NUM_THREADS-1:0]                            flush_i
 );
 
   // Cleared by the testbench while an upset sits in a structure this checks
@@ -177,10 +176,12 @@ module bsm_rename_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) switch_i.valid |=> busy_o)
   else $error("mode switch did not start the rebuild");
 
-  // Rename ignores the controller's start, which must come with a recovery broadcast
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rebuild_start_i |-> flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
-  else $error("rebuild start without a recovery broadcast");
+  // Start the rebuild from the recovery broadcast of either channel
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_recovery
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_i[t].valid && flush_i[t].kind == FLUSH_RECOVERY |=> busy_o)
+    else $error("recovery broadcast on channel %0d did not start the rebuild", t);
+  end
 
   for (genvar k = 0; k < NUM_WB_PORTS; k++) begin : g_copy_port
     assert property (@(posedge clk_i) disable iff (!rst_ni) rf_copy_o[k].valid |-> busy_o)
@@ -245,8 +246,7 @@ bind bsm_rename bsm_rename_checker u_checker (
     .alloc    (alloc),
     .rf_copy_o,
     .switch_i,
-    .flush_i,
-    .rebuild_start_i
+    .flush_i
 );
 
 // verilator coverage_on

@@ -33,7 +33,6 @@ module tb_rename;
   wakeup_t       [  NUM_WAKEUP-1:0]                  wakeup;
   load_confirm_t                                     load_confirm;
   pending_preg_t [ NUM_THREADS-1:0]                  pending_preg;
-  logic                                              rebuild_start;
   logic                                              busy;
   err_t                                              err;
   switch_t                                           mode_switch;
@@ -65,7 +64,6 @@ module tb_rename;
       .wakeup_i        (wakeup),
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
-      .rebuild_start_i (rebuild_start),
       .switch_i        (mode_switch),
       .rf_copy_o       (rf_copy),
       .busy_o          (busy),
@@ -575,7 +573,6 @@ module tb_rename;
         flush[t].ckpt_id = CKPT_ID_W'(plan_flush_ckpt[t]);
       end
     end
-    rebuild_start = plan_rebuild;
     mode_switch = '0;
     mode_switch.valid = plan_switch;
     mode_switch.t1_init = plan_t1_init;
