@@ -428,7 +428,12 @@ on them.
 - The divider has a fixed latency: its result is on the writeback bus 66
   cycles after its execute stage (34 for the W forms), and its wakeup comes
   three cycles before. The multiplier is held back only in the cycle whose
-  result would collide with the divider's.
+  result would collide with the divider's. The divider registers its operands
+  in execute and takes their magnitudes and the first quotient bit in the
+  next cycle. After that it does one subtraction per cycle. The remainder and
+  quotient less one are kept beside them, so a negative result is the
+  inverse of a register, and the writeback register is loaded through
+  multiplexers whose selects are registers.
 - The execute stage registers come from flops in the bypass. A flush or
   release that arrives while a micro-op is in execute is applied by the
   execution unit. The ALU and the multiply and divide unit gate their

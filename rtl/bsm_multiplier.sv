@@ -70,6 +70,29 @@ module bsm_multiplier
   logic [NUM_PARTIALS-1:0][PARTIAL_W-1:0]                partial_ex1;
   logic [   TREE_LEVELS:0][NUM_TERMS-1:0][PRODUCT_W-1:0] tree;
   logic [          XLEN:0]                               low_sum_ex3;
+  // The carry out of the product's top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [          XLEN:0]                               high_sum_ex4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Add with a prefix carry tree, returning the carry out on top
+  function automatic logic [XLEN:0] prefix_add_carry(logic [XLEN-1:0] a, logic [XLEN-1:0] b,
+                                                     logic carry_in);
+    logic [XLEN-1:0] generate_bits;
+    logic [XLEN-1:0] propagate_bits;
+    logic [XLEN-1:0] half_sum;
+    half_sum = a ^ b;
+    propagate_bits = half_sum;
+    generate_bits = a & b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < XLEN; span = 2 * span) begin
+      for (int i = XLEN - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return {generate_bits[XLEN-1], half_sum ^ {generate_bits[XLEN-2:0], carry_in}};
+  endfunction
 
   // Form 16 x 16 partial products
   always_comb begin
@@ -139,7 +162,7 @@ module bsm_multiplier
   end
 
   // Add the low half
-  assign low_sum_ex3 = {1'b0, sum_ex3_q[XLEN-1:0]} + {1'b0, carry_ex3_q[XLEN-1:0]};
+  assign low_sum_ex3 = prefix_add_carry(sum_ex3_q[XLEN-1:0], carry_ex3_q[XLEN-1:0], 1'b0);
 
   always_ff @(posedge clk_i) begin
     if (valid_ex3_i) begin
@@ -153,10 +176,10 @@ module bsm_multiplier
   end
 
   // Add the high half and select the result
+  assign high_sum_ex4 = prefix_add_carry(sum_high_ex4_q, carry_high_ex4_q, low_carry_ex4_q);
+
   always_comb begin
-    logic [XLEN-1:0] high_half;
-    high_half = sum_high_ex4_q + carry_high_ex4_q + XLEN'(low_carry_ex4_q);
-    if (high_ex4_q) result_ex4_o = high_half;
+    if (high_ex4_q) result_ex4_o = high_sum_ex4[XLEN-1:0];
     else if (word_ex4_q)
       result_ex4_o = {{(XLEN - WORD_W) {low_ex4_q[WORD_W-1]}}, low_ex4_q[WORD_W-1:0]};
     else result_ex4_o = low_ex4_q;

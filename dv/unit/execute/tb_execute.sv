@@ -7,6 +7,9 @@ module tb_execute;
   localparam int unsigned BRANCH_OPS = 3000;
   localparam int unsigned CSR_OPS = 400;
   localparam int unsigned MULDIV_OPS = 1500;
+  localparam int unsigned MD_READ_CYCLES = 2;
+  localparam int unsigned DIV_LATENCY = 66;
+  localparam int unsigned DIV_WORD_LATENCY = 34;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
 
   logic                          clk;
@@ -672,6 +675,7 @@ module tb_execute;
     logic [PREG_W-1:0] prd;
     logic              rd_used;
     logic              is_div;
+    logic              word;
     int unsigned       select_cycle;
     int                wakeup_cycle;
     logic              killed;
@@ -729,6 +733,11 @@ module tb_execute;
               (!md_wb.valid || (md_wb.prd == md_table[index].prd && md_wb.value == md_table[index].value)));
         if (!md_table[index].is_div) begin
           check("multiply latency", cycle == md_table[index].select_cycle + 6);
+        end else begin
+          check($sformatf("divide latency %0d cycles after execute",
+                          cycle - md_table[index].select_cycle - MD_READ_CYCLES),
+                cycle == md_table[index].select_cycle + MD_READ_CYCLES +
+                (md_table[index].word ? DIV_WORD_LATENCY : DIV_LATENCY));
         end
         if (md_table[index].rd_used) begin
           check($sformatf(
@@ -842,6 +851,7 @@ module tb_execute;
               prd: payload.prd,
               rd_used: payload.rd_used,
               is_div: want_div,
+              word: payload.word,
               select_cycle: cycle,
               wakeup_cycle: -1,
               killed: 1'b0
@@ -887,6 +897,112 @@ module tb_execute;
   function automatic logic md_busy();
     return md_inflight() != 0 || md_pipe[0].valid || md_pipe[1].valid;
   endfunction
+
+  // Issue one divide and then a multiply in every cycle that the unit takes one
+  task automatic run_divide_beside_multiplies(string name);
+    typedef struct {
+      md_op_e      op;
+      logic        word;
+      logic [63:0] a;
+      logic [63:0] b;
+    } divide_case_t;
+    divide_case_t cases[$];
+    int unsigned errors_before;
+    errors_before = errors;
+    flush = '0;
+    br_clear = '0;
+    cases = '{
+        '{MD_DIV, 1'b0, 64'h8000_0000_0000_0000, '1},
+        '{MD_REM, 1'b0, 64'h8000_0000_0000_0000, '1},
+        '{MD_DIV, 1'b0, -64'sd7, 64'd2},
+        '{MD_REM, 1'b0, -64'sd7, 64'd2},
+        '{MD_REM, 1'b0, -64'sd8, 64'd2},
+        '{MD_DIV, 1'b0, 64'd7, -64'sd7},
+        '{MD_DIVU, 1'b0, '1, 64'd0},
+        '{MD_REMU, 1'b0, 64'h1234_5678_9abc_def0, 64'd0},
+        '{MD_REM, 1'b0, -64'sd5, 64'd0},
+        '{MD_DIVU, 1'b0, '1, 64'd1},
+        '{MD_DIV, 1'b0, -64'sd1, -64'sd1},
+        '{MD_DIVU, 1'b0, '1, '1},
+        '{MD_DIV, 1'b1, 64'h0000_0000_8000_0000, 64'h0000_0000_ffff_ffff},
+        '{MD_REM, 1'b1, 64'h0000_0000_8000_0000, 64'h0000_0000_ffff_ffff},
+        '{MD_DIVU, 1'b1, 64'hffff_ffff_ffff_fffe, 64'd1},
+        '{MD_REMU, 1'b1, 64'h0000_0000_ffff_fffb, 64'd0},
+        '{MD_DIV, 1'b1, 64'h0000_0000_ffff_fff9, 64'd2},
+        '{MD_DIV, 1'b0, random_operand(), random_operand()},
+        '{MD_REMU, 1'b1, random_operand(), random_operand()}
+    };
+    foreach (cases[k]) begin
+      int unsigned held;
+      int unsigned divide_rob;
+      int unsigned next_rob;
+      int unsigned guard;
+      $display("  %s%s %h, %h", cases[k].op.name(), cases[k].word ? "W" : "", cases[k].a,
+               cases[k].b);
+      foreach (md_table[index]) md_table[index] = '{default: '0};
+      md_pipe[0] = '0;
+      md_pipe[1] = '0;
+      held = 0;
+      divide_rob = 0;
+      next_rob = 1;
+      guard = 0;
+      do begin
+        exec_t selected;
+        iq_payload_t payload;
+        md_op_e op;
+        logic [63:0] a;
+        logic [63:0] b;
+        logic is_div;
+        guard++;
+        @(negedge clk);
+        md_exec = md_pipe[1];
+        md_pipe[1] = md_pipe[0];
+        md_pipe[0] = '0;
+        #1;
+        md_check_outputs();
+        if (md_table[divide_rob].valid && !mul_ready) held++;
+
+        // Select the divide first and then every multiply the unit takes
+        selected = '0;
+        is_div = guard == 1;
+        if (is_div || (md_table[divide_rob].valid && mul_ready)) begin
+          op = is_div ? cases[k].op : md_op_e'($urandom_range(0, 3));
+          payload = base_payload(is_div ? FU_DIV : FU_MUL, op);
+          payload.rob_idx = ROB_IDX_W'(is_div ? divide_rob : next_rob);
+          payload.prd = PREG_W'(payload.rob_idx);
+          payload.word = is_div ? cases[k].word : op == MD_MUL && $urandom_range(0, 1) == 0;
+          payload.rd_used = 1'b1;
+          payload.br_mask = '0;
+          a = is_div ? cases[k].a : random_operand();
+          b = is_div ? cases[k].b : random_operand();
+          selected.valid = 1'b1;
+          selected.payload = payload;
+          selected.src1 = a;
+          selected.src2 = b;
+          md_table[payload.rob_idx] = '{
+              valid: 1'b1,
+              value: muldiv_model(op, payload.word, a, b),
+              thread: payload.thread,
+              mask: '0,
+              prd: payload.prd,
+              rd_used: 1'b1,
+              is_div: is_div,
+              word: payload.word,
+              select_cycle: cycle,
+              wakeup_cycle: -1,
+              killed: 1'b0
+          };
+          if (!is_div) next_rob = next_rob % ((1 << ROB_IDX_W) - 1) + 1;
+        end
+        md_pipe[0] = selected;
+      end while (md_busy() && guard < 200);
+      check("divide and multiplies drained", guard < 200);
+      check($sformatf("multiplies held in %0d cycles of the divide", held), held == 1);
+    end
+    @(negedge clk);
+    idle_inputs();
+    finish_test(name, errors_before);
+  endtask
 
   // Flush a divide in flight, then run another one
   task automatic run_divider_flush(string name);
@@ -1096,6 +1212,7 @@ module tb_execute;
     run_muldiv("muldiv with flushes and releases", MULDIV_OPS / 3, 1'b1, 30, 0);
     run_muldiv("muldiv reset in traffic", MULDIV_OPS / 5, 1'b0, 30, MULDIV_OPS / 10);
     run_divider_flush("divider flush while busy");
+    run_divide_beside_multiplies("divide beside multiplies on the shared writeback");
     run_chain("dependent chain through queue, bypass and ALU");
 
     $display("%0d passed, %0d failed", passed, failed);
