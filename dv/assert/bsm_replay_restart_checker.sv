@@ -185,7 +185,7 @@ bind bsm_core bsm_replay_restart_checker u_replay_restart_checker (
     .csr_err,
     .performed_pending,
     .rename_busy,
-    .rebuild_start,
+    .rebuild_start     (u_redundancy.rebuild_start_o),
     .flush,
     .fetch_stop,
     .fault_fatal_o,
