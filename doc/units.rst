@@ -452,6 +452,11 @@ on them.
 - ``minstret`` adds the retirements of a cycle at the following clock edge.
   A CSR read and a context copy add the count still pending, so software
   sees a retirement in the cycle after it.
+- ``mcycle`` and ``minstret`` are each kept in eight 8-bit parts. A register
+  per part records that every part between it and the low part is all ones,
+  so a carry out of the low part reaches the right parts at the same edge
+  and every read is exact. Context 0 exports the cycle count it reaches at
+  the edge, and a copy into context 1 takes it as it is.
 - The redundancy controller decides a recovery flush in the cycle after the
   detection and stops retirement in that cycle. The flush is broadcast one
   cycle later. Its fault event pulse is

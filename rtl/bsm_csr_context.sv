@@ -94,40 +94,53 @@ module bsm_csr_context
   localparam int unsigned STATE_MCYCLE = 9;
   localparam int unsigned STATE_MINSTRET = 10;
 
-  priv_e                   priv_q;
-  logic                    mie_bit_q;
-  logic                    mpie_q;
-  priv_e                   mpp_q;
-  logic  [       XLEN-1:0] mie_q;
-  logic  [       XLEN-1:0] mtvec_q;
-  logic  [       XLEN-1:0] mscratch_q;
-  logic  [       XLEN-1:0] mepc_q;
-  logic  [       XLEN-1:0] mcause_q;
-  logic  [       XLEN-1:0] mtval_q;
-  logic  [       XLEN-1:0] mcounteren_q;
-  logic  [       XLEN-1:0] mcountinhibit_q;
-  logic  [       XLEN-1:0] mcycle_q;
-  logic  [       XLEN-1:0] minstret_q;
-  logic  [GROUP_CNT_W-1:0] instret_pending_q;
-  logic  [       XLEN-1:0] minstret;
-  logic                    pending_valid_q;
-  logic  [           11:0] pending_addr_q;
-  logic  [       XLEN-1:0] pending_data_q;
+  // Counters and their parts
+  localparam int unsigned NUM_COUNTERS = 2;
+  localparam int unsigned COUNT_CYCLE = 0;
+  localparam int unsigned COUNT_INSTRET = 1;
+  localparam int unsigned COUNT_PART_W = 8;
+  localparam int unsigned COUNT_PARTS = XLEN / COUNT_PART_W;
 
-  logic  [       XLEN-1:0] mstatus;
-  logic  [       XLEN-1:0] mip;
-  logic  [       XLEN-1:0] irq_active;
-  logic  [       XLEN-1:0] read_value;
-  logic                    implemented;
-  logic                    denied;
-  logic  [       XLEN-1:0] old_value;
-  logic                    access_illegal;
-  logic  [       XLEN-1:0] write_value;
-  logic  [       XLEN-1:0] load_mstatus;
-  logic  [       XLEN-1:0] load_mcycle;
-  logic                    commit;
-  logic  [GROUP_CNT_W-1:0] retired;
-  logic                    flush_all;
+  priv_e                                     priv_q;
+  logic                                      mie_bit_q;
+  logic                                      mpie_q;
+  priv_e                                     mpp_q;
+  logic  [        XLEN-1:0]                  mie_q;
+  logic  [        XLEN-1:0]                  mtvec_q;
+  logic  [        XLEN-1:0]                  mscratch_q;
+  logic  [        XLEN-1:0]                  mepc_q;
+  logic  [        XLEN-1:0]                  mcause_q;
+  logic  [        XLEN-1:0]                  mtval_q;
+  logic  [        XLEN-1:0]                  mcounteren_q;
+  logic  [        XLEN-1:0]                  mcountinhibit_q;
+  logic  [        XLEN-1:0]                  mcycle;
+  logic  [        XLEN-1:0]                  mcycle_sum;
+  logic  [NUM_COUNTERS-1:0]                  count_load;
+  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_load_value;
+  logic  [NUM_COUNTERS-1:0][GROUP_CNT_W-1:0] count_step;
+  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_value;
+  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_sum;
+  logic  [ GROUP_CNT_W-1:0]                  instret_pending_q;
+  logic  [        XLEN-1:0]                  minstret;
+  logic                                      pending_valid_q;
+  logic  [            11:0]                  pending_addr_q;
+  logic  [        XLEN-1:0]                  pending_data_q;
+
+  logic  [        XLEN-1:0]                  mstatus;
+  logic  [        XLEN-1:0]                  mip;
+  logic  [        XLEN-1:0]                  irq_active;
+  logic  [        XLEN-1:0]                  read_value;
+  logic                                      implemented;
+  logic                                      denied;
+  logic  [        XLEN-1:0]                  old_value;
+  logic                                      access_illegal;
+  logic  [        XLEN-1:0]                  write_value;
+  logic  [        XLEN-1:0]                  load_mstatus;
+  logic                                      cycle_write;
+  logic                                      instret_write;
+  logic                                      commit;
+  logic  [ GROUP_CNT_W-1:0]                  retired;
+  logic                                      flush_all;
 
   // Assemble read-only views
   always_comb begin
@@ -158,7 +171,7 @@ module bsm_csr_context
       CSR_MCAUSE: read_value = mcause_q;
       CSR_MTVAL: read_value = mtval_q;
       CSR_MIP: read_value = mip;
-      CSR_MCYCLE, CSR_CYCLE: read_value = mcycle_q;
+      CSR_MCYCLE, CSR_CYCLE: read_value = mcycle;
       CSR_MINSTRET, CSR_INSTRET: read_value = minstret;
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hartid_i;
@@ -305,36 +318,15 @@ module bsm_csr_context
   end
 
   // Count cycles and retirements
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-    end else if (reset_i) begin
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-    end else if (load_i) begin
-      mcycle_q   <= load_mcycle;
-      minstret_q <= load_state_i[STATE_MINSTRET];
-    end else begin
-      if (commit && pending_addr_q == CSR_MCYCLE) begin
-        mcycle_q <= pending_data_q;
-      end else if (count_enable_i && !mcountinhibit_q[COUNTER_CY]) begin
-        mcycle_q <= prefix_add(mcycle_q, XLEN'(1));
-      end
-      if (commit && pending_addr_q == CSR_MINSTRET) begin
-        minstret_q <= pending_data_q;
-      end else begin
-        minstret_q <= minstret;
-      end
-    end
-  end
+  assign cycle_write   = commit && pending_addr_q == CSR_MCYCLE;
+  assign instret_write = commit && pending_addr_q == CSR_MINSTRET;
 
   // Add the retirements of one cycle in the next, which keeps the retirement
-  // decision off the 64-bit adder. Reads and the context copy see the sum.
+  // decision off the counter. Reads and the context copy see the sum.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       instret_pending_q <= '0;
-    end else if (reset_i || load_i || (commit && pending_addr_q == CSR_MINSTRET)) begin
+    end else if (reset_i || load_i || instret_write) begin
       instret_pending_q <= '0;
     end else if (mcountinhibit_q[COUNTER_IR]) begin
       instret_pending_q <= '0;
@@ -343,7 +335,65 @@ module bsm_csr_context
     end
   end
 
-  assign minstret = prefix_add(minstret_q, XLEN'(instret_pending_q));
+  // Split each counter into parts. A part above the low one takes the low
+  // part's carry when every part between them is all ones, which a register
+  // gives, so the carry never ripples through the upper parts and a read of
+  // the sum is exact.
+  assign count_load[COUNT_CYCLE] = load_i || cycle_write;
+  assign count_load[COUNT_INSTRET] = load_i || instret_write;
+  assign count_load_value[COUNT_CYCLE] = load_i ? load_state_i[STATE_MCYCLE] : pending_data_q;
+  assign count_load_value[COUNT_INSTRET] = load_i ? load_state_i[STATE_MINSTRET] : pending_data_q;
+  assign count_step[COUNT_CYCLE] = GROUP_CNT_W'(count_enable_i && !mcountinhibit_q[COUNTER_CY]);
+  assign count_step[COUNT_INSTRET] = instret_pending_q;
+
+  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_q;
+    logic [COUNT_PARTS-1:1]                   ones_below_q;
+    logic [ COUNT_PART_W:0]                   low_sum;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_sum;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_d;
+    logic [COUNT_PARTS-1:1]                   ones_below_d;
+
+    // Add the step
+    assign low_sum = {1'b0, part_q[0]} + (COUNT_PART_W + 1)'(count_step[c]);
+
+    always_comb begin
+      part_sum[0] = low_sum[COUNT_PART_W-1:0];
+      for (int k = 1; k < COUNT_PARTS; k++) begin
+        part_sum[k] = (low_sum[COUNT_PART_W] && ones_below_q[k]) ? part_q[k] + 1'b1 : part_q[k];
+      end
+    end
+
+    // Choose the next count and mark the parts with all ones below
+    always_comb begin
+      logic ones_run;
+      if (reset_i) part_d = '0;
+      else if (count_load[c]) part_d = count_load_value[c];
+      else part_d = part_sum;
+      ones_run = 1'b1;
+      for (int k = 1; k < COUNT_PARTS; k++) begin
+        ones_below_d[k] = ones_run;
+        ones_run = ones_run && part_d[k] == '1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        part_q       <= '0;
+        ones_below_q <= (COUNT_PARTS - 1)'(1);
+      end else begin
+        part_q       <= part_d;
+        ones_below_q <= ones_below_d;
+      end
+    end
+
+    assign count_value[c] = part_q;
+    assign count_sum[c]   = part_sum;
+  end
+
+  assign mcycle = count_value[COUNT_CYCLE];
+  assign mcycle_sum = count_sum[COUNT_CYCLE];
+  assign minstret = count_sum[COUNT_INSTRET];
 
   // Pick the trap vector
   always_comb begin
@@ -366,7 +416,8 @@ module bsm_csr_context
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
 
-  // Export the state for a context copy
+  // Export the state for a context copy. The cycle count is the one after
+  // this edge, so that the copy and its source stay equal.
   always_comb begin
     state_o = '0;
     state_o[STATE_MSTATUS] = mstatus;
@@ -378,13 +429,10 @@ module bsm_csr_context
     state_o[STATE_MTVAL] = mtval_q;
     state_o[STATE_MCOUNTEREN] = mcounteren_q;
     state_o[STATE_MCOUNTINHIBIT] = mcountinhibit_q;
-    state_o[STATE_MCYCLE] = mcycle_q;
+    state_o[STATE_MCYCLE] = mcycle_sum;
     state_o[STATE_MINSTRET] = minstret;
   end
 
-  // Take the source's cycle count after this edge so both counters stay equal
   assign load_mstatus = load_state_i[STATE_MSTATUS];
-  assign load_mcycle = prefix_add(load_state_i[STATE_MCYCLE],
-                                  XLEN'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]));
 
 endmodule

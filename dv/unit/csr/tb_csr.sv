@@ -588,6 +588,74 @@ module tb_csr;
     expect_read(1, MINSTRET, 64'd43, "the copy reads the same count");
   endtask
 
+  // Count across the borders of the counters' parts, reading every cycle
+  task automatic test_counter_carries();
+    logic [XLEN-1:0] starts[4];
+    logic [XLEN-1:0] first;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] other;
+    bit illegal;
+    bit exact;
+    $display("test: counter carries between parts");
+    do_reset(CFG_SPLIT_BOTH);
+    starts = '{
+        64'h0000_0000_0000_fff0,
+        64'h0000_ffff_ffff_fff4,
+        64'hffff_ffff_ffff_fff6,
+        64'h1234_ffff_0000_fffa
+    };
+    foreach (starts[i]) begin
+      csr_write(0, MCYCLE, starts[i]);
+      csr_read(0, MCYCLE, first, illegal);
+      check(first - starts[i] < 3, $sformatf("mcycle %h read %h after its write", starts[i], first));
+      exact = 1'b1;
+      for (int n = 1; n <= 24; n++) begin
+        csr_read(0, MCYCLE, value, illegal);
+        if (value != first + XLEN'(n)) begin
+          exact = 1'b0;
+          $display("  mcycle read %h, expected %h", value, first + XLEN'(n));
+        end
+      end
+      check(exact, $sformatf("mcycle from %h counts exactly", starts[i]));
+
+      // Retire three a cycle, and read each cycle
+      csr_write(0, MINSTRET, starts[i]);
+      expect_read(0, MINSTRET, starts[i], "minstret written near a part border");
+      exact = 1'b1;
+      retire[0][0].valid = 1'b1;
+      retire[0][1].valid = 1'b1;
+      retire[0][2].valid = 1'b1;
+      for (int n = 0; n < 12; n++) begin
+        csr_read(0, MINSTRET, value, illegal);
+        if (value != starts[i] + XLEN'(3 * n)) begin
+          exact = 1'b0;
+          $display("  minstret read %h, expected %h", value, starts[i] + XLEN'(3 * n));
+        end
+      end
+      retire = '0;
+      check(exact, $sformatf("minstret from %h counts exactly", starts[i]));
+      expect_read(0, MINSTRET, starts[i] + XLEN'(36), "minstret after the last group");
+    end
+
+    // Copy a count that is about to carry into context 1
+    csr_write(0, MCYCLE, 64'h0000_0000_ffff_fffd);
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_COPY;
+    cfg = CFG_REDUNDANT;
+    step();
+    mode_switch = '0;
+    exact = 1'b1;
+    first = dut.g_context[1].u_context.mcycle;
+    for (int n = 1; n <= 8; n++) begin
+      step();
+      value = dut.g_context[0].u_context.mcycle;
+      other = dut.g_context[1].u_context.mcycle;
+      if (other != value || other != first + XLEN'(n)) exact = 1'b0;
+    end
+    check(exact && value > 64'h0000_0001_0000_0000, $sformatf(
+          "copied mcycle carries with its source (%h, %h)", value, other));
+  endtask
+
   initial begin
     access = '0;
     mode_switch = '0;
@@ -602,6 +670,7 @@ module tb_csr;
     test_pair_drop();
     test_context_switch();
     test_counter_copy();
+    test_counter_carries();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("csr unit test failed");
     $finish;
