@@ -19,10 +19,9 @@ Fetch 3       ``_f3``  Response, predecode, fetch-queue write
 Decode        ``_de``  Dispatch thread choice, up to three instructions decoded
 Rename 1      ``_rn1`` Map reads of both copies, free-list pops, in-group
                        dependence
-Rename 2      ``_rn2`` SECDED correction, copy comparison, map and checkpoint
-                       writes
+Rename 2      ``_rn2`` SECDED correction, copy comparison, map writes
 Dispatch      ``_ds``  Reorder buffer, load/store queue and issue-queue writes,
-                       ready-table read
+                       ready-table read, checkpoint writes
 Issue         ``_is``  Wakeup and select
 Register read ``_rf``  Payload and register read, payload parity check
 Execute       ``_ex``  ALU and branch, address generation, ``_ex1`` to ``_ex4``
@@ -410,6 +409,13 @@ on them.
 - The outputs of rename in ``_ds`` come from flops, so thread select applies
   a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
   include the wakeups and hit confirms of that cycle.
+- A checkpoint taken in ``_rn2`` is written in ``_ds``. Rename registers each
+  slot's destination and its old mapping, and builds the image of a slot from
+  the speculative map, which by then holds the whole group, by taking back
+  the writes of the younger slots. No restore can read the checkpoint before
+  the write, because its branch resolves in ``_wb`` at the earliest. A
+  checkpoint released in ``_ds`` is written all the same and is rewritten
+  before its next use.
 - A speculative ready bit can be used only in the cycle after the load's
   wakeup. The load/store unit confirms or cancels every speculative wakeup
   exactly two cycles later, unless a flush intervenes, and sends no other

@@ -87,8 +87,7 @@ module bsm_rename
   lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_flags;
   logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] rn2_areg;
   logic          [GROUP_WIDTH-1:0]                              rn2_hold;
-  map_t          [GROUP_WIDTH-1:0]                              rn2_image_a;
-  map_t          [GROUP_WIDTH-1:0]                              rn2_image_b;
+  code_t         [GROUP_WIDTH-1:0]                              rn2_old_code;
 
   // Dispatch
   rn_uop_t       [GROUP_WIDTH-1:0]                              ds_q;
@@ -290,8 +289,7 @@ module bsm_rename
       .rn2_fix_o       (rn2_fix),
       .rn2_bad_o       (rn2_bad),
       .rn2_flags_o     (rn2_flags),
-      .rn2_image_a_o   (rn2_image_a),
-      .rn2_image_b_o   (rn2_image_b),
+      .rn2_old_code_o  (rn2_old_code),
       .thread_flush_i  (thread_flush),
       .branch_flush_i  (branch_flush),
       .restore_a_i     (restore_a),
@@ -319,8 +317,9 @@ module bsm_rename
       .rn2_slot_i    (rn2_q),
       .rn2_live_i    (rn2_live),
       .rn2_thread_i  (rn2_thread_q),
-      .rn2_image_a_i (rn2_image_a),
-      .rn2_image_b_i (rn2_image_b),
+      .rn2_old_code_i(rn2_old_code),
+      .spec_a_i      (spec_a),
+      .spec_b_i      (spec_b),
       .busy_o        (ckpt_busy),
       .clear_mask_o  (clear_mask),
       .release_mask_o(release_mask),

@@ -17,8 +17,9 @@ module bsm_rename_ckpt
     input  rn2_slot_t [GROUP_WIDTH-1:0]                 rn2_slot_i,
     input  logic      [GROUP_WIDTH-1:0]                 rn2_live_i,
     input  logic                                        rn2_thread_i,
-    input  map_t      [GROUP_WIDTH-1:0]                 rn2_image_a_i,
-    input  map_t      [GROUP_WIDTH-1:0]                 rn2_image_b_i,
+    input  code_t     [GROUP_WIDTH-1:0]                 rn2_old_code_i,
+    input  map_t      [NUM_THREADS-1:0]                 spec_a_i,
+    input  map_t      [NUM_THREADS-1:0]                 spec_b_i,
     output br_mask_t  [NUM_THREADS-1:0]                 busy_o,
     output br_mask_t  [NUM_THREADS-1:0]                 clear_mask_o,
     output br_mask_t  [NUM_THREADS-1:0]                 release_mask_o,
@@ -37,6 +38,17 @@ module bsm_rename_ckpt
   logic     [NUM_THREADS-1:0][CKPT_CNT_W-1:0] free_q;
   br_mask_t [NUM_THREADS-1:0]                 clear_mask;
   br_mask_t [NUM_THREADS-1:0]                 release_mask;
+
+  // Checkpoints taken in rename 2, written a cycle later
+  logic     [GROUP_WIDTH-1:0]                 take_q;
+  logic     [GROUP_WIDTH-1:0][ CKPT_ID_W-1:0] take_id_q;
+  fl_ptr_t  [GROUP_WIDTH-1:0]                 take_ptr_q;
+  logic                                       take_thread_q;
+  logic     [GROUP_WIDTH-1:0]                 undo_q;
+  logic     [GROUP_WIDTH-1:0][    AREG_W-1:0] undo_areg_q;
+  code_t    [GROUP_WIDTH-1:0]                 undo_code_q;
+  map_t     [GROUP_WIDTH-1:0]                 image_a;
+  map_t     [GROUP_WIDTH-1:0]                 image_b;
 
   // Release the checkpoints of correct branches, killed branches and flushes
   always_comb begin
@@ -79,13 +91,53 @@ module bsm_rename_ckpt
     end
   end
 
-  // Take checkpoints in rename 2
+  // Record the checkpoints of rename 2 with each slot's destination and the
+  // mapping it had before the slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+    end else begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        take_q[k] <= rn2_live_i[k] && rn2_slot_i[k].ckpt_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    take_thread_q <= rn2_thread_i;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      take_id_q[k]   <= rn2_slot_i[k].ckpt_id;
+      take_ptr_q[k]  <= rn2_slot_i[k].ckpt_ptr;
+      undo_q[k]      <= rn2_live_i[k] && rn2_slot_i[k].writes;
+      undo_areg_q[k] <= rn2_slot_i[k].uop.rd;
+      undo_code_q[k] <= rn2_old_code_i[k];
+    end
+  end
+
+  // Rebuild each slot's image from the speculative map, which now holds the
+  // whole group, by taking back the writes of the younger slots. The oldest
+  // younger writer of an entry goes last, so its old mapping wins. The write
+  // lands a cycle after rename 2, while the branch is in dispatch, so no
+  // restore can read the checkpoint before it is written.
+  always_comb begin
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      image_a[k] = spec_a_i[take_thread_q];
+      image_b[k] = spec_b_i[take_thread_q];
+      for (int j = GROUP_WIDTH - 1; j > k; j--) begin
+        if (undo_q[j]) begin
+          image_a[k][undo_areg_q[j]] = undo_code_q[j];
+          image_b[k][undo_areg_q[j]] = undo_code_q[j];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      if (rn2_live_i[k] && rn2_slot_i[k].ckpt_valid) begin
-        map_a_q[rn2_thread_i][rn2_slot_i[k].ckpt_id] <= rn2_image_a_i[k];
-        map_b_q[rn2_thread_i][rn2_slot_i[k].ckpt_id] <= rn2_image_b_i[k];
-        ptr_q[rn2_thread_i][rn2_slot_i[k].ckpt_id]   <= rn2_slot_i[k].ckpt_ptr;
+      if (take_q[k]) begin
+        map_a_q[take_thread_q][take_id_q[k]] <= image_a[k];
+        map_b_q[take_thread_q][take_id_q[k]] <= image_b[k];
+        ptr_q[take_thread_q][take_id_q[k]]   <= take_ptr_q[k];
       end
     end
   end

@@ -17,8 +17,7 @@ module bsm_rename_maps
     output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_fix_o,
     output logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_bad_o,
     output lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_flags_o,
-    output map_t          [GROUP_WIDTH-1:0]                              rn2_image_a_o,
-    output map_t          [GROUP_WIDTH-1:0]                              rn2_image_b_o,
+    output code_t         [GROUP_WIDTH-1:0]                              rn2_old_code_o,
     input  logic          [NUM_THREADS-1:0]                              thread_flush_i,
     input  logic          [NUM_THREADS-1:0]                              branch_flush_i,
     input  map_t          [NUM_THREADS-1:0]                              restore_a_i,
@@ -41,6 +40,8 @@ module bsm_rename_maps
   logic  [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][PREG_W-1:0] map_value;
   code_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             fix_code;
   code_t [GROUP_WIDTH-1:0]                              prd_code;
+  map_t                                                 image_a;
+  map_t                                                 image_b;
 
   assign spec_a_o = spec_a_q;
   assign spec_b_o = spec_b_q;
@@ -81,33 +82,34 @@ module bsm_rename_maps
         .data_i(rn2_slot_i[k].prd),
         .code_o(prd_code[k])
     );
+
+    // Encode the mapping that the destination had before this slot
+    bsm_secded_enc u_old_enc (
+        .data_i(rn2_value_o[k][LOOKUP_RD]),
+        .code_o(rn2_old_code_o[k])
+    );
   end
 
-  // Build the map image after each slot, with corrected entries written back.
+  // Build the map image after the group, with corrected entries written back.
   // Rename writes go on top of the write-backs, so a write-back never undoes a
   // newer mapping. A lookup that forwarded from the older group has no
   // write-back at all, because its map read predates that group's write.
   always_comb begin
-    map_t base_a;
-    map_t base_b;
-
-    base_a = spec_a_q[rn2_thread_i];
-    base_b = spec_b_q[rn2_thread_i];
+    image_a = spec_a_q[rn2_thread_i];
+    image_b = spec_b_q[rn2_thread_i];
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       for (int l = 0; l < NUM_LOOKUPS; l++) begin
         if (rn2_live_i[k] && rn2_fix_o[k][l]) begin
-          base_a[rn2_areg_i[k][l]] = fix_code[k][l];
-          base_b[rn2_areg_i[k][l]] = fix_code[k][l];
+          image_a[rn2_areg_i[k][l]] = fix_code[k][l];
+          image_b[rn2_areg_i[k][l]] = fix_code[k][l];
         end
       end
     end
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       if (rn2_live_i[k] && rn2_slot_i[k].writes) begin
-        base_a[rn2_slot_i[k].uop.rd] = prd_code[k];
-        base_b[rn2_slot_i[k].uop.rd] = prd_code[k];
+        image_a[rn2_slot_i[k].uop.rd] = prd_code[k];
+        image_b[rn2_slot_i[k].uop.rd] = prd_code[k];
       end
-      rn2_image_a_o[k] = base_a;
-      rn2_image_b_o[k] = base_b;
     end
   end
 
@@ -147,8 +149,8 @@ module bsm_rename_maps
         spec_a_q[t] <= restore_a_i[t];
         spec_b_q[t] <= restore_b_i[t];
       end else if (rn2_thread_i == t[0] && |rn2_live_i) begin
-        spec_a_q[t] <= rn2_image_a_o[GROUP_WIDTH-1];
-        spec_b_q[t] <= rn2_image_b_o[GROUP_WIDTH-1];
+        spec_a_q[t] <= image_a;
+        spec_b_q[t] <= image_b;
       end
 
       // Scrub or assign during the rebuild
