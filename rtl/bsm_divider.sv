@@ -8,6 +8,7 @@ module bsm_divider
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               start_i,
+    input  logic               operands_valid_i,
     input  logic               signed_i,
     input  logic               word_i,
     input  logic               remainder_i,
@@ -146,10 +147,11 @@ module bsm_divider
   end
 
   // Keep the operands as issued, so that their negation gets a cycle of its own.
-  // A division by zero needs no special case, because its quotient magnitude
-  // comes out all ones. Only the quotient sign is kept positive.
+  // They load without the kill of start_i, which keeps the flush broadcast off
+  // their enables. A division by zero needs no special case, because its
+  // quotient magnitude comes out all ones. Only the quotient sign is kept positive.
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (operands_valid_i && !busy_q) begin
       dividend_q <= dividend_ext;
       divisor_raw_q <= divisor_ext;
       dividend_negative_q <= dividend_negative;

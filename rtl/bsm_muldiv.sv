@@ -39,6 +39,7 @@ module bsm_muldiv
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          mul_request;
   logic                          mul_start;
+  logic                          div_request;
   logic                          div_start;
   tag_t                          tag_ex;
 
@@ -80,9 +81,8 @@ module bsm_muldiv
       };
   assign mul_request = exec_i.valid && payload.fu == FU_MUL;
   assign mul_start = mul_request && !is_killed(flush_i, tag_ex.thread, tag_ex.br_mask);
-  assign div_start = exec_i.valid && payload.fu == FU_DIV && !is_killed(
-      flush_i, tag_ex.thread, tag_ex.br_mask
-  );
+  assign div_request = exec_i.valid && payload.fu == FU_DIV;
+  assign div_start = div_request && !is_killed(flush_i, tag_ex.thread, tag_ex.br_mask);
 
   // Multiply pipeline
   bsm_multiplier u_multiplier (
@@ -133,27 +133,28 @@ module bsm_muldiv
   ) u_divider (
       .clk_i,
       .rst_ni,
-      .start_i    (div_start),
-      .signed_i   (md_op_e'(payload.op) inside {MD_DIV, MD_REM}),
-      .word_i     (payload.word),
-      .remainder_i(md_op_e'(payload.op) inside {MD_REM, MD_REMU}),
-      .a_i        (exec_i.src1),
-      .b_i        (exec_i.src2),
-      .abort_i    (div_killed),
-      .busy_o     (div_busy),
-      .count_o    (div_count),
-      .done_o     (div_done),
-      .result_o   (div_result)
+      .start_i         (div_start),
+      .operands_valid_i(div_request),
+      .signed_i        (md_op_e'(payload.op) inside {MD_DIV, MD_REM}),
+      .word_i          (payload.word),
+      .remainder_i     (md_op_e'(payload.op) inside {MD_REM, MD_REMU}),
+      .a_i             (exec_i.src1),
+      .b_i             (exec_i.src2),
+      .abort_i         (div_killed),
+      .busy_o          (div_busy),
+      .count_o         (div_count),
+      .done_o          (div_done),
+      .result_o        (div_result)
   );
 
   always_ff @(posedge clk_i) begin
-    if (div_start) div_tag_q <= cleared(tag_ex, br_clear_i);
+    if (div_request && !div_busy) div_tag_q <= cleared(tag_ex, br_clear_i);
     else if (div_busy) div_tag_q <= cleared(div_tag_q, br_clear_i);
   end
 
   // Hold multiplies off the divider's writeback slot and block a second divide
   assign mul_ready_o = !(div_busy && div_count == DIV_COUNT_MUL_BLOCK);
-  assign div_ready_o = !div_busy && !(exec_i.valid && payload.fu == FU_DIV);
+  assign div_ready_o = !div_busy && !div_request;
 
   // Wake consumers
   always_comb begin
