@@ -90,7 +90,7 @@ module bsm_csr
         line_external[t] = irq_external_i[t];
       end
       access_valid[t] = access_i.valid && access_i.thread == t[THREAD_W-1:0];
-      flush_all[t] = flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH;
+      flush_all[t] = flush_i[t].kill_all;
 
       // Stop the counters of a parked thread, which restarts from reset values
       count_enable[t] = thread_runs(cfg_i, t[0]);

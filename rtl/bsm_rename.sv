@@ -136,8 +136,8 @@ module bsm_rename
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      branch_flush[t] = flush_i[t].valid && flush_i[t].kind == FLUSH_BRANCH;
-      thread_flush[t] = flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH;
+      branch_flush[t] = |flush_i[t].kill_mask;
+      thread_flush[t] = flush_i[t].kill_all;
     end
   end
 
@@ -307,7 +307,6 @@ module bsm_rename
       .clk_i,
       .rst_ni,
       .flush_i,
-      .branch_flush_i(branch_flush),
       .thread_flush_i(thread_flush),
       .br_clear_i,
       .clear_i       (rebuild_start || rebuild_busy),

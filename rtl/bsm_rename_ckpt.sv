@@ -7,7 +7,6 @@ module bsm_rename_ckpt
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  flush_t    [NUM_THREADS-1:0]                 flush_i,
-    input  logic      [NUM_THREADS-1:0]                 branch_flush_i,
     input  logic      [NUM_THREADS-1:0]                 thread_flush_i,
     input  br_clear_t [            1:0]                 br_clear_i,
     input  logic                                        clear_i,
@@ -55,16 +54,11 @@ module bsm_rename_ckpt
     for (int t = 0; t < NUM_THREADS; t++) begin
       clear_mask[t] = '0;
       for (int b = 0; b < 2; b++) begin
-        if (br_clear_i[b].valid && br_clear_i[b].thread == t[0]) begin
-          clear_mask[t][br_clear_i[b].ckpt_id] = 1'b1;
-        end
+        if (br_clear_i[b].thread == t[0]) clear_mask[t] = clear_mask[t] | br_clear_i[b].mask;
       end
-      release_mask[t] = clear_mask[t];
-      if (branch_flush_i[t]) begin
-        release_mask[t][flush_i[t].ckpt_id] = 1'b1;
-        for (int c = 0; c < NUM_CKPTS; c++) begin
-          if (ckpt_held(older_q[t][c], flush_i[t].ckpt_id)) release_mask[t][c] = 1'b1;
-        end
+      release_mask[t] = clear_mask[t] | flush_i[t].kill_mask;
+      for (int c = 0; c < NUM_CKPTS; c++) begin
+        if (|(older_q[t][c] & flush_i[t].kill_mask)) release_mask[t][c] = 1'b1;
       end
       if (thread_flush_i[t]) release_mask[t] = '1;
     end
@@ -82,7 +76,7 @@ module bsm_rename_ckpt
       restore_b_o[t]   = '0;
       restore_ptr_o[t] = '0;
       for (int c = 0; c < NUM_CKPTS; c++) begin
-        if (flush_i[t].ckpt_id == CKPT_ID_W'(c)) begin
+        if (flush_i[t].kill_mask[c]) begin
           restore_a_o[t]   = map_a_q[t][c];
           restore_b_o[t]   = map_b_q[t][c];
           restore_ptr_o[t] = ptr_q[t][c];
