@@ -25,17 +25,19 @@ module bsm_rename_freelist
 );
 
   // Pointers keep their parity in the top bit
-  logic [DEPTH-1:0][PREG_W:0] entry_q;
-  logic [  PTR_W:0]           spec_q;
-  logic [  PTR_W:0]           spec_d;
-  logic [  PTR_W:0]           commit_q;
-  logic [  PTR_W:0]           commit_d;
-  logic [  PTR_W:0]           tail_q;
-  logic [  PTR_W:0]           tail_d;
-  logic [PTR_W-1:0]           commit_next;
-  logic [PTR_W-1:0]           push_offset [GROUP_WIDTH];
-  logic [PTR_W-1:0]           push_total;
-  logic [PTR_W-1:0]           free_count;
+  logic [      DEPTH-1:0][PREG_W:0] entry_q;
+  logic [        PTR_W:0]           spec_q;
+  logic [        PTR_W:0]           spec_d;
+  logic [        PTR_W:0]           commit_q;
+  logic [        PTR_W:0]           commit_d;
+  logic [        PTR_W:0]           tail_q;
+  logic [        PTR_W:0]           tail_d;
+  logic [GROUP_WIDTH-1:0][PREG_W:0] write_index_q;
+  logic [GROUP_WIDTH-1:0]           write_index_err;
+  logic [      PTR_W-1:0]           commit_next;
+  logic [      PTR_W-1:0]           push_offset     [GROUP_WIDTH];
+  logic [      PTR_W-1:0]           push_total;
+  logic [      PTR_W-1:0]           free_count;
 
   function automatic logic [PTR_W:0] with_parity(logic [PTR_W-1:0] ptr);
     return {^ptr, ptr};
@@ -51,7 +53,7 @@ module bsm_rename_freelist
   assign spec_ptr_o = spec_q;
   assign spec_ptr_err_o = ^spec_q;
   assign commit_ptr_err_o = ^commit_q;
-  assign tail_ptr_err_o = ^tail_q;
+  assign tail_ptr_err_o = ^tail_q || |write_index_err;
 
   // Compact pushes behind the tail
   always_comb begin
@@ -86,6 +88,24 @@ module bsm_rename_freelist
 
   assign free_count = tail_d[PTR_W-1:0] - spec_d[PTR_W-1:0];
 
+  // Keep the next write indices in registers, so that no adder sits before
+  // the entries' write decode. They carry parity like the tail they copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) write_index_q[k] <= {^PREG_W'(k), PREG_W'(k)};
+    end else begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        logic [PREG_W-1:0] index;
+        index = tail_d[PREG_W-1:0] + PREG_W'(k);
+        write_index_q[k] <= {^index, index};
+      end
+    end
+  end
+
+  for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_write_index
+    assign write_index_err[k] = ^write_index_q[k];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spec_q   <= '0;
@@ -103,8 +123,10 @@ module bsm_rename_freelist
   // Write pushed entries with parity
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      if (push_valid_i[k]) begin
-        entry_q[tail_q[PREG_W-1:0]+PREG_W'(push_offset[k])] <= {^push_preg_i[k], push_preg_i[k]};
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        if (push_valid_i[k] && push_offset[k] == PTR_W'(j)) begin
+          entry_q[write_index_q[j][PREG_W-1:0]] <= {^push_preg_i[k], push_preg_i[k]};
+        end
       end
     end
   end
