@@ -15,8 +15,8 @@ module bsm_redundancy_watchdog
     output logic [NUM_THREADS-1:0] expire_o
 );
 
-  logic [NUM_THREADS-1:0][WATCHDOG_W-1:0] count_q;
-  logic [NUM_THREADS-1:0][WATCHDOG_W-1:0] count_d;
+  logic [NUM_THREADS-1:0][WATCHDOG_W-1:0] count_next_q;
+  logic [NUM_THREADS-1:0][WATCHDOG_W-1:0] count_next_d;
   logic [NUM_THREADS-1:0] counting;
   logic [NUM_THREADS-1:0] work;
   logic [NUM_THREADS-1:0] retired;
@@ -40,20 +40,24 @@ module bsm_redundancy_watchdog
     end
   end
 
-  // Count stalled cycles per thread
+  // Count stalled cycles per thread. The register holds the count plus one
+  // (modulo the width), so the expiry test needs no adder.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       counting[t] = enable_i && work[t] && !retired[t] && !waiting[t];
-      expire_o[t] = counting[t] && (limit_i != '0) && ((count_q[t] + WATCHDOG_W'(1)) >= limit_i);
-      if (clear_i || retired[t] || !work[t] || expire_o[t]) count_d[t] = '0;
-      else if (counting[t]) count_d[t] = count_q[t] + WATCHDOG_W'(1);
-      else count_d[t] = count_q[t];
+      expire_o[t] = counting[t] && (limit_i != '0) && (count_next_q[t] >= limit_i);
+      if (clear_i || retired[t] || !work[t] || expire_o[t]) count_next_d[t] = WATCHDOG_W'(1);
+      else if (counting[t]) count_next_d[t] = count_next_q[t] + WATCHDOG_W'(1);
+      else count_next_d[t] = count_next_q[t];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) count_q <= '0;
-    else count_q <= count_d;
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) count_next_q[t] <= WATCHDOG_W'(1);
+    end else begin
+      count_next_q <= count_next_d;
+    end
   end
 
 endmodule
