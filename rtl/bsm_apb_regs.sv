@@ -64,14 +64,14 @@ module bsm_apb_regs
     return result;
   endfunction
 
-  // Add an increment of up to 15 and stop at all ones. The carry out of the
-  // counter is bit APB_DATA_W of the wider sum.
-  function automatic logic [APB_DATA_W-1:0] add_saturating(logic [APB_DATA_W-1:0] count,
-                                                           logic [3:0] increment);
-    logic [XLEN-1:0] sum;
-    sum = prefix_add(XLEN'(count), XLEN'(increment));
-    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
-  endfunction
+  // Event counters
+  localparam int unsigned NUM_EVENTS = 3;
+  localparam int unsigned COUNT_CORRECTED = 0;
+  localparam int unsigned COUNT_RECOVERY = 1;
+  localparam int unsigned COUNT_REPLAY = 2;
+  localparam int unsigned EVENT_STEP_W = 4;
+  localparam int unsigned EVENT_PART_W = 8;
+  localparam int unsigned EVENT_PARTS = APB_DATA_W / EVENT_PART_W;
 
   logic [WATCHDOG_W-1:0] watchdog_q;
   logic [XLEN-1:0] dev_base_q;
@@ -79,9 +79,8 @@ module bsm_apb_regs
   logic [XLEN-1:0] t1_vector_q;
   logic [NUM_ERR_KINDS-1:0] err_status_q;
   err_t syndrome_q;
-  logic [APB_DATA_W-1:0] cnt_corrected_q;
-  logic [APB_DATA_W-1:0] cnt_recovery_q;
-  logic [APB_DATA_W-1:0] cnt_replay_q;
+  logic [NUM_EVENTS-1:0][EVENT_STEP_W-1:0] event_step;
+  logic [NUM_EVENTS-1:0][APB_DATA_W-1:0] event_count;
   logic [XLEN-1:0] store_err_q;
 
   logic access;
@@ -130,9 +129,9 @@ module bsm_apb_regs
       end
       REG_FATAL_PC_LO: read_data = fatal_pc_i[HALF-1:0];
       REG_FATAL_PC_HI: read_data = fatal_pc_i[XLEN-1:HALF];
-      REG_CNT_CORRECTED: read_data = cnt_corrected_q;
-      REG_CNT_RECOVERY: read_data = cnt_recovery_q;
-      REG_CNT_REPLAY: read_data = cnt_replay_q;
+      REG_CNT_CORRECTED: read_data = event_count[COUNT_CORRECTED];
+      REG_CNT_RECOVERY: read_data = event_count[COUNT_RECOVERY];
+      REG_CNT_REPLAY: read_data = event_count[COUNT_REPLAY];
       REG_WATCHDOG: begin
         read_data[WATCHDOG_W-1:0] = watchdog_q;
         writable = 1'b1;
@@ -260,18 +259,49 @@ module bsm_apb_regs
     end
   end
 
-  // Count events, saturating
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnt_corrected_q <= '0;
-      cnt_recovery_q <= '0;
-      cnt_replay_q <= '0;
-    end else begin
-      if (corrected_inc_i != '0)
-        cnt_corrected_q <= add_saturating(cnt_corrected_q, corrected_inc_i);
-      if (recovery_inc_i) cnt_recovery_q <= add_saturating(cnt_recovery_q, 4'd1);
-      if (replay_inc_i) cnt_replay_q <= add_saturating(cnt_replay_q, 4'd1);
+  // Count events in parts, stopping at all ones. A part above the low one
+  // takes the low part's carry when every part between them is all ones,
+  // which a register gives, so the carry never ripples through the count.
+  assign event_step[COUNT_CORRECTED] = corrected_inc_i;
+  assign event_step[COUNT_RECOVERY] = EVENT_STEP_W'(recovery_inc_i);
+  assign event_step[COUNT_REPLAY] = EVENT_STEP_W'(replay_inc_i);
+
+  for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_event
+    logic [EVENT_PARTS-1:0][EVENT_PART_W-1:0] part_q;
+    logic [EVENT_PARTS-1:0][EVENT_PART_W-1:0] part_sum;
+    logic [  EVENT_PARTS:1]                   ones_below_q;
+    logic [  EVENT_PARTS:1]                   ones_below_d;
+    logic [ EVENT_PART_W:0]                   low_sum;
+
+    // Add the step, and saturate on a carry out of the top part
+    assign low_sum = {1'b0, part_q[0]} + (EVENT_PART_W + 1)'(event_step[e]);
+
+    always_comb begin
+      logic ones_run;
+      part_sum[0] = low_sum[EVENT_PART_W-1:0];
+      for (int k = 1; k < EVENT_PARTS; k++) begin
+        part_sum[k] = (low_sum[EVENT_PART_W] && ones_below_q[k]) ? part_q[k] + 1'b1 : part_q[k];
+      end
+      if (low_sum[EVENT_PART_W] && ones_below_q[EVENT_PARTS]) part_sum = '1;
+
+      ones_run = 1'b1;
+      for (int k = 1; k <= EVENT_PARTS; k++) begin
+        ones_below_d[k] = ones_run;
+        if (k < EVENT_PARTS) ones_run = ones_run && part_sum[k] == '1;
+      end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        part_q       <= '0;
+        ones_below_q <= EVENT_PARTS'(1);
+      end else if (event_step[e] != '0) begin
+        part_q       <= part_sum;
+        ones_below_q <= ones_below_d;
+      end
+    end
+
+    assign event_count[e] = part_q;
   end
 
   assign watchdog_limit_o = watchdog_q;

@@ -454,6 +454,35 @@ module tb_redundancy;
     has_work = '0;
   endtask
 
+  // Count events across the borders of the counters' parts and up to all ones
+  task automatic test_event_count_carries();
+    $display("test: event counts across part borders");
+    do_reset();
+    @(negedge clk);
+    rename_err = error(ERR_MAP_CORRECTED, 1'b0, 16'h0001);
+    repeat (300) @(negedge clk);
+    rename_err = '0;
+    repeat (3) @(negedge clk);
+    apb_expect(REG_CNT_CORRECTED, 32'd300, "CNT_CORRECTED across a part border");
+
+    // Start just below all ones, with the part flags that such a count has
+    force u_dut.u_apb_regs.g_event[0].part_q = 32'hffff_fff0;
+    force u_dut.u_apb_regs.g_event[0].ones_below_q = '1;
+    @(negedge clk);
+    release u_dut.u_apb_regs.g_event[0].part_q;
+    release u_dut.u_apb_regs.g_event[0].ones_below_q;
+    rename_err = error(ERR_MAP_CORRECTED, 1'b0, 16'h0001);
+    repeat (15) @(negedge clk);
+    rename_err = '0;
+    repeat (3) @(negedge clk);
+    apb_expect(REG_CNT_CORRECTED, 32'hffff_ffff, "CNT_CORRECTED reaches all ones");
+    rename_err = error(ERR_MAP_CORRECTED, 1'b0, 16'h0001);
+    repeat (5) @(negedge clk);
+    rename_err = '0;
+    repeat (3) @(negedge clk);
+    apb_expect(REG_CNT_CORRECTED, 32'hffff_ffff, "CNT_CORRECTED stops at all ones");
+  endtask
+
   // Events and error registers
   task automatic test_events();
     $display("test: events and syndromes");
@@ -1150,6 +1179,7 @@ module tb_redundancy;
     test_switch_recovery();
     test_switch_divergence_fatal();
     test_watchdog_pair();
+    test_event_count_carries();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("redundancy unit test failed");
     $finish;
