@@ -462,7 +462,9 @@ on them.
   per part records that every part between it and the low part is all ones,
   so a carry out of the low part reaches the right parts at the same edge
   and every read is exact. Context 0 exports the cycle count it reaches at
-  the edge, and a copy into context 1 takes it as it is.
+  the edge, and a copy into context 1 takes it as it is. The three APB event
+  counters are split into 8-bit parts in the same way, and saturate on a
+  carry out of their top part.
 - The redundancy controller decides a recovery flush in the cycle after the
   detection and stops retirement in that cycle. The flush is broadcast one
   cycle later. Its fault event pulse is
