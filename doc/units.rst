@@ -465,6 +465,13 @@ on them.
   the edge, and a copy into context 1 takes it as it is. The three APB event
   counters are split into 8-bit parts in the same way, and saturate on a
   carry out of their top part.
+- Each CSR context registers the synchronized interrupt lines as ``mip``.
+  ``irq_pending``, ``irq_cause`` and ``wfi_wake`` leave flops that are loaded
+  from the next values of ``mip``, ``mie``, ``mstatus.MIE`` and the
+  privilege, so they always agree with the registers a CSR read returns. A
+  retired write that clears ``mstatus.MIE`` or a bit of ``mie`` removes the
+  interrupt from the cycle in which the register changes. An interrupt line
+  reaches ``mip`` and the reorder buffer one cycle after its synchronizer.
 - The redundancy controller decides a recovery flush in the cycle after the
   detection and stops retirement in that cycle. The flush is broadcast one
   cycle later. Its fault event pulse is

@@ -127,8 +127,18 @@ module bsm_csr_context
   logic  [        XLEN-1:0]                  pending_data_q;
 
   logic  [        XLEN-1:0]                  mstatus;
-  logic  [        XLEN-1:0]                  mip;
+  logic  [        XLEN-1:0]                  mip_d;
+  logic  [        XLEN-1:0]                  mip_q;
+  priv_e                                     priv_d;
+  logic                                      mie_bit_d;
+  logic  [        XLEN-1:0]                  mie_d;
   logic  [        XLEN-1:0]                  irq_active;
+  logic                                      irq_wake_d;
+  logic                                      irq_pending_d;
+  logic  [     CAUSE_W-1:0]                  irq_cause_d;
+  logic                                      irq_wake_q;
+  logic                                      irq_pending_q;
+  logic  [     CAUSE_W-1:0]                  irq_cause_q;
   logic  [        XLEN-1:0]                  read_value;
   logic                                      implemented;
   logic                                      denied;
@@ -149,10 +159,10 @@ module bsm_csr_context
     mstatus[MSTATUS_MPIE] = mpie_q;
     mstatus[MSTATUS_MPP_LSB+:2] = (mpp_q == PRIV_M) ? MPP_M : 2'b00;
     mstatus[MSTATUS_UXL_LSB+:2] = XL_64;
-    mip = '0;
-    mip[IRQ_SOFTWARE_BIT] = irq_software_i;
-    mip[IRQ_TIMER_BIT] = irq_timer_i;
-    mip[IRQ_EXTERNAL_BIT] = irq_external_i;
+    mip_d = '0;
+    mip_d[IRQ_SOFTWARE_BIT] = irq_software_i;
+    mip_d[IRQ_TIMER_BIT] = irq_timer_i;
+    mip_d[IRQ_EXTERNAL_BIT] = irq_external_i;
   end
 
   // Read and check the addressed register
@@ -170,7 +180,7 @@ module bsm_csr_context
       CSR_MEPC: read_value = mepc_q;
       CSR_MCAUSE: read_value = mcause_q;
       CSR_MTVAL: read_value = mtval_q;
-      CSR_MIP: read_value = mip;
+      CSR_MIP: read_value = mip_q;
       CSR_MCYCLE, CSR_CYCLE: read_value = mcycle;
       CSR_MINSTRET, CSR_INSTRET: read_value = minstret;
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
@@ -231,51 +241,99 @@ module bsm_csr_context
     end
   end
 
-  // Update privilege and status
+  // Choose the next privilege and interrupt enables
+  always_comb begin
+    priv_d    = priv_q;
+    mie_bit_d = mie_bit_q;
+    if (reset_i) begin
+      priv_d    = PRIV_M;
+      mie_bit_d = 1'b0;
+    end else if (load_i) begin
+      priv_d    = load_priv_i;
+      mie_bit_d = load_mstatus[MSTATUS_MIE];
+    end else if (trap_req_i.valid) begin
+      priv_d    = PRIV_M;
+      mie_bit_d = 1'b0;
+    end else if (mret_i) begin
+      priv_d    = mpp_q;
+      mie_bit_d = mpie_q;
+    end else if (commit && pending_addr_q == CSR_MSTATUS) begin
+      mie_bit_d = pending_data_q[MSTATUS_MIE];
+    end
+
+    mie_d = mie_q;
+    if (reset_i) mie_d = '0;
+    else if (load_i) mie_d = load_state_i[STATE_MIE];
+    else if (commit && pending_addr_q == CSR_MIE) mie_d = pending_data_q & IRQ_MASK;
+  end
+
+  // Rank the interrupts of the next state, external first, then software, then timer
+  always_comb begin
+    irq_active = mip_d & mie_d;
+    irq_wake_d = irq_active != '0;
+    irq_pending_d = irq_wake_d && (priv_d == PRIV_U || mie_bit_d);
+    if (irq_active[IRQ_EXTERNAL_BIT]) irq_cause_d = IRQ_M_EXTERNAL;
+    else if (irq_active[IRQ_SOFTWARE_BIT]) irq_cause_d = IRQ_M_SOFTWARE;
+    else irq_cause_d = IRQ_M_TIMER;
+  end
+
+  // Register the enables with the interrupt decision they give. The decision
+  // is taken from the next state, so a write that disables interrupts closes
+  // the window in the same cycle as the register it writes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      priv_q    <= PRIV_M;
-      mie_bit_q <= 1'b0;
-      mpie_q    <= 1'b0;
-      mpp_q     <= PRIV_U;
-      mepc_q    <= '0;
-      mcause_q  <= '0;
-      mtval_q   <= '0;
+      priv_q        <= PRIV_M;
+      mie_bit_q     <= 1'b0;
+      mie_q         <= '0;
+      mip_q         <= '0;
+      irq_wake_q    <= 1'b0;
+      irq_pending_q <= 1'b0;
+      irq_cause_q   <= IRQ_M_TIMER;
+    end else begin
+      priv_q        <= priv_d;
+      mie_bit_q     <= mie_bit_d;
+      mie_q         <= mie_d;
+      mip_q         <= mip_d;
+      irq_wake_q    <= irq_wake_d;
+      irq_pending_q <= irq_pending_d;
+      irq_cause_q   <= irq_cause_d;
+    end
+  end
+
+  // Update status
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mpie_q   <= 1'b0;
+      mpp_q    <= PRIV_U;
+      mepc_q   <= '0;
+      mcause_q <= '0;
+      mtval_q  <= '0;
     end else if (reset_i) begin
-      priv_q    <= PRIV_M;
-      mie_bit_q <= 1'b0;
-      mpie_q    <= 1'b0;
-      mpp_q     <= PRIV_U;
-      mepc_q    <= '0;
-      mcause_q  <= '0;
-      mtval_q   <= '0;
+      mpie_q   <= 1'b0;
+      mpp_q    <= PRIV_U;
+      mepc_q   <= '0;
+      mcause_q <= '0;
+      mtval_q  <= '0;
     end else if (load_i) begin
-      priv_q    <= load_priv_i;
-      mie_bit_q <= load_mstatus[MSTATUS_MIE];
-      mpie_q    <= load_mstatus[MSTATUS_MPIE];
-      mpp_q     <= (load_mstatus[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
-      mepc_q    <= load_state_i[STATE_MEPC];
-      mcause_q  <= load_state_i[STATE_MCAUSE];
-      mtval_q   <= load_state_i[STATE_MTVAL];
+      mpie_q   <= load_mstatus[MSTATUS_MPIE];
+      mpp_q    <= (load_mstatus[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+      mepc_q   <= load_state_i[STATE_MEPC];
+      mcause_q <= load_state_i[STATE_MCAUSE];
+      mtval_q  <= load_state_i[STATE_MTVAL];
     end else if (trap_req_i.valid) begin
-      priv_q    <= PRIV_M;
-      mie_bit_q <= 1'b0;
-      mpie_q    <= mie_bit_q;
-      mpp_q     <= priv_q;
-      mepc_q    <= {trap_req_i.epc[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
-      mcause_q  <= {trap_req_i.is_interrupt, (XLEN - 1 - CAUSE_W)'(0), trap_req_i.cause};
-      mtval_q   <= trap_req_i.tval;
+      mpie_q   <= mie_bit_q;
+      mpp_q    <= priv_q;
+      mepc_q   <= {trap_req_i.epc[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
+      mcause_q <= {trap_req_i.is_interrupt, (XLEN - 1 - CAUSE_W)'(0), trap_req_i.cause};
+      mtval_q  <= trap_req_i.tval;
     end else if (mret_i) begin
-      priv_q    <= mpp_q;
-      mie_bit_q <= mpie_q;
-      mpie_q    <= 1'b1;
-      mpp_q     <= PRIV_U;
+      mpie_q <= 1'b1;
+      mpp_q  <= PRIV_U;
     end else if (commit) begin
       case (pending_addr_q)
         CSR_MSTATUS: begin
-          mie_bit_q <= pending_data_q[MSTATUS_MIE];
-          mpie_q    <= pending_data_q[MSTATUS_MPIE];
-          mpp_q     <= (pending_data_q[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+          mpie_q <= pending_data_q[MSTATUS_MPIE];
+          mpp_q  <= (pending_data_q[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
         end
         CSR_MEPC: mepc_q <= {pending_data_q[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
         CSR_MCAUSE: mcause_q <= pending_data_q;
@@ -288,26 +346,22 @@ module bsm_csr_context
   // Update plain registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mie_q           <= '0;
       mtvec_q         <= '0;
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
     end else if (reset_i) begin
-      mie_q           <= '0;
       mtvec_q         <= '0;
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
     end else if (load_i) begin
-      mie_q           <= load_state_i[STATE_MIE];
       mtvec_q         <= load_state_i[STATE_MTVEC];
       mscratch_q      <= load_state_i[STATE_MSCRATCH];
       mcounteren_q    <= load_state_i[STATE_MCOUNTEREN];
       mcountinhibit_q <= load_state_i[STATE_MCOUNTINHIBIT];
     end else if (commit) begin
       case (pending_addr_q)
-        CSR_MIE: mie_q <= pending_data_q & IRQ_MASK;
         CSR_MTVEC: mtvec_q <= pending_data_q & ~(XLEN'(1) << MTVEC_RESERVED_BIT);
         CSR_MSCRATCH: mscratch_q <= pending_data_q;
         CSR_MCOUNTEREN: mcounteren_q <= pending_data_q & COUNTER_MASK;
@@ -403,15 +457,9 @@ module bsm_csr_context
     end
   end
 
-  // Rank enabled interrupts, external first, then software, then timer
-  always_comb begin
-    irq_active = mip & mie_q;
-    wfi_wake_o = irq_active != '0;
-    irq_pending_o = wfi_wake_o && (priv_q == PRIV_U || mie_bit_q);
-    if (irq_active[IRQ_EXTERNAL_BIT]) irq_cause_o = IRQ_M_EXTERNAL;
-    else if (irq_active[IRQ_SOFTWARE_BIT]) irq_cause_o = IRQ_M_SOFTWARE;
-    else irq_cause_o = IRQ_M_TIMER;
-  end
+  assign wfi_wake_o    = irq_wake_q;
+  assign irq_pending_o = irq_pending_q;
+  assign irq_cause_o   = irq_cause_q;
 
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;

@@ -19,7 +19,8 @@ module bsm_csr_checker
     input logic        [NUM_THREADS-1:0]           wfi_wake_o,
     input logic        [NUM_THREADS-1:0]           status_mie,
     input priv_e       [NUM_THREADS-1:0]           status_mpp,
-    input logic        [NUM_THREADS-1:0]           pending_valid
+    input logic        [NUM_THREADS-1:0]           pending_valid,
+    input logic        [NUM_THREADS-1:0][XLEN-1:0] enabled_lines
 );
 
   localparam int unsigned INSTR_ALIGN_BITS = 2;
@@ -49,6 +50,12 @@ module bsm_csr_checker
     a_pending_needs_enable :
     assert property (@(posedge clk_i) disable iff (!rst_ni) irq_pending_o[t] |-> wfi_wake_o[t])
     else $error("thread %0d interrupt pending without being enabled", t);
+
+    a_pending_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        irq_pending_o[t] == (enabled_lines[t] != '0 && (priv_o[t] == PRIV_U || status_mie[t]))
+        && wfi_wake_o[t] == (enabled_lines[t] != '0))
+    else $error("thread %0d interrupt decision differs from mip, mie and mstatus", t);
 
     a_flush_drops_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -117,5 +124,11 @@ bind bsm_csr bsm_csr_checker u_csr_checker (
     .wfi_wake_o,
     .status_mie({g_context[1].u_context.mie_bit_q, g_context[0].u_context.mie_bit_q}),
     .status_mpp({g_context[1].u_context.mpp_q, g_context[0].u_context.mpp_q}),
-    .pending_valid({g_context[1].u_context.pending_valid_q, g_context[0].u_context.pending_valid_q})
+    .pending_valid({
+      g_context[1].u_context.pending_valid_q, g_context[0].u_context.pending_valid_q
+    }),
+    .enabled_lines({
+      g_context[1].u_context.mip_q & g_context[1].u_context.mie_q,
+      g_context[0].u_context.mip_q & g_context[0].u_context.mie_q
+    })
 );

@@ -279,6 +279,8 @@ module tb_csr;
   endtask
 
   task automatic test_interrupts();
+    logic [XLEN-1:0] old;
+    bit illegal;
     $display("test: interrupt pending, priority and wake");
     do_reset(CFG_SPLIT_BOTH);
     irq_timer[0] = 1'b1;
@@ -296,6 +298,22 @@ module tb_csr;
     step();
     check(irq_cause[0] == IRQ_M_EXTERNAL, "external ranks above software");
     check(!irq_pending[1], "thread 1 has its own lines");
+
+    // Close the window with the write that disables interrupts
+    csr_access(0, CSR_RC, MSTATUS, 64'h8, 1'b1, old, illegal);
+    check(irq_pending[0], "clearing MIE waits for its retirement");
+    retire[0][0].valid = 1'b1;
+    retire[0][0].fu = FU_CSR;
+    #1;
+    check(irq_pending[0], "pending up to the retiring edge");
+    step();
+    retire = '0;
+    check(!irq_pending[0] && wfi_wake[0], "retired MIE clear masks at once, wake stays");
+    csr_write(0, MSTATUS, 64'h8);
+    check(irq_pending[0], "MIE set again");
+    csr_write(0, MIE, 64'h0);
+    check(!irq_pending[0] && !wfi_wake[0], "retired mie clear masks at once");
+    csr_write(0, MIE, 64'h888);
     irq_timer = '0;
     irq_software = '0;
     irq_external = '0;
@@ -583,8 +601,14 @@ module tb_csr;
     step();
     mode_switch = '0;
     check(context_reg(0, 10) == 64'd43 && context_reg(1, 10) == 64'd43, $sformatf(
-          "minstret copied with the last group counted (%0d, %0d)", context_reg(0, 10),
-          context_reg(1, 10)));
+          "minstret copied with the last group counted (%0d, %0d)",
+          context_reg(
+              0, 10
+          ),
+          context_reg(
+              1, 10
+          )
+          ));
     expect_read(1, MINSTRET, 64'd43, "the copy reads the same count");
   endtask
 
@@ -607,7 +631,8 @@ module tb_csr;
     foreach (starts[i]) begin
       csr_write(0, MCYCLE, starts[i]);
       csr_read(0, MCYCLE, first, illegal);
-      check(first - starts[i] < 3, $sformatf("mcycle %h read %h after its write", starts[i], first));
+      check(first - starts[i] < 3, $sformatf("mcycle %h read %h after its write", starts[i], first
+            ));
       exact = 1'b1;
       for (int n = 1; n <= 24; n++) begin
         csr_read(0, MCYCLE, value, illegal);
