@@ -477,4 +477,9 @@ on them.
   cycle later. Its fault event pulse is
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
-  the detection.
+  the detection. Rename registers the lookup results of rename 2 and the
+  retirement's free-list checks before it picks the error to report, so its
+  reports arrive two cycles after the detection. The micro-op with the bad
+  register is held at dispatch in the cycle after rename 2, as before, and
+  retirement is held from the cycle after the report, before any younger
+  micro-op can retire.

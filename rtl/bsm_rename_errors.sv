@@ -21,12 +21,29 @@ module bsm_rename_errors
     output err_t                                                         err_o
 );
 
-  // Corrected entries of the last group, kept with a zero bit for x0
-  logic [NUM_AREGS-1:0] fixed;
-  logic [NUM_AREGS-1:0] ds_fixed_q;
-  logic                 ds_fixed_thread_q;
-  err_t                 err_d;
-  err_t                 err_q;
+  // Reports of the last rename 2 group and retirement, registered
+  logic          [GROUP_WIDTH-1:0]                              ds_live_q;
+  logic                                                         ds_thread_q;
+  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] ds_areg_q;
+  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_fix_q;
+  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_bad_q;
+  lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_flags_q;
+  logic          [GROUP_WIDTH-1:0][     PREG_W-1:0]             ds_prd_q;
+  logic          [GROUP_WIDTH-1:0]                              ds_entry_err_q;
+  logic          [GROUP_WIDTH-1:0]                              ds_ptr_err_q;
+  logic          [GROUP_WIDTH-1:0]                              ds_alloc_err_q;
+  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_q;
+  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_alloc_err_q;
+  logic          [NUM_THREADS-1:0]                              free_ptr_err_q;
+  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0][PREG_W-1:0] free_prd_q;
+  err_t                                                         rebuild_err_q;
+
+  // Corrected entries of the group before, kept with a zero bit for x0
+  logic          [  NUM_AREGS-1:0]                              fixed;
+  logic          [  NUM_AREGS-1:0]                              last_fixed_q;
+  logic                                                         last_fixed_thread_q;
+  err_t                                                         err_d;
+  err_t                                                         err_q;
 
   function automatic int unsigned severity(err_kind_e kind);
     case (kind)
@@ -39,14 +56,57 @@ module bsm_rename_errors
     endcase
   endfunction
 
+  // Register every input of the selection, which keeps the map lookup and
+  // the severity pick in separate cycles. The report is one cycle later, but
+  // dispatch still stops at the held micro-op in the cycle after rename 2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_live_q        <= '0;
+      ds_thread_q      <= 1'b0;
+      ds_areg_q        <= '0;
+      ds_fix_q         <= '0;
+      ds_bad_q         <= '0;
+      ds_flags_q       <= '0;
+      ds_prd_q         <= '0;
+      ds_entry_err_q   <= '0;
+      ds_ptr_err_q     <= '0;
+      ds_alloc_err_q   <= '0;
+      free_q           <= '0;
+      free_alloc_err_q <= '0;
+      free_ptr_err_q   <= '0;
+      free_prd_q       <= '0;
+      rebuild_err_q    <= '0;
+    end else begin
+      ds_live_q   <= rn2_live_i;
+      ds_thread_q <= rn2_thread_i;
+      ds_areg_q   <= rn2_areg_i;
+      ds_fix_q    <= rn2_fix_i;
+      ds_bad_q    <= rn2_bad_i;
+      ds_flags_q  <= rn2_flags_i;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        ds_prd_q[k]       <= rn2_slot_i[k].prd;
+        ds_entry_err_q[k] <= rn2_slot_i[k].entry_err;
+        ds_ptr_err_q[k]   <= rn2_slot_i[k].ptr_err;
+        ds_alloc_err_q[k] <= rn2_slot_i[k].alloc_err;
+      end
+      free_q           <= free_i;
+      free_alloc_err_q <= free_alloc_err_i;
+      free_ptr_err_q   <= free_ptr_err_i;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int k = 0; k < GROUP_WIDTH; k++) free_prd_q[t][k] <= retire_i[t][k].old_prd;
+      end
+      rebuild_err_q <= rebuild_err_i;
+    end
+  end
+
   // Collect corrected entries so that the next group, which read them before
   // the write-back, does not count the same upset again
   always_comb begin
     fixed = '0;
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       for (int l = 0; l < NUM_LOOKUPS; l++) begin
-        if (rn2_live_i[k] && rn2_fix_i[k][l] && rn2_areg_i[k][l] != '0) begin
-          fixed[rn2_areg_i[k][l]] = 1'b1;
+        if (ds_live_q[k] && ds_fix_q[k][l] && ds_areg_q[k][l] != '0) begin
+          fixed[ds_areg_q[k][l]] = 1'b1;
         end
       end
     end
@@ -54,11 +114,11 @@ module bsm_rename_errors
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ds_fixed_q <= '0;
-      ds_fixed_thread_q <= 1'b0;
+      last_fixed_q <= '0;
+      last_fixed_thread_q <= 1'b0;
     end else begin
-      ds_fixed_q <= fixed;
-      ds_fixed_thread_q <= rn2_thread_i;
+      last_fixed_q <= fixed;
+      last_fixed_thread_q <= ds_thread_q;
     end
   end
 
@@ -70,16 +130,16 @@ module bsm_rename_errors
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       for (int l = 0; l < NUM_LOOKUPS; l++) begin
         candidate = '0;
-        candidate.thread = rn2_thread_i;
-        candidate.syndrome[SYN_AREG+:AREG_W] = rn2_areg_i[k][l];
-        candidate.syndrome[SYN_FLAGS+:LOOKUP_FLAGS_W] = rn2_flags_i[k][l];
+        candidate.thread = ds_thread_q;
+        candidate.syndrome[SYN_AREG+:AREG_W] = ds_areg_q[k][l];
+        candidate.syndrome[SYN_FLAGS+:LOOKUP_FLAGS_W] = ds_flags_q[k][l];
         candidate.syndrome[SYN_SLOT+:SLOT_W] = SLOT_W'(k);
         candidate.syndrome[SYN_LOOKUP+:LOOKUP_W] = LOOKUP_W'(l);
-        if (rn2_live_i[k] && rn2_bad_i[k][l]) begin
+        if (ds_live_q[k] && ds_bad_q[k][l]) begin
           candidate.valid = 1'b1;
           candidate.kind  = ERR_MAP_SPECULATIVE;
-        end else if (rn2_live_i[k] && rn2_fix_i[k][l] && !(ds_fixed_thread_q == rn2_thread_i
-                     && ds_fixed_q[rn2_areg_i[k][l]])) begin
+        end else if (ds_live_q[k] && ds_fix_q[k][l] && !(last_fixed_thread_q == ds_thread_q
+                     && last_fixed_q[ds_areg_q[k][l]])) begin
           candidate.valid = 1'b1;
           candidate.kind  = ERR_MAP_CORRECTED;
         end
@@ -87,16 +147,16 @@ module bsm_rename_errors
       end
 
       candidate = '0;
-      candidate.thread = rn2_thread_i;
-      candidate.syndrome[SYN_PREG+:PREG_W] = rn2_slot_i[k].prd;
-      candidate.syndrome[SYN_ENTRY_PARITY] = rn2_slot_i[k].entry_err;
-      candidate.syndrome[SYN_PTR_PARITY] = rn2_slot_i[k].ptr_err;
-      candidate.syndrome[SYN_ALLOC] = rn2_slot_i[k].alloc_err;
+      candidate.thread = ds_thread_q;
+      candidate.syndrome[SYN_PREG+:PREG_W] = ds_prd_q[k];
+      candidate.syndrome[SYN_ENTRY_PARITY] = ds_entry_err_q[k];
+      candidate.syndrome[SYN_PTR_PARITY] = ds_ptr_err_q[k];
+      candidate.syndrome[SYN_ALLOC] = ds_alloc_err_q[k];
       candidate.syndrome[SYN_SLOT+:SLOT_W] = SLOT_W'(k);
-      if (rn2_live_i[k] && (rn2_slot_i[k].entry_err || rn2_slot_i[k].ptr_err)) begin
+      if (ds_live_q[k] && (ds_entry_err_q[k] || ds_ptr_err_q[k])) begin
         candidate.valid = 1'b1;
         candidate.kind  = ERR_FREELIST;
-      end else if (rn2_live_i[k] && rn2_slot_i[k].alloc_err) begin
+      end else if (ds_live_q[k] && ds_alloc_err_q[k]) begin
         candidate.valid = 1'b1;
         candidate.kind  = ERR_ALLOCATION;
       end
@@ -107,15 +167,15 @@ module bsm_rename_errors
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         candidate = '0;
         candidate.thread = t[0];
-        candidate.syndrome[SYN_PREG+:PREG_W] = retire_i[t][k].old_prd;
-        candidate.syndrome[SYN_PTR_PARITY] = free_ptr_err_i[t];
-        candidate.syndrome[SYN_ALLOC] = free_alloc_err_i[t][k];
+        candidate.syndrome[SYN_PREG+:PREG_W] = free_prd_q[t][k];
+        candidate.syndrome[SYN_PTR_PARITY] = free_ptr_err_q[t];
+        candidate.syndrome[SYN_ALLOC] = free_alloc_err_q[t][k];
         candidate.syndrome[SYN_AT_FREE] = 1'b1;
         candidate.syndrome[SYN_SLOT+:SLOT_W] = SLOT_W'(k);
-        if (free_i[t][k] && free_ptr_err_i[t]) begin
+        if (free_q[t][k] && free_ptr_err_q[t]) begin
           candidate.valid = 1'b1;
           candidate.kind  = ERR_FREELIST;
-        end else if (free_alloc_err_i[t][k]) begin
+        end else if (free_alloc_err_q[t][k]) begin
           candidate.valid = 1'b1;
           candidate.kind  = ERR_ALLOCATION;
         end
@@ -128,8 +188,8 @@ module bsm_rename_errors
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
-    end else if (rebuild_err_i.valid) begin
-      err_q <= rebuild_err_i;
+    end else if (rebuild_err_q.valid) begin
+      err_q <= rebuild_err_q;
     end else begin
       err_q <= err_d;
     end
