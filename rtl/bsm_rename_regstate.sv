@@ -31,14 +31,35 @@ module bsm_rename_regstate
 );
 
   // Owner thread, in-flight flag and popping micro-op's branch mask
-  logic     [NUM_PREGS-1:0] alloc_q;
-  logic     [NUM_PREGS-1:0] ready_q;
-  logic     [NUM_PREGS-1:0] inflight_q;
-  logic     [NUM_PREGS-1:0] owner_q;
-  br_mask_t [NUM_PREGS-1:0] tag_q;
+  logic     [  NUM_PREGS-1:0]             alloc_q;
+  logic     [  NUM_PREGS-1:0]             ready_q;
+  logic     [  NUM_PREGS-1:0]             inflight_q;
+  logic     [  NUM_PREGS-1:0]             owner_q;
+  br_mask_t [  NUM_PREGS-1:0]             tag_q;
+
+  // Pops of the last cycle, whose masks reach tag_q one cycle late
+  logic     [GROUP_WIDTH-1:0]             late_valid_q;
+  logic     [GROUP_WIDTH-1:0][PREG_W-1:0] late_preg_q;
+  br_mask_t [GROUP_WIDTH-1:0]             late_mask_q;
 
   assign alloc_o = alloc_q;
   assign ready_o = ready_q;
+
+  // Delay the mask write of a pop by a cycle. The popped register comes from
+  // the free list's head read, and its decode into the tags would otherwise
+  // follow that read in the same cycle. Until the write, the squash and the
+  // release use the registered mask.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= '0;
+      late_preg_q  <= '0;
+      late_mask_q  <= '0;
+    end else begin
+      late_valid_q <= clear_i ? '0 : pop_valid_i;
+      late_preg_q  <= pop_preg_i;
+      late_mask_q  <= pop_mask_i;
+    end
+  end
 
   // Decode same-cycle wakeups
   always_comb begin
@@ -55,7 +76,7 @@ module bsm_rename_regstate
 
   for (genvar p = 0; p < NUM_PREGS; p++) begin : g_preg
     logic     pop_hit;
-    br_mask_t pop_tag;
+    br_mask_t tag;
     logic     free_hit;
     logic     retire_hit;
     logic     squash_hit;
@@ -64,12 +85,14 @@ module bsm_rename_regstate
 
     always_comb begin
       pop_hit = 1'b0;
-      pop_tag = '0;
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        if (pop_valid_i[k] && pop_preg_i[k] == PREG_W'(p)) begin
-          pop_hit = 1'b1;
-          pop_tag = pop_mask_i[k];
-        end
+        if (pop_valid_i[k] && pop_preg_i[k] == PREG_W'(p)) pop_hit = 1'b1;
+      end
+
+      // Take the mask of last cycle's pop
+      tag = tag_q[p];
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (late_valid_q[k] && late_preg_q[k] == PREG_W'(p)) tag = late_mask_q[k];
       end
 
       free_hit   = 1'b0;
@@ -84,7 +107,7 @@ module bsm_rename_regstate
       // Return registers of killed micro-ops
       squash_hit = 1'b0;
       for (int c = 0; c < NUM_CKPTS; c++) begin
-        if (restore_i[owner_q[p]] && restore_ckpt_i[owner_q[p]] == CKPT_ID_W'(c) && tag_q[p][c]) begin
+        if (restore_i[owner_q[p]] && restore_ckpt_i[owner_q[p]] == CKPT_ID_W'(c) && tag[c]) begin
           squash_hit = 1'b1;
         end
       end
@@ -120,13 +143,13 @@ module bsm_rename_regstate
         ready_q[p]    <= 1'b0;
         inflight_q[p] <= 1'b1;
         owner_q[p]    <= pop_thread_i;
-        tag_q[p]      <= pop_tag;
+        tag_q[p]      <= '0;
       end else begin
         if (wake_o[p]) ready_q[p] <= 1'b1;
         if (free_hit || squash_hit) alloc_q[p] <= 1'b0;
         if (retire_hit || squash_hit) inflight_q[p] <= 1'b0;
         if (squash_hit) tag_q[p] <= '0;
-        else tag_q[p] <= tag_q[p] & ~release_i[owner_q[p]];
+        else tag_q[p] <= tag & ~release_i[owner_q[p]];
       end
     end
   end
