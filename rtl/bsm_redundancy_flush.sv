@@ -21,7 +21,9 @@ module bsm_redundancy_flush
 
   localparam logic [XLEN-1:0] INSTR_BYTES = XLEN'(4);
 
-  flush_t    [NUM_THREADS-1:0] flush_d;
+  flush_t    [NUM_THREADS-1:0] higher_d;
+  flush_t    [NUM_THREADS-1:0] higher_decoded;
+  flush_t    [            1:0] branch_decoded;
   flush_t    [NUM_THREADS-1:0] flush_decoded;
   flush_t    [NUM_THREADS-1:0] flush_q;
   br_clear_t [            1:0] clear_d;
@@ -52,56 +54,73 @@ module bsm_redundancy_flush
     kill_wins[1] = mispredict[1] && !(mispredict[0] && same_thread && !one_older);
   end
 
-  // Merge the flush kinds per thread
+  // Build each resolution's branch flush with its kill mask decoded
+  //
+  // Only the kill test and the older pick depend on this cycle's broadcast,
+  // so the fields, the checkpoint decode and the other flush kinds are ready
+  // before them and the last step is a select.
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      flush_d[t] = '0;
-      higher_flush[t] = halted_i || fatal_i || recovery_i || drain_flush_i
-                      || (resume_i && thread_runs(cfg_i, t[0])) || tflush_req_i[t].valid;
-      if (halted_i) begin
-        flush_d[t] = '0;
-      end else if (fatal_i) begin
-        flush_d[t].valid = 1'b1;
-        flush_d[t].kind  = FLUSH_RECOVERY;
-      end else if (recovery_i) begin
-        flush_d[t].valid = 1'b1;
-        flush_d[t].kind = FLUSH_RECOVERY;
-        flush_d[t].redirect = thread_runs(cfg_i, t[0]);
-        flush_d[t].target = arch_pc_i[t];
-      end else if (drain_flush_i) begin
-        flush_d[t].valid = 1'b1;
-        flush_d[t].kind  = FLUSH_THREAD;
-      end else if (resume_i && thread_runs(cfg_i, t[0])) begin
-        flush_d[t].valid = 1'b1;
-        flush_d[t].kind = FLUSH_THREAD;
-        flush_d[t].redirect = 1'b1;
-        flush_d[t].target = resume_pc_i[t];
-        flush_d[t].clear_predictor = 1'b1;
-      end else if (tflush_req_i[t].valid) begin
-        flush_d[t].valid = 1'b1;
-        flush_d[t].kind = FLUSH_THREAD;
-        flush_d[t].redirect = 1'b1;
-        flush_d[t].target = tflush_req_i[t].target;
-      end else begin
-        for (int i = 0; i < 2; i++) begin
-          if (kill_wins[i] && (resolve_i[i].thread == t[0])) begin
-            flush_d[t].valid = 1'b1;
-            flush_d[t].kind = FLUSH_BRANCH;
-            flush_d[t].ckpt_id = resolve_i[i].ckpt_id;
-            flush_d[t].redirect = 1'b1;
-            flush_d[t].ftq_idx = resolve_i[i].ftq_idx;
-            flush_d[t].taken = resolve_i[i].taken;
-            flush_d[t].target = resolve_i[i].taken ? resolve_i[i].target
-                                                   : resolve_i[i].pc + INSTR_BYTES;
-          end
-        end
-      end
+    for (int i = 0; i < 2; i++) begin
+      branch_decoded[i] = '0;
+      branch_decoded[i].valid = 1'b1;
+      branch_decoded[i].kind = FLUSH_BRANCH;
+      branch_decoded[i].ckpt_id = resolve_i[i].ckpt_id;
+      branch_decoded[i].redirect = 1'b1;
+      branch_decoded[i].ftq_idx = resolve_i[i].ftq_idx;
+      branch_decoded[i].taken = resolve_i[i].taken;
+      branch_decoded[i].target = resolve_i[i].taken ? resolve_i[i].target
+                                                    : resolve_i[i].pc + INSTR_BYTES;
+      branch_decoded[i].kill_mask = ckpt_bit(resolve_i[i].ckpt_id);
     end
   end
 
-  // Decode the kill of each channel
+  // Rank the flushes above a branch
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) flush_decoded[t] = decode_flush(flush_d[t]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      higher_d[t] = '0;
+      higher_flush[t] = halted_i || fatal_i || recovery_i || drain_flush_i
+                      || (resume_i && thread_runs(cfg_i, t[0])) || tflush_req_i[t].valid;
+      if (halted_i) begin
+        higher_d[t] = '0;
+      end else if (fatal_i) begin
+        higher_d[t].valid = 1'b1;
+        higher_d[t].kind  = FLUSH_RECOVERY;
+      end else if (recovery_i) begin
+        higher_d[t].valid = 1'b1;
+        higher_d[t].kind = FLUSH_RECOVERY;
+        higher_d[t].redirect = thread_runs(cfg_i, t[0]);
+        higher_d[t].target = arch_pc_i[t];
+      end else if (drain_flush_i) begin
+        higher_d[t].valid = 1'b1;
+        higher_d[t].kind  = FLUSH_THREAD;
+      end else if (resume_i && thread_runs(cfg_i, t[0])) begin
+        higher_d[t].valid = 1'b1;
+        higher_d[t].kind = FLUSH_THREAD;
+        higher_d[t].redirect = 1'b1;
+        higher_d[t].target = resume_pc_i[t];
+        higher_d[t].clear_predictor = 1'b1;
+      end else if (tflush_req_i[t].valid) begin
+        higher_d[t].valid = 1'b1;
+        higher_d[t].kind = FLUSH_THREAD;
+        higher_d[t].redirect = 1'b1;
+        higher_d[t].target = tflush_req_i[t].target;
+      end
+      higher_decoded[t] = decode_flush(higher_d[t]);
+    end
+  end
+
+  // Select the broadcast of each thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_decoded[t] = '0;
+      if (higher_flush[t]) begin
+        flush_decoded[t] = higher_decoded[t];
+      end else begin
+        for (int i = 0; i < 2; i++) begin
+          if (kill_wins[i] && (resolve_i[i].thread == t[0])) flush_decoded[t] = branch_decoded[i];
+        end
+      end
+    end
   end
 
   // Release checkpoints of correct branches that survive this cycle
