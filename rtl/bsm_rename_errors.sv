@@ -21,29 +21,33 @@ module bsm_rename_errors
     output err_t                                                         err_o
 );
 
+  localparam int unsigned NUM_CANDIDATES = GROUP_WIDTH * (NUM_LOOKUPS + 1) + NUM_THREADS * GROUP_WIDTH;
+  localparam int unsigned NUM_SEVERITIES = 6;
+
   // Reports of the last rename 2 group and retirement, registered
-  logic          [GROUP_WIDTH-1:0]                              ds_live_q;
-  logic                                                         ds_thread_q;
-  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] ds_areg_q;
-  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_fix_q;
-  logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_bad_q;
-  lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_flags_q;
-  logic          [GROUP_WIDTH-1:0][     PREG_W-1:0]             ds_prd_q;
-  logic          [GROUP_WIDTH-1:0]                              ds_entry_err_q;
-  logic          [GROUP_WIDTH-1:0]                              ds_ptr_err_q;
-  logic          [GROUP_WIDTH-1:0]                              ds_alloc_err_q;
-  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_q;
-  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_alloc_err_q;
-  logic          [NUM_THREADS-1:0]                              free_ptr_err_q;
-  logic          [NUM_THREADS-1:0][GROUP_WIDTH-1:0][PREG_W-1:0] free_prd_q;
-  err_t                                                         rebuild_err_q;
+  logic          [   GROUP_WIDTH-1:0]                              ds_live_q;
+  logic                                                            ds_thread_q;
+  logic          [   GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] ds_areg_q;
+  logic          [   GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_fix_q;
+  logic          [   GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_bad_q;
+  lookup_flags_t [   GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             ds_flags_q;
+  logic          [   GROUP_WIDTH-1:0][     PREG_W-1:0]             ds_prd_q;
+  logic          [   GROUP_WIDTH-1:0]                              ds_entry_err_q;
+  logic          [   GROUP_WIDTH-1:0]                              ds_ptr_err_q;
+  logic          [   GROUP_WIDTH-1:0]                              ds_alloc_err_q;
+  logic          [   NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_q;
+  logic          [   NUM_THREADS-1:0][GROUP_WIDTH-1:0]             free_alloc_err_q;
+  logic          [   NUM_THREADS-1:0]                              free_ptr_err_q;
+  logic          [   NUM_THREADS-1:0][GROUP_WIDTH-1:0][PREG_W-1:0] free_prd_q;
+  err_t                                                            rebuild_err_q;
 
   // Corrected entries of the group before, kept with a zero bit for x0
-  logic          [  NUM_AREGS-1:0]                              fixed;
-  logic          [  NUM_AREGS-1:0]                              last_fixed_q;
-  logic                                                         last_fixed_thread_q;
-  err_t                                                         err_d;
-  err_t                                                         err_q;
+  logic          [     NUM_AREGS-1:0]                              fixed;
+  logic          [     NUM_AREGS-1:0]                              last_fixed_q;
+  logic                                                            last_fixed_thread_q;
+  err_t          [NUM_CANDIDATES-1:0]                              candidates;
+  err_t                                                            err_d;
+  err_t                                                            err_q;
 
   function automatic int unsigned severity(err_kind_e kind);
     case (kind)
@@ -122,11 +126,12 @@ module bsm_rename_errors
     end
   end
 
-  // Choose the most severe error of the cycle
+  // Build the candidates in report order
   always_comb begin
     err_t candidate;
+    int   n;
 
-    err_d = '0;
+    n = 0;
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       for (int l = 0; l < NUM_LOOKUPS; l++) begin
         candidate = '0;
@@ -143,7 +148,8 @@ module bsm_rename_errors
           candidate.valid = 1'b1;
           candidate.kind  = ERR_MAP_CORRECTED;
         end
-        if (severity(candidate.kind) > severity(err_d.kind)) err_d = candidate;
+        candidates[n] = candidate;
+        n++;
       end
 
       candidate = '0;
@@ -160,7 +166,8 @@ module bsm_rename_errors
         candidate.valid = 1'b1;
         candidate.kind  = ERR_ALLOCATION;
       end
-      if (severity(candidate.kind) > severity(err_d.kind)) err_d = candidate;
+      candidates[n] = candidate;
+      n++;
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -179,8 +186,37 @@ module bsm_rename_errors
           candidate.valid = 1'b1;
           candidate.kind  = ERR_ALLOCATION;
         end
-        if (severity(candidate.kind) > severity(err_d.kind)) err_d = candidate;
+        candidates[n] = candidate;
+        n++;
       end
+    end
+  end
+
+  // Take the first candidate of each severity, then the most severe one. The
+  // levels are searched side by side, so no chain of severity compares
+  // follows the candidates.
+  always_comb begin
+    logic [NUM_SEVERITIES-1:0] found;
+    err_t [NUM_SEVERITIES-1:0] first;
+    logic                      seen;
+
+    for (int level = 1; level < NUM_SEVERITIES; level++) begin
+      seen = 1'b0;
+      first[level] = '0;
+      for (int i = 0; i < NUM_CANDIDATES; i++) begin
+        if (!seen && candidates[i].valid && severity(candidates[i].kind) == level) begin
+          first[level] = candidates[i];
+        end
+        seen = seen || (candidates[i].valid && severity(candidates[i].kind) == level);
+      end
+      found[level] = seen;
+    end
+    found[0] = 1'b0;
+    first[0] = '0;
+
+    err_d = '0;
+    for (int level = 1; level < NUM_SEVERITIES; level++) begin
+      if (found[level]) err_d = first[level];
     end
   end
 
