@@ -68,8 +68,8 @@ module bsm_redundancy_flush
       branch_decoded[i].redirect = 1'b1;
       branch_decoded[i].ftq_idx = resolve_i[i].ftq_idx;
       branch_decoded[i].taken = resolve_i[i].taken;
-      branch_decoded[i].target = resolve_i[i].taken ? resolve_i[i].target
-                                                    : resolve_i[i].pc + INSTR_BYTES;
+      branch_decoded[i].target = resolve_i[i].taken ? resolve_i[i].target :
+          prefix_add(resolve_i[i].pc, INSTR_BYTES);
       branch_decoded[i].kill_mask = ckpt_bit(resolve_i[i].ckpt_id);
     end
   end
