@@ -19,10 +19,9 @@ Fetch 3       ``_f3``  Response, predecode, fetch-queue write
 Decode        ``_de``  Dispatch thread choice, up to three instructions decoded
 Rename 1      ``_rn1`` Map reads of both copies, free-list pops, in-group
                        dependence
-Rename 2      ``_rn2`` SECDED correction, copy comparison, map and checkpoint
-                       writes
+Rename 2      ``_rn2`` SECDED correction, copy comparison, map writes
 Dispatch      ``_ds``  Reorder buffer, load/store queue and issue-queue writes,
-                       ready-table read
+                       ready-table read, checkpoint writes
 Issue         ``_is``  Wakeup and select
 Register read ``_rf``  Payload and register read, payload parity check
 Execute       ``_ex``  ALU and branch, address generation, ``_ex1`` to ``_ex4``
@@ -494,6 +493,13 @@ on them.
 - The outputs of rename in ``_ds`` come from flops, so thread select applies
   a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
   include the wakeups and hit confirms of that cycle.
+- A checkpoint taken in ``_rn2`` is written in ``_ds``. Rename registers each
+  slot's destination and its old mapping, and builds the image of a slot from
+  the speculative map, which by then holds the whole group, by taking back
+  the writes of the younger slots. No restore can read the checkpoint before
+  the write, because its branch resolves in ``_wb`` at the earliest. A
+  checkpoint released in ``_ds`` is written all the same and is rewritten
+  before its next use.
 - A speculative ready bit can be used only in the cycle after the load's
   wakeup. The load/store unit confirms or cancels every speculative wakeup
   exactly three cycles later, unless a flush intervenes, and sends no other
@@ -532,7 +538,12 @@ on them.
 - The divider has a fixed latency: its result is on the writeback bus 66
   cycles after its execute stage (34 for the W forms), and its wakeup comes
   three cycles before. The multiplier is held back only in the cycle whose
-  result would collide with the divider's.
+  result would collide with the divider's. The divider registers its operands
+  in execute and takes their magnitudes and the first quotient bit in the
+  next cycle. After that it does one subtraction per cycle. The remainder and
+  quotient less one are kept beside them, so a negative result is the
+  inverse of a register, and the writeback register is loaded through
+  multiplexers whose selects are registers.
 - The execute stage registers come from flops in the bypass. A flush or
   release that arrives while a micro-op is in execute is applied by the
   execution unit. The ALU, the multiply and divide unit and the load/store
@@ -567,9 +578,28 @@ on them.
 - ``minstret`` adds the retirements of a cycle at the following clock edge.
   A CSR read and a context copy add the count still pending, so software
   sees a retirement in the cycle after it.
+- ``mcycle`` and ``minstret`` are each kept in eight 8-bit parts. A register
+  per part records that every part between it and the low part is all ones,
+  so a carry out of the low part reaches the right parts at the same edge
+  and every read is exact. Context 0 exports the cycle count it reaches at
+  the edge, and a copy into context 1 takes it as it is. The three APB event
+  counters are split into 8-bit parts in the same way, and saturate on a
+  carry out of their top part.
+- Each CSR context registers the synchronized interrupt lines as ``mip``.
+  ``irq_pending``, ``irq_cause`` and ``wfi_wake`` leave flops that are loaded
+  from the next values of ``mip``, ``mie``, ``mstatus.MIE`` and the
+  privilege, so they always agree with the registers a CSR read returns. A
+  retired write that clears ``mstatus.MIE`` or a bit of ``mie`` removes the
+  interrupt from the cycle in which the register changes. An interrupt line
+  reaches ``mip`` and the reorder buffer one cycle after its synchronizer.
 - The redundancy controller decides a recovery flush in the cycle after the
   detection and stops retirement in that cycle. The flush is broadcast one
   cycle later. Its fault event pulse is
   registered and comes one cycle after its cause.
 - Error reports are registered in each unit, so they arrive one cycle after
-  the detection.
+  the detection. Rename registers the lookup results of rename 2 and the
+  retirement's free-list checks before it picks the error to report, so its
+  reports arrive two cycles after the detection. The micro-op with the bad
+  register is held at dispatch in the cycle after rename 2, as before, and
+  retirement is held from the cycle after the report, before any younger
+  micro-op can retire.

@@ -94,40 +94,63 @@ module bsm_csr_context
   localparam int unsigned STATE_MCYCLE = 9;
   localparam int unsigned STATE_MINSTRET = 10;
 
-  priv_e                   priv_q;
-  logic                    mie_bit_q;
-  logic                    mpie_q;
-  priv_e                   mpp_q;
-  logic  [       XLEN-1:0] mie_q;
-  logic  [       XLEN-1:0] mtvec_q;
-  logic  [       XLEN-1:0] mscratch_q;
-  logic  [       XLEN-1:0] mepc_q;
-  logic  [       XLEN-1:0] mcause_q;
-  logic  [       XLEN-1:0] mtval_q;
-  logic  [       XLEN-1:0] mcounteren_q;
-  logic  [       XLEN-1:0] mcountinhibit_q;
-  logic  [       XLEN-1:0] mcycle_q;
-  logic  [       XLEN-1:0] minstret_q;
-  logic  [GROUP_CNT_W-1:0] instret_pending_q;
-  logic  [       XLEN-1:0] minstret;
-  logic                    pending_valid_q;
-  logic  [           11:0] pending_addr_q;
-  logic  [       XLEN-1:0] pending_data_q;
+  // Counters and their parts
+  localparam int unsigned NUM_COUNTERS = 2;
+  localparam int unsigned COUNT_CYCLE = 0;
+  localparam int unsigned COUNT_INSTRET = 1;
+  localparam int unsigned COUNT_PART_W = 8;
+  localparam int unsigned COUNT_PARTS = XLEN / COUNT_PART_W;
 
-  logic  [       XLEN-1:0] mstatus;
-  logic  [       XLEN-1:0] mip;
-  logic  [       XLEN-1:0] irq_active;
-  logic  [       XLEN-1:0] read_value;
-  logic                    implemented;
-  logic                    denied;
-  logic  [       XLEN-1:0] old_value;
-  logic                    access_illegal;
-  logic  [       XLEN-1:0] write_value;
-  logic  [       XLEN-1:0] load_mstatus;
-  logic  [       XLEN-1:0] load_mcycle;
-  logic                    commit;
-  logic  [GROUP_CNT_W-1:0] retired;
-  logic                    flush_all;
+  priv_e                                     priv_q;
+  logic                                      mie_bit_q;
+  logic                                      mpie_q;
+  priv_e                                     mpp_q;
+  logic  [        XLEN-1:0]                  mie_q;
+  logic  [        XLEN-1:0]                  mtvec_q;
+  logic  [        XLEN-1:0]                  mscratch_q;
+  logic  [        XLEN-1:0]                  mepc_q;
+  logic  [        XLEN-1:0]                  mcause_q;
+  logic  [        XLEN-1:0]                  mtval_q;
+  logic  [        XLEN-1:0]                  mcounteren_q;
+  logic  [        XLEN-1:0]                  mcountinhibit_q;
+  logic  [        XLEN-1:0]                  mcycle;
+  logic  [        XLEN-1:0]                  mcycle_sum;
+  logic  [NUM_COUNTERS-1:0]                  count_load;
+  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_load_value;
+  logic  [NUM_COUNTERS-1:0][GROUP_CNT_W-1:0] count_step;
+  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_value;
+  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_sum;
+  logic  [ GROUP_CNT_W-1:0]                  instret_pending_q;
+  logic  [        XLEN-1:0]                  minstret;
+  logic                                      pending_valid_q;
+  logic  [            11:0]                  pending_addr_q;
+  logic  [        XLEN-1:0]                  pending_data_q;
+
+  logic  [        XLEN-1:0]                  mstatus;
+  logic  [        XLEN-1:0]                  mip_d;
+  logic  [        XLEN-1:0]                  mip_q;
+  priv_e                                     priv_d;
+  logic                                      mie_bit_d;
+  logic  [        XLEN-1:0]                  mie_d;
+  logic  [        XLEN-1:0]                  irq_active;
+  logic                                      irq_wake_d;
+  logic                                      irq_pending_d;
+  logic  [     CAUSE_W-1:0]                  irq_cause_d;
+  logic                                      irq_wake_q;
+  logic                                      irq_pending_q;
+  logic  [     CAUSE_W-1:0]                  irq_cause_q;
+  logic  [        XLEN-1:0]                  read_value;
+  logic                                      implemented;
+  logic                                      denied;
+  logic  [        XLEN-1:0]                  old_value;
+  logic                                      access_illegal;
+  logic  [        XLEN-1:0]                  write_value;
+  logic  [        XLEN-1:0]                  load_mstatus;
+  logic                                      cycle_write;
+  logic                                      instret_write;
+  logic                                      commit;
+  logic  [ GROUP_CNT_W-1:0]                  retired;
+  logic                                      flush_all;
 
   // Assemble read-only views
   always_comb begin
@@ -136,10 +159,10 @@ module bsm_csr_context
     mstatus[MSTATUS_MPIE] = mpie_q;
     mstatus[MSTATUS_MPP_LSB+:2] = (mpp_q == PRIV_M) ? MPP_M : 2'b00;
     mstatus[MSTATUS_UXL_LSB+:2] = XL_64;
-    mip = '0;
-    mip[IRQ_SOFTWARE_BIT] = irq_software_i;
-    mip[IRQ_TIMER_BIT] = irq_timer_i;
-    mip[IRQ_EXTERNAL_BIT] = irq_external_i;
+    mip_d = '0;
+    mip_d[IRQ_SOFTWARE_BIT] = irq_software_i;
+    mip_d[IRQ_TIMER_BIT] = irq_timer_i;
+    mip_d[IRQ_EXTERNAL_BIT] = irq_external_i;
   end
 
   // Read and check the addressed register
@@ -157,8 +180,8 @@ module bsm_csr_context
       CSR_MEPC: read_value = mepc_q;
       CSR_MCAUSE: read_value = mcause_q;
       CSR_MTVAL: read_value = mtval_q;
-      CSR_MIP: read_value = mip;
-      CSR_MCYCLE, CSR_CYCLE: read_value = mcycle_q;
+      CSR_MIP: read_value = mip_q;
+      CSR_MCYCLE, CSR_CYCLE: read_value = mcycle;
       CSR_MINSTRET, CSR_INSTRET: read_value = minstret;
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hartid_i;
@@ -218,51 +241,99 @@ module bsm_csr_context
     end
   end
 
-  // Update privilege and status
+  // Choose the next privilege and interrupt enables
+  always_comb begin
+    priv_d    = priv_q;
+    mie_bit_d = mie_bit_q;
+    if (reset_i) begin
+      priv_d    = PRIV_M;
+      mie_bit_d = 1'b0;
+    end else if (load_i) begin
+      priv_d    = load_priv_i;
+      mie_bit_d = load_mstatus[MSTATUS_MIE];
+    end else if (trap_req_i.valid) begin
+      priv_d    = PRIV_M;
+      mie_bit_d = 1'b0;
+    end else if (mret_i) begin
+      priv_d    = mpp_q;
+      mie_bit_d = mpie_q;
+    end else if (commit && pending_addr_q == CSR_MSTATUS) begin
+      mie_bit_d = pending_data_q[MSTATUS_MIE];
+    end
+
+    mie_d = mie_q;
+    if (reset_i) mie_d = '0;
+    else if (load_i) mie_d = load_state_i[STATE_MIE];
+    else if (commit && pending_addr_q == CSR_MIE) mie_d = pending_data_q & IRQ_MASK;
+  end
+
+  // Rank the interrupts of the next state, external first, then software, then timer
+  always_comb begin
+    irq_active = mip_d & mie_d;
+    irq_wake_d = irq_active != '0;
+    irq_pending_d = irq_wake_d && (priv_d == PRIV_U || mie_bit_d);
+    if (irq_active[IRQ_EXTERNAL_BIT]) irq_cause_d = IRQ_M_EXTERNAL;
+    else if (irq_active[IRQ_SOFTWARE_BIT]) irq_cause_d = IRQ_M_SOFTWARE;
+    else irq_cause_d = IRQ_M_TIMER;
+  end
+
+  // Register the enables with the interrupt decision they give. The decision
+  // is taken from the next state, so a write that disables interrupts closes
+  // the window in the same cycle as the register it writes.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      priv_q    <= PRIV_M;
-      mie_bit_q <= 1'b0;
-      mpie_q    <= 1'b0;
-      mpp_q     <= PRIV_U;
-      mepc_q    <= '0;
-      mcause_q  <= '0;
-      mtval_q   <= '0;
+      priv_q        <= PRIV_M;
+      mie_bit_q     <= 1'b0;
+      mie_q         <= '0;
+      mip_q         <= '0;
+      irq_wake_q    <= 1'b0;
+      irq_pending_q <= 1'b0;
+      irq_cause_q   <= IRQ_M_TIMER;
+    end else begin
+      priv_q        <= priv_d;
+      mie_bit_q     <= mie_bit_d;
+      mie_q         <= mie_d;
+      mip_q         <= mip_d;
+      irq_wake_q    <= irq_wake_d;
+      irq_pending_q <= irq_pending_d;
+      irq_cause_q   <= irq_cause_d;
+    end
+  end
+
+  // Update status
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mpie_q   <= 1'b0;
+      mpp_q    <= PRIV_U;
+      mepc_q   <= '0;
+      mcause_q <= '0;
+      mtval_q  <= '0;
     end else if (reset_i) begin
-      priv_q    <= PRIV_M;
-      mie_bit_q <= 1'b0;
-      mpie_q    <= 1'b0;
-      mpp_q     <= PRIV_U;
-      mepc_q    <= '0;
-      mcause_q  <= '0;
-      mtval_q   <= '0;
+      mpie_q   <= 1'b0;
+      mpp_q    <= PRIV_U;
+      mepc_q   <= '0;
+      mcause_q <= '0;
+      mtval_q  <= '0;
     end else if (load_i) begin
-      priv_q    <= load_priv_i;
-      mie_bit_q <= load_mstatus[MSTATUS_MIE];
-      mpie_q    <= load_mstatus[MSTATUS_MPIE];
-      mpp_q     <= (load_mstatus[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
-      mepc_q    <= load_state_i[STATE_MEPC];
-      mcause_q  <= load_state_i[STATE_MCAUSE];
-      mtval_q   <= load_state_i[STATE_MTVAL];
+      mpie_q   <= load_mstatus[MSTATUS_MPIE];
+      mpp_q    <= (load_mstatus[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+      mepc_q   <= load_state_i[STATE_MEPC];
+      mcause_q <= load_state_i[STATE_MCAUSE];
+      mtval_q  <= load_state_i[STATE_MTVAL];
     end else if (trap_req_i.valid) begin
-      priv_q    <= PRIV_M;
-      mie_bit_q <= 1'b0;
-      mpie_q    <= mie_bit_q;
-      mpp_q     <= priv_q;
-      mepc_q    <= {trap_req_i.epc[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
-      mcause_q  <= {trap_req_i.is_interrupt, (XLEN - 1 - CAUSE_W)'(0), trap_req_i.cause};
-      mtval_q   <= trap_req_i.tval;
+      mpie_q   <= mie_bit_q;
+      mpp_q    <= priv_q;
+      mepc_q   <= {trap_req_i.epc[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
+      mcause_q <= {trap_req_i.is_interrupt, (XLEN - 1 - CAUSE_W)'(0), trap_req_i.cause};
+      mtval_q  <= trap_req_i.tval;
     end else if (mret_i) begin
-      priv_q    <= mpp_q;
-      mie_bit_q <= mpie_q;
-      mpie_q    <= 1'b1;
-      mpp_q     <= PRIV_U;
+      mpie_q <= 1'b1;
+      mpp_q  <= PRIV_U;
     end else if (commit) begin
       case (pending_addr_q)
         CSR_MSTATUS: begin
-          mie_bit_q <= pending_data_q[MSTATUS_MIE];
-          mpie_q    <= pending_data_q[MSTATUS_MPIE];
-          mpp_q     <= (pending_data_q[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+          mpie_q <= pending_data_q[MSTATUS_MPIE];
+          mpp_q  <= (pending_data_q[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
         end
         CSR_MEPC: mepc_q <= {pending_data_q[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
         CSR_MCAUSE: mcause_q <= pending_data_q;
@@ -275,26 +346,22 @@ module bsm_csr_context
   // Update plain registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mie_q           <= '0;
       mtvec_q         <= '0;
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
     end else if (reset_i) begin
-      mie_q           <= '0;
       mtvec_q         <= '0;
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
     end else if (load_i) begin
-      mie_q           <= load_state_i[STATE_MIE];
       mtvec_q         <= load_state_i[STATE_MTVEC];
       mscratch_q      <= load_state_i[STATE_MSCRATCH];
       mcounteren_q    <= load_state_i[STATE_MCOUNTEREN];
       mcountinhibit_q <= load_state_i[STATE_MCOUNTINHIBIT];
     end else if (commit) begin
       case (pending_addr_q)
-        CSR_MIE: mie_q <= pending_data_q & IRQ_MASK;
         CSR_MTVEC: mtvec_q <= pending_data_q & ~(XLEN'(1) << MTVEC_RESERVED_BIT);
         CSR_MSCRATCH: mscratch_q <= pending_data_q;
         CSR_MCOUNTEREN: mcounteren_q <= pending_data_q & COUNTER_MASK;
@@ -305,36 +372,15 @@ module bsm_csr_context
   end
 
   // Count cycles and retirements
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-    end else if (reset_i) begin
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-    end else if (load_i) begin
-      mcycle_q   <= load_mcycle;
-      minstret_q <= load_state_i[STATE_MINSTRET];
-    end else begin
-      if (commit && pending_addr_q == CSR_MCYCLE) begin
-        mcycle_q <= pending_data_q;
-      end else if (count_enable_i && !mcountinhibit_q[COUNTER_CY]) begin
-        mcycle_q <= prefix_add(mcycle_q, XLEN'(1));
-      end
-      if (commit && pending_addr_q == CSR_MINSTRET) begin
-        minstret_q <= pending_data_q;
-      end else begin
-        minstret_q <= minstret;
-      end
-    end
-  end
+  assign cycle_write   = commit && pending_addr_q == CSR_MCYCLE;
+  assign instret_write = commit && pending_addr_q == CSR_MINSTRET;
 
   // Add the retirements of one cycle in the next, which keeps the retirement
-  // decision off the 64-bit adder. Reads and the context copy see the sum.
+  // decision off the counter. Reads and the context copy see the sum.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       instret_pending_q <= '0;
-    end else if (reset_i || load_i || (commit && pending_addr_q == CSR_MINSTRET)) begin
+    end else if (reset_i || load_i || instret_write) begin
       instret_pending_q <= '0;
     end else if (mcountinhibit_q[COUNTER_IR]) begin
       instret_pending_q <= '0;
@@ -343,7 +389,65 @@ module bsm_csr_context
     end
   end
 
-  assign minstret = prefix_add(minstret_q, XLEN'(instret_pending_q));
+  // Split each counter into parts. A part above the low one takes the low
+  // part's carry when every part between them is all ones, which a register
+  // gives, so the carry never ripples through the upper parts and a read of
+  // the sum is exact.
+  assign count_load[COUNT_CYCLE] = load_i || cycle_write;
+  assign count_load[COUNT_INSTRET] = load_i || instret_write;
+  assign count_load_value[COUNT_CYCLE] = load_i ? load_state_i[STATE_MCYCLE] : pending_data_q;
+  assign count_load_value[COUNT_INSTRET] = load_i ? load_state_i[STATE_MINSTRET] : pending_data_q;
+  assign count_step[COUNT_CYCLE] = GROUP_CNT_W'(count_enable_i && !mcountinhibit_q[COUNTER_CY]);
+  assign count_step[COUNT_INSTRET] = instret_pending_q;
+
+  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_q;
+    logic [COUNT_PARTS-1:1]                   ones_below_q;
+    logic [ COUNT_PART_W:0]                   low_sum;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_sum;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_d;
+    logic [COUNT_PARTS-1:1]                   ones_below_d;
+
+    // Add the step
+    assign low_sum = {1'b0, part_q[0]} + (COUNT_PART_W + 1)'(count_step[c]);
+
+    always_comb begin
+      part_sum[0] = low_sum[COUNT_PART_W-1:0];
+      for (int k = 1; k < COUNT_PARTS; k++) begin
+        part_sum[k] = (low_sum[COUNT_PART_W] && ones_below_q[k]) ? part_q[k] + 1'b1 : part_q[k];
+      end
+    end
+
+    // Choose the next count and mark the parts with all ones below
+    always_comb begin
+      logic ones_run;
+      if (reset_i) part_d = '0;
+      else if (count_load[c]) part_d = count_load_value[c];
+      else part_d = part_sum;
+      ones_run = 1'b1;
+      for (int k = 1; k < COUNT_PARTS; k++) begin
+        ones_below_d[k] = ones_run;
+        ones_run = ones_run && part_d[k] == '1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        part_q       <= '0;
+        ones_below_q <= (COUNT_PARTS - 1)'(1);
+      end else begin
+        part_q       <= part_d;
+        ones_below_q <= ones_below_d;
+      end
+    end
+
+    assign count_value[c] = part_q;
+    assign count_sum[c]   = part_sum;
+  end
+
+  assign mcycle = count_value[COUNT_CYCLE];
+  assign mcycle_sum = count_sum[COUNT_CYCLE];
+  assign minstret = count_sum[COUNT_INSTRET];
 
   // Pick the trap vector
   always_comb begin
@@ -353,20 +457,15 @@ module bsm_csr_context
     end
   end
 
-  // Rank enabled interrupts, external first, then software, then timer
-  always_comb begin
-    irq_active = mip & mie_q;
-    wfi_wake_o = irq_active != '0;
-    irq_pending_o = wfi_wake_o && (priv_q == PRIV_U || mie_bit_q);
-    if (irq_active[IRQ_EXTERNAL_BIT]) irq_cause_o = IRQ_M_EXTERNAL;
-    else if (irq_active[IRQ_SOFTWARE_BIT]) irq_cause_o = IRQ_M_SOFTWARE;
-    else irq_cause_o = IRQ_M_TIMER;
-  end
+  assign wfi_wake_o    = irq_wake_q;
+  assign irq_pending_o = irq_pending_q;
+  assign irq_cause_o   = irq_cause_q;
 
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
 
-  // Export the state for a context copy
+  // Export the state for a context copy. The cycle count is the one after
+  // this edge, so that the copy and its source stay equal.
   always_comb begin
     state_o = '0;
     state_o[STATE_MSTATUS] = mstatus;
@@ -378,13 +477,10 @@ module bsm_csr_context
     state_o[STATE_MTVAL] = mtval_q;
     state_o[STATE_MCOUNTEREN] = mcounteren_q;
     state_o[STATE_MCOUNTINHIBIT] = mcountinhibit_q;
-    state_o[STATE_MCYCLE] = mcycle_q;
+    state_o[STATE_MCYCLE] = mcycle_sum;
     state_o[STATE_MINSTRET] = minstret;
   end
 
-  // Take the source's cycle count after this edge so both counters stay equal
   assign load_mstatus = load_state_i[STATE_MSTATUS];
-  assign load_mcycle = prefix_add(load_state_i[STATE_MCYCLE],
-                                  XLEN'(!load_state_i[STATE_MCOUNTINHIBIT][COUNTER_CY]));
 
 endmodule

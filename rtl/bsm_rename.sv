@@ -21,7 +21,6 @@ module bsm_rename
     input  wakeup_t       [  NUM_WAKEUP-1:0]                  wakeup_i,
     input  load_confirm_t                                     load_confirm_i,
     input  pending_preg_t [ NUM_THREADS-1:0]                  pending_preg_i,
-    input  logic                                              rebuild_start_i,
     input  switch_t                                           switch_i,
     output rf_copy_t      [NUM_WB_PORTS-1:0]                  rf_copy_o,
     output logic                                              busy_o,
@@ -88,8 +87,7 @@ module bsm_rename
   lookup_flags_t [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0]             rn2_flags;
   logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] rn2_areg;
   logic          [GROUP_WIDTH-1:0]                              rn2_hold;
-  map_t          [GROUP_WIDTH-1:0]                              rn2_image_a;
-  map_t          [GROUP_WIDTH-1:0]                              rn2_image_b;
+  code_t         [GROUP_WIDTH-1:0]                              rn2_old_code;
 
   // Dispatch
   rn_uop_t       [GROUP_WIDTH-1:0]                              ds_q;
@@ -132,17 +130,14 @@ module bsm_rename
   endfunction
 
   // Decode flushes
-  //
-  // rebuild_start_i is not used. The controller raises it only with a
-  // recovery broadcast on channel 0, which starts the rebuild here anyway.
   assign rebuild_start = switch_i.valid
       || (flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
       || (flush_i[1].valid && flush_i[1].kind == FLUSH_RECOVERY);
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      branch_flush[t] = flush_i[t].valid && flush_i[t].kind == FLUSH_BRANCH;
-      thread_flush[t] = flush_i[t].valid && flush_i[t].kind != FLUSH_BRANCH;
+      branch_flush[t] = |flush_i[t].kill_mask;
+      thread_flush[t] = flush_i[t].kill_all;
     end
   end
 
@@ -294,8 +289,7 @@ module bsm_rename
       .rn2_fix_o       (rn2_fix),
       .rn2_bad_o       (rn2_bad),
       .rn2_flags_o     (rn2_flags),
-      .rn2_image_a_o   (rn2_image_a),
-      .rn2_image_b_o   (rn2_image_b),
+      .rn2_old_code_o  (rn2_old_code),
       .thread_flush_i  (thread_flush),
       .branch_flush_i  (branch_flush),
       .restore_a_i     (restore_a),
@@ -313,7 +307,6 @@ module bsm_rename
       .clk_i,
       .rst_ni,
       .flush_i,
-      .branch_flush_i(branch_flush),
       .thread_flush_i(thread_flush),
       .br_clear_i,
       .clear_i       (rebuild_start || rebuild_busy),
@@ -323,8 +316,9 @@ module bsm_rename
       .rn2_slot_i    (rn2_q),
       .rn2_live_i    (rn2_live),
       .rn2_thread_i  (rn2_thread_q),
-      .rn2_image_a_i (rn2_image_a),
-      .rn2_image_b_i (rn2_image_b),
+      .rn2_old_code_i(rn2_old_code),
+      .spec_a_i      (spec_a),
+      .spec_b_i      (spec_b),
       .busy_o        (ckpt_busy),
       .clear_mask_o  (clear_mask),
       .release_mask_o(release_mask),
