@@ -239,6 +239,11 @@ Class               Raised for                                  Pulse after the 
 ``STORE_ERROR``     An error response to a retired store        2 cycles after the response
 ==================  ==========================================  ====================================
 
+Errors that rename detects (map entries, free lists and allocated bits) reach
+the controller one cycle later than those of the other units, so their fatal
+stop, ``CORRECTED`` and ``RECOVERY`` pulses come one cycle later than the
+figures above.
+
 When two events meet in one cycle, the pulse carries the later class in the
 table and both are counted in the counter registers. When several errors are
 reported in one cycle, ``ERR_SYNDROME`` keeps the most severe (fatal, then

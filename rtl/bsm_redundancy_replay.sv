@@ -73,13 +73,15 @@ module bsm_redundancy_replay
     // the restart PC read in the flush cycle already includes every
     // retirement and nothing retires under the broadcast.
     retire_hold_o = (pending_q && !performed_any) || recovery_q;
-    rebuild_wait_o = recovery_o || rebuild_wait_q;
-    busy_o = pending_q || rebuild_wait_o;
+    // Stop dispatch from the cycle after the decision. A group dispatched in
+    // the decision cycle is removed by the recovery broadcast of the next.
+    rebuild_wait_o = rebuild_wait_q;
+    busy_o = pending_q || rebuild_wait_q;
   end
 
   // Reports that arrive while the rebuild runs come from state that the flush
   // has already removed, so they are dropped to avoid counting a false replay.
-  assign accept = recover_valid_i && !pending_q && !rebuild_wait_o && !fatal_q;
+  assign accept = recover_valid_i && !pending_q && !rebuild_wait_q && !fatal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

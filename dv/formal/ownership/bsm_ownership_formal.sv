@@ -107,7 +107,10 @@ module bsm_ownership_formal
   assign entries[1] = g_freelist[1].u_freelist.entry_q;
   assign inflight = u_regstate.inflight_q;
   assign owner = u_regstate.owner_q;
-  assign tag = u_regstate.tag_q;
+  // Check the tag that squash and release use, including a pop's late mask
+  for (genvar p = 0; p < NUM_PREGS; p++) begin : g_tag
+    assign tag[p] = u_regstate.g_preg[p].tag;
+  end
 
   function automatic logic [PREG_W-1:0] window_entry(int t, logic [PTR_W-1:0] index);
     logic [PREG_W:0] entry;
