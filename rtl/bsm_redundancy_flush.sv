@@ -133,6 +133,7 @@ module bsm_redundancy_flush
                             && ckpt_held(resolve_i[j].br_mask, resolve_i[1-j].ckpt_id));
       clear_d[j].thread = resolve_i[j].thread;
       clear_d[j].ckpt_id = resolve_i[j].ckpt_id;
+      clear_d[j].mask = '0;
     end
   end
 
