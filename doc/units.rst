@@ -205,9 +205,14 @@ This keeps the CSR read out of the writeback and completion flops. Queue B
 selects nothing for port 0 in the cycle after it selects a CSR instruction, so
 the late writeback never meets another one, and it wakes the destination on
 its delayed bus in the execute cycle instead of at select. A thread flush that
-comes in the extra cycle drops the completion. The cost is not measurable,
-because a CSR instruction runs only at the head and retires with a refetch.
-Every younger instruction of its thread is fetched again after it retires.
+comes in the extra cycle drops the completion.
+
+Each CSR instruction therefore retires one cycle later. The later wakeup
+delays no instruction that retires, because a CSR instruction runs only at the
+head and retires with a refetch, and every younger instruction of its thread
+is fetched again. Code that runs many CSR instructions in a row pays the
+extra cycle for each of them, and code without CSR instructions is not
+affected.
 
 Branch resolution and flushes
 -----------------------------
