@@ -208,8 +208,17 @@ module bsm_alu
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ex_request && is_csr) begin
+  // Reset the held fields too, so the ALU without a CSR port keeps defined
+  // flops whose enable is constant low
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_thread_q <= 1'b0;
+      csr_mask_q <= '0;
+      csr_rd_used_q <= 1'b0;
+      csr_prd_q <= '0;
+      csr_rob_idx_q <= '0;
+      csr_result_q <= '0;
+    end else if (ex_request && is_csr) begin
       csr_thread_q <= payload.thread;
       csr_mask_q <= mask_ex;
       csr_rd_used_q <= payload.rd_used;
