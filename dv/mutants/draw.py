@@ -111,8 +111,10 @@ def main():
     source = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {seed}) <<'END'\n{listing}\nEND"],
                             capture_output=True, text=True, check=True).stdout.split()
     order = [pool[int(i)] for i in source]
-    control = [row for row in order if row[3] == "control"][: (count + 1) // 2]
-    data = [row for row in order if row[3] == "data"][: count // 2]
+    # Half of the rows in control logic, unless the call gives the control count
+    control_count = int(sys.argv[4]) if len(sys.argv) > 4 else (count + 1) // 2
+    control = [row for row in order if row[3] == "control"][:control_count]
+    data = [row for row in order if row[3] == "data"][: count - control_count]
 
     print(f"draw: {len(pool)} candidate lines, {len(control)} control and {len(data)} data drawn")
     header = ("# Deliberate test bugs. Each row is applied to a copy of the tree and run\n"
