@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults below, each with its failing case. A second reading of
 the plan added the cases R2-1 to R2-6, and a review of the revisions after
-the first full-size build added RV-1 to RV-7. The corner cases that the
+the first full-size build added RV-1 to RV-7, and a review of the revisions
+for timing closure added CL-1 to CL-5 and RI-1. The corner cases that the
 requirements name are listed as CC-1 to CC-5 with the runs that reach them.
 The table gives the fix that the
 specification now contains and the test or run that covers it. Where a case is
@@ -336,3 +337,62 @@ known-issues list has it too.
        bound in this tree, which takes the interrupt only after the refetch,
        and are listed as known issues. The pair takes every interrupt at one
        instruction.
+   * - CL-1
+     - A load's consumer issued on the speculative wakeup, and with the hit
+       outcome registered a cycle later, the consumer's own dependants issued
+       on its wakeup before the miss was known and read a wrong value.
+     - High
+     - A micro-op selected on a speculative operand wakes its dependants only
+       on the registered confirm, from its execute stage, so a miss cancels
+       one level and never a dependant of a dependant.
+     - ``dv/unit/execute`` (a hit and a miss under a chain of three dependent
+       ALU operations in queue A, a dependant of a dependant on ALU 1 and a
+       second consumer in queue B, and a miss whose consumer a branch kills
+       at the cancel), issue-queue checker assertion that a cancelled
+       consumer never reaches execute
+   * - CL-2
+     - A pair diverged while a switch to split mode waited, its restart
+       missed, the rebuild ended, and a rule that let a thread without work
+       restart the drain ran the replayed pair in split mode unchecked.
+     - High
+     - A waiting switch restarts its drain only once the recovering thread
+       has retired a compared instruction, trapped or waited in ``wfi``. A
+       thread with a restart outstanding, a rebuild running or its replayed
+       pair in flight has work.
+     - Top-level ``diverge_switch``, ``diverge_switch_parked`` and
+       ``diverge_drain_persistent`` (a fault that diverges every time ends
+       fatal in redundant mode), ``diverge_mode_after_<n>``, the mode model
+       and ``release_protocol.m``
+   * - CL-3
+     - A recovery kept an access whose response was an error. The access
+       trapped instead of retiring, and a rebuild that waited for its
+       retirement never started.
+     - High
+     - The rebuild starts when no kept access is left at any head, retired
+       or trapped.
+     - Not built. The recovery flush still waits for a performed access's
+       response (RV-3), so no access is kept. ``recover_access_held`` covers
+       the error response under that rule.
+   * - CL-4
+     - An upset in the reorder-buffer entry of a kept access after its send
+       reached the committed maps when the access retired.
+     - Medium
+     - The retirement fields of a performed access are copied at the send
+       into a SECDED-protected register, and a kept access retires from it.
+     - Not built, because no access is kept yet (CL-3).
+   * - CL-5
+     - A kept AMO retired with its refetch after the restart had been sent,
+       so one recovery used two restart identifiers.
+     - Medium
+     - A kept access retires without its refetch.
+     - Not built, because no access is kept yet (CL-3).
+   * - RI-1
+     - A thread whose restart request still missed met a second recovery,
+       because its partner had restarted on a hit and diverged again, and
+       found its only restart identifier outstanding.
+     - High
+     - Each thread has a pool of restart identifiers, sized from the fetch
+       memory's longest answer (46 cycles, stated in the interface
+       specification) and the shortest time between two recoveries.
+     - Not built. The ``replay_restart`` proof with the 46-cycle memory
+       fails with this case and is listed as a known failing proof.
