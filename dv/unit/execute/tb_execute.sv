@@ -1051,14 +1051,17 @@ module tb_execute;
     return md_inflight() != 0 || md_pipe[0].valid || md_pipe[1].valid;
   endfunction
 
+  // Divide operands of the back-to-back test. The type sits at module scope
+  // because Verilator cannot build a typedef declared inside a task.
+  typedef struct {
+    md_op_e      op;
+    logic        word;
+    logic [63:0] a;
+    logic [63:0] b;
+  } divide_case_t;
+
   // Issue one divide and then a multiply in every cycle that the unit takes one
   task automatic run_divide_beside_multiplies(string name);
-    typedef struct {
-      md_op_e      op;
-      logic        word;
-      logic [63:0] a;
-      logic [63:0] b;
-    } divide_case_t;
     divide_case_t cases[$];
     int unsigned errors_before;
     errors_before = errors;
