@@ -74,14 +74,17 @@ reset.
 | `doc/design_review.rst` | Review findings and their fixes and tests |
 | `dv/README.rst` | The testbench and how to run it |
 | `dv/formal/README.rst` | The formal proofs, their assumptions and results |
+| `syn/README.rst` | Layout unit by unit, constraints, sign-off checks and the netlist simulation |
 | `tools/README.rst` | Tool versions and which tool runs each step |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make coverage` and `make formal`. `.ci/run` installs the cross
-assembler, the device-tree compiler and Spike, and runs it. The tool commands
-are defined in `tools/tools.mk`.
+The test command is `make ci`, which runs the suites of `make lint`,
+`make elab`, `make test`, `make coverage` and `make formal` side by side from
+one pool of eight jobs (`dv/README.rst`, Continuous integration). `.ci/run`
+installs the cross assembler, the device-tree compiler and Spike, and runs
+it. The tool commands are defined in `tools/tools.mk`, and `tools/README.rst`
+says which tool runs each step.
 
 | Target | What it does |
 | --- | --- |
@@ -90,11 +93,13 @@ are defined in `tools/tools.mk`.
 | `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the split-mode throughput report, a small upset sample and the mutants |
 | `make test-top` | Every top-level program, split and redundant (`dv/README.rst`) |
 | `make coverage` | Line, branch and cover-point coverage of the top-level runs and unit testbenches under Verilator, exclusions in `dv/coverage/exclusions.tsv` |
-| `make formal` | The SymbiYosys proofs at the small size (`dv/formal/README.rst`) |
+| `make formal` | The SymbiYosys proofs at the proof sizes, known failing proofs in `dv/formal/known_issues.tsv` (`dv/formal/README.rst`) |
 | `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
 | `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
 | `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
 | `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit |
+| `make pnr` | Synthesis, layout and equivalence check of each unit (`PNR_UNITS`), the netlist simulation and the sign-off table (`syn/README.rst`) |
+| `make gate-sim` | `isa` on the synthesized core from unknown flops, against the reference model |
 | `make model` | The two protocol models (outside CI) |
 
 Spike is taken from the Python package `spike` (version 0.0.5.dev20), which
@@ -103,7 +108,8 @@ compiler are Debian packages.
 
 The mutant table `dv/mutants/mutants.tsv` lists 30 deliberate test bugs.
 Each is applied to a copy of the tree and run against its unit's test, which
-must fail.
+must fail. Rows whose line was removed leave the table, and
+`dv/mutants/draw.py` draws their replacements.
 
 ## Measured results
 
