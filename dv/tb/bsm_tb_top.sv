@@ -112,6 +112,7 @@ module bsm_tb_top;
   int unsigned check_errors;
   logic fatal_seen;
   logic ending;
+  logic finishing;
   string end_reason;
   logic apb_busy;
   logic injection_write_pending;
@@ -498,6 +499,7 @@ module bsm_tb_top;
     check_errors = 0;
     fatal_seen = 1'b0;
     ending = 1'b0;
+    finishing = 1'b0;
     for (int c = 0; c < 4; c++) fault_events[c] = 0;
     clear_run_state();
     load_program();
@@ -743,10 +745,12 @@ module bsm_tb_top;
     end
   end
 
-  // Send every accepted plain store to the scoreboard
+  // Send every accepted plain store to the scoreboard. A hart that had
+  // exited before a switch restarts it may still be running while the final
+  // checks read the APB registers, so stores sent from then on are not counted.
   always @(posedge clk) begin
     if (rst_n && dmem_req_valid === 1'b1 && dmem_req_ready === 1'b1 && dmem_req_op == DOP_STORE
-        && bsm_ref_pkg::sb != null) begin
+        && !finishing && bsm_ref_pkg::sb != null) begin
       bsm_ref_pkg::sb.store_sent(int'(dmem_req_hart), dmem_req_addr, dmem_req_size, dmem_req_wdata);
     end
   end
@@ -808,6 +812,7 @@ module bsm_tb_top;
   task automatic finish_test(string reason);
     int unsigned failures;
     int unsigned sb_errors;
+    finishing = 1'b1;
     failures = check_errors;
     $display("end of test: %s", reason);
     if (reason == "watchdog expired") begin

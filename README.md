@@ -141,81 +141,115 @@ given in the specification (Protocol models).
 
 ## Known issues
 
-- Split-mode throughput of sort with listwalk is 1.43 IPC against the target
-  of 1.5 (`make throughput`), while the other five kernel pairs meet it. The
-  last timing round, which delays a head-only micro-op's issue by one cycle
-  and a counter-table write by one cycle, took up to 0.02 IPC off a pair
-  (sort+matmul from 1.53 to 1.51). Sort
-  and listwalk have the lowest single-thread IPC of the four kernels
-  (`make ipc`). The BTB, which has one port, still drops updates when its
-  update queue is full.
-- The core misses 425 MHz by 692 ps of setup slack before layout
-  (`make synth`), after three rounds of timing fixes (-1525 ps to -732 ps on
-  the split-mode core, -1802 ps once redundant mode was added, -826 ps after
-  the last round, and -692 ps on this tree, whose counters share the fetch
-  unit's prefix adder; the path list differs between the two runs). The last round put registers in front of the counter table's macro
-  pins, picks the next fetch block a cycle ahead, takes the issue queues'
-  head check a cycle early, and counts `minstret` a cycle late. The worst
-  paths now run inside the load/store unit from the ordering marks (-692 ps),
-  from the load queue through the load wakeup into the issue queues'
-  operands (-684 ps), from the fetch slots into fetch (-677 ps), from the
-  store queue into rename and fetch (-675 ps), from thread select's in-flight
-  counts into fetch (-609 ps) and through the divider into the
-  multiply/divide writeback (-598 ps). Layout (`make pnr`), netlist
-  equivalence and hold timing have not been run.
+- The core misses 425 MHz by 456 ps of setup slack before layout
+  (`make synth` on this tree, 668,583 cells), after two rounds of timing work
+  in this build that cut the failing endpoints from 24,042 to 7,093 and the
+  worst slack from -692 ps. An intermediate tree that differed only in three
+  small changes (the rebuild wait, the release mask driver and the ALU's CSR
+  flops) gave -383 ps, so synthesis moves this figure by about 70 ps between
+  runs. Synthesis's own estimate of the layout misses the clock by 95 ps. The
+  failing endpoints per unit and the 20 worst distinct paths of `make synth`
+  are:
+
+  | Unit of the endpoint | Failing endpoints | Worst slack (ps) |
+  |---|---|---|
+  | u_rob | 4857 | -456 |
+  | u_thread_select | 43 | -411 |
+  | u_iq_m | 143 | -391 |
+  | u_iq_a | 64 | -383 |
+  | u_lsu | 740 | -351 |
+  | u_muldiv | 455 | -331 |
+  | ports | 4 | -314 |
+  | u_iq_b | 64 | -294 |
+  | u_rename | 529 | -275 |
+  | u_redundancy | 8 | -199 |
+  | u_alu0 | 111 | -169 |
+  | u_alu1 | 47 | -121 |
+  | u_fetch | 28 | -77 |
+
+  | Worst slack (ps) | From | To |
+  |---|---|---|
+  | -456 | u_rob/tail_q | u_rob/u_array/g_entry.entry_q |
+  | -411 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
+  | -391 | u_redundancy/u_flush/flush_q | u_iq_m/src_q |
+  | -383 | u_redundancy/u_flush/flush_q | u_iq_a/src_q |
+  | -351 | u_alu1/wb_q | u_lsu/u_port/req_q |
+  | -331 | u_lsu/u_wb/wb_slot_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -314 | u_alu1/wb_q | dmem_req_strb_o |
+  | -294 | u_redundancy/u_flush/flush_q | u_iq_b/src_q |
+  | -290 | u_lsu/u_wb/wb_slot_q | u_lsu/drained_q |
+  | -285 | u_iq_a/entry_payload_q | u_iq_b/src_q |
+  | -281 | u_iq_a/entry_payload_q | u_iq_a/src_q |
+  | -275 | u_rob/slot_cm2_q | u_rename/u_maps/spec_b_q |
+  | -266 | u_lsu/u_wb/wb_slot_q | u_lsu/idle_q |
+  | -254 | u_rob/slot_cm2_q | u_rename/u_maps/spec_a_q |
+  | -237 | u_iq_a/entry_payload_q | u_iq_m/src_q |
+  | -230 | u_alu1/wb_q | u_lsu/drained_q |
+  | -212 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -210 | u_alu1/wb_q | dmem_req_wdata_o |
+  | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
+  | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
+
 - A recovery flush is not issued while an AMO, SC or device access waits for
   its response, so in that case the replay bound counts from the response.
-  The rule of the architecture's revision, which restarts fetch within the
-  bound and delays only the rebuild, is not built. The top-level runs
-  `recover_access` and `recover_access_red` raise a recovery in the cycle in
-  which an AMO that misses, or a late device load, is accepted, and see the
-  restart fetch requests 36 to 39 cycles after the detection against the
-  bound of 24. They are listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`), so
-  `make test-top` reports them without failing.
-- Mutants M13 and M32 are waived (`dv/mutants/waivers.tsv` gives the
-  reasons). Neither has an equivalence proof.
-- Under Verilator the coverage run of `irq_amo` fails the interrupt bound of
-  64 cycles (`doc/interface.rst`, Interrupts). An interrupt that rises while
-  an AMO waits for a data miss is taken only after the instruction fetched
-  again after the AMO reaches the head, and that fetch missed as well. The
-  run passes in the simulator, whose fetch misses differ. `make coverage`
-  lists it in `COV_KNOWN_ISSUES` and does not fail on it.
-- No top-level run meets a mispredict flush with a divergence flush in one
-  cycle. The runs of `make diverge-sweep` report no such meeting, and the
-  cover point `c_mispredict_diverge` is missed. The flush arbiter's unit test
-  drives a recovery and mispredicts of both threads in one cycle.
-- The cover points `c_diverge_in_drain` and `c_map_both_copies` are missed by
-  `make coverage`. The runs `diverge_switch` and `upset_map_both`, which aim
-  at these cases in the simulator, are not in the coverage set.
-- The replay-bound proofs assume a fetch memory that answers within 6 cycles
-  and give 11 cycles from detection to restart request. With the fetch
-  model's 30 to 46-cycle misses, a second recovery that arrives while the
-  first restart request still misses can find the restart identifier busy,
-  and the bound of 24 cycles is not shown for that case.
-- The ownership proof is bounded to 7 steps from reset (two cycles of
-  renaming) and covers the free lists and register state with the maps
-  modelled in its harness. Its induction step was not decided within 30
-  minutes. The store-release proof is bounded to 10 cycles, and for device
-  stores, AMOs and SCs it shows only that thread 0's copy is sent.
+  The rule of the architecture's revision, which keeps the performed access,
+  restarts fetch within the bound and delays only the rebuild, is not built,
+  and neither are its review findings CL-3 to CL-5. The top-level runs
+  `recover_access` and `recover_access_red` see the restart fetch requests
+  36 to 41 cycles after the detection against the bound of 24, and are
+  listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`).
+- Each thread has one restart identifier. A thread flush and then a recovery
+  flush before any answer leave every identifier of the thread outstanding,
+  so with the fetch memory's longest answer of 46 cycles the restart can
+  miss the replay bound (review finding RI-1). The `replay_restart` proof,
+  which assumes that answer time, fails with this counterexample and is
+  listed in `dv/formal/known_issues.tsv`. Its concurrent twin in every
+  top-level run checks the bound only while the fetch memory answers within
+  6 cycles.
+- The register ownership proof is bounded to 7 steps and the store release
+  proof to 8 cycles, both on the proof-size build (`BSM_TINY`). One
+  k-induction attempt at each was not decided. At 10 cycles the store release
+  proof finds an SC to a device address sent while thread 0's copy holds no
+  matching operation, and it is not yet known whether the RTL or a missing
+  rule of the harness is at fault. The ownership proof does not cover mode
+  switches or the parked configuration, and the store release property for
+  device stores, AMOs and SCs has no concurrent twin in the top-level runs.
+- The retirement order proof runs the small build, whose reorder buffer has
+  one bank, so the three-bank read of the full-size build is checked only by
+  simulation and the `a_head_bank` assertion.
+- The load/store unit sends a load or atomic from its address stage, where
+  the address is added in the same cycle, so that request is not sent from a
+  flop. Every other data request is. AMOs, SC, LR and device accesses are sent
+  one cycle later than before, and redundant-mode store releases go every
+  second cycle (`store_amo_stall` took 8% more cycles).
+- CSR instructions complete one cycle after execute, which costs about 5% of
+  the cycles of the `csr` program.
+- Thread select's pop of the fetch queue arrives late in the cycle, and the
+  fetch queue's shift waits for it.
+- Rename's error reports now reach the controller two cycles after the
+  detection. The retirement hold then starts in the same cycle in which the
+  first younger micro-op could retire, with no cycle to spare. This was
+  checked by reasoning and by the upset runs, and no assertion covers it.
+- Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
+  equivalence proof.
+- Layout: `make pnr` ran on 9 of the 13 units (ALU, decode, thread select,
+  CSR, redundancy controller, multiply/divide, issue queue, bypass, register
+  file), each with every net routed, no router DRC violation, no negative
+  setup or hold slack at WC and BC, and its routed netlist proved equal to its
+  RTL (`syn/README.rst`). Those runs and the netlist simulation
+  (`make gate-sim`, `isa` from unknown flops) used the tree before this
+  build's timing work, and the load/store unit, fetch, rename and the
+  reorder buffer have not been laid out.
+- The BTB update queue keeps every update in every run (checker assertion
+  `a_btb_kept`), which is not proved. A long burst of more than one net push
+  per cycle could still fill its 8 entries.
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- In each full upset campaign one run's program ended before its last upset
-  was injected, because programs finish sooner with the fetch model that
-  answers in any order, which the campaigns now use. The campaign counts such
-  a run as one failed upset, so each figure is 99.95% of 2,019 upsets with no
-  upset on the miss list. The gap between upsets (1,400 cycles) was not
-  shortened after this run.
-- `.ci/run` took 52 minutes on 8 cores, with other measurement runs beside
-  it, against the half hour that CI aims at. The top-level runs, the
-  throughput windows and the Verilator builds of the coverage step take most
-  of it.
-- If `MODE` is written in the cycle right after a divergence is injected, the
-  drain flush removes the wrong result before it is compared, and the mode
-  model, which still expects a replay, fails the run. `diverge_switch` writes
-  12 cycles after the injection.
-- The specification lets a trap of the thread that caused a recovery restart
-  a waiting mode switch, while the store-release model restarts it only when
-  the replayed pair retires. With the trap rule added, the model finds an
-  interrupt after a divergence that lets the switch drain, so the replayed
-  pair retires unchecked in split mode. The model keeps the stricter rule.
+- Under Verilator the coverage run of `irq_amo` failed the interrupt bound of
+  64 cycles in the last measured build, so `make coverage` lists it in
+  `COV_KNOWN_ISSUES` and does not fail on it.
+- The full upset campaigns (`make upsets`, `make upsets
+  UPSET_MODE=redundant`) were not run on this tree. The figures above come
+  from the previous build, whose rename, reorder buffer and issue queues
+  differ.
