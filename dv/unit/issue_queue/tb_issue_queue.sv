@@ -649,7 +649,8 @@ module tb_issue_queue;
         br_clear[0] = '{
             valid: 1'b1,
             thread: 1'(thread),
-            ckpt_id: CKPT_ID_W'(ckpt_order[thread][position])
+            ckpt_id: CKPT_ID_W'(ckpt_order[thread][position]),
+            mask: '0
         };
         active_mask[thread][ckpt_order[thread][position]] = 1'b0;
         ckpt_order[thread].delete(position);
@@ -934,7 +935,7 @@ module tb_issue_queue;
           int'(count[0]) + int'(count[1]) == IQ_ENTRIES);
 
     // Release checkpoint 0 and kill checkpoint 1 of thread 0
-    br_clear[0] = '{valid: 1'b1, thread: 1'b0, ckpt_id: '0};
+    br_clear[0] = '{valid: 1'b1, thread: 1'b0, ckpt_id: '0, mask: '0};
     directed_cycle();
     flush[0] = '{valid: 1'b1, kind: FLUSH_BRANCH, ckpt_id: CKPT_ID_W'(1), default: '0};
     directed_cycle();
