@@ -325,7 +325,13 @@ module bsm_upset_inject
 
   // Same location as an upset that still sits in storage
   function automatic logic same_location(upset_t a, upset_t b);
-    if (a.target != b.target || a.array != b.array || a.thread != b.thread || a.index != b.index)
+    logic same_array;
+    same_array = a.array == b.array;
+
+    // Count copy A and copy B of a map entry as one location when every
+    // upset flips both, so a second upset never lands on a latent one
+    if (a.target == TARGET_MAP && both_copies) same_array = a.array / 2 == b.array / 2;
+    if (a.target != b.target || !same_array || a.thread != b.thread || a.index != b.index)
       return 1'b0;
     if (a.target == TARGET_MAP && a.array >= MAP_CKPT_A) return a.slot == b.slot;
     return 1'b1;
