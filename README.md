@@ -114,25 +114,33 @@ must fail. Rows whose line was removed leave the table, and
 ## Measured results
 
 Each figure was measured with the make target named beside it, on the
-full-size build.
+full-size build. The suites of `make ci` were measured with `.ci/run` on a
+clean clone of this tree before its last three testbench changes (the
+scoreboard's unretired-store check at the end of a test, the upset
+injector's choice of map entries and the issue-queue testbench's release
+patterns). The two runs that failed there were run again alone on this tree,
+as the table says.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, recoveries at performed accesses, map upsets in both copies) | all pass | 94 of 96 pass, the 2 known-issue runs fail on the replay bound | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.55, sort+matmul 1.51, sort+listwalk 1.43 (missed), crc+matmul 1.65, crc+listwalk 1.58, matmul+listwalk 1.55 | `make throughput` |
-| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.85, 0.96, 0.90, 0.79 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.65 against 0.82 (80%), 0.83 against 1.17 (71%), 0.77 against 1.06 (73%), 0.62 against 0.74 (83%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state, redundant mode | at least 99% of 2,000 | 99.95% of 2,019 (the one counted as failed was never injected, see Known issues) | `make upsets UPSET_MODE=redundant` |
-| The same, split mode | at least 99% of 2,000 | 99.95% of 2,019 (the same) | `make upsets` |
-| Detection to restart fetch request of every thread | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both campaigns | `make upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -692 ps (missed) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 728,064 and 105,438 | `make synth` |
-| Mutants killed or proved equivalent | all but at most two waived | 28 of 30, M13 and M32 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, 33 exclusions with reasons | at least 90% each | 99.6% of lines, 98.6% of branches | `make coverage` |
-| Corner cover points of the test plan | all hit | 15 of 18 (`c_diverge_in_drain`, `c_map_both_copies` and `c_mispredict_diverge` missed) | `make coverage` |
-| Formal proofs at the small size: register ownership (7 steps), retirement order, store release (10 steps), replay flush and restart (unbounded) | all pass | 5 of 5 | `make formal` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 110 of 116 passed in `.ci/run`. The 4 known-issue runs failed (`recover_access` and `recover_access_red` on the replay bound, `irq_refetch` and `irq_refetch_red` on the interrupt bound). `red_crc` and `upset_map_both_red` failed there and pass alone on this tree after the testbench fixes | `make test-top` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.529, sort+matmul 1.526, sort+listwalk 1.392 (missed), crc+matmul 1.642, crc+listwalk 1.484 (missed), matmul+listwalk 1.518 | `make throughput` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | REDIPC | `make red-ipc` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). The CI sample recovered all 60 of 60 injected upsets | `make upsets`, `make test-upsets` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
+| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 668,583 and 107,473 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 9 of 13, on the tree before this build's timing work (`syn/README.rst`) | `make pnr` |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the tree before this build's timing work | `make gate-sim` |
+| Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
+| Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
+| Formal proofs: register ownership (7 steps, proof size), retirement order, store release (8 steps, proof size), replay flush (unbounded) | all pass | 4 of 4 | `make formal` |
+| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | fails (known issue) | `make formal` |
+| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed), with two IPC window runs at the lowest priority beside it | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
@@ -246,9 +254,30 @@ given in the specification (Protocol models).
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- Under Verilator the coverage run of `irq_amo` failed the interrupt bound of
-  64 cycles in the last measured build, so `make coverage` lists it in
-  `COV_KNOWN_ISSUES` and does not fail on it.
+- Under Verilator the coverage run of `flush_branches` misses its timed race
+  of two mispredicts of one thread with the higher PC first, since this
+  build's pipeline changes. It passes in the simulator, and the cause was not
+  analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
+  on it.
+- `irq_refetch` and `irq_refetch_red` fail on the 64-cycle interrupt bound.
+  An instruction that retires with a refetch is now a retirement boundary
+  for interrupts, but with every data and fetch access missing these runs
+  still see interrupts taken later than 64 cycles after they became pending,
+  and the remaining delay was not analysed.
+  In `irq_refetch` the thread-select checker also fails its reorder-buffer
+  room assertion once, because the reorder buffer reports no free entry while
+  a thread owes an interrupt after a CSR access, with a group already in
+  flight. The entries exist, so nothing is overwritten, but the accounting
+  rule is broken in that cycle.
+- Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
+  listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
+  single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
+  load confirm and the wakeup of a missing load each leave a flop one cycle
+  later than before, which lengthens a pointer chase.
+- `.ci/run` took 41 minutes on 8 cores, against the half hour that CI aims
+  at, with the suites side by side in one job pool. The top-level runs, the
+  throughput windows and the Verilator coverage builds form the longest chain.
+  The finishing time of each suite was not recorded in that run.
 - The full upset campaigns (`make upsets`, `make upsets
   UPSET_MODE=redundant`) were not run on this tree. The figures above come
   from the previous build, whose rename, reorder buffer and issue queues
