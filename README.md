@@ -128,7 +128,7 @@ as the table says.
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 110 of 116 passed in `.ci/run`. The 4 known-issue runs failed (`recover_access` and `recover_access_red` on the replay bound, `irq_refetch` and `irq_refetch_red` on the interrupt bound). `red_crc` and `upset_map_both_red` failed there and pass alone on this tree after the testbench fixes | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.529, sort+matmul 1.526, sort+listwalk 1.392 (missed), crc+matmul 1.642, crc+listwalk 1.484 (missed), matmul+listwalk 1.518 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | REDIPC | `make red-ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.641 against 0.799 (80.2%), 0.818 against 1.158 (70.6%), 0.755 against 1.071 (70.5%), 0.590 against 0.679 (86.9%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). The CI sample recovered all 60 of 60 injected upsets | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
