@@ -129,7 +129,7 @@ as the table says.
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.529, sort+matmul 1.526, sort+listwalk 1.392 (missed), crc+matmul 1.642, crc+listwalk 1.484 (missed), matmul+listwalk 1.518 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.641 against 0.799 (80.2%), 0.818 against 1.158 (70.6%), 0.755 against 1.071 (70.5%), 0.590 against 0.679 (86.9%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). The CI sample recovered all 60 of 60 injected upsets | `make upsets`, `make test-upsets` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 668,583 and 107,473 | `make synth` |
@@ -140,7 +140,7 @@ as the table says.
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs: register ownership (7 steps, proof size), retirement order, store release (8 steps, proof size), replay flush (unbounded) | all pass | 4 of 4 | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | fails (known issue) | `make formal` |
-| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed), with two IPC window runs at the lowest priority beside it | `.ci/run` |
+| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed), with the IPC window runs, two at a time at the lowest priority, and one debug run beside it | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
