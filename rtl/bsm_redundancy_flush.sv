@@ -70,7 +70,7 @@ module bsm_redundancy_flush
       branch_decoded[i].taken = resolve_i[i].taken;
       branch_decoded[i].target = resolve_i[i].taken ? resolve_i[i].target :
           prefix_add(resolve_i[i].pc, INSTR_BYTES);
-      branch_decoded[i].kill_mask = ckpt_bit(resolve_i[i].ckpt_id);
+      branch_decoded[i] = decode_flush(branch_decoded[i]);
     end
   end
 
