@@ -9,24 +9,17 @@ module fakeram_256x64 (
     output logic [63:0] rd_out
 );
 
-  localparam int unsigned DEPTH = 256;
-  localparam int unsigned WIDTH = 64;
-
-  logic [WIDTH-1:0] rows[DEPTH];
-  logic [WIDTH-1:0] read_data;
-
-  // Write or read one row. The output holds through a write.
-  always @(posedge clk) begin
-    if (ce_in === 1'b1 && we_in === 1'b1) begin
-      if ($isunknown(addr_in)) $error("fakeram_256x64: write with unknown address");
-      else rows[addr_in] <= wd_in;
-    end else if (ce_in === 1'b1 && we_in === 1'b0) begin
-      read_data <= $isunknown(addr_in) ? 'x : rows[addr_in];
-    end else if (ce_in !== 1'b0) begin
-      read_data <= 'x;
-    end
-  end
-
-  assign rd_out = read_data;
+  bsm_gate_sram_1rw #(
+      .DEPTH(256),
+      .WIDTH(64),
+      .MACRO("fakeram_256x64")
+  ) u_sram (
+      .clk,
+      .ce_in,
+      .we_in,
+      .addr_in,
+      .wd_in,
+      .rd_out
+  );
 
 endmodule
