@@ -134,7 +134,7 @@ as the table says.
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 668,583 and 107,473 | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 9 of 13, on the tree before this build's timing work (`syn/README.rst`) | `make pnr` |
-| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the tree before this build's timing work | `make gate-sim` |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
@@ -244,9 +244,8 @@ given in the specification (Protocol models).
   CSR, redundancy controller, multiply/divide, issue queue, bypass, register
   file), each with every net routed, no router DRC violation, no negative
   setup or hold slack at WC and BC, and its routed netlist proved equal to its
-  RTL (`syn/README.rst`). Those runs and the netlist simulation
-  (`make gate-sim`, `isa` from unknown flops) used the tree before this
-  build's timing work, and the load/store unit, fetch, rename and the
+  RTL (`syn/README.rst`). Those runs used the tree before this build's
+  timing work, and the load/store unit, fetch, rename and the
   reorder buffer have not been laid out.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
