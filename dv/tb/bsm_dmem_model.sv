@@ -561,8 +561,9 @@ module bsm_dmem_model
 
           // A steered miss takes no miss register, so that the other hart's
           // accesses to the line still hit
-          if (!response.error && slow_access(req_hart_i, req_addr_i)) begin
-            misses++;
+          // A steered error answers as late as a miss too
+          if (slow_access(req_hart_i, req_addr_i)) begin
+            if (!response.error) misses++;
             response.fixed = 1'b0;
             response.due = cycle + 64'(miss_latency);
           end else if (!response.error) begin

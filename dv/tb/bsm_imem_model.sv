@@ -27,6 +27,7 @@ module bsm_imem_model
   } fetch_t;
 
   int unsigned miss_permille;
+  int unsigned thread_miss_permille[NUM_THREADS];
   int unsigned backpressure_permille;
   int unsigned hit_latency;
   int unsigned miss_latency;
@@ -59,6 +60,10 @@ module bsm_imem_model
     miss_latency = 30;
     miss_spread = 0;
     void'($value$plusargs("IMISS=%d", miss_permille));
+    thread_miss_permille[0] = miss_permille;
+    thread_miss_permille[1] = miss_permille;
+    void'($value$plusargs("IMISS_T0=%d", thread_miss_permille[0]));
+    void'($value$plusargs("IMISS_T1=%d", thread_miss_permille[1]));
     void'($value$plusargs("IBACKPRESSURE=%d", backpressure_permille));
     if (!$test$plusargs("IBACKPRESSURE=")) begin
       void'($value$plusargs("BACKPRESSURE=%d", backpressure_permille));
@@ -84,9 +89,9 @@ module bsm_imem_model
       thread_responses[t] = 0;
       restart_requests[t] = 0;
     end
-    $display("imem: %s responses, miss %0d permille, hit %0d, miss %0d to %0d cycles",
-             out_of_order ? "out-of-order" : "in-order", miss_permille, hit_latency,
-             miss_latency, miss_latency + miss_spread);
+    $display("imem: %s responses, miss %0d and %0d permille, hit %0d, miss %0d to %0d cycles",
+             out_of_order ? "out-of-order" : "in-order", thread_miss_permille[0],
+             thread_miss_permille[1], hit_latency, miss_latency, miss_latency + miss_spread);
   end
 
   function automatic logic fetch_error(logic [XLEN-1:0] addr);
@@ -193,7 +198,7 @@ module bsm_imem_model
         logic miss;
         int unsigned latency;
         check_request();
-        miss = $urandom_range(999) < miss_permille;
+        miss = $urandom_range(999) < thread_miss_permille[request_thread(req_addr_i, req_id_i)];
         latency = miss ? miss_latency + $urandom_range(miss_spread) : hit_latency;
         requests++;
         if (miss) misses++;

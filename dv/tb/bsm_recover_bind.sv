@@ -7,6 +7,9 @@ bind bsm_core bsm_recover_inject u_recover_inject (
     .ifetch_req_valid_i (ifetch_req_valid_o),
     .ifetch_req_addr_i  (ifetch_req_addr_o),
     .ifetch_req_id_i    (ifetch_req_id_o),
+    .ifetch_req_ready_i (ifetch_req_ready_i),
+    .ifetch_rsp_valid_i (ifetch_rsp_valid_i),
+    .ifetch_rsp_id_i    (ifetch_rsp_id_i),
     .dmem_req_valid_i   (dmem_req_valid_o),
     .dmem_req_ready_i   (dmem_req_ready_i),
     .dmem_req_id_i      (dmem_req_id_o),
@@ -20,5 +23,6 @@ bind bsm_core bsm_recover_inject u_recover_inject (
     .commit_trace_i     (commit_trace),
     .trap_trace_i       (trap_trace),
     .flush_i            (flush),
-    .performed_pending_i(performed_pending)
+    .performed_pending_i(performed_pending),
+    .rebuild_start_i    (u_redundancy.rebuild_start_o)
 );

@@ -9,6 +9,10 @@ dv/tb/bsm_rob_monitor.sv
 dv/tb/bsm_rob_monitor_bind.sv
 dv/tb/bsm_recover_inject.sv
 dv/tb/bsm_recover_bind.sv
+dv/tb/bsm_restart_monitor.sv
+dv/tb/bsm_restart_bind.sv
+dv/tb/bsm_irq_head_monitor.sv
+dv/tb/bsm_irq_head_bind.sv
 dv/tb/bsm_upset_inject.sv
 dv/tb/bsm_upset_bind.sv
 dv/tb/bsm_tb_mem_pkg.sv

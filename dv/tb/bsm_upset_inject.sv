@@ -1111,4 +1111,101 @@ module bsm_upset_inject
 
   final print_summary();
 
+  // Upsets of the reorder-buffer entry of an AMO whose request was accepted
+  // and whose response has not come (+UPSET_KEPT_AMO=cycles after the
+  // acceptance). In redundant mode the copies take turns.
+  int unsigned kept_delay;
+  int unsigned kept_flips;
+  int unsigned kept_answered;
+  int unsigned kept_not_found;
+
+  // One retirement field per AMO in turn: freed mapping, physical
+  // destination, destination and pc
+  function automatic logic [ROB_ENTRY_W-1:0] kept_mask(int unsigned round);
+    bsm_rob_pkg::rob_entry_t mask;
+    mask = '0;
+    case (round % 4)
+      0: mask.info.retire.old_prd[0] = 1'b1;
+      1: mask.info.retire.prd[0] = 1'b1;
+      2: mask.info.retire.rd[0] = 1'b1;
+      default: mask.info.retire.pc[2] = 1'b1;
+    endcase
+    return mask;
+  endfunction
+
+  // Entry of an outstanding access in a thread's partition, or -1
+  function automatic int kept_entry(logic thread, logic [XLEN-1:0] pc);
+    int unsigned base;
+    int unsigned share;
+    bsm_rob_pkg::rob_entry_t entry;
+    base  = thread_base(bsm_core.cfg, thread, ROB_ENTRIES);
+    share = thread_share(bsm_core.cfg, thread, ROB_ENTRIES);
+    for (int e = base; e < base + share; e++) begin
+      entry = rob_entry[e];
+      if (rob_valid[e] && entry.info.retire.pc == pc && entry.info.retire.head_only) return e;
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    logic [DMEM_ID_W-1:0] id;
+    logic thread;
+    logic answered;
+    logic [XLEN-1:0] pc;
+    int entry;
+    kept_flips = 0;
+    kept_answered = 0;
+    kept_not_found = 0;
+    if ($value$plusargs("UPSET_KEPT_AMO=%d", kept_delay)) begin
+      $display("upset: reorder-buffer entry of each AMO %0d cycles after its acceptance",
+               kept_delay);
+      forever begin
+        @(negedge clk_i);
+        if (rst_ni === 1'b1 && bsm_core.dmem_req_valid_o === 1'b1 &&
+            bsm_core.dmem_req_ready_i === 1'b1 && bsm_core.dmem_req_op_o == DOP_AMO) begin
+          id = bsm_core.dmem_req_id_o;
+          thread = bsm_core.mode_redundant_o === 1'b1 ? 1'(kept_flips % 2) :
+              bsm_core.dmem_req_hart_o;
+          pc = bsm_ref_pkg::sb.model.pc[bsm_ref_pkg::sb.redundant ? 0 : int'(thread)];
+          answered = 1'b0;
+          repeat (kept_delay) begin
+            @(posedge clk_i);
+            if (bsm_core.dmem_rsp_valid_i === 1'b1 && bsm_core.dmem_rsp_id_i == id) begin
+              answered = 1'b1;
+            end
+          end
+          @(negedge clk_i);
+          entry = kept_entry(thread, pc);
+          if (answered) begin
+            kept_answered++;
+            $display("upset: AMO at %h answered within %0d cycles, not flipped", pc, kept_delay);
+          end else if (entry < 0) begin
+            kept_not_found++;
+            $display("CHECK FAILED: upset: no entry of thread %0d holds the outstanding AMO at %h",
+                     thread, pc);
+          end else begin
+            flip_index = entry;
+            flip_mask  = WORD_W'(kept_mask(kept_flips));
+            $display("upset: reorder-buffer entry %0d of thread %0d (AMO at %h) flipped, mask %h",
+                     entry, thread, pc, flip_mask);
+            kept_flips++;
+            ->rob_flip;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the failed checks of the entry upsets
+  function automatic int unsigned kept_report();
+    if (!$test$plusargs("UPSET_KEPT_AMO=")) return 0;
+    $display("upset: %0d AMO entries flipped, %0d answered first, %0d not found", kept_flips,
+             kept_answered, kept_not_found);
+    if (kept_flips == 0) begin
+      $display("CHECK FAILED: upset: no entry of an outstanding AMO was flipped");
+      return kept_not_found + 1;
+    end
+    return kept_not_found;
+  endfunction
+
 endmodule

@@ -1,0 +1,250 @@
+// Replay bound of every restart request
+
+module bsm_restart_monitor
+  import bsm_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input config_e                   cfg_i,
+    input logic                      mode_redundant_i,
+    input err_t                      rename_err_i,
+    input err_t                      rob_err_i,
+    input err_t    [    NUM_IQS-1:0] iq_err_i,
+    input err_t                      lsu_err_i,
+    input err_t                      csr_err_i,
+    input logic                      rename_busy_i,
+    input logic                      rebuild_start_i,
+    input flush_t  [NUM_THREADS-1:0] flush_i,
+    input logic    [NUM_THREADS-1:0] performed_pending_i,
+    input logic                      fault_fatal_i,
+    input logic                      ifetch_req_valid_i,
+    input logic                      ifetch_req_ready_i,
+    input logic    [       XLEN-1:0] ifetch_req_addr_i,
+    input logic    [IFETCH_ID_W-1:0] ifetch_req_id_i,
+    input logic                      ifetch_rsp_valid_i,
+    input logic    [IFETCH_ID_W-1:0] ifetch_rsp_id_i
+);
+
+  localparam longint unsigned RESTART_WAIT = 1000;
+  localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
+
+  logic enabled;
+
+  // Detection and rebuild window
+  longint unsigned cycle;
+  logic detect_open;
+  longint unsigned detect_cycle;
+  logic in_window;
+  logic rebuild_started;
+  logic rebuild_busy_seen;
+
+  // Restart awaited per thread
+  logic [NUM_THREADS-1:0] awaiting;
+  logic [NUM_THREADS-1:0] late;
+  longint unsigned thread_detect[NUM_THREADS];
+  logic [NUM_THREADS-1:0][XLEN-1:0] expected_block;
+  logic [FETCH_IDS-1:0] restart_outstanding;
+  logic [NUM_THREADS-1:0] accept_pending;
+  logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] pending_id;
+
+  // Counts
+  int unsigned recoveries;
+  int unsigned checked[NUM_THREADS];
+  longint unsigned worst[NUM_THREADS];
+  int unsigned over_bound;
+  int unsigned replaced;
+  int unsigned superseded;
+  int unsigned met_outstanding;
+
+  initial begin
+    enabled = $test$plusargs("RESTART_BOUND");
+    cycle = 0;
+    detect_open = 1'b0;
+    in_window = 1'b0;
+    rebuild_started = 1'b0;
+    rebuild_busy_seen = 1'b0;
+    awaiting = '0;
+    late = '0;
+    restart_outstanding = '0;
+    accept_pending = '0;
+    recoveries = 0;
+    over_bound = 0;
+    replaced = 0;
+    superseded = 0;
+    met_outstanding = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      checked[t] = 0;
+      worst[t]   = 0;
+    end
+    if (enabled) begin
+      $display("restart bound: every restart request of every thread within %0d cycles",
+               REPLAY_BOUND);
+    end
+  end
+
+  function automatic logic starts_recovery(err_t report);
+    return report.valid === 1'b1 && report.kind inside {ERR_MAP_SPECULATIVE, ERR_FREELIST,
+        ERR_ALLOCATION, ERR_ROB_PARITY, ERR_RETIRE_PC, ERR_IQ_PARITY, ERR_WATCHDOG,
+        ERR_DIVERGENCE};
+  endfunction
+
+  // Restart block of a thread from the reference model. A pair restarts at
+  // hart 0's pc, and a thread whose performed access stays at the head
+  // restarts behind it.
+  function automatic logic [XLEN-1:0] restart_block(int unsigned thread);
+    logic [XLEN-1:0] pc;
+    int unsigned hart;
+    hart = thread;
+    if (mode_redundant_i === 1'b1) hart = 0;
+    pc = bsm_ref_pkg::sb.model.pc[hart];
+    if (performed_pending_i[thread] === 1'b1) pc += XLEN'(4);
+    return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
+  endfunction
+
+  function automatic string outstanding_text();
+    string text;
+    text = "";
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int unsigned count;
+      count = 0;
+      for (int i = 0; i < FETCH_IDS; i++) begin
+        if (restart_outstanding[i] && i / (FETCH_IDS / NUM_THREADS) == t) count++;
+      end
+      text = {text, $sformatf(" thread %0d %0d", t, count)};
+    end
+    return text;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni !== 1'b1) begin
+      detect_open = 1'b0;
+      in_window = 1'b0;
+      awaiting = '0;
+      restart_outstanding = '0;
+      accept_pending = '0;
+    end else if (enabled) begin
+      logic reported;
+      logic recovery_flush;
+      cycle++;
+
+      // Track restart requests until their responses, those in the restart
+      // slot and those measured after a recovery in another slot
+      if (ifetch_rsp_valid_i === 1'b1) restart_outstanding[ifetch_rsp_id_i] = 1'b0;
+      if (ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1 &&
+          ifetch_req_id_i[IFETCH_SLOT_W-1:0] == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
+        restart_outstanding[ifetch_req_id_i] = 1'b1;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (accept_pending[t] && ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1 &&
+            ifetch_req_id_i == pending_id[t]) begin
+          accept_pending[t] = 1'b0;
+          restart_outstanding[pending_id[t]] = 1'b1;
+        end
+      end
+
+      // Open a detection outside the window of the last recovery
+      reported = starts_recovery(rename_err_i) || starts_recovery(rob_err_i) ||
+          starts_recovery(lsu_err_i) || starts_recovery(csr_err_i);
+      for (int q = 0; q < NUM_IQS; q++) reported |= starts_recovery(iq_err_i[q]);
+      if (reported && !detect_open && !in_window && fault_fatal_i !== 1'b1) begin
+        detect_open  = 1'b1;
+        detect_cycle = cycle;
+        if (restart_outstanding != '0) met_outstanding++;
+        $display("restart bound %0d: detection, restart requests outstanding:%s", cycle,
+                 outstanding_text());
+      end
+
+      // Arm every running thread at the recovery flush
+      recovery_flush = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_RECOVERY) recovery_flush = 1'b1;
+      end
+      if (recovery_flush && !in_window) begin
+        if (!detect_open) detect_cycle = cycle - 1;
+        detect_open = 1'b0;
+        in_window = 1'b1;
+        rebuild_started = 1'b0;
+        rebuild_busy_seen = 1'b0;
+        recoveries++;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (!thread_runs(cfg_i, t[0])) continue;
+          if (awaiting[t] && !late[t]) superseded++;
+          awaiting[t] = 1'b1;
+          late[t] = 1'b0;
+          thread_detect[t] = detect_cycle;
+          expected_block[t] = restart_block(t);
+        end
+        $display("restart bound %0d: recovery flush, detected at %0d, restart blocks %h %h", cycle,
+                 detect_cycle, expected_block[0], expected_block[1]);
+      end
+
+      // Close the window when the rebuild has ended
+      if (in_window) begin
+        if (rebuild_start_i === 1'b1) rebuild_started = 1'b1;
+        else if (rebuild_started && rename_busy_i === 1'b1) rebuild_busy_seen = 1'b1;
+        else if (rebuild_busy_seen && rename_busy_i !== 1'b1) in_window = 1'b0;
+      end
+
+      // Restart request of each awaited thread
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!awaiting[t]) continue;
+        if (ifetch_req_valid_i === 1'b1 && ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
+            ifetch_req_addr_i == expected_block[t]) begin
+          longint unsigned latency;
+          latency = cycle - thread_detect[t];
+          awaiting[t] = 1'b0;
+          checked[t]++;
+          if (latency > worst[t]) worst[t] = latency;
+          if (ifetch_req_ready_i === 1'b1) restart_outstanding[ifetch_req_id_i] = 1'b1;
+          else begin
+            accept_pending[t] = 1'b1;
+            pending_id[t] = ifetch_req_id_i;
+          end
+          if (latency > 64'(REPLAY_BOUND) && !late[t]) begin
+            over_bound++;
+            $display(
+                "CHECK FAILED: restart bound %0d: restart request of thread %0d at %h %0d cycles after the detection at %0d, bound %0d",
+                cycle, t, ifetch_req_addr_i, latency, thread_detect[t], REPLAY_BOUND);
+          end else begin
+            $display(
+                "restart bound %0d: restart request of thread %0d at %h id %b after %0d cycles",
+                cycle, t, ifetch_req_addr_i, ifetch_req_id_i, latency);
+          end
+        end else if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_THREAD && !late[t]) begin
+          awaiting[t] = 1'b0;
+          replaced++;
+          $display("restart bound %0d: thread flush of thread %0d replaces its restart", cycle, t);
+        end else if (fault_fatal_i === 1'b1) begin
+          awaiting[t] = 1'b0;
+        end else if (!late[t] && cycle - thread_detect[t] > 64'(REPLAY_BOUND)) begin
+          late[t] = 1'b1;
+          over_bound++;
+          $display(
+              "CHECK FAILED: restart bound %0d: no restart request of thread %0d at %h within %0d cycles of the detection at %0d",
+              cycle, t, expected_block[t], REPLAY_BOUND, thread_detect[t]);
+        end else if (cycle - thread_detect[t] > RESTART_WAIT) begin
+          awaiting[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Print the figures and return the number of failed checks
+  function automatic int unsigned report();
+    int unsigned failed;
+    if (!enabled) return 0;
+    failed = over_bound;
+    $display(
+        "restart bound: %0d recoveries, %0d and %0d restart requests checked, worst %0d and %0d cycles, bound %0d, %0d over",
+        recoveries, checked[0], checked[1], worst[0], worst[1], REPLAY_BOUND, over_bound);
+    $display(
+        "restart bound: %0d replaced by a thread flush, %0d superseded by a recovery, %0d detections with a restart request outstanding",
+        replaced, superseded, met_outstanding);
+    if (recoveries == 0) begin
+      $display("CHECK FAILED: restart bound: no recovery to measure");
+      failed++;
+    end
+    return failed;
+  endfunction
+
+endmodule
