@@ -661,3 +661,158 @@ TOP_KNOWN_ISSUES += $(TOP_IRQ_REFETCH)
 
 # The runs of the blocks above join top-runs, whose list was read earlier
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_CORNER) $(TOP_IRQ_REFETCH)))
+
+# Recoveries while a performed access waits for its response, each kind in
+# split and redundant mode. The flush must come at once and keep only the
+# access, fetch restarts behind it within the replay bound, and the rebuild
+# starts only after the access has retired or trapped (+RECOVER_KEPT). Every
+# restart request of every thread is held to the bound (+RESTART_BOUND).
+TOP_KEPT_KINDS := amo sc device_store device_load amo_error device_error
+TOP_KEPT_RUNS := sc device_store device_load amo_error device_error
+TOP_KEPT := $(addprefix recover_kept_,$(TOP_KEPT_RUNS) $(addsuffix _red,$(TOP_KEPT_RUNS))) \
+            recover_kept_pair_upset
+TOP_TESTS += $(TOP_KEPT)
+
+$(TOP_BUILD)/prog/recover_kept_%_red.elf: $(TOP_CASES)/recover_kept.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DREDUNDANT -DACCESS_$$(echo $* | tr a-z A-Z) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/recover_kept_%.elf: $(TOP_CASES)/recover_kept.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DACCESS_$$(echo $* | tr a-z A-Z) $(TOP_CASES)/crt0.S $< -o $@
+
+# The images are listed with their ELF files, which the symbol lookups read
+TOP_KEPT_PROGRAMS := $(addprefix recover_kept_,$(TOP_KEPT_KINDS) $(addsuffix _red,$(TOP_KEPT_KINDS)))
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_KEPT_PROGRAMS)) \
+    $(addsuffix .elf,$(TOP_KEPT_PROGRAMS)))
+
+# The address that each kind makes answer late, for the hart that sends it
+TOP_KEPT_SLOW_sc = $(call top_symbol,$(1),kept_shared)
+TOP_KEPT_SLOW_amo = $(call top_symbol,$(1),kept_target)
+TOP_KEPT_SLOW_device_store = 10000048
+TOP_KEPT_SLOW_device_load = 10000010
+TOP_KEPT_SLOW_amo_error = 20000000
+TOP_KEPT_SLOW_device_error = 10000060
+TOP_KEPT_AT_sc := sc
+TOP_KEPT_AT_amo := amo
+TOP_KEPT_AT_device_store := device_store
+TOP_KEPT_AT_device_load := device_load
+TOP_KEPT_AT_amo_error := amo
+TOP_KEPT_AT_device_error := device
+TOP_KEPT_ARGS = +RECOVER_AT=$(TOP_KEPT_AT_$(1)) +RECOVER_KEPT +RESTART_BOUND +ALLOW_FAULT_EVENTS \
+                +DMISS=0 +DSLOW=0:$(call TOP_KEPT_SLOW_$(1),recover_kept_$(1)$(2))
+$(foreach kind,$(TOP_KEPT_RUNS),$(eval TOP_ARGS_recover_kept_$(kind) = \
+  $$(call TOP_KEPT_ARGS,$(kind),)))
+$(foreach kind,$(TOP_KEPT_RUNS),$(eval TOP_ARGS_recover_kept_$(kind)_red = \
+  $$(call TOP_KEPT_ARGS,$(kind),_red) $$(TOP_MODE_LIMIT)))
+
+# A map error of the pair, detected eight cycles after its AMO was accepted
+TOP_PROGRAM_recover_kept_pair_upset := recover_kept_amo_red
+TOP_ARGS_recover_kept_pair_upset = $(call TOP_KEPT_ARGS,amo,_red) $(TOP_MODE_LIMIT) \
+                                   +RECOVER_SOURCE=rename +RECOVER_DELAY=8
+
+# Back-to-back recoveries at AMOs in a row, with every fetch missing, so that
+# each restart request misses too. A kept AMO must retire without its refetch.
+TOP_KEPT_CHAIN := recover_kept_chain recover_kept_chain_red
+TOP_TESTS += $(TOP_KEPT_CHAIN)
+TOP_PROGRAM_recover_kept_chain := recover_kept_amo
+TOP_PROGRAM_recover_kept_chain_red := recover_kept_amo_red
+TOP_ARGS_recover_kept_chain = $(call TOP_KEPT_ARGS,amo,) +IMISS=1000 +MAX_CYCLES=400000
+TOP_ARGS_recover_kept_chain_red = $(call TOP_KEPT_ARGS,amo,_red) +IMISS=1000 +MAX_CYCLES=400000
+
+# An upset of the reorder-buffer entry of an AMO that a recovery keeps, two
+# cycles after the recovery. The access retires from its protected copy, so
+# the state must match the reference model.
+TOP_KEPT_UPSET := upset_kept_amo upset_kept_amo_red
+TOP_TESTS += $(TOP_KEPT_UPSET)
+TOP_PROGRAM_upset_kept_amo := recover_kept_amo
+TOP_PROGRAM_upset_kept_amo_red := recover_kept_amo_red
+$(foreach test,$(TOP_KEPT_UPSET),$(eval TOP_FILES_$(test) = $$(UPSET_SIM_FILES)))
+TOP_ARGS_upset_kept_amo = $(call TOP_KEPT_ARGS,amo,) +UPSET_KEPT_AMO=2
+TOP_ARGS_upset_kept_amo_red = $(call TOP_KEPT_ARGS,amo,_red) $(TOP_MODE_LIMIT) +UPSET_KEPT_AMO=2
+
+# Thread 0 restarts on a hit and detects again at its first retirement, four
+# times in a row, while every fetch of thread 1 misses
+TOP_RESTART_IDS := recover_restart_ids
+TOP_TESTS += $(TOP_RESTART_IDS)
+TOP_PROGRAM_recover_restart_ids := recover_restart_ids
+TOP_ARGS_recover_restart_ids := +RECOVER_CHAIN=4 +RECOVER_START=400 +RESTART_BOUND \
+                                +ALLOW_FAULT_EVENTS +IMISS_T0=0 +IMISS_T1=1000
+
+$(TOP_BUILD)/prog/recover_restart_ids.elf: $(TOP_CASES)/recover_kept.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DACCESS_AMO -DROUNDS=40 $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/recover_restart_ids,.hex .elf)
+
+# The same with each recovery raised while a restart request of thread 1,
+# sent after the refetch of a CSR read, waits for its answer
+TOP_RESTART_IDS += recover_restart_busy
+TOP_TESTS += recover_restart_busy
+TOP_ARGS_recover_restart_busy := $(TOP_ARGS_recover_restart_ids) +RECOVER_ON_RESTART
+
+$(TOP_BUILD)/prog/recover_restart_busy.elf: $(TOP_CASES)/recover_kept.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DACCESS_AMO -DROUNDS=40 -DHART1_REFETCH $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/recover_restart_busy,.hex .elf)
+
+# A switch out of redundant mode requested before a divergence that repeats
+# at every replay, with every fetch missing, so that each restart request
+# misses. The drain must not start again before the replayed pair is
+# compared, and the pair must end fatal in redundant mode.
+TOP_SWITCH_FATAL := diverge_switch_fatal diverge_parked_fatal
+TOP_TESTS += $(TOP_SWITCH_FATAL)
+TOP_PROGRAM_diverge_switch_fatal := diverge_switch
+TOP_PROGRAM_diverge_parked_fatal := diverge_switch_parked
+TOP_SWITCH_FATAL_ARGS = +MAX_CYCLES=400000 +DIVERGE=alu:1:persistent +DSLOW=0:10000010 \
+                        +DIVERGE_PC=$(call top_symbol,$(1),switch_operand) +DIVERGE_IN_SWITCH \
+                        +IMISS=1000 +DMISS_LATENCY=100 +RESTART_BOUND +EXPECT_COVER=c_diverge_in_drain
+TOP_ARGS_diverge_switch_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch) \
+                                +MODE_AFTER_INJECTION=60:2
+TOP_ARGS_diverge_parked_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch_parked) \
+                                       +MODE_AFTER_INJECTION=60:0 +HARTS=1
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_KEPT) $(TOP_KEPT_CHAIN) \
+  $(TOP_KEPT_UPSET) $(TOP_RESTART_IDS) $(TOP_SWITCH_FATAL)))
+
+# The rule for a recovery during a performed access is not built. The
+# recovery flush still waits for the access's response, so the restart
+# requests come 31 to 40 cycles after the detection and the access leaves the
+# head before the flush. With an upset of its entry, an outstanding AMO never
+# retires and the run ends at its cycle limit.
+TOP_KNOWN_ISSUES += $(TOP_KEPT) $(TOP_KEPT_CHAIN) $(TOP_KEPT_UPSET)
+
+# Interrupts at a refetch, one run per kind in each mode. The head monitor
+# requires an interrupt pending while an instruction of the kind waits at the
+# head (+IRQ_AT_HEAD).
+TOP_IRQ_KINDS := amo lr sc csr fence mret
+TOP_IRQ_KIND_NUMBER_amo := 1
+TOP_IRQ_KIND_NUMBER_lr := 2
+TOP_IRQ_KIND_NUMBER_sc := 3
+TOP_IRQ_KIND_NUMBER_csr := 4
+TOP_IRQ_KIND_NUMBER_fence := 5
+TOP_IRQ_KIND_NUMBER_mret := 6
+TOP_IRQ_KIND_TESTS := $(addprefix irq_refetch_,$(TOP_IRQ_KINDS) $(addsuffix _red,$(TOP_IRQ_KINDS)))
+TOP_TESTS += $(TOP_IRQ_KIND_TESTS)
+
+$(TOP_BUILD)/prog/irq_refetch_%_red.elf: $(TOP_CASES)/irq_refetch.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DREDUNDANT -DONLY_KIND=$(TOP_IRQ_KIND_NUMBER_$*) $(TOP_CASES)/crt0.S $< \
+	  -o $@
+
+$(TOP_BUILD)/prog/irq_refetch_%.elf: $(TOP_CASES)/irq_refetch.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DONLY_KIND=$(TOP_IRQ_KIND_NUMBER_$*) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_IRQ_KIND_TESTS)) \
+    $(addsuffix .elf,$(TOP_IRQ_KIND_TESTS)))
+
+TOP_ARGS_irq_refetch += +IRQ_AT_HEAD=amo,lr,sc,csr,fence,mret
+TOP_ARGS_irq_refetch_red += +IRQ_AT_HEAD=amo,lr,sc,csr,fence,mret
+$(foreach kind,$(TOP_IRQ_KINDS),$(eval TOP_ARGS_irq_refetch_$(kind) := $(TOP_IRQ_REFETCH_ARGS) \
+  +IRQ_AT_HEAD=$(kind)))
+$(foreach kind,$(TOP_IRQ_KINDS),$(eval TOP_ARGS_irq_refetch_$(kind)_red := $(TOP_IRQ_REFETCH_ARGS) \
+  +IRQ_AT_HEAD=$(kind) +EXPECT_COVER=c_irq_pair))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_KIND_TESTS)))

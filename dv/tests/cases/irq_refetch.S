@@ -5,7 +5,8 @@
 # runs the kind several times, so the interrupt rises while one of them waits
 # at the head for its data miss or its refetch. Run with every data access and
 # fetch missing, the interrupt must still be taken within the bound, in place
-# of the refetch. With REDUNDANT defined, hart 0 runs the rounds as a pair.
+# of the refetch. With REDUNDANT defined, hart 0 runs the rounds as a pair,
+# and with ONLY_KIND set to 1 to 6 only that kind runs.
 
 #ifdef REDUNDANT
 #include "bsm_mode.h"
@@ -18,6 +19,14 @@
   .equ MSTATUS_MPIE_MPP, 0x1880
   .equ ROUNDS, 6
   .equ REPEATS, 6
+
+#ifdef ONLY_KIND
+#define RUN_KIND(kind) (ONLY_KIND == (kind))
+#define KIND_COUNT 1
+#else
+#define RUN_KIND(kind) 1
+#define KIND_COUNT 6
+#endif
 
 .macro DO_AMO
   li a2, 1
@@ -105,18 +114,30 @@ main0:
   li s3, 0
   li s8, 0
 
-  # Every kind in turn
+  # Every kind in turn, or the one kind of ONLY_KIND
+#if RUN_KIND(1)
   IRQ_ROUNDS DO_AMO, 0x20
+#endif
+#if RUN_KIND(2)
   IRQ_ROUNDS DO_LR, 0x21
+#endif
+#if RUN_KIND(3)
   IRQ_ROUNDS DO_SC, 0x22
+#endif
+#if RUN_KIND(4)
   IRQ_ROUNDS DO_CSR, 0x23
+#endif
+#if RUN_KIND(5)
   IRQ_ROUNDS DO_FENCE, 0x24
+#endif
+#if RUN_KIND(6)
   IRQ_ROUNDS DO_MRET, 0x25
+#endif
 
   # One interrupt per round and exactly one update per AMO
   csrw mie, zero
   ld a4, FRAME_IRQ_COUNT(s7)
-  EXPECT a4, 6 * ROUNDS, 0x26
+  EXPECT a4, KIND_COUNT * ROUNDS, 0x26
   ld a4, 0(s0)
   bne a4, s8, fail_count
 

@@ -206,6 +206,13 @@ given in the specification (Protocol models).
   `recover_access` and `recover_access_red` see the restart fetch requests
   36 to 41 cycles after the detection against the bound of 24, and are
   listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`).
+- The runs of the kept-access rule fail for the same reason: every
+  `recover_kept_` run (an SC, a device store, a late device load, an AMO and
+  a device load with an error response, each in both modes, an upset
+  detected while a pair's AMO waits, and back-to-back recoveries at AMOs),
+  and `upset_kept_amo` and `upset_kept_amo_red`, where an AMO whose
+  reorder-buffer entry was upset after its send never retires. They are
+  listed in `TOP_KNOWN_ISSUES`.
 - Each thread has one restart identifier. A thread flush and then a recovery
   flush before any answer leave every identifier of the thread outstanding,
   so with the fetch memory's longest answer of 46 cycles the restart can
