@@ -22,6 +22,8 @@ module bsm_irq_head_monitor
 
   localparam string KIND_NAMES[NUM_KINDS] = '{"amo", "lr", "sc", "csr", "fence", "mret"};
   localparam logic [ILEN-1:0] INSTR_MRET = 32'h3020_0073;
+  localparam int unsigned MSTATUS_MIE_BIT = 3;
+  localparam int unsigned MSTATUS_MPIE_BIT = 7;
 
   logic [NUM_KINDS-1:0] required;
   logic [NUM_THREADS-1:0][NUM_KINDS-1:0] episode;
@@ -95,8 +97,16 @@ module bsm_irq_head_monitor
     return 1'b0;
   endfunction
 
-  // Note the kinds that waited at the head while an enabled interrupt was
-  // pending in mip. Global enable is not asked for, because mret sets it.
+  // Interrupts are enabled once the instruction retires. An mret takes
+  // global enable from MPIE, every other kind needs MIE already set.
+  function automatic logic enabled_after(int unsigned thread, int kind);
+    logic [XLEN-1:0] status;
+    status = bsm_ref_pkg::sb.model.mstatus[thread];
+    return kind == KIND_MRET ? status[MSTATUS_MPIE_BIT] : status[MSTATUS_MIE_BIT];
+  endfunction
+
+  // Note the kinds that waited at the head while an interrupt was pending in
+  // mip and would be enabled at their retirement
   always @(negedge clk_i) begin
     if (rst_ni === 1'b1 && required != '0 && bsm_ref_pkg::sb != null) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -109,7 +119,7 @@ module bsm_irq_head_monitor
         if (pending) begin
           pc   = bsm_ref_pkg::sb.model.pc[t];
           kind = kind_of(ILEN'(bsm_ref_pkg::sb.model.read_memory(pc, 4)));
-          if (kind >= 0 && at_head(t, pc) && !episode[t][kind]) begin
+          if (kind >= 0 && at_head(t, pc) && enabled_after(t, kind) && !episode[t][kind]) begin
             episode[t][kind] = 1'b1;
             $display("irq head: thread %0d has an interrupt pending while the %s at %h waits", t,
                      KIND_NAMES[kind], pc);
