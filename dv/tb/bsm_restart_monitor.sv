@@ -3,26 +3,30 @@
 module bsm_restart_monitor
   import bsm_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input config_e                   cfg_i,
-    input logic                      mode_redundant_i,
-    input err_t                      rename_err_i,
-    input err_t                      rob_err_i,
-    input err_t    [    NUM_IQS-1:0] iq_err_i,
-    input err_t                      lsu_err_i,
-    input err_t                      csr_err_i,
-    input logic                      rename_busy_i,
-    input logic                      rebuild_start_i,
-    input flush_t  [NUM_THREADS-1:0] flush_i,
-    input logic    [NUM_THREADS-1:0] performed_pending_i,
-    input logic                      fault_fatal_i,
-    input logic                      ifetch_req_valid_i,
-    input logic                      ifetch_req_ready_i,
-    input logic    [       XLEN-1:0] ifetch_req_addr_i,
-    input logic    [IFETCH_ID_W-1:0] ifetch_req_id_i,
-    input logic                      ifetch_rsp_valid_i,
-    input logic    [IFETCH_ID_W-1:0] ifetch_rsp_id_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input config_e                    cfg_i,
+    input logic                       mode_redundant_i,
+    input err_t                       rename_err_i,
+    input err_t                       rob_err_i,
+    input err_t     [    NUM_IQS-1:0] iq_err_i,
+    input err_t                       lsu_err_i,
+    input err_t                       csr_err_i,
+    input logic                       rename_busy_i,
+    input logic                       rebuild_start_i,
+    input flush_t   [NUM_THREADS-1:0] flush_i,
+    input logic                       dmem_req_valid_i,
+    input logic                       dmem_req_ready_i,
+    input dmem_op_e                   dmem_req_op_i,
+    input logic                       dmem_req_hart_i,
+    input logic                       dmem_req_device_i,
+    input logic                       fault_fatal_i,
+    input logic                       ifetch_req_valid_i,
+    input logic                       ifetch_req_ready_i,
+    input logic     [       XLEN-1:0] ifetch_req_addr_i,
+    input logic     [IFETCH_ID_W-1:0] ifetch_req_id_i,
+    input logic                       ifetch_rsp_valid_i,
+    input logic     [IFETCH_ID_W-1:0] ifetch_rsp_id_i
 );
 
   localparam longint unsigned RESTART_WAIT = 1000;
@@ -47,6 +51,10 @@ module bsm_restart_monitor
   logic [NUM_THREADS-1:0] accept_pending;
   logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] pending_id;
 
+  // Last performed access of each hart, until the model's pc leaves it
+  logic [NUM_THREADS-1:0] performed;
+  logic [NUM_THREADS-1:0][XLEN-1:0] performed_pc;
+
   // Counts
   int unsigned recoveries;
   int unsigned checked[NUM_THREADS];
@@ -65,6 +73,7 @@ module bsm_restart_monitor
     rebuild_busy_seen = 1'b0;
     awaiting = '0;
     late = '0;
+    performed = '0;
     restart_outstanding = '0;
     accept_pending = '0;
     recoveries = 0;
@@ -89,7 +98,7 @@ module bsm_restart_monitor
   endfunction
 
   // Restart block of a thread from the reference model. A pair restarts at
-  // hart 0's pc, and a thread whose performed access stays at the head
+  // hart 0's pc, and a thread whose performed access has not yet retired
   // restarts behind it.
   function automatic logic [XLEN-1:0] restart_block(int unsigned thread);
     logic [XLEN-1:0] pc;
@@ -97,7 +106,7 @@ module bsm_restart_monitor
     hart = thread;
     if (mode_redundant_i === 1'b1) hart = 0;
     pc = bsm_ref_pkg::sb.model.pc[hart];
-    if (performed_pending_i[thread] === 1'b1) pc += XLEN'(4);
+    if (performed[hart] && performed_pc[hart] == pc) pc += XLEN'(4);
     return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
   endfunction
 
@@ -122,6 +131,7 @@ module bsm_restart_monitor
       awaiting = '0;
       restart_outstanding = '0;
       accept_pending = '0;
+      performed = '0;
     end else if (enabled) begin
       logic reported;
       logic recovery_flush;
@@ -140,6 +150,17 @@ module bsm_restart_monitor
           accept_pending[t] = 1'b0;
           restart_outstanding[pending_id[t]] = 1'b1;
         end
+      end
+
+      // Note an AMO, SC or device access when the port accepts it. A pair's
+      // access is sent as hart 0's.
+      for (int h = 0; h < NUM_THREADS; h++) begin
+        if (performed[h] && bsm_ref_pkg::sb.model.pc[h] != performed_pc[h]) performed[h] = 1'b0;
+      end
+      if (dmem_req_valid_i === 1'b1 && dmem_req_ready_i === 1'b1 &&
+          (dmem_req_op_i inside {DOP_AMO, DOP_SC} || dmem_req_device_i === 1'b1)) begin
+        performed[dmem_req_hart_i] = 1'b1;
+        performed_pc[dmem_req_hart_i] = bsm_ref_pkg::sb.model.pc[dmem_req_hart_i];
       end
 
       // Open a detection outside the window of the last recovery
