@@ -823,3 +823,13 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_KIND_TESTS
 # reorder-buffer room assertion, as irq_refetch does.
 TOP_KNOWN_ISSUES += irq_refetch_amo irq_refetch_amo_red irq_refetch_lr irq_refetch_lr_red \
                     irq_refetch_sc_red irq_refetch_mret_red
+
+# Corner cover points that these runs reach, required from now on, so that
+# make test-top and the coverage set both check them. The coverage set keeps
+# upset_map_both for the map point, because the rename checker, bound in
+# every coverage run, flags the committed entry of upset_map_fatal that is bad
+# in both copies before the fatal stop.
+TOP_ARGS_diverge_pair_lrsc += +EXPECT_COVER=c_lrsc_replay
+TOP_ARGS_switch_irq_redundant += +EXPECT_COVER=c_irq_pair
+TOP_ARGS_upset_map_both += +EXPECT_COVER=c_map_both_copies
+TOP_ARGS_upset_map_both_red += +EXPECT_COVER=c_map_both_copies
