@@ -80,7 +80,6 @@ module bsm_lsu
   lq_entry_t lq_exec_entry;
   logic lq_send_valid;
   logic [LQ_IDX_W-1:0] lq_send_idx;
-  lq_state_e lq_send_state;
   logic lq_send_performed;
   logic lq_update_valid;
   logic [LQ_IDX_W-1:0] lq_update_idx;
@@ -106,7 +105,7 @@ module bsm_lsu
   logic [SQ_IDX_W-1:0] sq_device_accept_idx;
 
   // Ids
-  logic id_free_valid;
+  logic id_free_valid_next;
   logic [DMEM_ID_W-1:0] id_free;
   logic id_alloc;
   id_entry_t id_alloc_entry;
@@ -137,8 +136,8 @@ module bsm_lsu
   // Port arbitration
   logic port_thread;
   logic port_accept;
-  logic exec_sent;
-  logic resend_sent;
+  logic exec_taken;
+  logic load_sent;
   logic [NUM_THREADS-1:0] head_ready;
   logic head_is_sq;
   logic head_thread;
@@ -210,8 +209,9 @@ module bsm_lsu
       .exec_entry_i       (lq_exec_entry),
       .send_valid_i       (lq_send_valid),
       .send_idx_i         (lq_send_idx),
-      .send_state_i       (lq_send_state),
       .send_performed_i   (lq_send_performed),
+      .sent_valid_i       (load_sent),
+      .sent_idx_i         (resend_held_idx),
       .twin_send_valid_i  (lq_twin_send),
       .twin_send_idx_i    (twin_lq_idx),
       .pair_fail_valid_i  (pair_sc_fail),
@@ -281,7 +281,7 @@ module bsm_lsu
   bsm_lsu_ids u_ids (
       .clk_i,
       .rst_ni,
-      .free_valid_o     (id_free_valid),
+      .free_valid_next_o(id_free_valid_next),
       .free_id_o        (id_free),
       .alloc_i          (id_alloc),
       .alloc_entry_i    (id_alloc_entry),
@@ -327,7 +327,7 @@ module bsm_lsu
       .resv_i         (resv),
       .sq_drained_i   (sq_drained_o),
       .arch_pc_i,
-      .exec_sent_i    (exec_sent),
+      .exec_taken_i   (exec_taken),
       .valid_o        (ex_valid),
       .addr_o         (ex_addr),
       .is_load_o      (ex_is_load),
@@ -409,6 +409,12 @@ module bsm_lsu
   );
 
   // Choose what takes the data port
+  logic spec_sent;
+  logic perform_valid;
+  logic perform_thread;
+  logic perform_pair;
+  logic [LQ_IDX_W-1:0] held_twin_lq_idx;
+
   bsm_lsu_port u_port (
       .clk_i,
       .rst_ni,
@@ -443,7 +449,7 @@ module bsm_lsu
       .head_is_sq_i          (head_is_sq),
       .wb_busy_i             (wb_busy),
       .store_release_allow_i,
-      .id_free_valid_i       (id_free_valid),
+      .id_free_valid_next_i  (id_free_valid_next),
       .id_free_i             (id_free),
       .ready_o,
       .dmem_req_valid_o,
@@ -459,24 +465,28 @@ module bsm_lsu
       .dmem_req_strb_o,
       .accept_o              (port_accept),
       .thread_o              (port_thread),
-      .exec_sent_o           (exec_sent),
-      .resend_sent_o         (resend_sent),
+      .exec_taken_o          (exec_taken),
+      .load_sent_o           (load_sent),
+      .spec_sent_o           (spec_sent),
       .resend_held_o         (resend_held),
       .resend_held_idx_o     (resend_held_idx),
-      .twin_lq_idx_o         (twin_lq_idx),
-      .twin_sq_idx_o         (twin_sq_idx),
+      .held_twin_lq_idx_o    (held_twin_lq_idx),
       .id_alloc_o            (id_alloc),
       .id_alloc_entry_o      (id_alloc_entry),
       .lq_send_valid_o       (lq_send_valid),
       .lq_send_idx_o         (lq_send_idx),
-      .lq_send_state_o       (lq_send_state),
       .lq_send_performed_o   (lq_send_performed),
       .lq_twin_send_o        (lq_twin_send),
+      .lq_twin_idx_o         (twin_lq_idx),
       .sq_release_accept_o   (sq_release_accept),
       .sq_release_thread_o   (sq_release_thread),
       .sq_device_accept_o    (sq_device_accept),
       .sq_device_accept_idx_o(sq_device_accept_idx),
       .sq_twin_accept_o      (sq_twin_accept),
+      .sq_twin_idx_o         (twin_sq_idx),
+      .perform_valid_o       (perform_valid),
+      .perform_thread_o      (perform_thread),
+      .perform_pair_o        (perform_pair),
       .perform_preg_o        (perform_preg),
       .perform_twin_preg_o   (perform_twin_preg)
   );
@@ -491,14 +501,13 @@ module bsm_lsu
       .ex_is_load_i         (ex_is_load),
       .ex_is_lr_i           (ex_is_lr),
       .ex_misaligned_i      (ex_misaligned),
-      .ex_device_i          (ex_device),
       .ex_sc_fail_i         (ex_sc_fail),
       .ex_addr_i            (ex_addr),
       .ex_strb_i            (ex_strb),
       .lq_exec_valid_i      (lq_exec_valid),
-      .exec_sent_i          (exec_sent),
-      .resend_sent_i        (resend_sent),
-      .lq_resend_idx_i      (resend_held_idx),
+      .sent_i               (load_sent),
+      .spec_sent_i          (spec_sent),
+      .sent_idx_i           (resend_held_idx),
       .lq_entry_i           (lq_entry),
       .sq_entry_i           (sq_entry),
       .sq_head_i            (sq_head),
@@ -540,10 +549,10 @@ module bsm_lsu
       .sq_entry_i         (sq_entry),
       .l3_slot_i          (l3_slot),
       .l3_spec_i          (l3_spec),
-      .perform_valid_i    (port_accept && id_alloc_entry.performed),
-      .perform_thread_i   (port_thread),
+      .perform_valid_i    (perform_valid),
+      .perform_thread_i   (perform_thread),
       .perform_preg_i     (perform_preg),
-      .perform_pair_i     (id_alloc_entry.pair),
+      .perform_pair_i     (perform_pair),
       .perform_twin_preg_i(perform_twin_preg),
       .retire_any_i       (retire_any),
       .wakeup_valid_o     (nonspec_wakeup),
@@ -585,7 +594,7 @@ module bsm_lsu
       .atomic_addr_i       (dmem_req_addr_o),
       .atomic_strb_i       (dmem_req_strb_o),
       .atomic_pair_i       (id_alloc_entry.pair),
-      .atomic_twin_lq_idx_i(twin_lq_idx),
+      .atomic_twin_lq_idx_i(held_twin_lq_idx),
       .refetch_o,
       .mark_pending_o,
       .train_o             (lwp_train),

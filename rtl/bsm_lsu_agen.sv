@@ -15,7 +15,7 @@ module bsm_lsu_agen
     input  reservation_t [NUM_THREADS-1:0]           resv_i,
     input  logic         [NUM_THREADS-1:0]           sq_drained_i,
     input  logic         [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
-    input  logic                                     exec_sent_i,
+    input  logic                                     exec_taken_i,
     output logic                                     valid_o,
     output logic         [       XLEN-1:0]           addr_o,
     output logic                                     is_load_o,
@@ -63,10 +63,9 @@ module bsm_lsu_agen
   assign sc_fail_o = is_sc_o && !sc_ok && !redundant_i;
   // Send an atomic from the address stage only when its thread is drained and
   // its PC is the architectural one. Otherwise it waits at the head, where a
-  // kill that is still on the way can remove it. A load that this cycle's
-  // broadcast kills is still sent, and its response is dropped by id.
+  // kill that is still on the way can remove it.
   assign wants_port_o = !misaligned_o &&
-      ((exec_i.valid && is_load_o && !device_o) ||
+      ((valid_o && is_load_o && !device_o) ||
        (valid_o && is_amo_o && !sc_fail_o && !redundant_i && sq_drained_i[payload.thread] &&
         payload.pc == arch_pc_i[payload.thread]));
 
@@ -89,12 +88,15 @@ module bsm_lsu_agen
       lq_exec_entry_o.state = LQ_PIPE;
     end else if (is_load_o && device_o) begin
       lq_exec_entry_o.state = LQ_HEAD;
-    end else if (exec_sent_i) begin
-      lq_exec_entry_o.state = is_amo_o ? LQ_MISS : LQ_PIPE;
-      lq_exec_entry_o.executed = is_load_o;
-      lq_exec_entry_o.performed = is_amo_o && !is_lr_o;
+    end else if (is_load_o) begin
+      // The port register holds the load for one cycle, and the queue sends
+      // it again when it is not taken then
+      lq_exec_entry_o.state = LQ_RESEND;
+    end else if (exec_taken_i) begin
+      lq_exec_entry_o.state = LQ_MISS;
+      lq_exec_entry_o.performed = !is_lr_o;
     end else begin
-      lq_exec_entry_o.state = is_amo_o ? LQ_HEAD : LQ_RESEND;
+      lq_exec_entry_o.state = LQ_HEAD;
     end
     sq_exec_valid_o = exec_i.valid && is_store;
   end

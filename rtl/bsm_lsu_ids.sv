@@ -6,7 +6,7 @@ module bsm_lsu_ids
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    output logic                        free_valid_o,
+    output logic                        free_valid_next_o,
     output logic      [  DMEM_ID_W-1:0] free_id_o,
     input  logic                        alloc_i,
     input  id_entry_t                   alloc_entry_i,
@@ -21,10 +21,10 @@ module bsm_lsu_ids
 );
 
   id_entry_t [DMEM_IDS-1:0] entry_q, entry_d;
-  logic free_valid_q, free_valid_d;
+  logic free_valid_d;
   logic [DMEM_ID_W-1:0] free_id_q, free_id_d;
 
-  // Choose next cycle's lowest free id, so that the port's id leaves a flop
+  // Choose next cycle's lowest free id, so that the port's id and valid leave flops
   always_comb begin
     free_valid_d = 1'b0;
     free_id_d = '0;
@@ -36,7 +36,7 @@ module bsm_lsu_ids
     end
   end
 
-  assign free_valid_o = free_valid_q;
+  assign free_valid_next_o = free_valid_d;
   assign free_id_o = free_id_q;
 
   assign rsp_entry_o = entry_q[rsp_id_i];
@@ -89,12 +89,10 @@ module bsm_lsu_ids
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
-      free_valid_q <= 1'b1;
+      entry_q   <= '0;
       free_id_q <= '0;
     end else begin
-      entry_q <= entry_d;
-      free_valid_q <= free_valid_d;
+      entry_q   <= entry_d;
       free_id_q <= free_id_d;
     end
   end

@@ -14,14 +14,13 @@ module bsm_lsu_load
     input  logic                                              ex_is_load_i,
     input  logic                                              ex_is_lr_i,
     input  logic                                              ex_misaligned_i,
-    input  logic                                              ex_device_i,
     input  logic                                              ex_sc_fail_i,
     input  logic          [           XLEN-1:0]               ex_addr_i,
     input  logic          [    DMEM_STRB_W-1:0]               ex_strb_i,
     input  logic                                              lq_exec_valid_i,
-    input  logic                                              exec_sent_i,
-    input  logic                                              resend_sent_i,
-    input  logic          [       LQ_IDX_W-1:0]               lq_resend_idx_i,
+    input  logic                                              sent_i,
+    input  logic                                              spec_sent_i,
+    input  logic          [       LQ_IDX_W-1:0]               sent_idx_i,
     input  lq_entry_t     [     LQ_ENTRIES-1:0]               lq_entry_i,
     input  sq_entry_t     [     SQ_ENTRIES-1:0]               sq_entry_i,
     input  logic          [    NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head_i,
@@ -53,6 +52,7 @@ module bsm_lsu_load
   token_t token_l0, token_l1_q, token_l1, token_l2_q, token_l2, token_l3_q, token_l3;
   // verilator lint_on UNUSEDSIGNAL
   token_t token_l0_alive;
+  token_t done_d, done_q;
   logic fwd_forward;
   logic fwd_partial;
   logic [XLEN-1:0] fwd_data;
@@ -73,55 +73,56 @@ module bsm_lsu_load
   wakeup_t wakeup_q;
   load_confirm_t load_confirm_d, load_confirm_q;
 
-  // Build the address stage token
+  // Build the token of a load that the port takes. A result made in the
+  // address stage enters a cycle later, when the port takes no load, because
+  // no load is loaded into the port register while the address stage holds
+  // a load or atomic.
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
-    lq_entry_t resend_entry;
+    lq_entry_t sent_entry;
     // verilator lint_on UNUSEDSIGNAL
-    resend_entry = lq_pick(lq_entry_i, lq_resend_idx_i);
+    sent_entry = lq_pick(lq_entry_i, sent_idx_i);
+    done_d = '0;
+    done_d.thread = ex_payload_i.thread;
+    done_d.rob_idx = ex_payload_i.rob_idx;
+    done_d.br_mask = ex_payload_i.br_mask;
+    done_d.lq_idx = ex_payload_i.lq_idx;
+    done_d.rd_used = ex_payload_i.rd_used;
+    done_d.prd = ex_payload_i.prd;
+    done_d.addr = ex_addr_i;
+    done_d.size = ex_payload_i.mem_size;
+    done_d.is_unsigned = ex_payload_i.mem_unsigned;
+    done_d.strb = ex_strb_i;
+    done_d.from_exec = 1'b1;
+    if (lq_exec_valid_i && ex_misaligned_i) begin
+      done_d.valid = 1'b1;
+      done_d.done = 1'b1;
+      done_d.exc_valid = 1'b1;
+      done_d.exc_cause = ex_is_load_i || ex_is_lr_i ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
+      done_d.value = ex_addr_i;
+    end else if (lq_exec_valid_i && ex_sc_fail_i) begin
+      done_d.valid = 1'b1;
+      done_d.done  = 1'b1;
+      done_d.value = XLEN'(1);
+    end
+
     token_l0 = '0;
-    token_l0.thread = ex_payload_i.thread;
-    token_l0.rob_idx = ex_payload_i.rob_idx;
-    token_l0.br_mask = ex_payload_i.br_mask;
-    token_l0.lq_idx = ex_payload_i.lq_idx;
-    token_l0.rd_used = ex_payload_i.rd_used;
-    token_l0.prd = ex_payload_i.prd;
-    token_l0.addr = ex_addr_i;
-    token_l0.size = ex_payload_i.mem_size;
-    token_l0.is_unsigned = ex_payload_i.mem_unsigned;
-    token_l0.strb = ex_strb_i;
-    token_l0.id = id_free_i;
-    token_l0.from_exec = 1'b1;
-    if (lq_exec_valid_i) begin
-      if (ex_misaligned_i) begin
-        token_l0.valid = 1'b1;
-        token_l0.done = 1'b1;
-        token_l0.exc_valid = 1'b1;
-        token_l0.exc_cause = ex_is_load_i || ex_is_lr_i ? EXC_LOAD_MISALIGNED :
-            EXC_STORE_MISALIGNED;
-        token_l0.value = ex_addr_i;
-      end else if (ex_sc_fail_i) begin
-        token_l0.valid = 1'b1;
-        token_l0.done  = 1'b1;
-        token_l0.value = XLEN'(1);
-      end else if (ex_is_load_i && !ex_device_i && exec_sent_i) begin
-        token_l0.valid  = 1'b1;
-        token_l0.sent   = 1'b1;
-        token_l0.search = 1'b1;
-      end
-    end else if (resend_sent_i) begin
+    if (done_q.valid) begin
+      token_l0 = done_q;
+    end else if (sent_i) begin
       token_l0.valid = 1'b1;
-      token_l0.from_exec = 1'b0;
-      token_l0.thread = resend_entry.thread;
-      token_l0.rob_idx = resend_entry.rob_idx;
-      token_l0.br_mask = resend_entry.br_mask;
-      token_l0.lq_idx = lq_resend_idx_i;
-      token_l0.rd_used = resend_entry.rd_used;
-      token_l0.prd = resend_entry.prd;
-      token_l0.addr = resend_entry.addr;
-      token_l0.size = resend_entry.size;
-      token_l0.is_unsigned = resend_entry.is_unsigned;
-      token_l0.strb = resend_entry.strb;
+      token_l0.from_exec = spec_sent_i;
+      token_l0.thread = sent_entry.thread;
+      token_l0.rob_idx = sent_entry.rob_idx;
+      token_l0.br_mask = sent_entry.br_mask;
+      token_l0.lq_idx = sent_idx_i;
+      token_l0.rd_used = sent_entry.rd_used;
+      token_l0.prd = sent_entry.prd;
+      token_l0.addr = sent_entry.addr;
+      token_l0.size = sent_entry.size;
+      token_l0.is_unsigned = sent_entry.is_unsigned;
+      token_l0.strb = sent_entry.strb;
+      token_l0.id = id_free_i;
       token_l0.sent = 1'b1;
       token_l0.search = 1'b1;
     end
@@ -169,14 +170,13 @@ module bsm_lsu_load
       .wait_o      (lwp_wait)
   );
 
-  // Choose the speculative wakeup of a load that may hit in its send cycle,
-  // so that the bus leaves a flop in the cycle after. A result that enters
-  // writeback in the same cycle takes the bus first.
+  // Choose the speculative wakeup of a load that the port takes in the cycle
+  // after its address stage, so that the bus leaves a flop in the cycle
+  // after. A result that enters writeback in the same cycle takes the bus first.
   always_comb begin
     token_l0_alive = token_alive(token_l0, flush_i, br_clear_i);
-    spec_candidate = lq_exec_valid_i && ex_is_load_i && !ex_misaligned_i && !ex_device_i &&
-        exec_sent_i && ex_payload_i.rd_used &&
-        !is_killed(flush_i, ex_payload_i.thread, ex_payload_i.br_mask);
+    spec_candidate = spec_sent_i && !done_q.valid && token_l0.rd_used &&
+        !is_killed(flush_i, token_l0.thread, token_l0.br_mask);
     spec_wakeup = spec_candidate && !nonspec_wakeup_i;
     token_l0_alive.spec = spec_wakeup;
   end
@@ -195,6 +195,7 @@ module bsm_lsu_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      done_q <= '0;
       token_l1_q <= '0;
       token_l2_q <= '0;
       token_l3_q <= '0;
@@ -205,6 +206,7 @@ module bsm_lsu_load
       l3_wait_free_q <= '0;
       l3_wait_addr_q <= '0;
     end else begin
+      done_q <= token_alive(done_d, flush_i, br_clear_i);
       token_l1_q <= token_l0_alive;
       token_l2_q <= token_l1;
       token_l3_q <= token_l2;
@@ -302,7 +304,7 @@ module bsm_lsu_load
         wakeup_q.preg  <= nonspec_preg_i;
       end else if (spec_wakeup) begin
         wakeup_q.valid <= 1'b1;
-        wakeup_q.preg <= ex_payload_i.prd;
+        wakeup_q.preg <= token_l0.prd;
         wakeup_q.speculative <= 1'b1;
       end
       load_confirm_q <= load_confirm_d;

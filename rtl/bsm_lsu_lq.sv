@@ -20,8 +20,9 @@ module bsm_lsu_lq
     input  lq_entry_t                                                      exec_entry_i,
     input  logic                                                           send_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                send_idx_i,
-    input  lq_state_e                                                      send_state_i,
     input  logic                                                           send_performed_i,
+    input  logic                                                           sent_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                sent_idx_i,
     input  logic                                                           twin_send_valid_i,
     input  logic          [   LQ_IDX_W-1:0]                                twin_send_idx_i,
     input  logic                                                           pair_fail_valid_i,
@@ -193,9 +194,13 @@ module bsm_lsu_lq
       entry_d[twin_send_idx_i].performed = 1'b1;
     end
     if (send_valid_i) begin
-      entry_d[send_idx_i].state = send_state_i;
+      entry_d[send_idx_i].state = LQ_MISS;
       entry_d[send_idx_i].executed = 1'b1;
       entry_d[send_idx_i].performed = send_performed_i;
+    end
+    if (sent_valid_i) begin
+      entry_d[sent_idx_i].state = LQ_PIPE;
+      entry_d[sent_idx_i].executed = 1'b1;
     end
 
     // Fail both copies of a paired SC without a request

@@ -39,7 +39,7 @@ module bsm_lsu_port
     input  logic                                          head_is_sq_i,
     input  logic                                          wb_busy_i,
     input  logic          [NUM_THREADS-1:0]               store_release_allow_i,
-    input  logic                                          id_free_valid_i,
+    input  logic                                          id_free_valid_next_i,
     input  logic          [  DMEM_ID_W-1:0]               id_free_i,
     output logic                                          ready_o,
     output logic                                          dmem_req_valid_o,
@@ -55,24 +55,28 @@ module bsm_lsu_port
     output logic          [DMEM_STRB_W-1:0]               dmem_req_strb_o,
     output logic                                          accept_o,
     output logic                                          thread_o,
-    output logic                                          exec_sent_o,
-    output logic                                          resend_sent_o,
+    output logic                                          exec_taken_o,
+    output logic                                          load_sent_o,
+    output logic                                          spec_sent_o,
     output logic                                          resend_held_o,
     output logic          [   LQ_IDX_W-1:0]               resend_held_idx_o,
-    output logic          [   LQ_IDX_W-1:0]               twin_lq_idx_o,
-    output logic          [   SQ_IDX_W-1:0]               twin_sq_idx_o,
+    output logic          [   LQ_IDX_W-1:0]               held_twin_lq_idx_o,
     output logic                                          id_alloc_o,
     output id_entry_t                                     id_alloc_entry_o,
     output logic                                          lq_send_valid_o,
     output logic          [   LQ_IDX_W-1:0]               lq_send_idx_o,
-    output lq_state_e                                     lq_send_state_o,
     output logic                                          lq_send_performed_o,
     output logic                                          lq_twin_send_o,
+    output logic          [   LQ_IDX_W-1:0]               lq_twin_idx_o,
     output logic                                          sq_release_accept_o,
     output logic                                          sq_release_thread_o,
     output logic                                          sq_device_accept_o,
     output logic          [   SQ_IDX_W-1:0]               sq_device_accept_idx_o,
     output logic                                          sq_twin_accept_o,
+    output logic          [   SQ_IDX_W-1:0]               sq_twin_idx_o,
+    output logic                                          perform_valid_o,
+    output logic                                          perform_thread_o,
+    output logic                                          perform_pair_o,
     output pending_preg_t                                 perform_preg_o,
     output pending_preg_t                                 perform_twin_preg_o
 );
@@ -87,7 +91,7 @@ module bsm_lsu_port
     SRC_STORE = 3'd5
   } port_src_e;
 
-  // Request of the unit itself, chosen a cycle ahead
+  // Request on the port, loaded a cycle ahead
   typedef struct packed {
     logic                   valid;
     port_src_e              src;
@@ -111,11 +115,14 @@ module bsm_lsu_port
     pending_preg_t          twin_preg;
   } request_t;
 
-  port_src_e port_src;
-  request_t req_q, req_d, pick;
-  logic req_live;
+  request_t req_q, req_d, pick, exec_req;
+  logic valid_q;
+  logic req_drop;
   logic req_killed;
   logic pick_killed;
+  logic pick_go;
+  logic exec_go;
+  logic load_new;
   logic req_accept;
   logic store_thread;
   logic store_turn_q;
@@ -127,13 +134,14 @@ module bsm_lsu_port
   always_comb begin
     if (&release_ready_i) store_thread = thread_turn_q;
     else store_thread = !release_ready_i[0];
-    internal_waiting = req_q.valid || |head_ready_i || lq_resend_valid_i || wb_busy_i ||
+    internal_waiting = (req_q.valid && req_q.src != SRC_EXEC) || |head_ready_i || lq_resend_valid_i || wb_busy_i ||
         release_ready_i[store_thread];
   end
 
   // Choose the unit's next request: head operations, then loads sent again
-  // and committed stores in turn. What the held request already covers is
-  // left out, because its queue entry changes only when it is accepted.
+  // and committed stores in turn. What the port register already holds is
+  // left out, because a resend or store changes its queue entry only when it
+  // is accepted.
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
     lq_entry_t head_entry;
@@ -155,7 +163,8 @@ module bsm_lsu_port
     store_follow = req_accept && req_q.src == SRC_STORE && req_q.thread == store_thread &&
         !redundant_i && release_next_valid_i[store_thread];
     head_go = head_ready_i[head_thread_i] && head_free[head_thread_i];
-    store_ready = release_ready_i[store_thread] && (!store_held[store_thread] || store_follow);
+    store_ready = release_ready_i[store_thread] && store_release_allow_i[store_thread] &&
+        (!store_held[store_thread] || store_follow);
     head_entry = head_lq_entry_i[head_thread_i];
     resend_entry = lq_pick(lq_entry_i, lq_resend_idx_i);
     device_entry = head_sq_entry_i[head_thread_i];
@@ -202,7 +211,7 @@ module bsm_lsu_port
       pick.twin_br_mask = head_sq_entry_i[1].br_mask;
       pick.performed = 1'b1;
       pick.sq_idx = sq_device_idx_i[head_thread_i];
-    end else if (lq_resend_valid_i && (!store_ready || !store_turn_q)) begin
+    end else if (lq_resend_valid_i && !lq_exec_valid_i && (!store_ready || !store_turn_q)) begin
       pick.valid = 1'b1;
       pick.src = SRC_RESEND;
       pick.thread = resend_entry.thread;
@@ -225,173 +234,181 @@ module bsm_lsu_port
     end
   end
 
-  // Hold the chosen request until the port takes it. A held request whose
-  // micro-op a broadcast removes is dropped in the flop.
-  function automatic logic request_killed(port_src_e src, logic thread, logic pair, br_mask_t mask,
-                                          br_mask_t twin_mask, flush_t [NUM_THREADS-1:0] flush);
-    if (src == SRC_STORE) return 1'b0;
+  // Build the request of the address stage
+  always_comb begin
+    exec_req = '0;
+    exec_req.valid = 1'b1;
+    exec_req.src = SRC_EXEC;
+    exec_req.thread = ex_payload_i.thread;
+    exec_req.op = ex_is_lr_i ? DOP_LR : ex_is_sc_i ? DOP_SC : ex_is_amo_i ? DOP_AMO : DOP_LOAD;
+    exec_req.amo = amo_op_e'(ex_payload_i.op);
+    exec_req.device = ex_device_i;
+    exec_req.addr = ex_addr_i;
+    exec_req.size = ex_payload_i.mem_size;
+    exec_req.wdata = ex_is_amo_i ? ex_wdata_i : '0;
+    exec_req.strb = ex_strb_i;
+    exec_req.br_mask = mask_cleared(br_clear_i, ex_payload_i.thread, ex_payload_i.br_mask);
+    exec_req.performed = ex_is_amo_i && !ex_is_lr_i;
+    exec_req.lq_idx = ex_payload_i.lq_idx;
+    exec_req.preg.valid = ex_payload_i.rd_used;
+    exec_req.preg.preg = ex_payload_i.prd;
+  end
+
+  // A performed access and a committed store are never killed. Any other
+  // request is killed with its micro-op or, for a pair, with either copy.
+  function automatic logic request_killed(port_src_e src, logic thread, logic pair, logic performed,
+                                          br_mask_t mask, br_mask_t twin_mask,
+                                          flush_t [NUM_THREADS-1:0] flush);
+    if (src == SRC_STORE || performed) return 1'b0;
     return is_killed(flush, thread, mask) || (pair && is_killed(flush, 1'b1, twin_mask));
   endfunction
 
   assign req_killed = request_killed(
-      req_q.src, req_q.thread, req_q.pair, req_q.br_mask, req_q.twin_br_mask, flush_i
+      req_q.src,
+      req_q.thread,
+      req_q.pair,
+      req_q.performed,
+      req_q.br_mask,
+      req_q.twin_br_mask,
+      flush_i
   );
   assign pick_killed = request_killed(
-      pick.src, pick.thread, pick.pair, pick.br_mask, pick.twin_br_mask, flush_i
+      pick.src, pick.thread, pick.pair, 1'b0, pick.br_mask, pick.twin_br_mask, flush_i
   );
 
+  // Drop a request that was offered and not taken when it is a load, which
+  // is sent again from the load queue, when it is killed, or when it is a
+  // store whose release is no longer allowed. A head operation and an atomic
+  // stay until they are taken, because they were recorded as sent when they
+  // were loaded.
   always_comb begin
+    req_accept = valid_q && dmem_req_ready_i;
+    unique case (req_q.src)
+      SRC_RESEND: req_drop = 1'b1;
+      SRC_EXEC: req_drop = req_q.op == DOP_LOAD || req_killed;
+      SRC_STORE: req_drop = !store_release_allow_i[req_q.thread];
+      default: req_drop = req_killed;
+    endcase
+  end
+
+  // Load the port register. The address stage goes first, then the choice of
+  // the unit itself. A flush of this cycle keeps a request out of the register.
+  always_comb begin
+    exec_go = ex_wants_port_i;
+    pick_go = pick.valid && !pick_killed;
     req_d = req_q;
     req_d.br_mask = mask_cleared(br_clear_i, req_q.thread, req_q.br_mask);
     req_d.twin_br_mask = mask_cleared(br_clear_i, 1'b1, req_q.twin_br_mask);
-    // Drop a waiting resend or store, which is chosen again later, so that a
-    // held release never blocks a head operation of the other thread
-    if (req_accept || req_killed || (!req_live && req_q.src inside {SRC_RESEND, SRC_STORE})) begin
-      req_d.valid = 1'b0;
-    end
+    if (req_accept || req_drop) req_d.valid = 1'b0;
+    load_new = !req_d.valid && (exec_go || pick_go);
     if (!req_d.valid) begin
-      req_d = pick;
-      req_d.br_mask = mask_cleared(br_clear_i, pick.thread, pick.br_mask);
-      req_d.twin_br_mask = mask_cleared(br_clear_i, 1'b1, pick.twin_br_mask);
-      if (pick_killed) req_d.valid = 1'b0;
+      if (exec_go) begin
+        req_d = exec_req;
+      end else begin
+        req_d = pick;
+        req_d.br_mask = mask_cleared(br_clear_i, pick.thread, pick.br_mask);
+        req_d.twin_br_mask = mask_cleared(br_clear_i, 1'b1, pick.twin_br_mask);
+        req_d.valid = pick_go;
+      end
     end
   end
 
-  // Offer the held request. A load that a broadcast removes in this cycle is
-  // still sent and its response dropped by id. A head operation is performed
-  // once accepted, so it is withdrawn by a kill of either copy. It is the
-  // oldest micro-op of its thread and no branch kill reaches it, so only a
-  // thread, recovery or drain flush can, and that AND of the flush register
-  // is the only logic between the flops and the port. A resend waits while
-  // the address stage holds a load or atomic, because both would need the
-  // search stages. A committed store waits while its release is not allowed.
+  assign exec_taken_o = load_new && exec_go;
+
+  // Record what a loaded request performs. A head operation marks its queue
+  // entries when it enters the register, so the flush of the next cycle,
+  // decided before the request shows in performed_pending, finds it kept.
   always_comb begin
-    unique case (req_q.src)
-      SRC_HEAD_LQ, SRC_HEAD_SQ: req_live = !req_killed;
-      SRC_RESEND: req_live = !lq_exec_valid_i;
-      SRC_STORE: req_live = store_release_allow_i[req_q.thread];
-      default: req_live = 1'b0;
-    endcase
-    req_live = req_live && req_q.valid;
-    if (ex_wants_port_i) port_src = SRC_EXEC;
-    else if (req_live) port_src = req_q.src;
-    else port_src = SRC_NONE;
+    logic head_new;
+    head_new = load_new && !exec_go && pick.src inside {SRC_HEAD_LQ, SRC_HEAD_SQ};
+    lq_send_valid_o = head_new && pick.src == SRC_HEAD_LQ;
+    lq_send_idx_o = pick.lq_idx;
+    lq_send_performed_o = pick.performed;
+    lq_twin_send_o = lq_send_valid_o && pick.pair;
+    lq_twin_idx_o = pick.twin_lq_idx;
+    sq_device_accept_o = head_new && pick.src == SRC_HEAD_SQ;
+    sq_device_accept_idx_o = pick.sq_idx;
+    sq_twin_accept_o = sq_device_accept_o && pick.pair;
+    sq_twin_idx_o = pick.twin_sq_idx;
+    perform_valid_o = (head_new && pick.performed) || (exec_taken_o && exec_req.performed);
+    perform_thread_o = exec_go ? exec_req.thread : pick.thread;
+    perform_pair_o = head_new && pick.pair;
+    perform_preg_o = exec_go ? exec_req.preg : pick.preg;
+    perform_twin_preg_o = pick.twin_preg;
   end
 
-  // Drive the request
+  // Drive the port from the register. The id register of the id table
+  // already holds the lowest id that is free in this cycle.
   always_comb begin
+    dmem_req_valid_o = valid_q;
     dmem_req_id_o = id_free_i;
-    if (port_src == SRC_EXEC) begin
-      thread_o = ex_payload_i.thread;
-      dmem_req_op_o = ex_is_lr_i ? DOP_LR : ex_is_sc_i ? DOP_SC : ex_is_amo_i ? DOP_AMO : DOP_LOAD;
-      dmem_req_amo_o = amo_op_e'(ex_payload_i.op);
-      dmem_req_device_o = ex_device_i;
-      dmem_req_addr_o = ex_addr_i;
-      dmem_req_size_o = ex_payload_i.mem_size;
-      dmem_req_wdata_o = ex_is_amo_i ? ex_wdata_i : '0;
-      dmem_req_strb_o = ex_strb_i;
-    end else begin
-      thread_o = req_q.thread;
-      dmem_req_op_o = req_q.op;
-      dmem_req_amo_o = req_q.amo;
-      dmem_req_device_o = req_q.device;
-      dmem_req_addr_o = req_q.addr;
-      dmem_req_size_o = req_q.size;
-      dmem_req_wdata_o = req_q.wdata;
-      dmem_req_strb_o = req_q.strb;
-    end
-    dmem_req_hart_o  = thread_o;
-    dmem_req_valid_o = rst_ni && port_src != SRC_NONE && id_free_valid_i;
+    dmem_req_op_o = req_q.op;
+    dmem_req_amo_o = req_q.amo;
+    dmem_req_hart_o = req_q.thread;
+    dmem_req_device_o = req_q.device;
+    dmem_req_addr_o = req_q.addr;
+    dmem_req_size_o = req_q.size;
+    dmem_req_wdata_o = req_q.wdata;
+    dmem_req_strb_o = req_q.strb;
   end
 
-  assign accept_o = dmem_req_valid_o && dmem_req_ready_i;
-  assign req_accept = accept_o && port_src != SRC_EXEC;
-  assign exec_sent_o = port_src == SRC_EXEC && accept_o;
-  assign resend_sent_o = port_src == SRC_RESEND && accept_o;
-  assign resend_held_o = req_q.valid && req_q.src == SRC_RESEND;
+  assign accept_o = req_accept;
+  assign thread_o = req_q.thread;
+  assign load_sent_o = req_accept && (req_q.src == SRC_RESEND ||
+                                      (req_q.src == SRC_EXEC && req_q.op == DOP_LOAD));
+  assign spec_sent_o = req_accept && req_q.src == SRC_EXEC && req_q.op == DOP_LOAD;
+  assign resend_held_o = req_q.valid && (req_q.src == SRC_RESEND ||
+                                         (req_q.src == SRC_EXEC && req_q.op == DOP_LOAD));
   assign resend_held_idx_o = req_q.lq_idx;
-  assign twin_lq_idx_o = req_q.twin_lq_idx;
-  assign twin_sq_idx_o = req_q.twin_sq_idx;
+  assign held_twin_lq_idx_o = req_q.twin_lq_idx;
 
   // Record the accepted request
   always_comb begin
-    id_alloc_o = accept_o;
+    id_alloc_o = req_accept;
     id_alloc_entry_o = '0;
-    id_alloc_entry_o.thread = thread_o;
-    id_alloc_entry_o.addr = dmem_req_addr_o;
-    id_alloc_entry_o.pair = req_q.pair && port_src inside {SRC_HEAD_LQ, SRC_HEAD_SQ};
+    id_alloc_entry_o.thread = req_q.thread;
+    id_alloc_entry_o.addr = req_q.addr;
+    id_alloc_entry_o.pair = req_q.pair && req_q.src inside {SRC_HEAD_LQ, SRC_HEAD_SQ};
     id_alloc_entry_o.pair_lq_idx = req_q.twin_lq_idx;
     id_alloc_entry_o.pair_sq_idx = req_q.twin_sq_idx;
-    lq_send_valid_o = 1'b0;
-    lq_send_idx_o = req_q.lq_idx;
-    lq_send_state_o = LQ_PIPE;
-    lq_send_performed_o = 1'b0;
+    id_alloc_entry_o.br_mask = req_q.br_mask;
+    id_alloc_entry_o.lq_idx = req_q.lq_idx;
+    id_alloc_entry_o.sq_idx = req_q.sq_idx;
+    id_alloc_entry_o.performed = req_q.performed;
     sq_release_accept_o = 1'b0;
     sq_release_thread_o = req_q.thread;
-    sq_device_accept_o = 1'b0;
-    sq_device_accept_idx_o = req_q.sq_idx;
-    lq_twin_send_o = 1'b0;
-    sq_twin_accept_o = 1'b0;
-    perform_preg_o = '0;
-    perform_twin_preg_o = '0;
-    unique case (port_src)
-      SRC_EXEC: begin
-        id_alloc_entry_o.kind = ex_is_amo_i ? REQ_HEAD : REQ_LOAD;
-        id_alloc_entry_o.performed = ex_is_amo_i && !ex_is_lr_i;
-        id_alloc_entry_o.br_mask = ex_payload_i.br_mask;
-        id_alloc_entry_o.lq_idx = ex_payload_i.lq_idx;
-        perform_preg_o.valid = ex_payload_i.rd_used;
-        perform_preg_o.preg = ex_payload_i.prd;
-      end
-      SRC_HEAD_LQ: begin
-        id_alloc_entry_o.kind = REQ_HEAD;
-        id_alloc_entry_o.performed = req_q.performed;
-        id_alloc_entry_o.br_mask = req_q.br_mask;
-        id_alloc_entry_o.lq_idx = req_q.lq_idx;
-        lq_send_valid_o = accept_o;
-        lq_send_state_o = LQ_MISS;
-        lq_send_performed_o = req_q.performed;
-        lq_twin_send_o = accept_o && req_q.pair;
-        perform_preg_o = req_q.preg;
-        perform_twin_preg_o = req_q.twin_preg;
-      end
-      SRC_RESEND: begin
-        id_alloc_entry_o.kind = REQ_LOAD;
-        id_alloc_entry_o.br_mask = req_q.br_mask;
-        id_alloc_entry_o.lq_idx = req_q.lq_idx;
-        lq_send_valid_o = accept_o;
-        lq_send_state_o = LQ_PIPE;
-      end
+    unique case (req_q.src)
+      SRC_EXEC: id_alloc_entry_o.kind = req_q.op == DOP_LOAD ? REQ_LOAD : REQ_HEAD;
+      SRC_HEAD_LQ: id_alloc_entry_o.kind = REQ_HEAD;
+      SRC_RESEND: id_alloc_entry_o.kind = REQ_LOAD;
       SRC_HEAD_SQ: begin
         id_alloc_entry_o.kind = REQ_HEAD;
-        id_alloc_entry_o.performed = 1'b1;
         id_alloc_entry_o.from_sq = 1'b1;
-        id_alloc_entry_o.br_mask = req_q.br_mask;
-        id_alloc_entry_o.sq_idx = req_q.sq_idx;
-        sq_device_accept_o = accept_o;
-        sq_twin_accept_o = accept_o && req_q.pair;
       end
       SRC_STORE: begin
         id_alloc_entry_o.kind = REQ_STORE;
         id_alloc_entry_o.from_sq = 1'b1;
-        id_alloc_entry_o.sq_idx = req_q.sq_idx;
-        sq_release_accept_o = accept_o;
+        id_alloc_entry_o.br_mask = '0;
+        id_alloc_entry_o.lq_idx = '0;
+        sq_release_accept_o = req_accept;
       end
       default: ;
     endcase
   end
 
-  // Keep the held request, the fairness turns and tell queue M when to leave a slot
+  // Keep the port register, the fairness turns and tell queue M when to leave a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= '0;
+      valid_q <= 1'b0;
       store_turn_q <= 1'b0;
       thread_turn_q <= 1'b0;
       ready_q <= 1'b1;
     end else begin
-      req_q <= req_d;
-      if (accept_o && port_src == SRC_RESEND) store_turn_q <= 1'b1;
-      if (accept_o && port_src == SRC_STORE) begin
+      req_q   <= req_d;
+      valid_q <= req_d.valid && id_free_valid_next_i;
+      if (req_accept && req_q.src == SRC_RESEND) store_turn_q <= 1'b1;
+      if (req_accept && req_q.src == SRC_STORE) begin
         store_turn_q  <= 1'b0;
         thread_turn_q <= !req_q.thread;
       end

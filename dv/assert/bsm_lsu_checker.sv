@@ -36,6 +36,8 @@ module bsm_lsu_checker
     input logic          [NUM_THREADS-1:0]               mark_pending_o,
     input logic                                          pair_accept,
     input logic                                          pair_from_sq,
+    input logic                                          done_waiting,
+    input logic                                          load_sent,
     input logic          [NUM_THREADS-1:0][  LQ_IDX_W:0] order_mark,
     input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count,
     input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_count,
@@ -191,6 +193,11 @@ module bsm_lsu_checker
                    (pair_from_sq ? !head_sq_entry[0].performed && !head_sq_entry[1].performed :
                     !head_lq_entry[0].performed && !head_lq_entry[1].performed));
 
+  // A result of the address stage enters the load pipeline in a cycle in
+  // which the port takes no load
+  a_done_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_waiting && load_sent));
+
   // Forward or hold a searched load, never both
   a_forward_or_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fwd_forward && fwd_partial));
@@ -339,8 +346,10 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .head_lq_entry,
     .head_sq_entry,
     .mark_pending_o,
-    .pair_accept(port_accept && id_alloc_entry.pair),
-    .pair_from_sq(id_alloc_entry.from_sq),
+    .pair_accept(perform_valid && perform_pair),
+    .pair_from_sq(sq_device_accept),
+    .done_waiting(u_load.done_q.valid),
+    .load_sent(load_sent),
     .order_mark(u_order.mark_q),
     .sq_free_count(u_sq.free_count),
     .sq_count(u_sq.count_q),
