@@ -73,7 +73,7 @@ module tb_lsu;
   } phase_t;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   config_e cfg_i;
   lsu_dispatch_t [GROUP_WIDTH-1:0] dispatch_i;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][LQ_IDX_W-1:0] lq_alloc_idx_o;
@@ -1360,14 +1360,31 @@ module tb_lsu;
         exceptions_seen - exceptions_before, max_outstanding, timing_checked);
   endtask
 
-  // Exact load-to-use timing of a pipeline load that hits
+  // Exact load-to-use timing of a pipeline load that hits. The model adds the
+  // address itself and expects the request in the next cycle, the wakeup one
+  // cycle after the request and the register write four cycles after it.
+  logic [PREG_W-1:0] agen_preg [longint];
+  logic [  XLEN-1:0] agen_addr [longint];
   logic [PREG_W-1:0] timed_preg[longint];
   task automatic check_hit_timing();
-    if (exec_i.valid && exec_i.payload.fu == FU_LOAD && dmem_req_valid_o && dmem_req_ready_i &&
-        dmem_req_op_o == DOP_LOAD && exec_i.payload.rd_used && !dmem_req_device_o) begin
-      timed_preg[cycle] = exec_i.payload.prd;
-    end
+    logic [XLEN-1:0] addr;
+    addr = exec_i.src1 + {{(XLEN - 32) {exec_i.payload.imm[31]}}, exec_i.payload.imm};
     if (flush_i[0].valid || flush_i[1].valid) last_flush_cycle = cycle;
+    if (exec_i.valid && exec_i.payload.fu == FU_LOAD && exec_i.payload.rd_used &&
+        (addr & DEVICE_MASK) != (DEVICE_BASE & DEVICE_MASK) &&
+        !is_misaligned(
+            addr, exec_i.payload.mem_size
+        )) begin
+      agen_preg[cycle] = exec_i.payload.prd;
+      agen_addr[cycle] = addr;
+    end
+    if (agen_preg.exists(cycle - 1) && phase.check_timing && last_flush_cycle < cycle - 1) begin
+      check(dmem_req_valid_o && dmem_req_op_o == DOP_LOAD && dmem_req_addr_o == agen_addr[cycle-1],
+            "a load was not sent in the cycle after its address stage");
+      if (dmem_req_valid_o && dmem_req_ready_i && dmem_req_addr_o == agen_addr[cycle-1]) begin
+        timed_preg[cycle] = agen_preg[cycle-1];
+      end
+    end
     if (timed_preg.exists(cycle - 1) && phase.check_timing && last_flush_cycle < cycle - 1) begin
       check(wakeup_o.valid && wakeup_o.speculative && wakeup_o.preg == timed_preg[cycle-1],
             "no speculative wakeup one cycle after the request");
@@ -2264,6 +2281,7 @@ module tb_lsu;
     d_head(0, 0);
     d_exec(0, 0, OP_LOAD, AMO_ADD, index, REGION_BASE + 64'he0, '0, SIZE_D, br_mask_t'(1), 30);
     d_step();
+    d_step();
     check(d_count_requests(DOP_LOAD) == 1, "the wrong-path load did not reach the port");
     flush_i[0].valid = 1'b1;
     flush_i[0].kind = FLUSH_BRANCH;
@@ -2290,16 +2308,21 @@ module tb_lsu;
     d_finish();
   endtask
 
-  // A broadcast in the cycle in which a request is offered: a load from the
-  // address stage is still sent and its response dropped, while a device load
-  // held in the port's request register is withdrawn
+  // A broadcast in the send cycle, the cycle after the address stage: a load
+  // and an LR are still sent and their responses dropped, while an AMO is
+  // already performed and completes. A device load that a broadcast kills in
+  // the cycle in which the port chooses it is never sent.
   task automatic d_case_killed_at_send();
-    int   index;
-    logic offered;
+    int index;
+    logic chosen;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
     d_start("kill in the send cycle", CFG_SPLIT_BOTH);
     d_dispatch(0, 0, OP_LOAD, SIZE_D, br_mask_t'(1), index);
     d_head(0, 0);
     d_exec(0, 0, OP_LOAD, AMO_ADD, index, REGION_BASE + 64'h1c0, '0, SIZE_D, br_mask_t'(1), 31);
+    d_step();
     flush_i[0].valid = 1'b1;
     flush_i[0].kind = FLUSH_BRANCH;
     flush_i[0].ckpt_id = '0;
@@ -2311,25 +2334,164 @@ module tb_lsu;
     check(idle_o == '1, "the response of the killed load was not taken");
     d_check_empty();
 
-    d_dispatch(1, 0, OP_LOAD, SIZE_D, '0, index);
+    d_dispatch(1, 0, OP_LR, SIZE_D, '0, index);
     d_head(1, 0);
-    d_exec(1, 0, OP_LOAD, AMO_ADD, index, DEVICE_BASE + 64'h10, '0, SIZE_D, '0, 32);
+    d_exec(1, 0, OP_LR, AMO_LR, index, REGION_BASE + 64'h1c8, '0, SIZE_D, '0, 33);
     d_step();
-    offered = 1'b0;
-    for (int c = 0; c < 12 && !offered; c++) begin
-      if (dut.u_port.req_q.valid) begin
-        offered = 1'b1;
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind  = FLUSH_THREAD;
+    d_step();
+    check(d_count_requests(DOP_LR) == 1, "the LR killed in its send cycle was not sent");
+    d_steps(8);
+    check(d_completions.size() == 0 && d_count_writes(33) == 0,
+          "the LR killed in its send cycle completed or wrote its register");
+    check(idle_o == '1 && performed_pending_o == '0, "the response of the killed LR was not taken");
+    d_check_empty();
+
+    d_dispatch(1, 1, OP_AMO, SIZE_D, '0, index);
+    d_head(1, 1);
+    expected = d_read(REGION_BASE + 64'h1d0);
+    d_exec(1, 1, OP_AMO, AMO_ADD, index, REGION_BASE + 64'h1d0, 64'd9, SIZE_D, '0, 34);
+    d_step();
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind  = FLUSH_RECOVERY;
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind  = FLUSH_RECOVERY;
+    d_step();
+    check(d_count_requests(DOP_AMO) == 1, "the AMO met by a flush in its send cycle was not sent");
+    d_wait_completion(1, 1, 40, found, value);
+    check(found && value == expected, $sformatf("the performed AMO completed with %h", value));
+    check(d_read(REGION_BASE + 64'h1d0) == expected + 9, "memory not updated exactly once");
+    d_retire(1, 1, OP_AMO, index);
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind  = FLUSH_THREAD;
+    d_step();
+    d_steps(3);
+    check(performed_pending_o == '0, "the retired AMO is still pending");
+    d_check_empty();
+
+    d_dispatch(1, 2, OP_LOAD, SIZE_D, '0, index);
+    d_head(1, 2);
+    d_exec(1, 2, OP_LOAD, AMO_ADD, index, DEVICE_BASE + 64'h10, '0, SIZE_D, '0, 32);
+    d_step();
+    chosen = 1'b0;
+    for (int c = 0; c < 12 && !chosen; c++) begin
+      if (dut.u_port.pick.valid && !dut.u_port.req_q.valid) begin
+        chosen = 1'b1;
         flush_i[1].valid = 1'b1;
         flush_i[1].kind = FLUSH_THREAD;
       end
       d_step();
     end
-    check(offered, "the device load never reached the request register");
+    check(chosen, "the port never chose the device load");
     d_steps(8);
-    check(d_requests.size() == 1, "the device load was sent in the cycle of its flush");
-    check(performed_pending_o == '0, "a withdrawn device load is pending");
+    check(d_count_requests(DOP_LOAD) == 1,
+          "the device load was sent after the flush of its choice");
+    check(performed_pending_o == '0, "a device load kept out of the port is pending");
     d_check_empty();
     d_finish();
+  endtask
+
+  // A load and an AMO leave in the cycle after their address stage
+  task automatic d_case_send_timing();
+    int index;
+    longint address_cycle;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
+    d_start("load and atomic sent after the address stage", CFG_SPLIT_BOTH);
+    d_dispatch(0, 0, OP_LOAD, SIZE_D, '0, index);
+    d_head(0, 0);
+    expected = d_read(REGION_BASE + 64'h200);
+    d_exec(0, 0, OP_LOAD, AMO_ADD, index, REGION_BASE + 64'h200, '0, SIZE_D, '0, 40);
+    address_cycle = cycle;
+    d_step();
+    check(d_requests.size() == 0, "the load left in its address stage");
+    d_step();
+    check(
+        d_requests.size() == 1 && d_requests[0].op == DOP_LOAD &&
+              d_requests[0].cycle == address_cycle + 1,
+        "the load was not sent in the cycle after its address stage");
+    d_wait_completion(0, 0, 10, found, value);
+    check(found && value == expected, $sformatf("the load completed with %h", value));
+    d_retire(0, 0, OP_LOAD, index);
+    d_step();
+
+    d_dispatch(0, 1, OP_AMO, SIZE_D, '0, index);
+    d_head(0, 1);
+    expected = d_read(REGION_BASE + 64'h208);
+    d_exec(0, 1, OP_AMO, AMO_ADD, index, REGION_BASE + 64'h208, 64'd7, SIZE_D, '0, 41);
+    address_cycle = cycle;
+    d_step();
+    check(d_count_requests(DOP_AMO) == 0, "the AMO left in its address stage");
+    d_step();
+    check(d_count_requests(DOP_AMO
+          ) == 1 && d_requests[d_requests.size()-1].cycle == address_cycle + 1,
+          "the AMO was not sent in the cycle after its address stage");
+    d_wait_completion(0, 1, 40, found, value);
+    check(found && value == expected, $sformatf("the AMO completed with %h", value));
+    check(d_read(REGION_BASE + 64'h208) == expected + 7, "memory not updated exactly once");
+    d_retire(0, 1, OP_AMO, index);
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind  = FLUSH_THREAD;
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // Loads from consecutive address stages, with the port always ready and
+  // with a port that refuses every second cycle
+  task automatic d_case_back_to_back();
+    localparam int Loads = 6;
+    int index[Loads];
+    logic [XLEN-1:0] expected[Loads];
+    logic found;
+    logic [XLEN-1:0] value;
+    int sent;
+    for (int stall = 0; stall < 2; stall++) begin
+      d_start(
+          stall != 0 ? "back-to-back loads with backpressure" : "back-to-back loads at full rate",
+          CFG_SPLIT_BOTH);
+      for (int k = 0; k < Loads; k++) d_dispatch(0, k, OP_LOAD, SIZE_D, '0, index[k]);
+      d_head(0, 0);
+      for (int k = 0; k < Loads; k++) expected[k] = d_read(REGION_BASE + 64'h300 + 64'(8 * k));
+      for (int k = 0; k <= Loads; k++) begin
+        if (k < Loads) begin
+          d_exec(0, k, OP_LOAD, AMO_ADD, index[k], REGION_BASE + 64'h300 + 64'(8 * k), '0, SIZE_D,
+                 '0, 60 + k);
+        end
+        if (stall != 0) dmem_req_ready_i = k[0];
+        d_step();
+      end
+      dmem_req_ready_i = 1'b1;
+      if (stall == 0) begin
+        check(d_requests.size() == Loads, $sformatf("%0d loads sent at full rate", d_requests.size()
+              ));
+        for (int k = 1; k < d_requests.size(); k++) begin
+          check(
+              d_requests[k].cycle == d_requests[k-1].cycle + 1 &&
+                    d_requests[k].addr == REGION_BASE + 64'h300 + 64'(8 * k),
+              $sformatf("load %0d did not follow load %0d in the next cycle", k, k - 1));
+        end
+      end
+      for (int k = 0; k < Loads; k++) begin
+        d_wait_completion(0, k, 40, found, value);
+        check(found && value == expected[k], $sformatf("load %0d completed with %h", k, value));
+        sent = 0;
+        foreach (d_requests[i])
+        if (d_requests[i].addr == REGION_BASE + 64'h300 + 64'(8 * k)) sent++;
+        check(sent == 1, $sformatf("load %0d was accepted %0d times", k, sent));
+        check(d_count_writes(60 + k) >= 1, $sformatf("load %0d wrote no register", k));
+      end
+      for (int k = 0; k < Loads; k++) begin
+        d_retire(0, k, OP_LOAD, index[k]);
+        d_step();
+      end
+      d_steps(3);
+      d_check_empty();
+      d_finish();
+    end
   endtask
 
   // Stores of redundant mode leave once, from thread 0, after both copies agree
@@ -2394,6 +2556,8 @@ module tb_lsu;
     d_case_mark_at_head();
     d_case_wrong_path();
     d_case_killed_at_send();
+    d_case_send_timing();
+    d_case_back_to_back();
   endtask
 
   initial begin
@@ -2428,6 +2592,8 @@ module tb_lsu;
     dmem_rsp_error_i = 1'b0;
     phase = '{name: "reset", default: 0};
     reset_models(1'b0);
+    // Give the asynchronous reset an edge, as the port flops need one
+    #1 rst_ni = 1'b0;
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
 
