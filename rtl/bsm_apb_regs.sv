@@ -85,6 +85,10 @@ module bsm_apb_regs
 
   logic access;
   logic write;
+  logic ready_d;
+  logic ready_q;
+  logic error_q;
+  logic write_ok_q;
   logic mapped;
   logic writable;
   logic refused;
@@ -167,13 +171,30 @@ module bsm_apb_regs
     if (!pprot_i[PPROT_PRIVILEGED_BIT]) refused = 1'b1;
   end
 
-  // Answer in the access phase without wait states. Every output is gated
-  // with the reset so that nothing is accepted while the block is in reset.
-  assign write = access && pwrite_i && mapped && writable && !refused;
+  // Decide the answer in the setup phase and give it from flops in the access
+  // phase. The reset clears the flops, so a master that holds its access phase
+  // across reset is answered one cycle after reset ends.
+  assign ready_d = psel_i && !(penable_i && ready_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+      write_ok_q <= 1'b0;
+    end else begin
+      ready_q <= ready_d;
+      error_q <= ready_d && (!mapped || (pwrite_i && (refused || !writable)));
+      write_ok_q <= ready_d && pwrite_i && mapped && writable && !refused;
+    end
+  end
+
+  assign write = access && ready_q && write_ok_q;
   assign mode_request_o = write && (paddr_i == REG_MODE);
-  assign pready_o = access;
-  assign pslverr_o = access && (!mapped || (pwrite_i && (refused || !writable)));
-  assign prdata_o = (access && !pwrite_i && mapped) ? read_data : '0;
+  assign pready_o = ready_q;
+  assign pslverr_o = error_q;
+
+  // Read data follows the address of the access phase, as APB allows
+  assign prdata_o = (access && ready_q && !pwrite_i && mapped) ? read_data : '0;
   assign mode_request_cfg_o = mode_requested;
 
   // Decode a MODE write under its strobes

@@ -147,7 +147,6 @@ module bsm_redundancy
 
   assign cfg_o = cfg;
   assign redundant = (cfg == CFG_REDUNDANT);
-  assign mode_redundant_o = redundant;
 
   // Note retirements per thread
   always_comb begin
@@ -305,6 +304,7 @@ module bsm_redundancy
       .t0_arch_pc_i     (arch_pc_i[0]),
       .t1_vector_i      (t1_vector),
       .cfg_o            (cfg),
+      .redundant_o      (mode_redundant_o),
       .target_o         (mode_target),
       .switch_o,
       .busy_o           (switching),

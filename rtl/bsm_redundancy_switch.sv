@@ -16,6 +16,7 @@ module bsm_redundancy_switch
     input  logic    [       XLEN-1:0]           t0_arch_pc_i,
     input  logic    [       XLEN-1:0]           t1_vector_i,
     output config_e                             cfg_o,
+    output logic                                redundant_o,
     output config_e                             target_o,
     output switch_t                             switch_o,
     output logic                                busy_o,
@@ -49,6 +50,7 @@ module bsm_redundancy_switch
   switch_state_e state_q;
   switch_state_e state_d;
   config_e cfg_q;
+  logic redundant_q;
   config_e target_q;
   switch_t switch_q;
   logic settle_q;
@@ -127,15 +129,18 @@ module bsm_redundancy_switch
     end
   end
 
-  // Change the configuration and announce it in the same cycle
+  // Change the configuration and announce it in the same cycle. The mode
+  // output has a flop of its own, so that the core port leaves a register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= CFG_SPLIT_BOTH;
+      redundant_q <= 1'b0;
       switch_q <= '0;
     end else begin
       switch_q.valid <= apply;
       if (apply) begin
         cfg_q <= target_q;
+        redundant_q <= target_q == CFG_REDUNDANT;
         switch_q.t1_init <= t1_init_for(cfg_q, target_q);
       end
     end
@@ -168,6 +173,7 @@ module bsm_redundancy_switch
   end
 
   assign cfg_o = cfg_q;
+  assign redundant_o = redundant_q;
   assign target_o = target_q;
   assign switch_o = switch_q;
 

@@ -693,8 +693,13 @@ module tb_redundancy;
     #1;
     rst_n = 1'b1;
     #1;
-    check(pready && prdata == BSM_ID_VALUE, "held access answered in the first cycle out of reset");
-    @(negedge clk);
+    check(!pready, "held access answered in the cycle in which reset ends");
+    @(posedge clk);
+    #1;
+    check(pready && prdata == BSM_ID_VALUE, "held access not answered one cycle after reset");
+    // End the transfer at the edge that takes the answer
+    @(posedge clk);
+    #1;
     psel = 1'b0;
     penable = 1'b0;
     apb(1'b0, REG_ID, '0, '0, 1'b0, data);
