@@ -126,9 +126,9 @@ known-issues list has it too.
      - Waking load consumers on data return gave a six-cycle load-to-use
        path and about 1.35 IPC for a list walk paired with CRC.
      - Medium
-     - The request leaves from the address stage with the store-queue search
-       in parallel, and consumers wake speculatively for a hit (four
-       cycles).
+     - The request leaves the port register in the cycle after the address
+       stage, with the store-queue search in parallel, and consumers wake
+       speculatively for a hit (five cycles).
      - ``dv/unit/issue_queue`` speculative wakeup and cancel,
        ``dv/unit/lsu`` hit timing, ``make ipc``, ``make throughput``
        (``tp_crc_listwalk``)

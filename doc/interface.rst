@@ -68,6 +68,29 @@ Port                       Dir    Width  Description
 ``pslverr_o``              out    1      APB error
 =========================  =====  =====  ==========================================
 
+The outputs below leave a register with no logic between the flop and the
+port, except where the table says otherwise. You can therefore budget the
+whole cycle for the logic that receives them, apart from the exceptions.
+
+=========================  ===========  ==============================================
+Output                     From a flop  Source
+=========================  ===========  ==============================================
+``dmem_req_*`` (all ten)   Yes          Data port register of the load/store unit
+``fault_fatal_o``          Yes          Fatal stop register
+``fault_fatal_n_o``        Yes          Fatal stop register
+``fault_event_valid_o``    Yes          Event register
+``fault_event_class_o``    Yes          Event register
+``mode_redundant_o``       Yes          Mode register of the switch sequencer
+``ifetch_req_valid_o``     No           Thread choice of ``_f1``, or the held request
+                                        of a stalled port
+``ifetch_req_addr_o``      No           PC select of ``_f1``, or the held request
+``ifetch_req_id_o``        No           Slot choice of ``_f1``, or the held request
+``pready_o``               Yes          APB answer register, set in the setup phase
+``pslverr_o``              Yes          APB answer register, set in the setup phase
+``prdata_o``               No           Register selected by ``paddr_i`` in the access
+                                        phase, as APB provides
+=========================  ===========  ==============================================
+
 Instruction fetch
 -----------------
 
@@ -124,7 +147,9 @@ Data port
 A request is transferred in a cycle in which ``dmem_req_valid_o`` and
 ``dmem_req_ready_i`` are both high. A request that has not been accepted may
 change or be withdrawn in the next cycle, so the memory system must sample
-the fields only in the cycle of acceptance.
+the fields only in the cycle of acceptance. A load or LR that a flush removes
+while it is offered may still be accepted, and the core then discards its
+response by its identifier.
 Every request gets exactly one response, identified by ``dmem_rsp_id_i``, in
 any order. The core accepts a response in every cycle and never reuses an
 identifier until its response has arrived, so at most eight requests are
@@ -219,8 +244,9 @@ Fault report
 the core stops after a fatal fault, three cycles after the detection in the
 unit that found it. The same applies when the replay limit is reached, counted
 from the detection of the third divergence. Both hold until reset, which is the
-only way to clear them. From the cycle in which the stop is decided, no
-committed store of either thread is released to the data port. ``STATUS`` bit
+only way to clear them. From the cycle after the stop is decided, no committed
+store of either thread is released to the data port. A store that was already
+offered on the port in the cycle of the decision may still be accepted then. ``STATUS`` bit
 3 and ``FATAL_CAUSE`` show the stop.
 
 Every other observable detection raises ``fault_event_valid_o`` for exactly one
@@ -254,10 +280,13 @@ event. You can follow a switch through ``STATUS`` bit 2 and
 APB registers
 -------------
 
-The APB slave has no wait states: ``pready_o`` is high in every access phase.
+The APB slave has no wait states: ``pready_o`` is high in every access phase
+that follows a setup phase. The slave decides ``pready_o``, ``pslverr_o`` and
+whether a write takes effect in the setup phase, from the request and from
+the state of that cycle, and drives them from flops in the access phase.
 While ``rst_ni`` is low it answers nothing, so a transfer that is in its
-access phase during reset completes only after reset, and a write held across
-reset starts no switch. Reads are allowed at every protection level. A write
+access phase during reset completes in the second cycle after reset, and a
+write held across reset starts no switch. Reads are allowed at every protection level. A write
 takes effect only when ``pprot_i`` bit 0 (privileged) is set. Bits 1 and 2 of
 ``pprot_i`` are ignored. ``pstrb_i`` selects the bytes written, and a byte
 whose strobe is low keeps the value that the register reads.

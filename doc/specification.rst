@@ -53,10 +53,10 @@ The core runs on one clock at 425 MHz. The stages, their suffixes and the
 work in each are listed in :doc:`units`. A dependent ALU operation issues in
 the cycle after its producer, because the producer's select broadcasts its tag
 in the same cycle. Multiply results wake their consumers at their fixed
-latency. A load sends its request from the address stage, searches the store
-queue in parallel and wakes its consumers speculatively so that they meet the
-data of a hit, which gives a load-to-use distance of four cycles between the
-two selects. Divides wake their consumers when the quotient is known.
+latency. A load sends its request from a register in the cycle after its
+address stage, searches the store queue in parallel and wakes its consumers
+speculatively so that they meet the data of a hit, which gives a load-to-use
+distance of five cycles between the two selects. Divides wake their consumers when the quotient is known.
 
 Threads and their shares
 ------------------------
@@ -194,8 +194,9 @@ CSR instructions, AMOs, LR, SC, ``fence``, ``fence.i``, ``ecall``,
 ``ebreak``, ``mret``, ``wfi`` and every device-region access execute only at
 the head of their partition. A memory operation among them also waits until
 every committed store of its thread has been accepted by the data port. An
-AMO, SC or device access is performed when its request is accepted, and from
-then on it cannot be flushed. It completes and retires with its response, so
+AMO, SC or device access is performed when its request enters the data
+port's register, one cycle or more before it is accepted, and from then on
+it cannot be flushed. It completes and retires with its response, so
 nothing younger of its thread retires before it and an error response gives a
 precise access fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC
 and ``mret`` retire with a thread flush that refetches the next instruction.
@@ -378,8 +379,8 @@ without a request.
 
 A flush removes the waiting copy of its own thread only. The other copy keeps
 waiting, and the pair forms again when the refetched copy arrives. From the
-cycle after the request of a pair is accepted, ``performed_pending`` of both
-threads is set until the pair retires. No flush removes either copy or drops
+cycle after the request of a pair enters the port register,
+``performed_pending`` of both threads is set until the pair retires. No flush removes either copy or drops
 the response in that time, so a recovery flush lets the access complete and
 retire.
 

@@ -134,7 +134,7 @@ Bus    Source                    Timing
 4      Multiply and divide       Multiply: three cycles after its select.
                                  Divide: between three cycles and one cycle
                                  before its writeback
-5      Load/store unit           Load hit: speculative, three cycles after the
+5      Load/store unit           Load hit: speculative, four cycles after the
                                  load's select. Miss, forward, atomic or device
                                  access: not speculative, in the cycle in which
                                  its data is on the load/store writeback bus
@@ -148,14 +148,22 @@ into a register read in the same cycle. An ALU operation selected in ``n``
 executes in ``n+2`` and is on its writeback bus in ``n+3``, so a dependent ALU
 operation is selected in ``n+1``. A multiply selected in ``n`` is in ``_ex1`` to
 ``_ex4`` in ``n+2`` to ``n+5`` and on its writeback bus in ``n+6``. A load
-selected in ``n`` sends its request in ``n+2``. On a hit the response arrives in
-``n+5`` and the data is on the load/store writeback bus in ``n+6``.
+selected in ``n`` adds its address in ``n+2`` and sends its request from the
+port register in ``n+3``. On a hit the response arrives in ``n+6`` and the data
+is on the load/store writeback bus in ``n+7``.
+
+The load-to-use latency, counted between the selects of a load and of its
+consumer, is five cycles for a hit (``n`` and ``n+5``). A miss wakes the
+consumer on bus 5 in the cycle in which its data is on the writeback bus, which
+is two cycles after the response arrives, so a miss answered ``k`` cycles after
+its request is accepted gives ``k+6`` cycles. The extra cycle over the address
+stage is the port register, from which every data request leaves.
 
 A speculative wakeup (load hit) is confirmed or cancelled by ``load_confirm``
-three cycles later (``n+6`` for a load selected in ``n``), in the cycle in which
+three cycles later (``n+7`` for a load selected in ``n``), in the cycle in which
 the consumer selected on it is in execute. The confirm leaves a flop of the
 load/store unit, because the response that decides it arrives from the data
-port in ``n+5``. On a cancel the consumer in execute is dropped: it does not
+port in ``n+6``. On a cancel the consumer in execute is dropped: it does not
 complete, resolve a branch or wake anything, and its entry goes back to
 waiting with the ready bit of the load's register cleared in every entry. Its
 register write may still happen, which is harmless because nothing reads that
@@ -439,23 +447,28 @@ on them.
   fetch choice) leaves a flop of the driving unit. A state that must be
   seen at once by its receiver is registered from the driver's next state,
   not a cycle late, unless this chapter states the lag.
-- The data port's request valid and payload leave flops. A load that a
-  broadcast kills in its send cycle is still sent, and its response is
-  dropped by identifier, as on the fetch port.
-- The load/store unit chooses its own requests (head operations, loads sent
-  again and committed stores) one cycle ahead into a request register, which
-  drives the payload. The identifier of the next request is registered from
-  the next state of the identifier table. The register's valid passes one
-  gate. A held head operation (AMO, LR, SC or device access) is withdrawn in
-  a cycle whose broadcast kills either copy, a load sent again waits while
-  the address stage holds a load or atomic, and a committed store waits while
-  ``store_release_allow`` of its thread is low. A head operation is the
-  oldest micro-op of its thread, so only a thread, recovery or drain flush
-  can kill it. Committed stores of one thread can leave in consecutive
-  cycles in split mode, and every second cycle in redundant mode. The load or atomic of the address stage is the exception to
-  the flop rule. Its request leaves the address adder and takes the port
-  ahead of the register, because a flop there would move the hit response to
-  ``n+6``.
+- Every output of the data port leaves a flop of the port register, and the
+  valid is registered together with the free identifier of the next cycle.
+  The register is loaded with the load or atomic of the address stage, or
+  else with the unit's own choice of a head operation (AMO, LR, SC or device
+  access), a load sent again or a committed store. A load is written to the
+  load queue as waiting to be sent, is offered for exactly one cycle, and is
+  sent again from the queue when it is not accepted then. A load sent again
+  is not chosen while the address stage holds a load or atomic, so that a
+  result made in the address stage (a misaligned access or a failed SC) can
+  enter the load pipeline in the next cycle.
+- A broadcast in the cycle in which a request is chosen keeps it out of the
+  port register. A load or LR that a broadcast kills while it is on the port
+  is still sent and its response is dropped by identifier. An AMO, SC, device
+  access or pair operation is recorded as performed when it enters the port
+  register, stays there until it is accepted, and is no longer killed.
+  A head operation is the oldest micro-op of its thread, so only a thread,
+  recovery or drain flush can reach it. A committed store waits in the
+  register while ``store_release_allow`` of its thread is high and is dropped
+  when it goes low, so a store already on the port can still leave in the
+  cycle in which a fatal stop is decided. Committed stores of one thread can
+  leave in consecutive cycles in split mode, and every second cycle in
+  redundant mode.
 - Training writes the counter table through the RAM's write mask, so an
   update changes only its own counter. A prediction whose ``_f1`` falls in
   the third cycle after the branch's writeback or later reads the trained
@@ -509,8 +522,8 @@ on them.
   wakeup. The load/store unit confirms or cancels every speculative wakeup
   exactly three cycles later, unless a flush intervenes, and sends no other
   wakeup of that register in between. A load whose request is not accepted in
-  its address stage gets no speculative wakeup. It is sent again and woken
-  in the cycle in which its register is written.
+  the cycle after its address stage gets no speculative wakeup. It is sent
+  again and woken in the cycle in which its register is written.
 - The load/store unit chooses the wakeup of bus 5 and the confirm one cycle
   ahead and drives both from flops. Neither is gated by the broadcast of the
   cycle in which it leaves. Every consumer that such a wakeup or confirm
@@ -557,7 +570,7 @@ on them.
   The register of a killed micro-op is free, and only micro-ops that the
   same broadcast kills read it.
 - ``performed_pending`` is set from the cycle after the request of an AMO,
-  SC or device access is accepted until the access retires. The reorder
+  SC or device access enters the port register until the access retires. The reorder
   buffer takes no interrupt while an incomplete AMO is at its head.
 - ``fence``, ``fence.i``, every CSR instruction and every AMO, LR and SC
   retire with a refetch of the next instruction, whether or not ``aq`` is set,

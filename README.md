@@ -225,11 +225,16 @@ given in the specification (Protocol models).
 - The retirement order proof runs the small build, whose reorder buffer has
   one bank, so the three-bank read of the full-size build is checked only by
   simulation and the `a_head_bank` assertion.
-- The load/store unit sends a load or atomic from its address stage, where
-  the address is added in the same cycle, so that request is not sent from a
-  flop. Every other data request is. AMOs, SC, LR and device accesses are sent
-  one cycle later than before, and redundant-mode store releases go every
-  second cycle (`store_amo_stall` took 8% more cycles).
+- Every data request leaves the load/store unit's port register, so a load
+  or atomic is sent in the cycle after its address stage and the load-to-use
+  latency of a hit is five cycles. AMOs, SC, LR and device accesses wait one
+  cycle in the register, and redundant-mode store releases go every second
+  cycle. A store already on the port can still be accepted in the cycle in
+  which a fatal stop is decided. The synthesis figures above were taken
+  before this change.
+- The fetch request outputs are driven from the fetch 1 choice, so they do
+  not leave a flop (Interface, Ports). APB read data follows the address of
+  the access phase, as APB provides.
 - CSR instructions complete one cycle after execute, which costs about 5% of
   the cycles of the `csr` program.
 - Thread select's pop of the fetch queue arrives late in the cycle, and the
