@@ -449,9 +449,10 @@ on them.
   not a cycle late, unless this chapter states the lag.
 - Every output of the data port leaves a flop of the port register, and the
   valid is registered together with the free identifier of the next cycle.
-  The register is loaded with the load or atomic of the address stage, or
-  else with the unit's own choice of a head operation (AMO, LR, SC or device
-  access), a load sent again or a committed store. A load is written to the
+  When the register is free or its request is accepted, it is loaded with
+  the load or atomic of the address stage, or else with the unit's own choice
+  of a head operation (AMO, LR, SC or device access), a load sent again or a
+  committed store. A load is written to the
   load queue as waiting to be sent, is offered for exactly one cycle, and is
   sent again from the queue when it is not accepted then. A load sent again
   is not chosen while the address stage holds a load or atomic, so that a
