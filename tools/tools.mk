@@ -1,7 +1,10 @@
 # Tool commands, included by the Makefile
 
-# Simulation
-SIM            ?= poppy sim
+# Simulation. Every run keeps to one thread, because the suites run many
+# simulations side by side, and worker threads then cost about twice the
+# processor time of the run itself.
+SIM_THREADS    ?= 1
+SIM            ?= poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS)
 SIM_TOP        ?= --top
 SIM_SEED       ?= --seed
 SIM_DEFINE     ?= -D
