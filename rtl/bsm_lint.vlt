@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*alu0_csr_access*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*iq_wakeup*"
 // Only the controller's bound checker and its testbenches read the rebuild start
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsm_core.sv" -match "*rebuild_start_o*"
+// The entry array's write vectors are read only by the bound reorder-buffer checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_rob_array.sv" -match "*_write'"

@@ -378,8 +378,20 @@ package bsm_pkg;
 
   typedef logic [NUM_CKPTS-1:0] br_mask_t;
 
+  // Reorder-buffer fields that rename 2 forms a stage ahead of the write. The
+  // info parity leaves out the queue indices, which dispersal adds.
+  typedef struct packed {
+    logic [XLEN-1:0] next_pc;
+    logic            next_pc_parity;
+    logic            info_parity;
+    logic            br_mask_parity;
+    logic [XLEN-1:0] value;
+    logic            result_parity;
+  } rob_early_t;
+
   // Renamed micro-op as it leaves rename for dispatch
   typedef struct packed {
+    rob_early_t      rob;
     uop_t            uop;
     logic            thread;
     logic [PREG_W-1:0] prs1;
@@ -555,6 +567,57 @@ package bsm_pkg;
     return a ^ b ^ {carry_out[XLEN-2:0], 1'b0};
   endfunction
 
+  // Reorder-buffer marks of a micro-op
+  function automatic logic uop_rob_only(fu_e fu, logic exc_valid);
+    return exc_valid || (fu == FU_SYSTEM) || (fu == FU_NONE);
+  endfunction
+
+  function automatic logic uop_is_load(fu_e fu, logic exc_valid);
+    return !uop_rob_only(fu, exc_valid) && ((fu == FU_LOAD) || (fu == FU_AMO));
+  endfunction
+
+  function automatic logic uop_is_store(fu_e fu, logic exc_valid);
+    return !uop_rob_only(fu, exc_valid) && (fu == FU_STORE);
+  endfunction
+
+  // Form the reorder-buffer fields of a renamed micro-op. Fetch and decode
+  // exceptions take their mtval here, because no unit completes them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rob_early_t rob_early(uop_t uop, logic [PREG_W-1:0] prd,
+                                           logic [PREG_W-1:0] old_prd, br_mask_t br_mask);
+    rob_early_t early;
+    early.next_pc = prefix_add(uop.pc, XLEN'(4));
+    early.next_pc_parity = ^early.next_pc;
+    early.info_parity = ^{
+        uop.pc,
+        uop.instr,
+        uop.fu,
+        uop.op,
+        uop.rd_used,
+        uop.rd,
+        prd,
+        old_prd,
+        uop_is_load(uop.fu, uop.exc_valid),
+        uop_is_store(uop.fu, uop.exc_valid),
+        uop.ftq_idx,
+        uop.head_only
+    };
+    early.br_mask_parity = ^br_mask;
+    early.value = '0;
+    if (uop.exc_valid) begin
+      case (uop.exc_cause)
+        EXC_ILLEGAL: early.value = XLEN'(uop.instr);
+        EXC_INSTR_ACCESS, EXC_INSTR_MISALIGNED, EXC_BREAKPOINT: early.value = uop.pc;
+        default: early.value = '0;
+      endcase
+    end
+    early.result_parity = ^{
+        uop_rob_only(uop.fu, uop.exc_valid), 1'b0, uop.exc_valid, uop.exc_cause, early.value
+    };
+    return early;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // One-hot mask bit of a checkpoint, zero past the last checkpoint
   function automatic br_mask_t ckpt_bit(logic [CKPT_ID_W-1:0] ckpt_id);
     br_mask_t bits;
@@ -636,6 +699,12 @@ package bsm_pkg;
     logic        exc_valid;
     exc_cause_e  exc_cause;
     br_mask_t    br_mask;
+    logic [XLEN-1:0] next_pc;
+    logic        next_pc_parity;
+    logic        info_parity;
+    logic        br_mask_parity;
+    logic [XLEN-1:0] value;
+    logic        result_parity;
   } rob_dispatch_t;
 
   // Dispatch write into the load or store queue

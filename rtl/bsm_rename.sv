@@ -88,6 +88,8 @@ module bsm_rename
   logic          [GROUP_WIDTH-1:0][NUM_LOOKUPS-1:0][AREG_W-1:0] rn2_areg;
   logic          [GROUP_WIDTH-1:0]                              rn2_hold;
   code_t         [GROUP_WIDTH-1:0]                              rn2_old_code;
+  br_mask_t      [GROUP_WIDTH-1:0]                              rn2_mask;
+  rob_early_t    [GROUP_WIDTH-1:0]                              rn2_rob;
 
   // Dispatch
   rn_uop_t       [GROUP_WIDTH-1:0]                              ds_q;
@@ -328,6 +330,14 @@ module bsm_rename
       .free_o        (ckpt_free_o)
   );
 
+  // Form the reorder-buffer fields, so that its write holds only the steering
+  always_comb begin
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      rn2_mask[k] = rn2_q[k].br_mask & ~clear_mask[rn2_thread_q];
+      rn2_rob[k]  = rob_early(rn2_q[k].uop, rn2_q[k].prd, rn2_value[k][LOOKUP_RD], rn2_mask[k]);
+    end
+  end
+
   // Dispatch register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,6 +351,7 @@ module bsm_rename
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < GROUP_WIDTH; k++) begin
+      ds_q[k].rob        <= rn2_rob[k];
       ds_q[k].uop        <= rn2_q[k].uop;
       ds_q[k].thread     <= rn2_thread_q;
       ds_q[k].prs1       <= rn2_value[k][LOOKUP_RS1];
@@ -351,7 +362,7 @@ module bsm_rename
       ds_q[k].prs2_ready <= 1'b0;
       ds_q[k].ckpt_valid <= rn2_q[k].ckpt_valid;
       ds_q[k].ckpt_id    <= rn2_q[k].ckpt_id;
-      ds_q[k].br_mask    <= rn2_q[k].br_mask & ~clear_mask[rn2_thread_q];
+      ds_q[k].br_mask    <= rn2_mask[k];
       ds_q[k].hold       <= rn2_hold[k];
     end
   end

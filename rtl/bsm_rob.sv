@@ -49,7 +49,12 @@ module bsm_rob
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_q;
   logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_q;
   logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_d;
-  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank_q;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank_d;
+  logic [ROB_ENTRIES-1:0] next_group_q;
+  logic [ROB_ENTRIES-1:0] next_group_d;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] next_base;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] next_share;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] head_d;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_d;
@@ -68,6 +73,7 @@ module bsm_rob
   logic [NUM_THREADS-1:0] killed_any;
   logic [NUM_THREADS-1:0] killed_edge;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] killed_first;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] killed_bank;
   logic [NUM_THREADS-1:0] flush_all;
   logic [NUM_THREADS-1:0] first_dispatch;
   logic [NUM_THREADS-1:0][XLEN-1:0] first_dispatch_pc;
@@ -254,7 +260,6 @@ module bsm_rob
         alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
       end
       free_count_o[t] = owed_q[t] ? '0 : new_share[t] - count_q[t];
-      tail_bank[t]    = rob_bank(tail_q[t]);
       head_idx_o[t]   = owed_q[t] ? owed_head_q[t] : window_q[t][0];
       has_work_o[t]   = count_q[t] != '0 || owed_q[t];
       arch_pc_o[t]    = arch_pc_q[t];
@@ -297,7 +302,8 @@ module bsm_rob
       .rst_ni,
       .cfg_i         (cfg_q),
       .dispatch_i    (dispatch_write),
-      .tail_bank_i   (tail_bank),
+      .tail_bank_i   (tail_bank_q),
+      .next_group_i  (next_group_q),
       .complete_i,
       .refetch_i,
       .flush_i,
@@ -308,7 +314,8 @@ module bsm_rob
       .port_view_o   (port_view_cm1),
       .killed_any_o  (killed_any),
       .killed_edge_o (killed_edge),
-      .killed_first_o(killed_first)
+      .killed_first_o(killed_first),
+      .killed_bank_o (killed_bank)
   );
 
   // Hold loads while an ordering mark of their thread waits, now or in the read cycle. A mark
@@ -572,6 +579,68 @@ module bsm_rob
         tail_d[t]  = rob_wrap_add(tail_q[t], dispatch_count[t], base[t], share[t]);
         count_d[t] = count_d[t] + dispatch_count[t];
       end
+    end
+  end
+
+  // Keep the tail's bank in flops of its own, stepped as the tail is
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (reinit) begin
+        tail_bank_d[t] = rob_bank(new_base[t]);
+      end else if (flush_all[t]) begin
+        tail_bank_d[t] = head_bank_d[t];
+      end else if (flush_i[t].valid) begin
+        tail_bank_d[t] = killed_edge[t] ? killed_bank[t] : tail_bank_q[t];
+      end else begin
+        tail_bank_d[t] = rob_bank_step(tail_bank_q[t], GROUP_CNT_W'(dispatch_count[t]));
+      end
+    end
+  end
+
+  // Mark the entries that each thread's next group will take, from the tail's next state, so
+  // that the entry array writes no other entry
+  always_comb begin
+    next_group_d = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      next_base[t]  = reinit ? new_base[t] : base[t];
+      next_share[t] = reinit ? new_share[t] : share[t];
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        if (ROB_CNT_W'(ROB_IDX_W'(e) - next_base[t]) < next_share[t]) begin
+          for (int k = 0; k < GROUP_WIDTH; k++) begin
+            if (tail_d[t] == rob_wrap_sub(
+                    ROB_IDX_W'(e), ROB_CNT_W'(k), next_base[t], next_share[t]
+                )) begin
+              next_group_d[e] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Start with the groups at the reset partitions' bases
+  function automatic logic [ROB_ENTRIES-1:0] reset_group();
+    logic [ROB_ENTRIES-1:0] group;
+    group = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (k < int'(rob_share(RESET_CFG, t[THREAD_W-1:0]))) begin
+          group[int'(rob_base(RESET_CFG, t[THREAD_W-1:0]))+k] = 1'b1;
+        end
+      end
+    end
+    return group;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tail_bank_q[t] <= rob_bank(rob_base(RESET_CFG, t[THREAD_W-1:0]));
+      end
+      next_group_q <= reset_group();
+    end else begin
+      tail_bank_q  <= tail_bank_d;
+      next_group_q <= next_group_d;
     end
   end
 

@@ -9,6 +9,7 @@ module bsm_rob_array
     input  config_e                                                          cfg_i,
     input  rob_dispatch_t [ GROUP_WIDTH-1:0]                                 dispatch_i,
     input  logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                tail_bank_i,
+    input  logic          [ ROB_ENTRIES-1:0]                                 next_group_i,
     input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input  refetch_t                                                         refetch_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
@@ -19,32 +20,29 @@ module bsm_rob_array
     output rob_view_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                port_view_o,
     output logic          [ NUM_THREADS-1:0]                                 killed_any_o,
     output logic          [ NUM_THREADS-1:0]                                 killed_edge_o,
-    output logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                killed_first_o
+    output logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                killed_first_o,
+    output logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                killed_bank_o
 );
 
-  localparam int unsigned INSTR_ADVANCE = 4;
+  rob_entry_t  [ ROB_ENTRIES-1:0] entries;
+  rob_view_t   [ ROB_ENTRIES-1:0] views;
+  logic        [ ROB_ENTRIES-1:0] valid;
+  logic                           parked;
+  logic        [ ROB_ENTRIES-1:0] owner;
+  logic        [ ROB_ENTRIES-1:0] kill;
+  logic        [ ROB_ENTRIES-1:0] kill_before;
+  logic        [ ROB_ENTRIES-1:0] dispatch_write;
+  logic        [ ROB_ENTRIES-1:0] info_write;
+  logic        [ ROB_ENTRIES-1:0] next_pc_write;
+  logic        [ ROB_ENTRIES-1:0] result_write;
 
-  rob_entry_t  [ ROB_ENTRIES-1:0]           entries;
-  rob_view_t   [ ROB_ENTRIES-1:0]           views;
-  logic        [ ROB_ENTRIES-1:0]           valid;
-  logic                                     parked;
-  logic        [ ROB_ENTRIES-1:0]           owner;
-  logic        [ ROB_ENTRIES-1:0]           kill;
-  logic        [ ROB_ENTRIES-1:0]           kill_before;
-
-  rob_info_t   [ GROUP_WIDTH-1:0]           dispatch_info;
-  logic        [ GROUP_WIDTH-1:0]           dispatch_info_parity;
-  logic        [ GROUP_WIDTH-1:0]           dispatch_br_mask_parity;
-  logic        [ GROUP_WIDTH-1:0][XLEN-1:0] dispatch_next_pc;
-  logic        [ GROUP_WIDTH-1:0]           dispatch_next_pc_parity;
-  rob_result_t [ GROUP_WIDTH-1:0]           dispatch_result;
-  logic        [ GROUP_WIDTH-1:0]           dispatch_result_parity;
-  rob_entry_t  [ GROUP_WIDTH-1:0]           slot_write;
-  rob_entry_t  [   ROB_BANKS-1:0]           bank_write;
-  br_mask_t    [ NUM_THREADS-1:0]           release_bits;
-  rob_result_t [NUM_COMPLETE-1:0]           complete_result;
-  logic        [NUM_COMPLETE-1:0]           complete_result_parity;
-  logic        [NUM_COMPLETE-1:0]           complete_next_pc_parity;
+  rob_entry_t  [ GROUP_WIDTH-1:0] slot_write;
+  rob_entry_t  [   ROB_BANKS-1:0] bank_write;
+  logic        [   ROB_BANKS-1:0] bank_valid;
+  br_mask_t    [ NUM_THREADS-1:0] release_bits;
+  rob_result_t [NUM_COMPLETE-1:0] complete_result;
+  logic        [NUM_COMPLETE-1:0] complete_result_parity;
+  logic        [NUM_COMPLETE-1:0] complete_next_pc_parity;
 
   // Map entries to threads
   assign parked = cfg_i == CFG_SPLIT_PARKED;
@@ -61,53 +59,34 @@ module bsm_rob_array
     for (int c = 0; c < 2; c++) release_bits[br_clear_i[c].thread] |= br_clear_i[c].mask;
   end
 
-  // Form dispatch write data
+  // Place the dispatch fields, which rename and dispersal have already formed
   always_comb begin
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      dispatch_info[k].retire.pc = dispatch_i[k].pc;
-      dispatch_info[k].retire.instr = dispatch_i[k].instr;
-      dispatch_info[k].retire.fu = dispatch_i[k].fu;
-      dispatch_info[k].retire.op = dispatch_i[k].op;
-      dispatch_info[k].retire.rd_used = dispatch_i[k].rd_used;
-      dispatch_info[k].retire.rd = dispatch_i[k].rd;
-      dispatch_info[k].retire.prd = dispatch_i[k].prd;
-      dispatch_info[k].retire.old_prd = dispatch_i[k].old_prd;
-      dispatch_info[k].retire.is_load = dispatch_i[k].is_load;
-      dispatch_info[k].retire.is_store = dispatch_i[k].is_store;
-      dispatch_info[k].retire.lq_idx = dispatch_i[k].lq_idx;
-      dispatch_info[k].retire.sq_idx = dispatch_i[k].sq_idx;
-      dispatch_info[k].retire.ftq_idx = dispatch_i[k].ftq_idx;
-      dispatch_info[k].retire.head_only = dispatch_i[k].head_only;
-      dispatch_info[k].br_mask = dispatch_i[k].br_mask & ~release_bits[dispatch_i[k].thread];
-      dispatch_info_parity[k] = ^dispatch_info[k].retire;
-      dispatch_br_mask_parity[k] = ^dispatch_info[k].br_mask;
-
-      dispatch_next_pc[k] = prefix_add(dispatch_i[k].pc, XLEN'(INSTR_ADVANCE));
-      dispatch_next_pc_parity[k] = ^dispatch_next_pc[k];
-
-      // Give fetch and decode exceptions their mtval here, because no unit completes them
-      dispatch_result[k].complete = dispatch_i[k].complete;
-      dispatch_result[k].refetch = 1'b0;
-      dispatch_result[k].exc_valid = dispatch_i[k].exc_valid;
-      dispatch_result[k].exc_cause = dispatch_i[k].exc_cause;
-      dispatch_result[k].value = '0;
-      if (dispatch_i[k].exc_valid) begin
-        case (dispatch_i[k].exc_cause)
-          EXC_ILLEGAL: dispatch_result[k].value = XLEN'(dispatch_i[k].instr);
-          EXC_INSTR_ACCESS, EXC_INSTR_MISALIGNED, EXC_BREAKPOINT:
-          dispatch_result[k].value = dispatch_i[k].pc;
-          default: dispatch_result[k].value = '0;
-        endcase
-      end
-      dispatch_result_parity[k] = ^dispatch_result[k];
-
-      slot_write[k].info = dispatch_info[k];
-      slot_write[k].info_parity = dispatch_info_parity[k];
-      slot_write[k].br_mask_parity = dispatch_br_mask_parity[k];
-      slot_write[k].next_pc = dispatch_next_pc[k];
-      slot_write[k].next_pc_parity = dispatch_next_pc_parity[k];
-      slot_write[k].result = dispatch_result[k];
-      slot_write[k].result_parity = dispatch_result_parity[k];
+      slot_write[k].info.retire.pc = dispatch_i[k].pc;
+      slot_write[k].info.retire.instr = dispatch_i[k].instr;
+      slot_write[k].info.retire.fu = dispatch_i[k].fu;
+      slot_write[k].info.retire.op = dispatch_i[k].op;
+      slot_write[k].info.retire.rd_used = dispatch_i[k].rd_used;
+      slot_write[k].info.retire.rd = dispatch_i[k].rd;
+      slot_write[k].info.retire.prd = dispatch_i[k].prd;
+      slot_write[k].info.retire.old_prd = dispatch_i[k].old_prd;
+      slot_write[k].info.retire.is_load = dispatch_i[k].is_load;
+      slot_write[k].info.retire.is_store = dispatch_i[k].is_store;
+      slot_write[k].info.retire.lq_idx = dispatch_i[k].lq_idx;
+      slot_write[k].info.retire.sq_idx = dispatch_i[k].sq_idx;
+      slot_write[k].info.retire.ftq_idx = dispatch_i[k].ftq_idx;
+      slot_write[k].info.retire.head_only = dispatch_i[k].head_only;
+      slot_write[k].info.br_mask = dispatch_i[k].br_mask;
+      slot_write[k].info_parity = dispatch_i[k].info_parity;
+      slot_write[k].br_mask_parity = dispatch_i[k].br_mask_parity;
+      slot_write[k].next_pc = dispatch_i[k].next_pc;
+      slot_write[k].next_pc_parity = dispatch_i[k].next_pc_parity;
+      slot_write[k].result.complete = dispatch_i[k].complete;
+      slot_write[k].result.refetch = 1'b0;
+      slot_write[k].result.exc_valid = dispatch_i[k].exc_valid;
+      slot_write[k].result.exc_cause = dispatch_i[k].exc_cause;
+      slot_write[k].result.value = dispatch_i[k].value;
+      slot_write[k].result_parity = dispatch_i[k].result_parity;
     end
   end
 
@@ -117,10 +96,14 @@ module bsm_rob_array
   always_comb begin
     logic [ROB_BANK_W-1:0] bank;
     bank_write = '0;
+    bank_valid = '0;
     bank = tail_bank_i[dispatch_i[0].thread];
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       for (int b = 0; b < ROB_BANKS; b++) begin
-        if (bank == ROB_BANK_W'(b)) bank_write[b] = slot_write[k];
+        if (bank == ROB_BANK_W'(b)) begin
+          bank_write[b] = slot_write[k];
+          bank_valid[b] = dispatch_i[k].valid;
+        end
       end
       bank = (bank == ROB_BANK_W'(ROB_BANKS - 1)) ? '0 : bank + 1'b1;
     end
@@ -147,6 +130,7 @@ module bsm_rob_array
     logic refetch_hit;
     br_mask_t clear_bits;
     rob_entry_t dispatch_entry;
+    logic dispatch_we;
     logic info_we;
     logic next_pc_we;
     logic result_we;
@@ -166,9 +150,12 @@ module bsm_rob_array
       kill[e] = valid_q && is_killed(flush_i, owner[e], entry_q.info.br_mask);
       clear_bits = entry_q.info.br_mask & release_bits[owner[e]];
 
-      // Take the bank's write, or with a single bank the slot that hits
+      // Take the bank's write where the registered next group marks this entry, or with a
+      // single bank the slot that hits
       dispatch_entry = bank_write[BANK];
+      dispatch_we = next_group_i[e] && bank_valid[BANK] && dispatch_i[0].thread == owner[e];
       if (ROB_BANKS == 1) begin
+        dispatch_we = |dispatch_hit;
         for (int k = GROUP_WIDTH - 1; k >= 0; k--) begin
           if (dispatch_hit[k]) dispatch_entry = slot_write[k];
         end
@@ -179,14 +166,13 @@ module bsm_rob_array
       next_pc_we = 1'b0;
       result_we = 1'b0;
 
-      // Let a free entry take its bank's dispatch data in every cycle. The write then waits
-      // for neither the index match nor the valid bits, and only valid_q follows them.
-      if (!valid_q) begin
+      // Write dispatch data only into the entries that dispatch takes
+      if (dispatch_we) begin
         info_we = 1'b1;
         next_pc_we = 1'b1;
         result_we = 1'b1;
         entry_d = dispatch_entry;
-      end else begin
+      end else if (valid_q) begin
         // Release checkpoints and keep the parity in step
         if (|clear_bits) begin
           info_we = 1'b1;
@@ -227,7 +213,7 @@ module bsm_rob_array
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= 1'b0;
-      end else if (|dispatch_hit) begin
+      end else if (dispatch_we) begin
         valid_q <= 1'b1;
       end else if (kill[e] || retire_clear_i[e]) begin
         valid_q <= 1'b0;
@@ -251,8 +237,12 @@ module bsm_rob_array
       end
     end
 
-    assign entries[e] = entry_q;
-    assign valid[e]   = valid_q;
+    assign entries[e]        = entry_q;
+    assign valid[e]          = valid_q;
+    assign dispatch_write[e] = dispatch_we;
+    assign info_write[e]     = info_we;
+    assign next_pc_write[e]  = next_pc_we;
+    assign result_write[e]   = result_we;
   end
 
   // Check the branch mask in place, because retirement does not read it
@@ -292,6 +282,14 @@ module bsm_rob_array
       end
       killed_any_o[t]  = |killed;
       killed_edge_o[t] = |edge_hit;
+
+      // Give the edge's bank too, which the tail's bank flops take
+      killed_bank_o[t] = '0;
+      for (int b = 1; b < ROB_BANKS; b++) begin
+        logic [ROB_ENTRIES-1:0] in_bank;
+        for (int e = 0; e < ROB_ENTRIES; e++) in_bank[e] = edge_hit[e] && e % ROB_BANKS == b;
+        if (|in_bank) killed_bank_o[t] = killed_bank_o[t] | ROB_BANK_W'(b);
+      end
       for (int b = 0; b < ROB_IDX_W; b++) begin
         logic [ROB_ENTRIES-1:0] with_bit;
         for (int e = 0; e < ROB_ENTRIES; e++) with_bit[e] = edge_hit[e] && ((e >> b) & 1) == 1;

@@ -450,9 +450,9 @@ module bsm_thread_select
       fu = ds_uop_i[k].uop.fu;
       held = held || ds_uop_i[k].hold;
       ds_go[k] = ds_valid_i[k] && !ds_kill && !held;
-      ds_rob_only[k] = ds_uop_i[k].uop.exc_valid || (fu == FU_SYSTEM) || (fu == FU_NONE);
-      ds_load[k] = !ds_rob_only[k] && ((fu == FU_LOAD) || (fu == FU_AMO));
-      ds_store[k] = !ds_rob_only[k] && (fu == FU_STORE);
+      ds_rob_only[k] = uop_rob_only(fu, ds_uop_i[k].uop.exc_valid);
+      ds_load[k] = uop_is_load(fu, ds_uop_i[k].uop.exc_valid);
+      ds_store[k] = uop_is_store(fu, ds_uop_i[k].uop.exc_valid);
       case (fu)
         FU_MUL, FU_DIV, FU_CSR: ds_queue[k] = IQ_B;
         FU_LOAD, FU_STORE, FU_AMO: ds_queue[k] = IQ_M;
@@ -508,6 +508,15 @@ module bsm_thread_select
       rob_dispatch_o[k].exc_valid = uop.exc_valid;
       rob_dispatch_o[k].exc_cause = uop.exc_cause;
       rob_dispatch_o[k].br_mask = mask;
+      rob_dispatch_o[k].next_pc = ds_uop_i[k].rob.next_pc;
+      rob_dispatch_o[k].next_pc_parity = ds_uop_i[k].rob.next_pc_parity;
+      rob_dispatch_o[k].value = ds_uop_i[k].rob.value;
+      rob_dispatch_o[k].result_parity = ds_uop_i[k].rob.result_parity;
+
+      // Add the queue indices and this cycle's releases to the parities from rename
+      rob_dispatch_o[k].info_parity = ds_uop_i[k].rob.info_parity ^ (^lq_idx) ^ (^sq_idx);
+      rob_dispatch_o[k].br_mask_parity = ds_uop_i[k].rob.br_mask_parity ^
+          (^(ds_uop_i[k].br_mask & ds_clear_mask));
 
       lsu_dispatch_o[k].valid = ds_go[k] && (ds_load[k] || ds_store[k]);
       lsu_dispatch_o[k].thread = ds_thread_i;

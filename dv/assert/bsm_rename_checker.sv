@@ -3,6 +3,7 @@
 // verilator coverage_off
 module bsm_rename_checker
   import bsm_pkg::*;
+  import bsm_rename_pkg::*;
 #(
     localparam int unsigned FL_PTR_W = PREG_W + 1,
     localparam int unsigned FL_DEPTH = 1 << PREG_W,
@@ -28,7 +29,15 @@ module bsm_rename_checker
     input logic     [   NUM_PREGS-1:0]                            alloc,
     input rf_copy_t [NUM_WB_PORTS-1:0]                            rf_copy_o,
     input switch_t                                                switch_i,
-    input flush_t   [ NUM_THREADS-1:0]                            flush_i
+    input flush_t   [ NUM_THREADS-1:0]                            flush_i,
+    input logic                                                   rn1_thread_i,
+    input logic     [ GROUP_WIDTH-1:0]                            rn1_writes,
+    input logic     [ GROUP_WIDTH-1:0][     PREG_W-1:0]           rn1_prd,
+    input logic                                                   rn2_thread_q,
+    input rn2_slot_t [GROUP_WIDTH-1:0]                            rn2_q,
+    input logic     [ GROUP_WIDTH-1:0]                            rn2_valid_q,
+    input logic     [ GROUP_WIDTH-1:0]                            rn2_live,
+    input logic     [ GROUP_WIDTH-1:0]                            rn2_hold
 );
 
   // Cleared by the testbench while an upset sits in a structure this checks
@@ -192,6 +201,64 @@ module bsm_rename_checker
     else $error("register copy on port %0d onto its own source", k);
   end
 
+  // Mark the registers that micro-ops younger than an erroneous lookup write. The erroneous
+  // micro-op stops dispatch, and its report reaches the controller two cycles later, so only
+  // the retirement hold keeps the younger ones of the thread from retiring before the
+  // recovery. The marks end at the recovery, or at any flush of the thread, after which the
+  // flushed registers may be renamed again.
+  logic [NUM_THREADS-1:0] lookup_error_q;
+  logic [NUM_THREADS-1:0][NUM_PREGS-1:0] younger_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_error_q <= '0;
+      younger_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic detected;
+        logic [NUM_PREGS-1:0] marks;
+        detected = 1'b0;
+        marks = younger_q[t];
+
+        // Take the later slots of a group with an erroneous lookup
+        if (rn2_thread_q == t[0]) begin
+          for (int k = 0; k < GROUP_WIDTH; k++) begin
+            if (detected && rn2_valid_q[k] && rn2_q[k].writes) marks[rn2_q[k].prd] = 1'b1;
+            if (rn2_live[k] && rn2_hold[k]) detected = 1'b1;
+          end
+        end
+
+        // Take every later group of the thread from its pops in rename 1
+        if ((lookup_error_q[t] || detected) && rn1_thread_i == t[0]) begin
+          for (int k = 0; k < GROUP_WIDTH; k++) begin
+            if (rn1_writes[k]) marks[rn1_prd[k]] = 1'b1;
+          end
+        end
+
+        if (flush_i[t].valid || flush_i[0].kind == FLUSH_RECOVERY && flush_i[0].valid ||
+            flush_i[1].kind == FLUSH_RECOVERY && flush_i[1].valid || switch_i.valid) begin
+          lookup_error_q[t] <= 1'b0;
+          younger_q[t] <= '0;
+        end else begin
+          lookup_error_q[t] <= lookup_error_q[t] || detected;
+          younger_q[t] <= marks;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_younger
+    for (genvar j = 0; j < GROUP_WIDTH; j++) begin : g_slot
+      a_younger_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lookup_error_q[t] && retire_i[t][j].valid && retire_i[t][j].rd_used &&
+          retire_i[t][j].rd != '0 |-> !younger_q[t][retire_i[t][j].prd])
+      else
+        $error("thread %0d retired physical register %0d of a micro-op younger than an erroneous lookup",
+               t, retire_i[t][j].prd);
+    end
+  end
+
   property no_dispatch_while_busy;
     @(posedge clk_i) disable iff (!rst_ni) busy_o |-> ds_valid_o == '0;
   endproperty
@@ -246,7 +313,15 @@ bind bsm_rename bsm_rename_checker u_checker (
     .alloc    (alloc),
     .rf_copy_o,
     .switch_i,
-    .flush_i
+    .flush_i,
+    .rn1_thread_i,
+    .rn1_writes,
+    .rn1_prd,
+    .rn2_thread_q,
+    .rn2_q,
+    .rn2_valid_q,
+    .rn2_live,
+    .rn2_hold
 );
 
 // verilator coverage_on

@@ -22,7 +22,17 @@ module bsm_rob_checker
     input logic          [ NUM_THREADS-1:0]                                 arch_pc_known,
     input logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                head_bank,
     input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                window_head,
-    input logic          [ ROB_ENTRIES-1:0]                                 entry_valid
+    input logic          [ ROB_ENTRIES-1:0]                                 entry_valid,
+    input refetch_t                                                         refetch_i,
+    input br_clear_t     [             1:0]                                 br_clear_i,
+    input config_e                                                          cfg_q,
+    input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                tail_q,
+    input logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                tail_bank_q,
+    input rob_entry_t    [ ROB_ENTRIES-1:0]                                 entries,
+    input logic          [ ROB_ENTRIES-1:0]                                 dispatch_write,
+    input logic          [ ROB_ENTRIES-1:0]                                 info_write,
+    input logic          [ ROB_ENTRIES-1:0]                                 next_pc_write,
+    input logic          [ ROB_ENTRIES-1:0]                                 result_write
 );
 
   logic [ROB_ENTRIES-1:0] retired_q;
@@ -191,6 +201,69 @@ module bsm_rob_checker
     else $error("dispatch slot %0d wrote an index that was not offered", k);
   end
 
+  // Find the writers of each entry from the ports alone
+  logic [ROB_ENTRIES-1:0] dispatch_hit;
+  logic [ROB_ENTRIES-1:0] complete_hit;
+  logic [ROB_ENTRIES-1:0] refetch_hit;
+  logic [ROB_ENTRIES-1:0] release_hit;
+
+  always_comb begin
+    logic owner;
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      owner = cfg_q != CFG_SPLIT_PARKED && e >= ROB_ENTRIES / 2;
+      dispatch_hit[e] = 1'b0;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid && cfg_i == cfg_q &&
+            dispatch_i[k].rob_idx == ROB_IDX_W'(e)) begin
+          dispatch_hit[e] = 1'b1;
+        end
+      end
+      complete_hit[e] = 1'b0;
+      for (int p = 0; p < NUM_COMPLETE; p++) begin
+        if (complete_i[p].valid && complete_i[p].rob_idx == ROB_IDX_W'(e)) complete_hit[e] = 1'b1;
+      end
+      refetch_hit[e] = refetch_i.valid && refetch_i.rob_idx == ROB_IDX_W'(e);
+      release_hit[e] = 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        if (br_clear_i[c].thread == owner && |(br_clear_i[c].mask & entries[e].info.br_mask)) begin
+          release_hit[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check each entry's payload flops load only when a writer addresses the entry. The enables
+  // are checked rather than the stored bits, because upset injection flips those bits directly.
+  for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_payload
+    a_dispatch_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_write[e] == dispatch_hit[e])
+    else $error("entry %0d dispatch write %b, dispatch addressed it %b", e, dispatch_write[e],
+                dispatch_hit[e]);
+
+    a_info_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        info_write[e] |-> dispatch_hit[e] || release_hit[e])
+    else $error("entry %0d info written with no dispatch or release", e);
+
+    a_next_pc_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        next_pc_write[e] |-> dispatch_hit[e] || complete_hit[e])
+    else $error("entry %0d next pc written with no dispatch or completion", e);
+
+    a_result_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_write[e] |-> dispatch_hit[e] || complete_hit[e] || refetch_hit[e])
+    else $error("entry %0d result written with no dispatch, completion or refetch mark", e);
+  end
+
+  // Check the tail's bank flops follow the tail
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_tail
+    a_tail_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ROB_BANKS == 1 || rob_share(cfg_q, t[0]) == '0 || tail_bank_q[t] == rob_bank(tail_q[t]))
+    else $error("thread %0d tail bank %0d, tail index %0d", t, tail_bank_q[t], tail_q[t]);
+  end
+
   // Check completions address live entries
   for (genvar p = 0; p < NUM_COMPLETE; p++) begin : g_complete
     a_complete_live :
@@ -220,5 +293,15 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .arch_pc_known(arch_pc_known_q),
     .head_bank    (head_bank_q),
     .window_head  ({window_q[1][0], window_q[0][0]}),
-    .entry_valid  (u_array.valid)
+    .entry_valid  (u_array.valid),
+    .refetch_i,
+    .br_clear_i,
+    .cfg_q,
+    .tail_q,
+    .tail_bank_q,
+    .entries       (u_array.entries),
+    .dispatch_write(u_array.dispatch_write),
+    .info_write    (u_array.info_write),
+    .next_pc_write (u_array.next_pc_write),
+    .result_write  (u_array.result_write)
 );

@@ -239,6 +239,21 @@ module tb_rob;
     return m;
   endfunction
 
+  // Fill the fields that rename and dispersal form ahead of the write
+  function automatic rob_dispatch_t seal(rob_dispatch_t d);
+    d.next_pc = d.pc + 64'd4;
+    d.next_pc_parity = ^d.next_pc;
+    d.info_parity = ^{d.pc, d.instr, d.fu, d.op, d.rd_used, d.rd, d.prd, d.old_prd, d.is_load,
+                      d.is_store, d.lq_idx, d.sq_idx, d.ftq_idx, d.head_only};
+    d.br_mask_parity = ^d.br_mask;
+    d.value = '0;
+    if (d.exc_valid && d.exc_cause == EXC_ILLEGAL) d.value = XLEN'(d.instr);
+    if (d.exc_valid && d.exc_cause inside {EXC_INSTR_ACCESS, EXC_INSTR_MISALIGNED, EXC_BREAKPOINT})
+      d.value = d.pc;
+    d.result_parity = ^{d.complete, d.exc_valid, d.exc_cause, d.value};
+    return d;
+  endfunction
+
   // Dispatch a group into one thread, checking the allocation indices
   task automatic dispatch_group(int t, ref model_instr_t group[$]);
     int unsigned wait_cycles;
@@ -282,7 +297,11 @@ module tb_rob;
       dispatch[k].complete = group[k].fu == FU_SYSTEM || (group[k].exc && !group[k].auto_complete);
       dispatch[k].exc_valid = group[k].exc && !group[k].auto_complete;
       dispatch[k].exc_cause = group[k].cause;
-      dispatch[k].br_mask = group[k].mask;
+      // Take off this cycle's releases, as dispersal does
+      dispatch[k].br_mask = mask_cleared(
+          {decode_clear(br_clear[1]), decode_clear(br_clear[0])}, t[0], group[k].mask
+      );
+      dispatch[k] = seal(dispatch[k]);
       if (dispatch[k].complete) begin
         group[k].completed = 1'b1;
         if (group[k].fu == FU_SYSTEM) group[k].value = '0;
