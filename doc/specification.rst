@@ -182,8 +182,10 @@ before it has any effect.
 The entries are held in three banks by index modulo three. Every partition
 in the table of shares starts and ends on a multiple of three, so slot ``k``
 of a thread's group always lies in bank (head + ``k``) mod 3 and each slot
-reads one bank of 32 entries. A build whose partitions are not multiples of
-three, such as the small build of the proofs, keeps a single bank.
+reads one bank of 32 entries. Dispatch steers slot ``k`` to bank (tail +
+``k``) mod 3 by the tail's bank, which is kept in flops beside the tail. A
+build whose partitions are not multiples of three, such as the small build of
+the proofs, keeps a single bank.
 
 Exceptions and interrupts are taken at the head. An instruction that traps
 does not retire. Interrupts are taken only at a retirement boundary, never

@@ -108,6 +108,16 @@ and loads, stores and atomics go to queue M. ``FU_SYSTEM`` micro-ops (``ecall``,
 ``ebreak``, ``mret``, ``wfi``, ``fence``, ``fence.i``) and micro-ops with an
 exception go to the reorder buffer only, written complete.
 
+Rename 2 forms the reorder-buffer fields that need logic (``rob_early_t``): the
+next PC (``pc + 4``), the ``mtval`` of a fetch or decode exception and the
+parity of each field group, and the dispatch register carries them. Thread
+select adds the load and store queue indices to the info parity and takes this
+cycle's checkpoint releases off the branch mask and its parity. The reorder
+buffer's write cycle then holds only the bank steering and the entry mux. The
+reorder buffer keeps each thread's tail bank in flops and registers a mark of
+the entries that each thread's next group will take, so an entry's payload
+flops load dispatch data only in the cycle in which dispatch writes that entry.
+
 A micro-op whose ``hold`` bit is set (rename found a bad register) is not
 dispatched, nor is anything after it in the group, and a recovery flush
 follows.
@@ -200,7 +210,7 @@ Writeback ports drive ``wb_t`` into the register file and bypass, and
 completion ports drive ``complete_t`` into the reorder buffer. Completion ports
 are 0 (ALU 0), 1 (ALU 1), 2 (multiply and divide), 3 and 4 (load/store). An ALU
 completes a control transfer with ``next_pc_valid`` and the resolved next PC.
-The reorder buffer otherwise takes ``pc + 4`` as the next PC. A completion with
+Otherwise the next PC stays the ``pc + 4`` that rename 2 formed. A completion with
 an exception carries ``mtval`` in ``value``.
 
 ALU 1 executes CSR instructions. Decode places the CSR address in

@@ -1149,6 +1149,8 @@ module tb_rename;
 
   task automatic test_map_fatal(bit disagree);
     int areg;
+    logic [MAP_CODE_W-1:0] upset_a;
+    logic [MAP_CODE_W-1:0] upset_b;
     $display("[%0t] speculative entry %s", $time,
              disagree ? "copies disagree" : "uncorrectable in both copies");
     errors_expected = 1'b1;
@@ -1163,6 +1165,8 @@ module tb_rename;
       flip_spec(1, 0, areg, 5);
       flip_spec(1, 0, areg, 6);
     end
+    upset_a = spec_code(0, 0, areg);
+    upset_b = spec_code(1, 0, areg);
     new_group();
     send_uop(0, 0, 0, 0);
     send_uop(1, areg, 0, 0);
@@ -1171,6 +1175,8 @@ module tb_rename;
     idle(3);
     check(hold_seen == 1 && errors_of(ERR_MAP_SPECULATIVE) == 1,
           "micro-op held, speculative map error");
+    check(spec_code(0, 0, areg) == upset_a && spec_code(1, 0, areg) == upset_b,
+          "entry left to the rebuild, not written back");
     check(
         last_err.syndrome[4:0] == areg[4:0] && last_err.syndrome[12:11] == 2'd1
           && last_err.syndrome[9] == disagree,

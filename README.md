@@ -236,8 +236,11 @@ given in the specification (Protocol models).
   fetch queue's shift waits for it.
 - Rename's error reports now reach the controller two cycles after the
   detection. The retirement hold then starts in the same cycle in which the
-  first younger micro-op could retire, with no cycle to spare. This was
-  checked by reasoning and by the upset runs, and no assertion covers it.
+  first younger micro-op could retire, with no cycle to spare. The rename
+  checker's `a_younger_held` assertion, which runs in every top-level run and
+  in the rename unit testbench, follows the physical registers of the younger
+  micro-ops, so it covers only those that write a register. It does not run
+  in the reorder-buffer unit testbench, which has no rename unit.
 - Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
   equivalence proof.
 - Layout: `make pnr` ran on 9 of the 13 units (ALU, decode, thread select,
