@@ -7,7 +7,8 @@ reported the faults below, each with its failing case. A second reading of
 the plan added the cases R2-1 to R2-6, and a review of the revisions after
 the first full-size build added RV-1 to RV-7, and a review of the revisions
 for timing closure added CL-1 to CL-5 and RI-1. The corner cases that the
-requirements name are listed as CC-1 to CC-5 with the runs that reach them.
+requirements name are listed as CC-1 to CC-5 with the runs that reach them,
+and IR-1 is the fault that the runs of CC-5 found in the built rule.
 The table gives the fix that the
 specification now contains and the test or run that covers it. Where a case is
 covered only in part, the row says which part is not, and the README's
@@ -333,10 +334,29 @@ known-issues list has it too.
      - An instruction that retires with a refetch is a retirement boundary,
        and a pending interrupt is taken in place of the refetch.
      - Top-level ``irq_refetch`` and ``irq_refetch_red``, checked by the
-       scoreboard's interrupt bound and the commit monitor. Both fail on the
-       bound in this tree, which takes the interrupt only after the refetch,
-       and are listed as known issues. The pair takes every interrupt at one
-       instruction.
+       scoreboard's interrupt bound and the commit monitor. The pair takes
+       every interrupt at one instruction. IR-1 gives the fault that both
+       runs found first.
+   * - IR-1
+     - With every data access and fetch missing, an interrupt that rose while
+       an AMO or LR waited for its response was not taken when the access
+       retired, because the outstanding access still blocked interrupts in
+       its own retirement cycle. The access retired with its refetch, and an
+       interrupt that rose while a thread waited for that refetch's fetch
+       miss was taken only at the next instruction (78 cycles against the
+       bound of 64 plus 2). While an interrupt was owed, the reorder buffer
+       reported no free entry below a group already in flight.
+     - Medium
+     - The retirement of a CSR access, AMO, LR, SC or ``mret`` leaves the
+       decision to the next cycle whenever ``mip`` and ``mie`` hold an
+       interrupt, and that cycle takes it or refetches. A thread that holds
+       no instruction takes a pending interrupt at its architectural PC, a
+       pair only when both copies are empty. An owed interrupt keeps only the
+       retired entry out of the free count.
+     - Top-level ``irq_refetch`` (longest wait 42 cycles) and
+       ``irq_refetch_red`` (44 cycles), ``irq_amo``, and ``dv/unit/rob``
+       (interrupt in an empty thread and pair, the owed entry kept from
+       dispatch), with the thread-select checker's room assertion
    * - CL-1
      - A load's consumer issued on the speculative wakeup, and with the hit
        outcome registered a cycle later, the consumer's own dependants issued

@@ -205,14 +205,19 @@ and ``mret`` retire with a thread flush that refetches the next instruction.
 Such an instruction is a retirement boundary. An interrupt that is pending and
 enabled when it retires is taken in place of the refetch, with ``mepc`` at the
 next PC (the address that ``mret`` returns to), so its latency does not include
-a second fetch. At ``fence``, ``fence.i``, an AMO, LR or SC the interrupt is
-taken in the cycle of the retirement. After a CSR instruction or ``mret`` it is
-taken in the next cycle in which the thread may retire, when the CSR write or
-the enable restored by ``mret`` is in effect. If it is then no longer pending
-and enabled, the refetch is made instead. Until then the reorder buffer
-reports the retired instruction as its head and no free entries, so nothing
-younger starts. In redundant mode the pair takes the interrupt at the same
-instruction.
+a second fetch. At ``fence`` and ``fence.i`` the interrupt is taken in the
+cycle of the retirement. After a CSR instruction, an AMO, LR, SC or ``mret``
+the decision is left to the next cycle in which the thread may retire, when
+the CSR write or the enable restored by ``mret`` is in effect and the access
+no longer counts as outstanding. It is left there whenever ``mip`` and ``mie``
+hold an interrupt, even one that ``mstatus.MIE`` still masks. If the interrupt
+is then not pending and enabled, the refetch is made instead. Until then the
+reorder buffer reports the retired instruction as its head and keeps its
+entry out of the free count, so nothing younger starts and a group already
+in flight still fits. A thread that holds no instruction, as while the fetch
+of a refetch misses, takes a pending and enabled interrupt at its
+architectural PC. In redundant mode the pair takes the interrupt at the same
+instruction, and an empty pair only when both copies are empty.
 
 Privilege and CSRs
 ------------------

@@ -654,10 +654,5 @@ TOP_IRQ_REFETCH_ARGS := +DMISS=1000 +IMISS=1000 +MAX_CYCLES=1500000
 TOP_ARGS_irq_refetch := $(TOP_IRQ_REFETCH_ARGS)
 TOP_ARGS_irq_refetch_red := $(TOP_IRQ_REFETCH_ARGS) +EXPECT_COVER=c_irq_pair
 
-# The refetch of these instructions is not yet a retirement boundary for
-# interrupts, so the interrupt waits for the refetch's fetch miss and passes the
-# bound
-TOP_KNOWN_ISSUES += $(TOP_IRQ_REFETCH)
-
 # The runs of the blocks above join top-runs, whose list was read earlier
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_CORNER) $(TOP_IRQ_REFETCH)))

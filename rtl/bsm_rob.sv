@@ -125,6 +125,7 @@ module bsm_rob
 
   typedef struct packed {
     logic owed;
+    logic idle;
     logic valid;
     logic parity_error;
     logic refetch;
@@ -138,7 +139,9 @@ module bsm_rob
   typedef struct packed {
     logic [NUM_THREADS-1:0] select;
     logic [NUM_THREADS-1:0] irq_take;
+    logic [NUM_THREADS-1:0] irq_owe;
     logic [NUM_THREADS-1:0] owed_irq;
+    logic [NUM_THREADS-1:0] idle_irq;
     logic [NUM_THREADS-1:0] wfi_sleep;
   } choice_t;
 
@@ -210,14 +213,23 @@ module bsm_rob
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
+      // Owe the decision to the next cycle for any interrupt that mip and mie hold, because the
+      // retiring access is itself the performed access, and a CSR write or mret may enable it
       if (pair_mode) begin
         choice.irq_take[t] = &in.irq_pending && &irq_allowed && !complete_differs;
+        choice.irq_owe[t]  = (&in.irq_pending || &in.wfi_wake) && !(|in.irq_block);
         choice.owed_irq[t] = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
       end else begin
         choice.irq_take[t] = in.irq_pending[t] && irq_allowed[t];
+        choice.irq_owe[t]  = (in.irq_pending[t] || in.wfi_wake[t]) && !in.irq_block[t];
         choice.owed_irq[t] = in.irq_pending[t] && !in.irq_block[t] && !in.performed_pending[t];
       end
-      ready[t] = !in.retire_stop[t] && (state[t].owed || state[t].valid && (choice.irq_take[t] ||
+      // Take an interrupt in a thread that holds nothing, such as one that waits for the fetch
+      // of its refetch. A pair does so only when both copies are empty.
+      choice.idle_irq[t] = (pair_mode ? state[0].idle && state[1].idle : state[t].idle) &&
+          choice.irq_take[t];
+      ready[t] = !in.retire_stop[t] && (state[t].owed || choice.idle_irq[t] ||
+          state[t].valid && (choice.irq_take[t] ||
           state[t].parity_error || (state[t].complete && !choice.wfi_sleep[t] && !fence_hold[t])));
       // A pair acts on an owed interrupt or refetch together, so neither copy takes an event alone
       event_ready[t] = state[t].valid && !state[t].owed && !in.retire_stop[t] &&
@@ -259,7 +271,9 @@ module bsm_rob
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
       end
-      free_count_o[t] = owed_q[t] ? '0 : new_share[t] - count_q[t];
+      // Keep the entry that the owed head names out of the offer, and nothing more, so that a
+      // group already in flight still fits
+      free_count_o[t] = new_share[t] - count_q[t] - ROB_CNT_W'(owed_q[t]);
       head_idx_o[t]   = owed_q[t] ? owed_head_q[t] : window_q[t][0];
       has_work_o[t]   = count_q[t] != '0 || owed_q[t];
       arch_pc_o[t]    = arch_pc_q[t];
@@ -367,6 +381,7 @@ module bsm_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head[t].owed = owed_q[t];
+      head[t].idle = count_q[t] == '0 && !owed_q[t] && !flush_wait_q[t] && arch_pc_known_q[t];
       head[t].valid = slot_cm2[t][0].valid && !flush_wait_q[t];
       head[t].parity_error = parity_error_cm2_q[t][0];
       head[t].refetch = head_refetch[t];
@@ -497,7 +512,8 @@ module bsm_rob
         .arch_pc_known_i    (arch_pc_known_q[t]),
         .priv_i             (priv[t]),
         .irq_take_i         (irq_take_cm2[t]),
-        .owed_i             (owed_q[t]),
+        .irq_owe_i          (choice_cm2.irq_owe[t]),
+        .owed_i             (owed_q[t] || choice_cm2.idle_irq[t]),
         .owed_irq_i         (choice_cm2.owed_irq[t]),
         .irq_cause_i        (irq_cause[t]),
         .wfi_wake_i         (wake[t]),

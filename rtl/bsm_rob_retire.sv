@@ -14,6 +14,7 @@ module bsm_rob_retire
     input  logic                                             arch_pc_known_i,
     input  priv_e                                            priv_i,
     input  logic                                             irq_take_i,
+    input  logic                                             irq_owe_i,
     input  logic                                             owed_i,
     input  logic                                             owed_irq_i,
     input  logic          [    CAUSE_W-1:0]                  irq_cause_i,
@@ -238,8 +239,8 @@ module bsm_rob_retire
               arch_pc_we_o = 1'b1;
               arch_pc_o = mepc_i;
               // Leave the flush to the next cycle, which sees the enable that mret restores
-              owe_o = irq_take_i;
-              tflush_req_o.valid = !irq_take_i;
+              owe_o = irq_owe_i;
+              tflush_req_o.valid = !irq_owe_i;
               tflush_req_o.reason = TFLUSH_MRET;
               tflush_req_o.target = mepc_i;
             end
@@ -287,11 +288,11 @@ module bsm_rob_retire
           arch_pc_o = trap_vector_i;
         end
       end else if (entry[0].info.fu inside {FU_CSR, FU_AMO}) begin
-        // Leave the refetch of a CSR access to the next cycle while an interrupt is taken, so
-        // that the interrupt sees the CSR write
+        // Leave the refetch of a CSR access or atomic to the next cycle while an interrupt is
+        // pending, so that the interrupt sees the CSR write and no longer the outstanding access
         retire_slot[0] = 1'b1;
-        owe_o = irq_take_i;
-        tflush_req_o.valid = !irq_take_i;
+        owe_o = irq_owe_i;
+        tflush_req_o.valid = !irq_owe_i;
         tflush_req_o.reason = TFLUSH_REFETCH;
         tflush_req_o.target = entry[0].next_pc;
         arch_pc_we_o = 1'b1;

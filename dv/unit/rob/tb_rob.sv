@@ -1774,7 +1774,11 @@ module tb_rob;
       n++;
       if (retired_total[t] != retired && tflush_count[t] == seen) begin
         if (drop_irq) irq_pending[t] = 1'b0;
-        if (head_idx[t] != ROB_IDX_W'(head) || free_count[t] != '0) hidden = 1'b0;
+        // Only the owed entry stays out of the offer, so a group in flight still fits
+        if (head_idx[t] != ROB_IDX_W'(head) ||
+            int'(free_count[t]) != int'(part_share(t)) - int'(model_count[t]) - 1) begin
+          hidden = 1'b0;
+        end
       end
     end
     irq_pending[t] = 1'b0;
@@ -1807,7 +1811,7 @@ module tb_rob;
           last_trap[0].is_interrupt && last_trap[0].epc == m.pc + 4 &&
           retired_total[0] == retired + 1,
         "csr access retires and the interrupt replaces its refetch");
-    check(hidden, "head hidden and dispatch closed until the interrupt");
+    check(hidden, "head hidden and the owed entry kept from dispatch until the interrupt");
     answer_tflush(0);
     expect_irq[0] = 1'b0;
 
@@ -1825,7 +1829,7 @@ module tb_rob;
           last_tflush[0].target == m.pc + 4 && trap_count[0] == 1 &&
           retired_total[0] == retired + 1,
         "csr access refetches when the interrupt is no longer pending");
-    check(hidden, "head hidden until the refetch");
+    check(hidden, "head hidden and the owed entry kept from dispatch until the refetch");
     answer_tflush(0);
 
     // Take it at a fence in the cycle of its retirement
@@ -1861,10 +1865,59 @@ module tb_rob;
           last_trap[0].is_interrupt && last_trap[0].epc == MEPC && mret_count[0] == 1 &&
           retired_total[0] == retired + 1,
         "mret retires and the interrupt replaces its flush to mepc");
-    check(hidden, "head hidden and dispatch closed until the interrupt");
+    check(hidden, "head hidden and the owed entry kept from dispatch until the interrupt");
     answer_tflush(0);
     expect_irq[0] = 1'b0;
     irq_cause[0]  = '0;
+  endtask
+
+  // Take an interrupt in threads that hold nothing, as while a refetch misses
+  task automatic test_empty_interrupt();
+    int unsigned seen;
+    int unsigned retired;
+    $display("test: interrupt in a thread that holds nothing");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 3, 1'b1);
+    wait_drained(0);
+    irq_cause[0] = IRQ_M_TIMER;
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = arch_pc[0];
+    seen = tflush_count[0];
+    retired = retired_total[0];
+    irq_pending[0] = 1'b1;
+    wait_tflush(0, seen);
+    irq_pending[0] = 1'b0;
+    check(
+        tflush_count[0] == seen + 1 && last_tflush[0].reason == TFLUSH_TRAP &&
+          last_trap[0].is_interrupt && last_trap[0].epc == expect_irq_epc[0] &&
+          retired_total[0] == retired,
+        "empty thread takes the interrupt at its architectural PC");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+    irq_cause[0]  = '0;
+
+    // Take it in a pair only once both copies are empty
+    reset_pair();
+    dispatch_plain_pairs(2, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      irq_cause[t] = IRQ_M_EXTERNAL;
+      expect_irq[t] = 1'b1;
+      expect_irq_epc[t] = arch_pc[t];
+    end
+    seen = tflush_count[0];
+    irq_pending = '1;
+    wait_tflush(0, seen);
+    irq_pending = '0;
+    check(
+        trap_count[0] == trap_count[1] && last_trap[0].is_interrupt && last_trap[1].is_interrupt &&
+          last_trap[0].epc == last_trap[1].epc && last_trap[0].epc == expect_irq_epc[0],
+        "both empty copies take the interrupt at one PC");
+    answer_tflush(0);
+    answer_tflush(1);
+    expect_irq = '{default: 1'b0};
+    irq_cause = '0;
   endtask
 
   task automatic test_pair_refetch_interrupt();
@@ -2324,6 +2377,7 @@ module tb_rob;
     test_pair_refetch();
     test_pair_refetch_irq();
     test_pair_refetch_interrupt();
+    test_empty_interrupt();
     test_pair_wfi();
     test_pair_random();
     test_pair_config_change();

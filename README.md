@@ -261,16 +261,6 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
-- `irq_refetch` and `irq_refetch_red` fail on the 64-cycle interrupt bound.
-  An instruction that retires with a refetch is now a retirement boundary
-  for interrupts, but with every data and fetch access missing these runs
-  still see interrupts taken later than 64 cycles after they became pending,
-  and the remaining delay was not analysed.
-  In `irq_refetch` the thread-select checker also fails its reorder-buffer
-  room assertion once, because the reorder buffer reports no free entry while
-  a thread owes an interrupt after a CSR access, with a group already in
-  flight. The entries exist, so nothing is overwritten, but the accounting
-  rule is broken in that cycle.
 - Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
   listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
   single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
