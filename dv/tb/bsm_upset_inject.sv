@@ -960,15 +960,17 @@ module bsm_upset_inject
             if (!first_restart_seen) begin
               first_restart_seen = 1'b1;
               if (latency > worst_first_restart) worst_first_restart = latency;
-              if (latency > 64'(REPLAY_BOUND)) begin
-                bound_violations++;
-                $error(
-                    "recovery bound: restart fetch of thread %0d at %h %0d cycles after the detection at cycle %0d, bound %0d",
-                    t, ifetch_req_addr_i, latency, detect_cycle, REPLAY_BOUND);
-              end else if (verbose) begin
-                $display("recovery restart of thread %0d at %h after %0d cycles", t,
-                         ifetch_req_addr_i, latency);
-              end
+            end
+
+            // The bound holds for the restart of every thread
+            if (latency > 64'(REPLAY_BOUND)) begin
+              bound_violations++;
+              $error(
+                  "recovery bound: restart fetch of thread %0d at %h %0d cycles after the detection at cycle %0d, bound %0d",
+                  t, ifetch_req_addr_i, latency, detect_cycle, REPLAY_BOUND);
+            end else if (verbose) begin
+              $display("recovery restart of thread %0d at %h after %0d cycles", t,
+                       ifetch_req_addr_i, latency);
             end
           end
         end
