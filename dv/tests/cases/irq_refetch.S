@@ -17,15 +17,18 @@
   .equ MIE_MTIE, 0x80
   .equ MSTATUS_MIE, 0x8
   .equ MSTATUS_MPIE_MPP, 0x1880
-  .equ ROUNDS, 6
   .equ REPEATS, 6
 
+# A run of one kind sweeps the timer in steps of 4 cycles over 32 rounds, so
+# that a short wait at the head is met in some round
 #ifdef ONLY_KIND
 #define RUN_KIND(kind) (ONLY_KIND == (kind))
 #define KIND_COUNT 1
+  .equ ROUNDS, 32
 #else
 #define RUN_KIND(kind) 1
 #define KIND_COUNT 6
+  .equ ROUNDS, 6
 #endif
 
 .macro DO_AMO
@@ -38,7 +41,9 @@
   lr.d a2, (s6)
 .endm
 
+# The LR gives the SC a reservation, so that the SC waits for its data miss
 .macro DO_SC
+  lr.d a2, (s6)
   sc.d a3, a2, (s6)
 .endm
 
@@ -68,7 +73,11 @@
   li s2, ROUNDS
 .Lround\@:
   # Arm the timer a little later each round
+#ifdef ONLY_KIND
+  slli a1, s2, 2
+#else
   slli a1, s2, 4
+#endif
   addi a1, a1, 12
   slli a1, a1, IRQ_DELAY_SHIFT
   ori a1, a1, IRQ_TIMER(0)
