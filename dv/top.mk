@@ -812,13 +812,6 @@ $(foreach kind,$(TOP_IRQ_KINDS),$(eval TOP_ARGS_irq_refetch_$(kind)_red := $(TOP
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_KIND_TESTS)))
 
-# An interrupt that rises while an AMO, LR or SC waits still passes the
-# 64-cycle bound with every access missing (70 to 99 cycles), as in
-# irq_refetch. irq_refetch_mret_red fails the thread-select checker's
-# reorder-buffer room assertion, as irq_refetch does.
-TOP_KNOWN_ISSUES += irq_refetch_amo irq_refetch_amo_red irq_refetch_lr irq_refetch_lr_red \
-                    irq_refetch_sc_red irq_refetch_mret_red
-
 # Corner cover points that these runs reach, required from now on, so that
 # make test-top and the coverage set both check them. The coverage set keeps
 # upset_map_both for the map point, because the rename checker, bound in

@@ -206,11 +206,6 @@ given in the specification (Protocol models).
   `recover_access` and `recover_access_red` see the restart fetch requests
   36 to 41 cycles after the detection against the bound of 24, and are
   listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`).
-- The runs of `irq_refetch` with one kind each fail for an AMO and an LR in
-  both modes and for an SC in redundant mode, with interrupts taken 68 to
-  615 cycles after they became pending, and `irq_refetch_mret_red` fails the
-  thread-select checker's room assertion. They are listed in
-  `TOP_KNOWN_ISSUES`.
 - The runs of the kept-access rule fail for the same reason: every
   `recover_kept_` run (an SC, a device store, a late device load, an AMO and
   a device load with an error response, each in both modes, an upset
