@@ -19,8 +19,9 @@
   .equ MSTATUS_MPIE_MPP, 0x1880
   .equ REPEATS, 6
 
-# A run of one kind sweeps the timer in steps of 4 cycles over 32 rounds, so
-# that a short wait at the head is met in some round
+# The timer sweeps in steps of 8 cycles over 16 rounds, or for a run of one
+# kind in steps of 4 cycles over 32 rounds, so that a short wait at the head
+# is met in some round
 #ifdef ONLY_KIND
 #define RUN_KIND(kind) (ONLY_KIND == (kind))
 #define KIND_COUNT 1
@@ -28,7 +29,7 @@
 #else
 #define RUN_KIND(kind) 1
 #define KIND_COUNT 6
-  .equ ROUNDS, 6
+  .equ ROUNDS, 16
 #endif
 
 .macro DO_AMO
@@ -76,7 +77,7 @@
 #ifdef ONLY_KIND
   slli a1, s2, 2
 #else
-  slli a1, s2, 4
+  slli a1, s2, 3
 #endif
   addi a1, a1, 12
   slli a1, a1, IRQ_DELAY_SHIFT
