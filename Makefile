@@ -18,15 +18,21 @@ all: ci
 
 # Job count of a sub-make. Under make ci every suite draws its jobs from the
 # one pool of the top make, so none is given a count of its own.
-CI_JOBS ?= 8
-CI_BUILD_JOBS ?= 4
+CORES := $(shell nproc 2>/dev/null || echo 2)
+CI_JOBS ?= $(CORES)
 sub_jobs = $(if $(CI_POOL),,-j$(1))
+
+# Steps that run outside the pool. The coverage build heads the longest
+# chain, so it may take up to four cores, and the mutants take one core
+# below eight.
+CI_BUILD_JOBS ?= $(shell echo $$(( $(CI_JOBS) > 4 ? 4 : $(CI_JOBS) )))
+CI_MUTANT_JOBS ?= $(shell echo $$(( $(CI_JOBS) >= 8 ? 2 : 1 )))
 
 # Every suite at once, after the programs that several of them run
 ci:
-	@echo "ci: $(CI_JOBS) jobs"
+	@echo "ci: $(CI_JOBS) jobs, $(CI_BUILD_JOBS) for the coverage build, $(CI_MUTANT_JOBS) for the mutants"
 	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) CI_POOL=1 COV_BUILD_JOBS=$(CI_BUILD_JOBS) \
-	  MUTANT_JOBS=2 ci-suites
+	  MUTANT_JOBS=$(CI_MUTANT_JOBS) ci-suites
 
 ci-suites: ci-programs .WAIT coverage test-top throughput test-upsets formal mutants unit-tests \
            spike-check lint elab
