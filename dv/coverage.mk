@@ -9,6 +9,12 @@ COV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-use
                        -Wno-fatal -Wno-lint -Wno-style
 COV_TB := $(COV_BUILD)/top/bsm_tb
 
+# Compile the top-level model lightly. At the default -Os a file of its
+# generated C++ took five times as long to compile as at -O0, and the build
+# outweighed the runs. The code that runs once at the start (the Slow files)
+# gets no optimization at all.
+COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 # Top-level runs, each a test of test-top with its own program and arguments
 COV_SPLIT := isa exceptions interrupts csr atomics store_amo irq_amo device wide smt_sort_crc \
              smt_matmul_listwalk interrupts_hart1 store_amo_stall stall_isa stall_random
@@ -46,7 +52,7 @@ COV_UNIT_RESULTS := $(addprefix $(COV_BUILD)/unit/,$(addsuffix .result,$(COV_UNI
 $(COV_TB): $(shell cat $(TOP_RTL_FILES) $(TOP_TB_FILES) 2>/dev/null) $(TOP_ASSERT_FILES)
 	@mkdir -p $(COV_BUILD)/top
 	@echo "coverage: building bsm_tb_top under Verilator"
-	@$(VERILATOR) $(COV_VERILATOR_FLAGS) -j $(COV_BUILD_JOBS) --top-module bsm_tb_top \
+	@$(VERILATOR) $(COV_VERILATOR_FLAGS) $(COV_OPT) -j $(COV_BUILD_JOBS) --top-module bsm_tb_top \
 	  $(TOP_SIM_FILES) -Mdir $(COV_BUILD)/top/obj -o ../bsm_tb \
 	  > $(COV_BUILD)/top/build.log 2>&1 || (tail -n 40 $(COV_BUILD)/top/build.log; exit 1)
 	@echo "coverage: bsm_tb_top built"
