@@ -66,7 +66,7 @@ $(COV_BUILD)/run/%.result: $(COV_TB) | top-programs
 	@echo "coverage: run $* (program $(call top_program,$*))"
 	@$(COV_TB) +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
 	  +verilator+seed+$(call top_seed,$*) +verilator+coverage+file+$(COV_BUILD)/run/$*.dat \
-	  $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(COV_BUILD)/run/$*.log 2>&1; \
+	  $(call top_watchdog,$*) $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(COV_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(COV_BUILD)/run/$*.log && \
 	  [ -s $(COV_BUILD)/run/$*.dat ]; then echo PASS > $@; else echo FAIL > $@; fi; \
@@ -112,7 +112,9 @@ coverage-report:
 coverage:
 	@rm -rf $(COV_BUILD)/run $(COV_BUILD)/unit/*.result $(COV_BUILD)/unit/*.dat
 	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
-	@$(MAKE) --no-print-directory $(call sub_jobs,$(COV_JOBS)) -k coverage-runs || true
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(COV_JOBS)) -k \
+	  $(addprefix $(COV_BUILD)/run/,$(addsuffix .result,$(call top_longest_first,$(COV_TESTS)))) \
+	  $(COV_UNIT_RESULTS) || true
 	@$(MAKE) --no-print-directory coverage-report
 	@$(MAKE) --no-print-directory coverage-summary
 

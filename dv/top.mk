@@ -353,6 +353,20 @@ $(TOP_CACHE_READY): $(shell cat $(TOP_RTL_FILES) $(TOP_TB_FILES) 2>/dev/null) $(
 
 top-compile: $(TOP_CACHE_READY)
 
+# Expected length of each run (TOP_CYCLES_<run>), for the order of the runs
+# and their watchdog
+-include dv/run_lengths.mk
+
+# Runs from the longest down, so that no long run starts last. A run with no
+# expected length goes first.
+top_longest_first = $(shell printf '%s %s\n' $(foreach test,$(1),$(or $(TOP_CYCLES_$(test)),999999999) \
+  $(test)) | sort -s -k1,1nr | cut -d' ' -f2)
+
+# Watchdog of a run with an expected length, at twice that length and 20,000
+# cycles more. It comes ahead of the run's own arguments, because the first
+# +MAX_CYCLES counts, so that a hung run ends soon after its passing length.
+top_watchdog = $(if $(TOP_CYCLES_$(1)),+MAX_CYCLES=$(shell echo $$(( 2 * $(TOP_CYCLES_$(1)) + 20000 ))))
+
 # One simulation. The result file holds PASS or FAIL and is written last.
 $(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
 	@mkdir -p $(dir $@)
@@ -361,7 +375,7 @@ $(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
 	$(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(or $(TOP_FILES_$*),$(TOP_SIM_FILES)) $(SIM_TOP) bsm_tb_top \
 	  $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
-	  $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
+	  $(call top_watchdog,$*) $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_BUILD)/run/$*.log; then \
 	  echo PASS > $@; else echo FAIL > $@; fi; \
@@ -380,7 +394,8 @@ TOP_KNOWN_ISSUES := recover_access recover_access_red
 test-top:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
-	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k top-runs || true
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(call top_longest_first,$(TOP_TESTS)))) || true
 	@passed=0; failed=0; known=0; \
 	echo "top-level summary:"; \
 	for test in $(TOP_TESTS); do \
