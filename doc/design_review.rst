@@ -235,18 +235,22 @@ known-issues list has it too.
      - An AMO accepted in the cycle of a recovery was kept, but the rebuild
        read committed maps without its destination and freed its register.
      - High
-     - A recovery flush is not issued while an AMO, SC or device access
-       waits for its response. The access retires with its response first,
-       so the committed maps hold its destination when the rebuild reads
-       them. The replay bound then counts from the response, which the
-       README lists.
-     - ``dv/unit/redundancy`` (a recovery held while an access is
-       performed), ``dv/unit/lsu`` (a pair flushed after its access was
-       performed), top-level ``irq_amo``, ``recover_access_held`` and
-       ``recover_access_held_red`` (a recovery in the cycle in which an AMO
-       or a device load with an error response is accepted). The runs
-       ``recover_access`` and ``recover_access_red``, which count the bound
-       from the detection, fail, as the README lists.
+     - The recovery flush is issued at once and keeps the performed access
+       at its head, and fetch restarts at the access's next PC within the
+       replay bound. The access retires with its response, and the rebuild
+       starts only after that (CL-3), so the committed maps hold its
+       destination when the rebuild reads them. Holding the flush back until
+       the response, which missed the bound, is no longer done.
+     - ``dv/unit/redundancy`` (the flush keeps a performed access and the
+       rebuild waits for it), ``dv/unit/flush`` (restart after a kept
+       access), ``dv/unit/rob`` (a kept AMO), ``dv/unit/lsu`` (a pair
+       flushed after its access was performed), top-level ``irq_amo``,
+       ``recover_access`` and ``recover_access_red`` (a recovery in the cycle
+       in which an AMO or a device load with an error response is accepted,
+       restart within 24 cycles of the detection, each AMO performed once and
+       each error load trapped at itself), and ``recover_access_held`` and
+       ``recover_access_held_red`` (the same with the looser bound from the
+       response)
    * - RV-4
      - A mark written into the reorder buffer in the cycle of the ``_cm1``
        read was missed by that read, while the load/store unit's gate had
@@ -369,23 +373,32 @@ known-issues list has it too.
        retirement never started.
      - High
      - The rebuild starts when no kept access is left at any head, retired
-       or trapped.
-     - Not built. The recovery flush still waits for a performed access's
-       response (RV-3), so no access is kept. ``recover_access_held`` covers
-       the error response under that rule.
+       or trapped. Rename keeps the flushed thread's state until then, and
+       dispatch waits for the rebuild.
+     - ``dv/unit/redundancy`` (no rebuild while the access is kept, a rebuild
+       once it has left), top-level ``recover_access`` and
+       ``recover_access_red`` (four device loads with an error response, each
+       kept and trapped), rebuild assertions in the redundancy and replay
+       checkers
    * - CL-4
      - An upset in the reorder-buffer entry of a kept access after its send
        reached the committed maps when the access retired.
      - Medium
-     - The retirement fields of a performed access are copied at the send
-       into a SECDED-protected register, and a kept access retires from it.
-     - Not built, because no access is kept yet (CL-3).
+     - The retirement fields of each head are copied at its first clean read
+       into a SECDED-protected register per thread, so a sent access is
+       copied by its first read after the send, and a kept access retires
+       from the copy. An uncorrectable copy is fatal.
+     - ``dv/unit/rob`` (the destination fields of a kept AMO's entry upset
+       after the recovery, the AMO retires with the copied fields and no
+       error)
    * - CL-5
      - A kept AMO retired with its refetch after the restart had been sent,
        so one recovery used two restart identifiers.
      - Medium
      - A kept access retires without its refetch.
-     - Not built, because no access is kept yet (CL-3).
+     - ``dv/unit/rob`` (a kept AMO retires without a thread flush), top-level
+       ``recover_access`` and ``recover_access_red`` (the scoreboard follows
+       the retirement without a refetch)
    * - RI-1
      - A thread whose restart request still missed met a second recovery,
        because its partner had restarted on a hit and diverged again, and

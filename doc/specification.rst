@@ -127,8 +127,9 @@ lands on a restored map.
 The rebuild engine recomputes both free lists from the two committed maps and
 the shares of the current configuration, scrubs both copies of every
 committed entry, loads the speculative maps from them and clears every
-checkpoint. It runs after reset, after every recovery flush and in every mode
-switch, and rename waits until it is done.
+checkpoint. It runs after reset, after every recovery flush once no kept
+access is left at a head, and in every mode switch, and rename waits until it
+is done.
 
 Rebuild at a mode switch
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,10 +196,12 @@ CSR instructions, AMOs, LR, SC, ``fence``, ``fence.i``, ``ecall``,
 the head of their partition. A memory operation among them also waits until
 every committed store of its thread has been accepted by the data port. An
 AMO, SC or device access is performed when its request is accepted, and from
-then on it cannot be flushed. It completes and retires with its response, so
-nothing younger of its thread retires before it and an error response gives a
-precise access fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC
-and ``mret`` retire with a thread flush that refetches the next instruction.
+then on it cannot be flushed. A recovery flush keeps it at its head. It
+completes and retires with its response, so nothing younger of its thread
+retires before it and an error response gives a precise access fault.
+``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC and ``mret`` retire
+with a thread flush that refetches the next instruction, except an access that
+a recovery kept.
 
 Such an instruction is a retirement boundary. An interrupt that is pending and
 enabled when it retires is taken in place of the refetch, with ``mepc`` at the
@@ -380,8 +383,8 @@ A flush removes the waiting copy of its own thread only. The other copy keeps
 waiting, and the pair forms again when the refetched copy arrives. From the
 cycle after the request of a pair is accepted, ``performed_pending`` of both
 threads is set until the pair retires. No flush removes either copy or drops
-the response in that time, so a recovery flush lets the access complete and
-retire.
+the response in that time. A recovery flush keeps both copies at their heads,
+and the pair completes and retires after it.
 
 Thread 0's oldest committed store is released only when thread 1's oldest
 committed store is also present, the two agree on address, size, byte strobes
@@ -399,7 +402,8 @@ thread flush removes every unretired micro-op of one thread and restores its
 maps and free list by pointer, for exceptions, interrupts and refetches. A
 recovery flush removes every unretired micro-op of both threads, drops the
 responses of their outstanding loads, runs the rebuild engine and restarts
-both threads at their architectural PCs. Committed stores stay. A mode switch
+both threads at their architectural PCs. Committed stores stay, and so does a
+performed access (see Recovery during a performed access). A mode switch
 adds two thread flushes of its own: the drain flush, which has no redirect, and
 the resume, which redirects each running thread and clears its global history
 and return stack. Every flush is broadcast from a register in the cycle after
@@ -428,14 +432,67 @@ Data or fetch error response                    LSU, fetch        Precise access
 ==============================================  ================  ===========================
 
 The replay sequencer puts the first fetch request of the restart on the fetch
-port within 24 cycles of the detection. A recovery flush is not started while
-an AMO, SC or device access waits for its response, because that access has
-been performed and its response must still be written. The bound then counts
-from the response. The recovery flush is issued in the cycle after
-the detection, with retirement stopped in that cycle and in the cycle of its
-broadcast, so that the restart PC includes every retirement. Error reports that arrive from the recovery flush
-until the rebuild ends come from state that the flush removed. They are
-recorded in the error registers but start no further recovery.
+port within 24 cycles of the detection, whether or not an access is performed
+at that time. The recovery flush is issued in the cycle after the detection,
+with retirement stopped in that cycle and in the cycle of its broadcast, so
+that the restart PC includes every retirement. Error reports that arrive from
+the recovery flush until the rebuild ends come from state that the flush
+removed. They are recorded in the error registers but start no further
+recovery.
+
+Recovery during a performed access
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AMO, SC or device access whose request has been accepted, and in redundant
+mode a paired LR, is performed: it cannot be sent again and its response must
+still be written. A recovery flush in that time keeps it. The flush removes
+every other micro-op of both threads, while the access stays at the head of
+its partition, both copies of a pair included, and the load/store unit keeps
+its queue entry and its response. The flush redirects the thread to the
+access's next PC and leaves its architectural PC at the access. The decision
+takes an access accepted in the flush cycle itself into account, so no access
+is performed after the flush has been decided without being kept.
+
+The reorder buffer copies the retirement fields of each head entry at the
+first clean read of that head into a register per thread, stored as a SECDED
+codeword (Hamming over the fields plus an overall parity bit). A head that
+is sent is therefore already copied, or is copied in the cycle after the
+request at the latest. A kept head retires from its copy, and its own entry
+is no longer checked for the copied fields, so an upset of the entry after the
+copy cannot reach the committed maps or the free list.
+
+=====================  ==========================================================
+Copied field           Use at the retirement of a kept access
+=====================  ==========================================================
+PC, next PC            PC check, architectural PC, commit trace
+Destination            Committed map entry (``rd``, ``rd_used``)
+Physical destination   Committed mapping (``prd``)
+Freed mapping          Free-list push (``old_prd``)
+Queue indices, kind    Load-queue and store-queue release, unit and operation
+=====================  ==========================================================
+
+A single flipped bit of the copy is corrected and reported as a corrected map
+error when the access retires. An uncorrectable copy, or a kept head that was
+never read cleanly, is reported as a committed-map error, which is fatal,
+because the access can be neither retired safely nor performed again.
+
+The response is accepted as at any other time. A good response writes the
+destination and completes the entry, and the access retires without the
+refetch with which an AMO, LR or SC otherwise retires, because the restart has
+already fetched its next PC. An error response makes the access trap at
+itself, and the trap's thread flush replaces the restart. Retirement of the
+kept access does not free a fetch target queue entry, because the recovery
+has already cleared the queue.
+
+The rebuild starts only when no kept access is left at any head, retired or
+trapped, so the committed maps that it reads hold the access's destination.
+Until then rename keeps the thread's speculative state as the flush found it,
+and every register of a removed micro-op stays allocated until the rebuild
+returns it. The start is registered, which lets the committed map write of
+the last kept retirement land first. Dispatch waits for the rebuild, and the
+instructions fetched from the restart wait in the fetch queues. No interrupt
+is taken while a kept access waits, because its response is still
+outstanding.
 
 The sequencer keeps, per thread, the PC of the last recovery that the thread
 caused. A recovery at the same PC of the same thread with no retirement of
@@ -583,10 +640,14 @@ is reported during the stop, flush or drain steps, or when a switch is
 requested while a recovery is pending, the rebuild runs or the replayed
 instruction has not yet retired, the sequencer waits with fetch and interrupts
 running. The switch stays pending and ``STATUS`` bit 2 stays set. Once the
-rebuild has ended and the thread that caused the recovery has retired an
-instruction, taken a trap, gone to sleep in ``wfi`` or run out of work, the
-sequencer starts again at the stop step and sends a new drain flush. The replay bound of 24 cycles is therefore the same
-as outside a switch. A fault that diverges at every replay never lets the
+rebuild has ended and the thread that caused the recovery has retired a
+compared instruction, taken a trap or gone to sleep in ``wfi``, the sequencer
+starts again at the stop step and sends a new drain flush. A thread with a
+restart outstanding, a rebuild running or its replayed pair in flight counts
+as busy, so a restart that misses never lets the drain in before the replayed
+pair is compared. The retirement of an access that the recovery kept does not
+count, because it happens before the rebuild. The replay bound of 24 cycles is
+therefore the same as outside a switch. A fault that diverges at every replay never lets the
 drain restart, so it reaches the replay limit and ends fatal in the old
 configuration. A fatal stop abandons a running switch. Before the apply step
 ``cfg`` stays as it was, and ``MODE`` reads back the configuration in effect.

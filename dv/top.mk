@@ -225,7 +225,8 @@ TOP_ARGS_red_order := $(TOP_MODE_LIMIT) +DMISS=0 +MARKS_ONLY=0 \
 top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER)))
 
 # Recoveries raised in the cycle in which an AMO or an error device load is
-# accepted. The _held runs count the replay bound from the response.
+# accepted. The _held runs count the replay bound from the response, which a
+# restart ahead of the response meets at once.
 TOP_RECOVER := recover_access recover_access_red recover_access_held recover_access_held_red
 TOP_TESTS += $(TOP_RECOVER)
 TOP_RECOVER_ARGS = +RECOVER_AT=amo,device +ALLOW_FAULT_EVENTS +DMISS=0 \
@@ -372,7 +373,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 
 # Runs that fail for a reason in the README's known issues. A failure of one
 # of them is printed and counted apart, and does not fail test-top.
-TOP_KNOWN_ISSUES := recover_access recover_access_red
+TOP_KNOWN_ISSUES :=
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write

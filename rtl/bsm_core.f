@@ -64,6 +64,7 @@ rtl/bsm_rob.sv
 rtl/bsm_rob_array.sv
 rtl/bsm_rob_compare.sv
 rtl/bsm_rob_retire.sv
+rtl/bsm_rob_keep.sv
 rtl/bsm_secded_dec.sv
 rtl/bsm_secded_enc.sv
 rtl/bsm_sync.sv

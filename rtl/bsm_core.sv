@@ -148,6 +148,10 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   sq_drained;
   logic          [    NUM_THREADS-1:0]                                   lsu_idle;
   logic          [    NUM_THREADS-1:0]                                   performed_pending;
+  logic          [    NUM_THREADS-1:0]                                   performed_next;
+  logic          [    NUM_THREADS-1:0]                                   flush_keep;
+  logic                                                                  rebuild_start;
+  logic          [    NUM_THREADS-1:0]                                   rob_kept;
   logic          [    NUM_THREADS-1:0]                                   mark_pending;
   pending_preg_t [    NUM_THREADS-1:0]                                   pending_preg;
   store_view_t   [    NUM_THREADS-1:0]                                   store_view;
@@ -179,13 +183,14 @@ module bsm_core
   bsm_fetch u_fetch (
       .clk_i,
       .rst_ni,
-      .cfg_i       (cfg),
+      .cfg_i        (cfg),
       .boot_addr_i,
-      .fetch_stop_i(fetch_stop),
-      .icount_i    (fetch_icount),
-      .flush_i     (flush),
-      .resolve_i   (resolve),
-      .retire_i    (retire),
+      .fetch_stop_i (fetch_stop),
+      .icount_i     (fetch_icount),
+      .flush_i      (flush),
+      .resolve_i    (resolve),
+      .retire_i     (retire),
+      .retire_kept_i(rob_kept),
       .ifetch_req_valid_o,
       .ifetch_req_ready_i,
       .ifetch_req_addr_o,
@@ -194,9 +199,9 @@ module bsm_core
       .ifetch_rsp_id_i,
       .ifetch_rsp_data_i,
       .ifetch_rsp_error_i,
-      .fq_head_o   (fq_head),
-      .fq_count_o  (fq_count),
-      .fq_pop_i    (fq_pop)
+      .fq_head_o    (fq_head),
+      .fq_count_o   (fq_count),
+      .fq_pop_i     (fq_pop)
   );
 
   // Thread select and dispersal
@@ -264,6 +269,8 @@ module bsm_core
       .wakeup_i        (wakeup),
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
+      .flush_keep_i    (flush_keep),
+      .rebuild_start_i (rebuild_start),
       .switch_i        (mode_switch),
       .rf_copy_o       (rf_copy),
       .busy_o          (rename_busy),
@@ -285,6 +292,7 @@ module bsm_core
       .mark_pending_i     (mark_pending),
       .store_view_i       (store_view),
       .flush_i            (flush),
+      .flush_keep_i       (flush_keep),
       .br_clear_i         (br_clear),
       .retire_o           (retire),
       .commit_trace_o     (commit_trace),
@@ -305,6 +313,7 @@ module bsm_core
       .arch_pc_o          (arch_pc),
       .wfi_wait_o         (wfi_wait),
       .has_work_o         (has_work),
+      .kept_o             (rob_kept),
       .err_o              (rob_err)
   );
 
@@ -517,6 +526,7 @@ module bsm_core
       .sq_drained_o         (sq_drained),
       .idle_o               (lsu_idle),
       .performed_pending_o  (performed_pending),
+      .performed_next_o     (performed_next),
       .pending_preg_o       (pending_preg),
       .store_view_o         (store_view),
       .store_err_addr_o     (store_err_addr),
@@ -548,7 +558,9 @@ module bsm_core
       .tflush_req_i         (tflush_req),
       .arch_pc_i            (arch_pc),
       .performed_pending_i  (performed_pending),
+      .performed_next_i     (performed_next),
       .flush_o              (flush),
+      .flush_keep_o         (flush_keep),
       .br_clear_o           (br_clear),
       .rename_err_i         (rename_err),
       .rob_err_i            (rob_err),
@@ -563,7 +575,7 @@ module bsm_core
       .csr_err_i            (csr_err),
       .switch_o             (mode_switch),
       .rename_busy_i        (rename_busy),
-      .rebuild_start_o      (),
+      .rebuild_start_o      (rebuild_start),
       .fetch_stop_o         (fetch_stop),
       .dispatch_stop_o      (dispatch_stop),
       .retire_stop_o        (retire_stop),

@@ -13,6 +13,7 @@ module bsm_fetch
     input  flush_t      [ NUM_THREADS-1:0]                  flush_i,
     input  br_resolve_t [             1:0]                  resolve_i,
     input  retire_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
+    input  logic        [ NUM_THREADS-1:0]                  retire_kept_i,
     output logic                                            ifetch_req_valid_o,
     input  logic                                            ifetch_req_ready_i,
     output logic        [        XLEN-1:0]                  ifetch_req_addr_o,
@@ -573,7 +574,9 @@ module bsm_fetch
 
     // Free blocks behind the youngest retiring instruction, a cycle after the
     // retirement, which comes late in its cycle. A retirement in the cycle of
-    // a queue clear is dropped, because the clear has already freed its block.
+    // a queue clear is dropped, because the clear has already freed its block,
+    // and so is that of an access that a recovery kept, whose block went with
+    // the recovery's clear.
     always_comb begin
       retire_valid = 1'b0;
       retire_idx   = '0;
@@ -590,7 +593,8 @@ module bsm_fetch
         retire_valid_q[t] <= 1'b0;
         retire_idx_q[t]   <= '0;
       end else begin
-        retire_valid_q[t] <= retire_valid && !(flush_i[t].valid && !flush_branch[t]);
+        retire_valid_q[t] <= retire_valid && !(flush_i[t].valid && !flush_branch[t]) &&
+            !retire_kept_i[t];
         if (retire_valid) retire_idx_q[t] <= retire_idx;
       end
     end

@@ -31,6 +31,7 @@ module bsm_lsu
     output logic          [NUM_THREADS-1:0]                                sq_drained_o,
     output logic          [NUM_THREADS-1:0]                                idle_o,
     output logic          [NUM_THREADS-1:0]                                performed_pending_o,
+    output logic          [NUM_THREADS-1:0]                                performed_next_o,
     output pending_preg_t [NUM_THREADS-1:0]                                pending_preg_o,
     output store_view_t   [NUM_THREADS-1:0]                                store_view_o,
     output logic          [       XLEN-1:0]                                store_err_addr_o,
@@ -557,6 +558,7 @@ module bsm_lsu
       .lq_rsp_error_o     (lq_rsp_error),
       .busy_o             (wb_busy),
       .performed_pending_o,
+      .performed_next_o,
       .pending_preg_o,
       .err_o              (wb_err),
       .store_err_addr_o

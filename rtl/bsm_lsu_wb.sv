@@ -36,6 +36,7 @@ module bsm_lsu_wb
     output logic                            lq_rsp_error_o,
     output logic                            busy_o,
     output logic          [NUM_THREADS-1:0] performed_pending_o,
+    output logic          [NUM_THREADS-1:0] performed_next_o,
     output pending_preg_t [NUM_THREADS-1:0] pending_preg_o,
     output err_t                            err_o,
     output logic          [       XLEN-1:0] store_err_addr_o
@@ -302,6 +303,7 @@ module bsm_lsu_wb
   assign wakeup_preg_o = wb_slot_d.prd;
   assign busy_o = drain_valid || head_buffer_q[0].valid || head_buffer_q[1].valid;
   assign performed_pending_o = performed_q;
+  assign performed_next_o = performed_d;
   assign pending_preg_o = pending_preg_q;
 
   // Write the register and complete. The register write is not gated by the

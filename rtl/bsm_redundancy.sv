@@ -11,7 +11,9 @@ module bsm_redundancy
     input  tflush_req_t  [NUM_THREADS-1:0]                  tflush_req_i,
     input  logic         [NUM_THREADS-1:0][       XLEN-1:0] arch_pc_i,
     input  logic         [NUM_THREADS-1:0]                  performed_pending_i,
+    input  logic         [NUM_THREADS-1:0]                  performed_next_i,
     output flush_t       [NUM_THREADS-1:0]                  flush_o,
+    output logic         [NUM_THREADS-1:0]                  flush_keep_o,
     output br_clear_t    [            1:0]                  br_clear_o,
     input  err_t                                            rename_err_i,
     input  err_t                                            rob_err_i,
@@ -119,6 +121,7 @@ module bsm_redundancy
   logic fatal;
   logic retire_hold;
   logic rebuild_wait;
+  logic rebuild_go;
   logic recovery_active;
   logic replay_busy;
   logic replay_open;
@@ -252,6 +255,7 @@ module bsm_redundancy
       .fatal_kind_i    (fatal_kind),
       .fatal_thread_i  (fatal_thread),
       .performed_pending_i,
+      .performed_next_i,
       .arch_pc_i,
       .retired_i       (replay_retired),
       .thread_flush_i  (replay_flush),
@@ -262,6 +266,7 @@ module bsm_redundancy
       .fatal_o         (fatal),
       .retire_hold_o   (retire_hold),
       .rebuild_wait_o  (rebuild_wait),
+      .rebuild_go_o    (rebuild_go),
       .busy_o          (replay_busy),
       .open_o          (replay_open),
       .open_thread_o   (replay_open_thread),
@@ -326,22 +331,33 @@ module bsm_redundancy
       .tflush_req_i,
       .arch_pc_i,
       .recovery_i   (recovery),
+      .keep_i       (performed_next_i),
       .fatal_i      (fatal_flush),
       .halted_i     (fatal),
       .drain_flush_i(drain_flush),
       .resume_i     (resume),
       .resume_pc_i  (resume_pc),
       .flush_o,
+      .keep_o       (flush_keep_o),
       .br_clear_o
   );
 
-  // Start the rebuild with the recovery broadcast
+  // Start the rebuild with the recovery broadcast, or later once no kept
+  // access is left at a head
   //
   // Taking it from the arbiter output keeps rename in step with the flush
   // whatever the arbiter latency. A fatal flush has no redirect and starts
   // no rebuild.
-  assign rebuild_start_o = flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY)
-                         && flush_o[0].redirect;
+  always_comb begin
+    rebuild_start_o = rebuild_go;
+    if (!(|flush_keep_o)) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_o[t].valid && flush_o[t].kind == FLUSH_RECOVERY && flush_o[t].redirect) begin
+          rebuild_start_o = 1'b1;
+        end
+      end
+    end
+  end
 
   // Drive the thread controls
   assign release_block = fatal || fatal_flush;

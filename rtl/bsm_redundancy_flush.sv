@@ -10,31 +10,36 @@ module bsm_redundancy_flush
     input  tflush_req_t [NUM_THREADS-1:0]           tflush_req_i,
     input  logic        [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
     input  logic                                    recovery_i,
+    input  logic        [NUM_THREADS-1:0]           keep_i,
     input  logic                                    fatal_i,
     input  logic                                    halted_i,
     input  logic                                    drain_flush_i,
     input  logic                                    resume_i,
     input  logic        [NUM_THREADS-1:0][XLEN-1:0] resume_pc_i,
     output flush_t      [NUM_THREADS-1:0]           flush_o,
+    output logic        [NUM_THREADS-1:0]           keep_o,
     output br_clear_t   [            1:0]           br_clear_o
 );
 
   localparam logic [XLEN-1:0] INSTR_BYTES = XLEN'(4);
 
-  flush_t    [NUM_THREADS-1:0] higher_d;
-  flush_t    [NUM_THREADS-1:0] higher_decoded;
-  flush_t    [            1:0] branch_decoded;
-  flush_t    [NUM_THREADS-1:0] flush_decoded;
-  flush_t    [NUM_THREADS-1:0] flush_q;
-  br_clear_t [            1:0] clear_d;
-  br_clear_t [            1:0] clear_q;
+  flush_t    [NUM_THREADS-1:0]           higher_d;
+  flush_t    [NUM_THREADS-1:0]           higher_decoded;
+  flush_t    [            1:0]           branch_decoded;
+  flush_t    [NUM_THREADS-1:0]           flush_decoded;
+  flush_t    [NUM_THREADS-1:0]           flush_q;
+  logic      [NUM_THREADS-1:0]           keep_d;
+  logic      [NUM_THREADS-1:0]           keep_q;
+  logic      [NUM_THREADS-1:0][XLEN-1:0] next_pc;
+  br_clear_t [            1:0]           clear_d;
+  br_clear_t [            1:0]           clear_q;
 
-  logic      [            1:0] live;
-  logic      [            1:0] mispredict;
-  logic      [            1:0] kill_wins;
-  logic                        same_thread;
-  logic                        one_older;
-  logic      [NUM_THREADS-1:0] higher_flush;
+  logic      [            1:0]           live;
+  logic      [            1:0]           mispredict;
+  logic      [            1:0]           kill_wins;
+  logic                                  same_thread;
+  logic                                  one_older;
+  logic      [NUM_THREADS-1:0]           higher_flush;
 
   // Drop resolutions killed by the broadcast of their own cycle
   always_comb begin
@@ -74,10 +79,16 @@ module bsm_redundancy_flush
     end
   end
 
+  // Restart a thread after its performed access, which the recovery keeps
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) next_pc[t] = prefix_add(arch_pc_i[t], INSTR_BYTES);
+  end
+
   // Rank the flushes above a branch
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       higher_d[t] = '0;
+      keep_d[t] = 1'b0;
       higher_flush[t] = halted_i || fatal_i || recovery_i || drain_flush_i
                       || (resume_i && thread_runs(cfg_i, t[0])) || tflush_req_i[t].valid;
       if (halted_i) begin
@@ -89,7 +100,8 @@ module bsm_redundancy_flush
         higher_d[t].valid = 1'b1;
         higher_d[t].kind = FLUSH_RECOVERY;
         higher_d[t].redirect = thread_runs(cfg_i, t[0]);
-        higher_d[t].target = arch_pc_i[t];
+        higher_d[t].target = keep_i[t] ? next_pc[t] : arch_pc_i[t];
+        keep_d[t] = keep_i[t];
       end else if (drain_flush_i) begin
         higher_d[t].valid = 1'b1;
         higher_d[t].kind  = FLUSH_THREAD;
@@ -143,13 +155,16 @@ module bsm_redundancy_flush
     if (!rst_ni) begin
       flush_q <= '0;
       clear_q <= '0;
+      keep_q  <= '0;
     end else begin
       flush_q <= flush_decoded;
+      keep_q  <= keep_d;
       clear_q <= {decode_clear(clear_d[1]), decode_clear(clear_d[0])};
     end
   end
 
   assign flush_o = flush_q;
+  assign keep_o = keep_q;
   assign br_clear_o = clear_q;
 
 endmodule

@@ -12,6 +12,7 @@ module bsm_redundancy_replay
     input  err_kind_e                             fatal_kind_i,
     input  logic                                  fatal_thread_i,
     input  logic      [NUM_THREADS-1:0]           performed_pending_i,
+    input  logic      [NUM_THREADS-1:0]           performed_next_i,
     input  logic      [NUM_THREADS-1:0][XLEN-1:0] arch_pc_i,
     input  logic      [NUM_THREADS-1:0]           retired_i,
     input  logic      [NUM_THREADS-1:0]           thread_flush_i,
@@ -22,6 +23,7 @@ module bsm_redundancy_replay
     output logic                                  fatal_o,
     output logic                                  retire_hold_o,
     output logic                                  rebuild_wait_o,
+    output logic                                  rebuild_go_o,
     output logic                                  busy_o,
     output logic                                  open_o,
     output logic                                  open_thread_o,
@@ -51,8 +53,9 @@ module bsm_redundancy_replay
   logic rebuild_wait_q;
   logic [NUM_THREADS-1:0] pc_match_q;
   logic recovery_q;
+  logic defer_q;
+  logic rebuild_go_q;
 
-  logic performed_any;
   logic issue_ready;
   logic [XLEN-1:0] restart_pc;
   logic same_place;
@@ -61,9 +64,9 @@ module bsm_redundancy_replay
 
   // Decide the recovery or the fatal stop
   always_comb begin
-    performed_any = |performed_pending_i;
     restart_pc = arch_pc_i[pending_thread_q];
-    issue_ready = pending_q && !performed_any && !fatal_q && !fatal_request_q;
+    if (performed_next_i[pending_thread_q]) restart_pc = prefix_add(restart_pc, XLEN'(4));
+    issue_ready = pending_q && !fatal_q && !fatal_request_q;
     same_place = last_valid_q && (last_thread_q == pending_thread_q) && pc_match_q[pending_thread_q];
     give_up = issue_ready && same_place && (fail_count_q == FAIL_W'(REPLAY_FAIL_LIMIT - 1));
     recovery_o = issue_ready && !give_up;
@@ -72,7 +75,7 @@ module bsm_redundancy_replay
     // Hold retirement while the flush waits and until its broadcast, so that
     // the restart PC read in the flush cycle already includes every
     // retirement and nothing retires under the broadcast.
-    retire_hold_o = (pending_q && !performed_any) || recovery_q;
+    retire_hold_o = pending_q || recovery_q;
     // Stop dispatch from the cycle after the decision. A group dispatched in
     // the decision cycle is removed by the recovery broadcast of the next.
     rebuild_wait_o = rebuild_wait_q;
@@ -122,16 +125,35 @@ module bsm_redundancy_replay
       last_thread_q <= pending_thread_q;
       last_pc_q <= restart_pc;
       fail_count_q <= same_place ? fail_count_q + FAIL_W'(1) : '0;
-    end else if (retired_i[last_thread_q] || thread_flush_i[last_thread_q]) begin
+    end else if ((retired_i[last_thread_q] && !rebuild_wait_q) || thread_flush_i[last_thread_q]) begin
       last_valid_q <= 1'b0;
       fail_count_q <= '0;
     end
   end
 
+  // Defer the rebuild while a kept access stands at a head
+  //
+  // The rebuild reads the committed maps, so it starts only once every kept
+  // access has retired or trapped. The start is registered, which lets the
+  // committed map write of that retirement land first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_q <= 1'b0;
+      rebuild_go_q <= 1'b0;
+    end else begin
+      rebuild_go_q <= defer_q && !(|performed_pending_i) && !fatal_flush_o && !fatal_q;
+      if (recovery_o) defer_q <= |performed_next_i;
+      else if (!(|performed_pending_i) || fatal_flush_o || fatal_q) defer_q <= 1'b0;
+    end
+  end
+
+  assign rebuild_go_o = rebuild_go_q;
+
   // Wait for the rebuild to finish
   //
-  // Rename raises its busy flag a cycle after the broadcast at the earliest,
-  // so the flag is not trusted in the cycle after the recovery.
+  // Rename raises its busy flag a cycle after the start at the earliest, so
+  // the flag is not trusted in the cycle of the broadcast or of a deferred
+  // start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recovery_q <= 1'b0;
@@ -139,7 +161,7 @@ module bsm_redundancy_replay
     end else begin
       recovery_q <= recovery_o;
       if (recovery_o) rebuild_wait_q <= 1'b1;
-      else if (!rename_busy_i && !recovery_q) rebuild_wait_q <= 1'b0;
+      else if (!rename_busy_i && !recovery_q && !defer_q && !rebuild_go_q) rebuild_wait_q <= 1'b0;
     end
   end
 

@@ -16,11 +16,13 @@ module bsm_rename
     output logic          [ NUM_THREADS-1:0][ PREG_CNT_W-1:0] freelist_count_o,
     output logic          [ NUM_THREADS-1:0][ CKPT_CNT_W-1:0] ckpt_free_o,
     input  flush_t        [ NUM_THREADS-1:0]                  flush_i,
+    input  logic          [ NUM_THREADS-1:0]                  flush_keep_i,
     input  br_clear_t     [             1:0]                  br_clear_i,
     input  retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
     input  wakeup_t       [  NUM_WAKEUP-1:0]                  wakeup_i,
     input  load_confirm_t                                     load_confirm_i,
     input  pending_preg_t [ NUM_THREADS-1:0]                  pending_preg_i,
+    input  logic                                              rebuild_start_i,
     input  switch_t                                           switch_i,
     output rf_copy_t      [NUM_WB_PORTS-1:0]                  rf_copy_o,
     output logic                                              busy_o,
@@ -130,14 +132,12 @@ module bsm_rename
   endfunction
 
   // Decode flushes
-  assign rebuild_start = switch_i.valid
-      || (flush_i[0].valid && flush_i[0].kind == FLUSH_RECOVERY)
-      || (flush_i[1].valid && flush_i[1].kind == FLUSH_RECOVERY);
+  assign rebuild_start = switch_i.valid || rebuild_start_i;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       branch_flush[t] = |flush_i[t].kill_mask;
-      thread_flush[t] = flush_i[t].kill_all;
+      thread_flush[t] = flush_i[t].kill_all && !flush_keep_i[t];
     end
   end
 
@@ -268,7 +268,7 @@ module bsm_rename
   for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_rn2_slot
     assign rn2_areg[k][LOOKUP_RS1] = rn2_q[k].uop.rs1;
     assign rn2_areg[k][LOOKUP_RS2] = rn2_q[k].uop.rs2;
-    assign rn2_areg[k][LOOKUP_RD]  = rn2_q[k].uop.rd;
+    assign rn2_areg[k][LOOKUP_RD] = rn2_q[k].uop.rd;
 
     assign rn2_live[k] = rn2_valid_q[k] && !rn2_kill;
     assign rn2_hold[k] = rn2_q[k].entry_err || rn2_q[k].ptr_err || rn2_q[k].alloc_err || |rn2_bad[k];

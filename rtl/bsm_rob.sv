@@ -17,6 +17,7 @@ module bsm_rob
     input  logic          [ NUM_THREADS-1:0]                                 mark_pending_i,
     input  store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
+    input  logic          [ NUM_THREADS-1:0]                                 flush_keep_i,
     input  br_clear_t     [             1:0]                                 br_clear_i,
     output retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     output commit_trace_t [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                commit_trace_o,
@@ -37,6 +38,7 @@ module bsm_rob
     output logic          [ NUM_THREADS-1:0][       XLEN-1:0]                arch_pc_o,
     output logic          [ NUM_THREADS-1:0]                                 wfi_wait_o,
     output logic          [ NUM_THREADS-1:0]                                 has_work_o,
+    output logic          [ NUM_THREADS-1:0]                                 kept_o,
     output err_t                                                             err_o
 );
 
@@ -162,6 +164,19 @@ module bsm_rob
   logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_next;
   err_t [NUM_THREADS-1:0] thread_err;
   logic [ROB_ENTRIES-1:0] retire_clear;
+
+  // Performed accesses kept through a recovery
+  logic [NUM_THREADS-1:0] kept_q;
+  logic [NUM_THREADS-1:0] keep_capture;
+  rob_keep_t [NUM_THREADS-1:0] keep_head;
+  logic [NUM_THREADS-1:0] keep_clear;
+  logic [NUM_THREADS-1:0] keep_valid;
+  rob_keep_t [NUM_THREADS-1:0] keep_copy;
+  logic [NUM_THREADS-1:0] keep_corrected;
+  logic [NUM_THREADS-1:0] keep_bad;
+  logic [NUM_THREADS-1:0] keep_use;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] keep_idx;
+  err_t keep_err;
 
   // Architectural state
   logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_q;
@@ -301,6 +316,8 @@ module bsm_rob
       .complete_i,
       .refetch_i,
       .flush_i,
+      .keep_i        (flush_keep_i),
+      .keep_idx_i    (keep_idx),
       .br_clear_i,
       .retire_clear_i(retire_clear),
       .port_idx_i    (port_idx_cm1),
@@ -449,7 +466,16 @@ module bsm_rob
           end
         end
         refetch_cm1[t][j] = refetch_i.valid && refetch_i.thread == t[0] &&
-            refetch_i.rob_idx == read_idx_cm1[t][j];
+            refetch_i.rob_idx == read_idx_cm1[t][j] && !(j == 0 && keep_use[t]);
+
+        // Read a kept head's retirement fields from its copy
+        if (j == 0 && keep_use[t]) begin
+          read_cm1[t][0].entry.info = keep_copy[t].info;
+          read_cm1[t][0].entry.next_pc = keep_copy[t].next_pc;
+          read_cm1[t][0].entry.result.refetch = 1'b0;
+          read_cm1[t][0].parity_fail[PARITY_INFO] = 1'b0;
+          read_cm1[t][0].parity_fail[PARITY_NEXT_PC] = 1'b0;
+        end
         parity_error_cm1[t][j] = |read_cm1[t][j].parity_fail;
       end
     end
@@ -491,6 +517,7 @@ module bsm_rob
         .priv_i             (priv[t]),
         .irq_take_i         (irq_take_cm2[t]),
         .owed_i             (owed_q[t]),
+        .kept_i             (kept_q[t]),
         .owed_irq_i         (choice_cm2.owed_irq[t]),
         .irq_cause_i        (irq_cause[t]),
         .wfi_wake_i         (wake[t]),
@@ -520,8 +547,74 @@ module bsm_rob
     );
   end
 
-  // Only the selected thread can report, so thread 0 never hides thread 1
-  assign err_o = thread_err[0].valid ? thread_err[0] : thread_err[1];
+  // Copy each head's retirement fields for a recovery that may keep it
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      keep_capture[t] = slot_cm2[t][0].valid && !slot_cm2_q[t][0].parity_fail[PARITY_INFO] &&
+          !slot_cm2_q[t][0].parity_fail[PARITY_NEXT_PC];
+      keep_head[t].info = slot_cm2_q[t][0].entry.info;
+      keep_head[t].next_pc = slot_cm2_q[t][0].entry.next_pc;
+      keep_clear[t] = retire_count[t] != '0 || (flush_all[t] && !flush_keep_i[t]) || reinit;
+      keep_use[t] = kept_q[t] && keep_valid[t] && !keep_bad[t] && !ahead_cm2[t];
+      keep_idx[t] = window_q[t][0];
+    end
+  end
+
+  bsm_rob_keep u_keep (
+      .clk_i,
+      .rst_ni,
+      .capture_i      (keep_capture),
+      .head_i         (keep_head),
+      .clear_i        (keep_clear),
+      .valid_o        (keep_valid),
+      .copy_o         (keep_copy),
+      .corrected_o    (keep_corrected),
+      .uncorrectable_o(keep_bad)
+  );
+
+  assign kept_o = kept_q;
+
+  // Track the heads that a recovery kept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_all[t] && flush_keep_i[t]) kept_q[t] <= 1'b1;
+        else if (keep_clear[t]) kept_q[t] <= 1'b0;
+      end
+    end
+  end
+
+  // Report a kept head that has no good copy as a committed-state error,
+  // which is fatal, because its access can't be performed again. A
+  // corrected copy is reported when the head retires from it.
+  always_comb begin
+    keep_err = '0;
+    for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+      if (kept_q[t] && retire_count[t] != '0 && keep_valid[t] && keep_corrected[t] &&
+          !keep_err.valid) begin
+        keep_err.valid = 1'b1;
+        keep_err.kind = ERR_MAP_CORRECTED;
+        keep_err.thread = t[0];
+        keep_err.syndrome = SYNDROME_W'(keep_idx[t]);
+      end
+    end
+    for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+      if (kept_q[t] && (keep_valid[t] ? keep_bad[t] :
+          slot_cm2[t][0].valid && !keep_capture[t])) begin
+        keep_err.valid = 1'b1;
+        keep_err.kind = ERR_MAP_COMMITTED;
+        keep_err.thread = t[0];
+        keep_err.syndrome = SYNDROME_W'(keep_idx[t]);
+      end
+    end
+  end
+
+  // Only the selected thread can report, so thread 0 never hides thread 1.
+  // A fatal report of a kept head goes first.
+  assign err_o = (keep_err.valid && keep_err.kind == ERR_MAP_COMMITTED) ? keep_err :
+      thread_err[0].valid ? thread_err[0] : thread_err[1].valid ? thread_err[1] : keep_err;
 
   // Free the retired entries
   always_comb begin
@@ -556,6 +649,9 @@ module bsm_rob
         head_d[t]  = new_base[t];
         tail_d[t]  = new_base[t];
         count_d[t] = '0;
+      end else if (flush_all[t] && flush_keep_i[t]) begin
+        tail_d[t]  = rob_wrap_add(head_d[t], ROB_CNT_W'(1), base[t], share[t]);
+        count_d[t] = ROB_CNT_W'(1);
       end else if (flush_all[t]) begin
         tail_d[t]  = head_d[t];
         count_d[t] = '0;
@@ -645,7 +741,7 @@ module bsm_rob
       owed_head_q     <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (flush_all[t] && flush_i[t].redirect) begin
+        if (flush_all[t] && flush_i[t].redirect && !flush_keep_i[t]) begin
           arch_pc_q[t]       <= flush_i[t].target;
           arch_pc_known_q[t] <= 1'b1;
         end else if (arch_pc_we[t]) begin

@@ -12,6 +12,8 @@ module bsm_rob_array
     input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input  refetch_t                                                         refetch_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
+    input  logic          [ NUM_THREADS-1:0]                                 keep_i,
+    input  logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                keep_idx_i,
     input  br_clear_t     [             1:0]                                 br_clear_i,
     input  logic          [ ROB_ENTRIES-1:0]                                 retire_clear_i,
     input  logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] port_idx_i,
@@ -163,7 +165,8 @@ module bsm_rob_array
       end
       refetch_hit = refetch_i.valid && valid_q && refetch_i.thread == owner[e] &&
           refetch_i.rob_idx == ROB_IDX_W'(e);
-      kill[e] = valid_q && is_killed(flush_i, owner[e], entry_q.info.br_mask);
+      kill[e] = valid_q && is_killed(flush_i, owner[e], entry_q.info.br_mask) &&
+          !(keep_i[owner[e]] && keep_idx_i[owner[e]] == ROB_IDX_W'(e));
       clear_bits = entry_q.info.br_mask & release_bits[owner[e]];
 
       // Take the bank's write, or with a single bank the slot that hits

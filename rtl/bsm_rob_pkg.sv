@@ -160,4 +160,10 @@ package bsm_rob_pkg;
     return base + ROB_IDX_W'(offset);
   endfunction
 
+  // Retirement fields of a head entry, kept for a performed access
+  typedef struct packed {
+    rob_retire_info_t info;
+    logic [XLEN-1:0]  next_pc;
+  } rob_keep_t;
+
 endpackage

@@ -15,6 +15,7 @@ module bsm_rob_retire
     input  priv_e                                            priv_i,
     input  logic                                             irq_take_i,
     input  logic                                             owed_i,
+    input  logic                                             kept_i,
     input  logic                                             owed_irq_i,
     input  logic          [    CAUSE_W-1:0]                  irq_cause_i,
     input  logic                                             wfi_wake_i,
@@ -289,9 +290,10 @@ module bsm_rob_retire
       end else if (entry[0].info.fu inside {FU_CSR, FU_AMO}) begin
         // Leave the refetch of a CSR access to the next cycle while an interrupt is taken, so
         // that the interrupt sees the CSR write
+        // A kept access retires without it, because the recovery already fetched its next PC.
         retire_slot[0] = 1'b1;
-        owe_o = irq_take_i;
-        tflush_req_o.valid = !irq_take_i;
+        owe_o = irq_take_i && !kept_i;
+        tflush_req_o.valid = !irq_take_i && !kept_i;
         tflush_req_o.reason = TFLUSH_REFETCH;
         tflush_req_o.target = entry[0].next_pc;
         arch_pc_we_o = 1'b1;

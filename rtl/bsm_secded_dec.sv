@@ -1,16 +1,19 @@
-// Map entry SECDED decoder
+// SECDED decoder
 
 module bsm_secded_dec
   import bsm_pkg::*;
-(
-    input  logic [MAP_CODE_W-1:0] code_i,
-    output logic [    PREG_W-1:0] data_o,
-    output logic                  corrected_o,
-    output logic                  uncorrectable_o
+#(
+    parameter int unsigned DATA_W = PREG_W,
+    parameter int unsigned CODE_W = DATA_W + $clog2(DATA_W + $clog2(DATA_W) + 2) + 1
+) (
+    input  logic [CODE_W-1:0] code_i,
+    output logic [DATA_W-1:0] data_o,
+    output logic              corrected_o,
+    output logic              uncorrectable_o
 );
 
-  localparam int unsigned HAMMING_R = MAP_CHECK_W - 1;
-  localparam int unsigned HAMMING_N = MAP_CODE_W - 1;
+  localparam int unsigned HAMMING_R = CODE_W - DATA_W - 1;
+  localparam int unsigned HAMMING_N = CODE_W - 1;
 
   logic [HAMMING_R-1:0] syndrome;
   logic                 overall;

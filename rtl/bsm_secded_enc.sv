@@ -1,14 +1,17 @@
-// Map entry SECDED encoder
+// SECDED encoder
 
 module bsm_secded_enc
   import bsm_pkg::*;
-(
-    input  logic [    PREG_W-1:0] data_i,
-    output logic [MAP_CODE_W-1:0] code_o
+#(
+    parameter int unsigned DATA_W = PREG_W,
+    parameter int unsigned CODE_W = DATA_W + $clog2(DATA_W + $clog2(DATA_W) + 2) + 1
+) (
+    input  logic [DATA_W-1:0] data_i,
+    output logic [CODE_W-1:0] code_o
 );
 
-  localparam int unsigned HAMMING_R = MAP_CHECK_W - 1;
-  localparam int unsigned HAMMING_N = MAP_CODE_W - 1;
+  localparam int unsigned HAMMING_R = CODE_W - DATA_W - 1;
+  localparam int unsigned HAMMING_N = CODE_W - 1;
 
   logic [HAMMING_N:1] hamming;
 

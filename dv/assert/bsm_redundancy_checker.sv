@@ -11,6 +11,9 @@ module bsm_redundancy_checker
     input br_clear_t [            1:0]                  br_clear_o,
     input retire_t   [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
     input logic                                         rebuild_start_o,
+    input logic      [NUM_THREADS-1:0]                  flush_keep_o,
+    input logic                                         rebuild_deferred,
+    input logic                                         rebuild_go,
     input logic      [NUM_THREADS-1:0]                  fetch_stop_o,
     input logic      [NUM_THREADS-1:0]                  dispatch_stop_o,
     input logic      [NUM_THREADS-1:0]                  retire_stop_o,
@@ -50,18 +53,30 @@ module bsm_redundancy_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fault_fatal_o |=> !flush_o[0].valid && !flush_o[1].valid);
 
-  // A recovery restarts both threads from a quiet retirement stage
+  // A recovery restarts both threads from a quiet retirement stage, and its
+  // rebuild waits until no kept access is left at a head
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rebuild_start_o |-> (performed_pending_i == '0) && !retiring
-                                       && (&retire_stop_o) && (&dispatch_stop_o));
+                   rebuild_start_o && !fault_fatal_o |-> (performed_pending_i == '0) && !retiring
+                                                         && (&dispatch_stop_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rebuild_start_o && !rebuild_go |-> (&retire_stop_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (flush_keep_o != '0) |-> !rebuild_start_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rebuild_deferred && (performed_pending_i == '0) && !fault_fatal_o
+                   |=> rebuild_start_o || fault_fatal_o);
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rebuild_start_o |-> flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
-                                         && (!flush_o[t].redirect
-                                             || (flush_o[t].target == arch_pc_i[t])));
+                     rebuild_start_o && !rebuild_go
+                     |-> flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
+                         && (!flush_o[t].redirect || (flush_o[t].target == arch_pc_i[t])));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
-                     |-> rebuild_start_o || !flush_o[t].redirect);
+                     |-> rebuild_start_o || !flush_o[t].redirect || (flush_keep_o != '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     flush_keep_o[t] |-> flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
+                                         && flush_o[t].redirect && performed_pending_i[t]
+                                         && (flush_o[t].target == arch_pc_i[t] + XLEN'(4)));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      flush_o[t].valid && (flush_o[t].kind == FLUSH_THREAD) && !flush_o[t].redirect
                      |-> $past(
@@ -77,9 +92,9 @@ module bsm_redundancy_checker
                          && (flush_o[br_clear_o[j].thread].ckpt_id != br_clear_o[j].ckpt_id));
   end
 
-  // A pending recovery leaves as soon as no access is performed
+  // A pending recovery leaves at once, even while an access is performed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   recovery_pending && (performed_pending_i == '0) && !fault_fatal_o
+                   recovery_pending && !fault_fatal_o
                    |-> ##[0:1] flush_o[0].valid && (flush_o[0].kind == FLUSH_RECOVERY));
 
   // The configuration changes once per switch, announced and drained
@@ -135,6 +150,9 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .br_clear_o,
     .retire_i,
     .rebuild_start_o,
+    .flush_keep_o,
+    .rebuild_deferred(u_replay.defer_q),
+    .rebuild_go      (u_replay.rebuild_go_q),
     .fetch_stop_o,
     .dispatch_stop_o,
     .retire_stop_o,

@@ -28,6 +28,7 @@ module bsm_rename_checker
     input logic     [   NUM_PREGS-1:0]                            alloc,
     input rf_copy_t [NUM_WB_PORTS-1:0]                            rf_copy_o,
     input switch_t                                                switch_i,
+    input logic                                                   rebuild_start_i,
     input flush_t   [ NUM_THREADS-1:0]                            flush_i
 );
 
@@ -176,12 +177,9 @@ module bsm_rename_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) switch_i.valid |=> busy_o)
   else $error("mode switch did not start the rebuild");
 
-  // Start the rebuild from the recovery broadcast of either channel
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_recovery
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        flush_i[t].valid && flush_i[t].kind == FLUSH_RECOVERY |=> busy_o)
-    else $error("recovery broadcast on channel %0d did not start the rebuild", t);
-  end
+  // Start the rebuild when the controller asks for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rebuild_start_i |=> busy_o)
+  else $error("rebuild start did not start the rebuild");
 
   for (genvar k = 0; k < NUM_WB_PORTS; k++) begin : g_copy_port
     assert property (@(posedge clk_i) disable iff (!rst_ni) rf_copy_o[k].valid |-> busy_o)
@@ -246,6 +244,7 @@ bind bsm_rename bsm_rename_checker u_checker (
     .alloc    (alloc),
     .rf_copy_o,
     .switch_i,
+    .rebuild_start_i,
     .flush_i
 );
 

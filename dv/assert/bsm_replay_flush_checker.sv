@@ -16,8 +16,9 @@ module bsm_replay_flush_checker
     input err_t                                 csr_err_i,
     input logic    [NUM_THREADS-1:0]            performed_pending_i,
     input logic    [NUM_THREADS-1:0]            watchdog_expire,
-    input logic                                 rename_busy_i,
     input logic                                 rebuild_start_o,
+    input logic    [NUM_THREADS-1:0]            flush_keep_o,
+    input logic                                 rebuild_wait,
     input flush_t  [NUM_THREADS-1:0]            flush_o,
     input logic    [NUM_THREADS-1:0]            fetch_stop_o,
     input logic                                 fault_fatal_o
@@ -30,13 +31,12 @@ module bsm_replay_flush_checker
   endfunction
 
   logic reported;
-  logic quiet;
-  logic quiet_q;
+  logic performed;
   logic rebuilding_q;
   logic detect_open_q;
   logic detect_start;
-  logic wait_ended;
   logic [NUM_THREADS-1:0] recovery_flush;
+  logic recovery_any;
 
   // Find the reports that start a recovery, the watchdog's expiry included
   always_comb begin
@@ -44,51 +44,50 @@ module bsm_replay_flush_checker
              || starts_recovery(lsu_err_i) || starts_recovery(csr_err_i);
     for (int q = 0; q < NUM_IQS; q++) reported |= starts_recovery(iq_err_i[q]);
     reported |= watchdog_expire != '0;
-    quiet = performed_pending_i == '0;
+    performed = performed_pending_i != '0;
     detect_start = reported && !rebuilding_q && !detect_open_q && !fault_fatal_o;
-    wait_ended = detect_open_q && quiet && !quiet_q;
     for (int t = 0; t < NUM_THREADS; t++) begin
       recovery_flush[t] = flush_o[t].valid && (flush_o[t].kind == FLUSH_RECOVERY)
                         && flush_o[t].redirect;
     end
+    recovery_any = recovery_flush != '0;
   end
 
-  // Track the rebuild window and the oldest open detection
+  // Track the recovery and its rebuild, and the oldest open detection
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rebuilding_q  <= 1'b0;
       detect_open_q <= 1'b0;
-      quiet_q       <= 1'b1;
     end else begin
-      quiet_q <= quiet;
-      if (rebuild_start_o) rebuilding_q <= 1'b1;
-      else if (!rename_busy_i) rebuilding_q <= 1'b0;
-      if (rebuild_start_o || fault_fatal_o) detect_open_q <= 1'b0;
+      if (recovery_any) rebuilding_q <= 1'b1;
+      else if (!rebuild_wait) rebuilding_q <= 1'b0;
+      if (recovery_any || fault_fatal_o) detect_open_q <= 1'b0;
       else if (detect_start) detect_open_q <= 1'b1;
     end
   end
 
-  // Detection to recovery broadcast, counted from the response of a
-  // performed access
+  // Detection to recovery broadcast, a performed access included
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   detect_start && quiet
-                   |-> ##[1:FLUSH_BOUND] (rebuild_start_o || fault_fatal_o || !quiet));
+                   detect_start |-> ##[1:FLUSH_BOUND] (recovery_any || fault_fatal_o));
+
+  // A rebuild starts from a broadcast that keeps nothing, or once every kept
+  // access has left its head
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wait_ended |-> ##[1:FLUSH_BOUND] (rebuild_start_o || fault_fatal_o || !quiet));
+                   rebuild_start_o |-> (recovery_any && flush_keep_o == '0) || !performed);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     // The recovery broadcast restarts every running thread
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rebuild_start_o && thread_runs(cfg_o, t[0]) |-> recovery_flush[t]);
+                     recovery_any && thread_runs(cfg_o, t[0]) |-> recovery_flush[t]);
 
     // Fetch runs for the restart window after the broadcast
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      recovery_flush[t] |=> (!fetch_stop_o[t] || fault_fatal_o) [* RESTART_BOUND]);
   end
 
-  cover property (@(posedge clk_i) disable iff (!rst_ni) detect_start && quiet ##2 rebuild_start_o);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) detect_start && !quiet);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) wait_ended ##[1:2] rebuild_start_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) detect_start && !performed ##2 recovery_any);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) detect_start && performed ##2 recovery_any);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rebuild_start_o && !recovery_any);
 
 endmodule
 
@@ -103,8 +102,9 @@ bind bsm_redundancy bsm_replay_flush_checker u_replay_flush_checker (
     .csr_err_i,
     .performed_pending_i,
     .watchdog_expire,
-    .rename_busy_i,
     .rebuild_start_o,
+    .flush_keep_o,
+    .rebuild_wait,
     .flush_o,
     .fetch_stop_o,
     .fault_fatal_o

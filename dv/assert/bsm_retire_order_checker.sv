@@ -10,6 +10,7 @@ module bsm_retire_order_checker
     input config_e                                         cfg_i,
     input rob_dispatch_t [GROUP_WIDTH-1:0]                 dispatch_i,
     input flush_t        [NUM_THREADS-1:0]                 flush_i,
+    input logic          [NUM_THREADS-1:0]                 flush_keep_i,
     input br_clear_t     [            1:0]                 br_clear_i,
     input retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_o
 );
@@ -38,13 +39,15 @@ module bsm_retire_order_checker
       if (br_clear_i[b].valid) clear_bits[br_clear_i[b].thread][br_clear_i[b].ckpt_id] = 1'b1;
     end
 
-    // Remove killed, flushed and retired entries
+    // Remove killed, flushed and retired entries. A recovery that keeps a
+    // performed access leaves the head.
     live_d = live_q;
     mask_d = mask_q;
     for (int e = 0; e < ROB_ENTRIES; e++) begin
       mask_d[e] = mask_q[e] & ~clear_bits[owner[e]];
       if (flush_i[owner[e]].valid && (flush_i[owner[e]].kind != FLUSH_BRANCH
-          || ckpt_held(mask_q[e], flush_i[owner[e]].ckpt_id))) begin
+          || ckpt_held(mask_q[e], flush_i[owner[e]].ckpt_id))
+          && !(flush_keep_i[owner[e]] && ROB_IDX_W'(e) == head_q[owner[e]])) begin
         live_d[e] = 1'b0;
       end
       if (reinit) live_d[e] = 1'b0;
@@ -120,6 +123,7 @@ bind bsm_rob bsm_retire_order_checker u_retire_order_checker (
     .cfg_i,
     .dispatch_i,
     .flush_i,
+    .flush_keep_i,
     .br_clear_i,
     .retire_o
 );

@@ -192,7 +192,8 @@ module bsm_recover_inject
                 ifetch_req_addr_i == restart_block(t)) begin
               longint unsigned latency;
               restarted[t] = 1'b1;
-              latency = cycle - bound_start;
+              // A restart ahead of the response meets a bound counted from it
+              latency = cycle > bound_start ? cycle - bound_start : 0;
               if (latency > worst) worst = latency;
               if (latency > 64'(REPLAY_BOUND)) begin
                 over_bound++;

@@ -12,6 +12,7 @@ module bsm_replay_flush_formal
     input tflush_req_t [NUM_THREADS-1:0]                   tflush_req_i,
     input logic        [NUM_THREADS-1:0][        XLEN-1:0] arch_pc_i,
     input logic        [NUM_THREADS-1:0]                   performed_pending_i,
+    input logic        [NUM_THREADS-1:0]                   performed_next_i,
     input err_t                                            rename_err_i,
     input err_t                                            rob_err_i,
     input err_t        [    NUM_IQS-1:0]                   iq_err_i,
@@ -50,7 +51,9 @@ module bsm_replay_flush_formal
       .tflush_req_i,
       .arch_pc_i,
       .performed_pending_i,
+      .performed_next_i,
       .flush_o              (flush),
+      .flush_keep_o         (),
       .br_clear_o           (),
       .rename_err_i,
       .rob_err_i,
@@ -125,24 +128,24 @@ module bsm_replay_flush_formal
   end
 
   // Follow the oldest report that starts a recovery. Reports that meet a
-  // running rebuild come from removed state and start nothing, and the count
-  // stands still while a performed access waits for its response.
+  // recovery or its rebuild come from removed state and start nothing. A
+  // performed access no longer holds the broadcast back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rebuilding_q <= 1'b0;
       detect_open_q <= 1'b0;
       detect_count_q <= '0;
     end else begin
-      if (rebuild_start) rebuilding_q <= 1'b1;
-      else if (!rename_busy_i) rebuilding_q <= 1'b0;
+      if (recovery_flush != '0) rebuilding_q <= 1'b1;
+      else if (!u_redundancy.rebuild_wait) rebuilding_q <= 1'b0;
 
-      if (rebuild_start || fatal) begin
+      if (recovery_flush != '0 || fatal) begin
         detect_open_q <= 1'b0;
       end else if (detect_open_q) begin
-        detect_count_q <= (performed_pending_i != '0) ? '0 : detect_count_q + 1'b1;
+        detect_count_q <= detect_count_q + 1'b1;
       end else if (reported && !rebuilding_q) begin
         detect_open_q <= 1'b1;
-        detect_count_q <= (performed_pending_i != '0) ? '0 : COUNT_W'(1);
+        detect_count_q <= COUNT_W'(1);
       end
     end
   end
@@ -179,7 +182,7 @@ module bsm_replay_flush_formal
 
   // The recovery broadcast restarts every running thread
   always_comb begin
-    if (rst_ni && rebuild_start) begin
+    if (rst_ni && recovery_flush != '0) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (thread_runs(cfg, t[0])) assert (recovery_flush[t]);
       end

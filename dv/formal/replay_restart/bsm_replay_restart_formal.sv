@@ -49,6 +49,7 @@ module bsm_replay_restart_formal
       .flush_i,
       .resolve_i,
       .retire_i,
+      .retire_kept_i('0),
       .ifetch_req_valid_o(ifetch_req_valid),
       .ifetch_req_ready_i,
       .ifetch_req_addr_o (ifetch_req_addr),

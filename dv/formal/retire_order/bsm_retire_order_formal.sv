@@ -62,6 +62,7 @@ module bsm_retire_order_formal
       .mark_pending_i,
       .store_view_i,
       .flush_i,
+      .flush_keep_i       ('0),
       .br_clear_i,
       .retire_o           (retire),
       .commit_trace_o     (),
@@ -82,6 +83,7 @@ module bsm_retire_order_formal
       .arch_pc_o          (),
       .wfi_wait_o         (),
       .has_work_o         (),
+      .kept_o             (),
       .err_o              ()
   );
 
@@ -304,6 +306,8 @@ module bsm_retire_order_formal
 
   always_comb begin
     if (rst_ni && started_q) assert (restart_clean);
+    // No head is kept, because this harness never asks for it
+    if (rst_ni && started_q) assert (u_rob.kept_q == '0);
     if (rst_ni && started_q && built_cfg_q == cfg_i) begin
       assert (pointers_match);
       assert (entries_match);

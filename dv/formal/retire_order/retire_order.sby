@@ -8,7 +8,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DBSM_SMALL bsm_pkg.sv bsm_rob_pkg.sv bsm_rob_array.sv bsm_rob_compare.sv bsm_rob_retire.sv bsm_rob.sv bsm_retire_order_formal.sv --top bsm_retire_order_formal
+read_slang -DBSM_SMALL bsm_pkg.sv bsm_rob_pkg.sv bsm_rob_array.sv bsm_rob_compare.sv bsm_rob_retire.sv bsm_secded_enc.sv bsm_secded_dec.sv bsm_rob_keep.sv bsm_rob.sv bsm_retire_order_formal.sv --top bsm_retire_order_formal
 prep -top bsm_retire_order_formal
 
 [files]
@@ -17,5 +17,8 @@ rtl/bsm_rob_pkg.sv
 rtl/bsm_rob_array.sv
 rtl/bsm_rob_compare.sv
 rtl/bsm_rob_retire.sv
+rtl/bsm_secded_enc.sv
+rtl/bsm_secded_dec.sv
+rtl/bsm_rob_keep.sv
 rtl/bsm_rob.sv
 dv/formal/retire_order/bsm_retire_order_formal.sv

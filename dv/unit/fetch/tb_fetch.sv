@@ -62,6 +62,7 @@ module tb_fetch;
       .flush_i           ({decode_flush(flush[1]), decode_flush(flush[0])}),
       .resolve_i         (resolve),
       .retire_i          (retire),
+      .retire_kept_i     ('0),
       .ifetch_req_valid_o(req_valid),
       .ifetch_req_ready_i(req_ready),
       .ifetch_req_addr_o (req_addr),

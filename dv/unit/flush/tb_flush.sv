@@ -18,6 +18,8 @@ module tb_flush;
   logic resume;
   logic [NUM_THREADS-1:0][XLEN-1:0] resume_pc;
   flush_t [NUM_THREADS-1:0] flush;
+  logic [NUM_THREADS-1:0] keep;
+  logic [NUM_THREADS-1:0] keep_out;
   br_clear_t [1:0] br_clear;
 
   int passed;
@@ -31,12 +33,14 @@ module tb_flush;
       .tflush_req_i (tflush_req),
       .arch_pc_i    (arch_pc),
       .recovery_i   (recovery),
+      .keep_i       (keep),
       .fatal_i      (fatal),
       .halted_i     (halted),
       .drain_flush_i(drain_flush),
       .resume_i     (resume),
       .resume_pc_i  (resume_pc),
       .flush_o      (flush),
+      .keep_o       (keep_out),
       .br_clear_o   (br_clear)
   );
 
@@ -54,6 +58,7 @@ module tb_flush;
   endtask
 
   task automatic idle_inputs();
+    keep = '0;
     resolve = '0;
     tflush_req = '0;
     recovery = 1'b0;
@@ -276,7 +281,19 @@ module tb_flush;
           $sformatf("recovery fills channel %0d", t));
     end
     check(!br_clear[0].valid && !br_clear[1].valid, "no release beside a recovery");
+    check(keep_out == '0, "a recovery without a performed access keeps nothing");
     cycle();
+
+    load_everything();
+    recovery = 1'b1;
+    keep[1] = 1'b1;
+    cycle();
+    idle_inputs();
+    check(flush[0].target == arch_pc[0] && flush[1].target == arch_pc[1] + 64'd4,
+          "a kept access restarts its thread after it");
+    check(keep_out == 2'b10, "the kept thread is announced with the broadcast");
+    cycle();
+    check(keep_out == '0, "the keep lasts one broadcast");
 
     cfg = CFG_SPLIT_PARKED;
     recovery = 1'b1;

@@ -26,6 +26,7 @@ module tb_redundancy;
   logic [NUM_THREADS-1:0] lsu_idle;
   logic rename_busy;
   logic rebuild_start;
+  logic [NUM_THREADS-1:0] flush_keep;
   logic [NUM_THREADS-1:0] fetch_stop;
   logic [NUM_THREADS-1:0] dispatch_stop;
   logic [NUM_THREADS-1:0] retire_stop;
@@ -70,7 +71,9 @@ module tb_redundancy;
       .tflush_req_i         (tflush_req),
       .arch_pc_i            (arch_pc),
       .performed_pending_i  (performed_pending),
+      .performed_next_i     (performed_pending),
       .flush_o              (flush),
+      .flush_keep_o         (flush_keep),
       .br_clear_o           (br_clear),
       .rename_err_i         (rename_err),
       .rob_err_i            (rob_err),
@@ -266,27 +269,48 @@ module tb_redundancy;
     retire = '0;
   endtask
 
-  // Recovery held off by a performed access
+  // Recovery that keeps a performed access
   task automatic test_performed_pending();
-    $display("test: recovery waits for performed accesses");
+    int waited;
+    $display("test: recovery keeps a performed access");
     @(negedge clk);
     idle_inputs();
     performed_pending[1] = 1'b1;
-    report_error(ERR_IQ_PARITY, 1'b1);
-    repeat (6) begin
-      #1;
-      check(!flush[0].valid && !flush[1].valid && !rebuild_start,
-            "no recovery while an access is performed");
-      check(retire_stop == '0, "the performed access may still retire");
-      @(negedge clk);
-    end
     recovery_events = 0;
     event_cycles = 0;
+    report_error(ERR_IQ_PARITY, 1'b1);
+    waited = 0;
+    #1;
+    while (!(flush[0].valid && flush[0].kind == FLUSH_RECOVERY) && waited < 2) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(
+        flush[0].valid && flush[0].kind == FLUSH_RECOVERY && flush[1].valid &&
+              flush[1].kind == FLUSH_RECOVERY,
+        "recovery flush at once");
+    check(flush[0].target == arch_pc[0] && flush[1].target == arch_pc[1] + 64'd4,
+          "thread 1 restarts after its access");
+    check(flush_keep == 2'b10, "the access of thread 1 is kept");
+    check(!rebuild_start, "no rebuild while the access is kept");
+    repeat (6) begin
+      @(negedge clk);
+      #1;
+      check(!rebuild_start && dispatch_stop == '1, "dispatch waits for the kept access");
+      check(retire_stop == '0, "the kept access may retire");
+    end
     performed_pending[1] = 1'b0;
-    expect_recovery(1, "performed access done");
+    waited = 0;
     @(negedge clk);
     #1;
-    check(!flush[0].valid, "a single recovery");
+    while (!rebuild_start && waited < 3) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(rebuild_start && !flush[0].valid, "rebuild once the access has retired");
+    check(dispatch_stop == '1, "dispatch waits for the rebuild");
     repeat (3) @(negedge clk);
     check(recovery_events == 1 && event_cycles == 1, "one recovery event of one cycle");
   endtask

@@ -46,6 +46,12 @@ module tb_rename;
   wb_t           [NUM_WB_PORTS-1:0]                  rf_write;
   logic          [        XLEN-1:0]                  rf_model       [NUM_PREGS];
 
+  // Start the rebuild with every recovery broadcast, as the controller does
+  // when no access is kept
+  logic                                              rebuild_start;
+  assign rebuild_start = (flush[0].valid && flush[0].kind == FLUSH_RECOVERY) ||
+      (flush[1].valid && flush[1].kind == FLUSH_RECOVERY);
+
   bsm_rename dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -64,6 +70,8 @@ module tb_rename;
       .wakeup_i        (wakeup),
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
+      .flush_keep_i    ('0),
+      .rebuild_start_i (rebuild_start),
       .switch_i        (mode_switch),
       .rf_copy_o       (rf_copy),
       .busy_o          (busy),

@@ -68,6 +68,7 @@ module tb_rob;
   logic [NUM_THREADS-1:0] wfi_wake;
   logic [NUM_THREADS-1:0] sq_drained;
   logic [NUM_THREADS-1:0] performed_pending;
+  logic [NUM_THREADS-1:0] flush_keep;
   logic [NUM_THREADS-1:0] retire_stop;
   logic [NUM_THREADS-1:0] irq_block;
   tflush_req_t [NUM_THREADS-1:0] tflush_req;
@@ -91,6 +92,7 @@ module tb_rob;
       .mark_pending_i     (mark_pending),
       .store_view_i       (store_view),
       .flush_i            ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .flush_keep_i       (flush_keep),
       .br_clear_i         ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .retire_o           (retire),
       .commit_trace_o     (commit_trace),
@@ -111,6 +113,7 @@ module tb_rob;
       .arch_pc_o          (arch_pc),
       .wfi_wait_o         (wfi_wait),
       .has_work_o         (has_work),
+      .kept_o             (),
       .err_o              (err)
   );
 
@@ -1205,6 +1208,96 @@ module tb_rob;
     check(retired_total[0] == 6, "traffic after the interrupt retired");
   endtask
 
+  // A recovery keeps a performed AMO at the head, which retires from its copy
+  task automatic test_kept_access();
+    model_instr_t amo;
+    int unsigned  n;
+    int unsigned  seen;
+    localparam int unsigned VICTIM = 2;
+    bsm_rob_pkg::rob_entry_t upset_entry;
+    logic [PREG_W-1:0] prd;
+    logic [PREG_W-1:0] old_prd;
+    logic [AREG_W-1:0] rd;
+    bit retired_right;
+    $display("test: recovery keeps a performed access");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 2, 1'b1);
+    amo = make_instr(0, FU_AMO, OP_W'(AMO_ADD), 1'b0);
+    dispatch_one(0, amo);
+    dispatch_plain(0, 3, 1'b0);
+    n = 0;
+    while (retired_total[0] < 2 && n < 200) begin
+      step();
+      n++;
+    end
+    step(3);
+    check(retired_total[0] == 2 && model_q[0][0].fu == FU_AMO && model_q[0][0].idx == VICTIM,
+          "AMO at the head");
+    prd = dut.u_array.g_entry[VICTIM].entry_q.info.retire.prd;
+    old_prd = dut.u_array.g_entry[VICTIM].entry_q.info.retire.old_prd;
+    rd = dut.u_array.g_entry[VICTIM].entry_q.info.retire.rd;
+    performed_pending[0] = 1'b1;
+    step(2);
+
+    // Recovery broadcast that keeps the head
+    flush = '0;
+    flush[0].valid = 1'b1;
+    flush[0].kind = FLUSH_RECOVERY;
+    flush[0].redirect = 1'b1;
+    flush[0].target = amo.pc + 4;
+    flush_keep[0] = 1'b1;
+    @(posedge clk);
+    #1;
+    while (model_q[0].size() > 1) void'(model_q[0].pop_back());
+    model_tail[0] = wrap(0, model_q[0][0].idx, 1);
+    model_count[0] = 1;
+    next_pc_model[0] = amo.pc + 4;
+    @(negedge clk);
+    flush = '0;
+    flush_keep = '0;
+    check(has_work[0] && free_count[0] == ROB_CNT_W'(part_share(0) - 1),
+          "only the kept access is left");
+    check(arch_pc[0] == amo.pc, "the architectural PC stays at the access");
+
+    // Upset the kept entry's destination fields, which retirement must not use
+    upset_entry = dut.u_array.g_entry[VICTIM].entry_q;
+    upset_entry.info.retire.prd[0] = ~upset_entry.info.retire.prd[0];
+    upset_entry.info.retire.rd[1] = ~upset_entry.info.retire.rd[1];
+    force dut.u_array.g_entry[VICTIM].entry_q = upset_entry;
+    step();
+    release dut.u_array.g_entry[VICTIM].entry_q;
+    step(3);
+
+    // Complete the access and see it retire without a refetch
+    seen = tflush_count[0];
+    complete_manual = '0;
+    complete_manual[NUM_COMPLETE-1].valid = 1'b1;
+    complete_manual[NUM_COMPLETE-1].rob_idx = ROB_IDX_W'(VICTIM);
+    complete_manual[NUM_COMPLETE-1].value = amo.value;
+    model_q[0][0].completed = 1'b1;
+    step();
+    complete_manual = '0;
+    retired_right = 1'b0;
+    n = 0;
+    while (retired_total[0] < 3 && n < 20) begin
+      @(posedge clk);
+      #1;
+      if (retire[0][0].valid) begin
+        retired_right = retire[0][0].prd == prd && retire[0][0].old_prd == old_prd &&
+            retire[0][0].rd == rd;
+      end
+      step();
+      n++;
+    end
+    performed_pending[0] = 1'b0;
+    check(retired_total[0] == 3 && tflush_count[0] == seen, "kept AMO retires without a refetch");
+    check(retired_right, "kept AMO retires from its copy despite the upset");
+    check(arch_pc[0] == amo.pc + 4 && err_count == 0, "next PC taken, no error reported");
+    dispatch_plain(0, 3, 1'b1);
+    wait_drained(0);
+    check(retired_total[0] == 6, "retirement goes on after the kept access");
+  endtask
+
   task automatic test_stores_and_refetch();
     model_instr_t m;
     int unsigned  seen;
@@ -2278,6 +2371,7 @@ module tb_rob;
       wfi_wake[t] = 1'b0;
       sq_drained[t] = 1'b1;
       performed_pending[t] = 1'b0;
+      flush_keep[t] = 1'b0;
       retire_stop[t] = 1'b0;
       irq_block[t] = 1'b0;
     end
@@ -2308,6 +2402,7 @@ module tb_rob;
     test_pair_wfi();
     test_pair_random();
     test_pair_config_change();
+    test_kept_access();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);

@@ -198,14 +198,6 @@ given in the specification (Protocol models).
   | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
   | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
 
-- A recovery flush is not issued while an AMO, SC or device access waits for
-  its response, so in that case the replay bound counts from the response.
-  The rule of the architecture's revision, which keeps the performed access,
-  restarts fetch within the bound and delays only the rebuild, is not built,
-  and neither are its review findings CL-3 to CL-5. The top-level runs
-  `recover_access` and `recover_access_red` see the restart fetch requests
-  36 to 41 cycles after the detection against the bound of 24, and are
-  listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`).
 - Each thread has one restart identifier. A thread flush and then a recovery
   flush before any answer leave every identifier of the thread outstanding,
   so with the fetch memory's longest answer of 46 cycles the restart can
