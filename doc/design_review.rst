@@ -404,8 +404,15 @@ known-issues list has it too.
        because its partner had restarted on a hit and diverged again, and
        found its only restart identifier outstanding.
      - High
-     - Each thread has a pool of restart identifiers, sized from the fetch
-       memory's longest answer (46 cycles, stated in the interface
-       specification) and the shortest time between two recoveries.
-     - Not built. The ``replay_restart`` proof with the 46-cycle memory
-       fails with this case and is listed as a known failing proof.
+     - Each thread has two restart identifiers. Slot 2 takes the first
+       request after any thread or recovery flush, and slot 3 a recovery's
+       first request while slot 2 is outstanding. A recovery's identifier is
+       answered within 70 cycles of its detection (24 to the request, 46 for
+       the fetch memory's longest answer, stated in the interface
+       specification), and two recoveries are more than 142 cycles apart, so
+       slot 3 is always free at a recovery.
+     - ``dv/unit/fetch`` (a thread flush whose restart misses in slot 2, then
+       a recovery whose restart takes slot 3 within the bound, in both
+       threads), the fetch model's identifier checks in every top-level run.
+       The ``replay_restart`` proof still assumes slot 3 is never used and
+       fails until its harness takes the pool, as the README lists.

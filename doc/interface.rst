@@ -81,19 +81,21 @@ within 46 cycles of acceptance, the longest miss of the fetch memory. Responses
 may return in any order. The core accepts a response in every cycle.
 
 The identifier holds the thread in bit 2 and a slot in bits 1:0. Slots 0
-and 1 carry sequential fetch, and slot 2 is taken only by the first request
-of a thread after a thread flush or recovery flush of that thread. The first
+and 1 carry sequential fetch. Slots 2 and 3 are the thread's restart
+identifiers. Slot 2 is taken only by the first request of a thread after a
+thread flush or recovery flush of that thread, and slot 3 only by the first
+request after a recovery flush while slot 2 is still outstanding. The first
 request after a branch kill takes a sequential slot. The core sends an
-identifier again only after
-its response has arrived, so the limits below follow.
+identifier again only after its response has arrived, so the limits below
+follow.
 
 =====================================  =====
 Requests outstanding                   Limit
 =====================================  =====
 Sequential fetch of one thread         2
-Restart of one thread (slot 2)         1
-One thread                             3
-Both threads                           6
+Restarts of one thread (slots 2, 3)    2
+One thread                             4
+Both threads                           8
 =====================================  =====
 
 Because each thread has its own slots, a miss of one thread never stops
@@ -101,8 +103,10 @@ the other thread's fetch, and a restart after a thread or recovery flush
 never waits for the response of a request that the flush killed. The restart
 request can be valid on the port in the cycle of the flush. It waits only behind a
 stalled request already on the port and, for one cycle, behind the restart
-of the other thread. When the restart slot still waits for the response of
-an earlier restart, the restart takes a free sequential slot instead.
+of the other thread. When slot 2 still waits for the response of an earlier
+restart, a recovery's restart takes slot 3, and a thread flush's restart
+takes a free sequential slot. The specification (Restart identifiers) shows
+why slot 3 is always free at a recovery.
 
 A request can be killed after it is sent, by a flush or by a redirect of
 its own thread, including a redirect decided in the cycle the request is
@@ -115,8 +119,8 @@ fault on each instruction of the block that the core executes.
 A reset clears every slot, so the core expects no response to a request
 sent before the reset. The fetch memory must be reset with the core and
 drop its outstanding requests. A response whose identifier is not
-outstanding, or whose slot is 3, is a protocol error, and the behaviour of
-the core after it is not defined.
+outstanding is a protocol error, and the behaviour of the core after it is
+not defined.
 
 Data port
 ---------

@@ -440,6 +440,45 @@ the recovery flush until the rebuild ends come from state that the flush
 removed. They are recorded in the error registers but start no further
 recovery.
 
+The sequencer keeps, per thread, the PC of the last recovery that the thread
+caused. A recovery at the same PC of the same thread with no retirement of
+that thread in between is a failed replay. At the third detection at one
+instruction it stops both threads, retires nothing more, latches the fatal
+outputs and records the PC and cause. A retirement of the thread, or a thread
+flush of it (a trap, ``mret`` or refetch, which also moves its PC), clears
+its count. The retirement of an access that the recovery kept does not,
+because it comes before the rebuild. The count is kept per thread because in split mode a fault that
+repeats on one thread must still end fatal while the other thread retires.
+In redundant mode both threads retire together, so the pair behaves as one:
+every recovery is charged to thread 0, and a retirement or thread flush of
+either copy clears the count. A divergence can be reported by the comparator,
+by the CSR unit when the two copies of a CSR access differ, or by the
+load/store unit when the two copies of a pair operation differ. All three are
+replays.
+The watchdog counts, per thread, the cycles in which the thread has work,
+retires nothing and is not waiting in ``wfi``. At the limit a recovery
+follows in the next cycle. Its count clears at a retirement, when the thread
+has no work and at every recovery. In redundant mode the watchdog counts the
+pair on one counter: the pair has work when either copy has, retires when
+either copy retires, and waits only when both copies wait in ``wfi``.
+
+Every recovery flush, trap and mode switch, and every thread flush other than
+the refetch with which an AMO, LR or SC retires, clears the LR reservation. An
+LR/SC sequence that a replay interrupts therefore fails its SC (``rd`` is 1)
+and software retries, in both modes. In redundant mode the SC is a pair
+operation, so both copies receive the same failure value and the replay does
+not diverge again.
+
+A mispredict resolved in the cycle in which a divergence is detected is
+dropped, because the recovery flush outranks the branch kill in the same
+channel. The branch and everything after it are removed, the rebuild clears
+every checkpoint, and the branch is resolved again after the replay. A
+resolution that arrives in the cycle of the recovery broadcast is ignored.
+
+After a fatal stop the controller holds the release of every committed store
+of both threads, so no store reaches the data port once ``fault_fatal_o`` is
+high.
+
 Recovery during a performed access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -494,43 +533,37 @@ instructions fetched from the restart wait in the fetch queues. No interrupt
 is taken while a kept access waits, because its response is still
 outstanding.
 
-The sequencer keeps, per thread, the PC of the last recovery that the thread
-caused. A recovery at the same PC of the same thread with no retirement of
-that thread in between is a failed replay. At the third detection at one
-instruction it stops both threads, retires nothing more, latches the fatal
-outputs and records the PC and cause. A retirement of the thread, or a thread
-flush of it (a trap, ``mret`` or refetch, which also moves its PC), clears
-its count. The count is kept per thread because in split mode a fault that
-repeats on one thread must still end fatal while the other thread retires.
-In redundant mode both threads retire together, so the pair behaves as one:
-every recovery is charged to thread 0, and a retirement or thread flush of
-either copy clears the count. A divergence can be reported by the comparator,
-by the CSR unit when the two copies of a CSR access differ, or by the
-load/store unit when the two copies of a pair operation differ. All three are
-replays.
-The watchdog counts, per thread, the cycles in which the thread has work,
-retires nothing and is not waiting in ``wfi``. At the limit a recovery
-follows in the next cycle. Its count clears at a retirement, when the thread
-has no work and at every recovery. In redundant mode the watchdog counts the
-pair on one counter: the pair has work when either copy has, retires when
-either copy retires, and waits only when both copies wait in ``wfi``.
+Restart identifiers
+~~~~~~~~~~~~~~~~~~~
 
-Every recovery flush, trap and mode switch, and every thread flush other than
-the refetch with which an AMO, LR or SC retires, clears the LR reservation. An
-LR/SC sequence that a replay interrupts therefore fails its SC (``rd`` is 1)
-and software retries, in both modes. In redundant mode the SC is a pair
-operation, so both copies receive the same failure value and the replay does
-not diverge again.
+Each thread has two restart identifiers on the fetch port, slots 2 and 3 (see
+:doc:`interface`). The first request after a thread flush or a recovery flush
+takes slot 2 when it is free. The first request after a recovery takes slot 3
+when slot 2 is still outstanding, and only a recovery's request ever takes
+slot 3. A first request that finds neither free takes a sequential slot, as
+any request after a branch kill does.
 
-A mispredict resolved in the cycle in which a divergence is detected is
-dropped, because the recovery flush outranks the branch kill in the same
-channel. The branch and everything after it are removed, the rebuild clears
-every checkpoint, and the branch is resolved again after the replay. A
-resolution that arrives in the cycle of the recovery broadcast is ignored.
+A thread flush can follow another within a few cycles, so thread flushes alone
+can keep slot 2 outstanding for as long as the fetch memory takes to answer.
+Slot 3 therefore has to serve only recoveries, and the pool is sized from
+two times:
 
-After a fatal stop the controller holds the release of every committed store
-of both threads, so no store reaches the data port once ``fault_fatal_o`` is
-high.
+- A restart identifier is outstanding for at most 24 + 46 = 70 cycles after
+  the detection of its recovery: the request is valid within the replay bound
+  of 24 cycles, and the fetch memory answers within 46 cycles of acceptance.
+- Two recoveries are more than 190 cycles apart at full size, and more than
+  142 cycles in the small build of the proofs. A detection is accepted only
+  after the rebuild of the previous recovery has ended, and the rebuild takes
+  62 scrub cycles and one walk cycle per physical register (128, or 80 in the
+  small build). A kept access only delays the rebuild further.
+
+Because 70 is less than 142, the identifier of one recovery has always been
+answered when the next recovery restarts, so one identifier reserved for
+recoveries is enough, and with slot 2 for thread flushes the pool is two.
+Every recovery's restart request then finds slot 2 or slot 3 free and is
+valid on the port within the replay bound, whatever the thread flushes
+before it. The difference of 72 cycles also covers a fetch memory that holds
+``ifetch_req_ready_i`` low for that long before it accepts the restart.
 
 Error syndromes
 ---------------

@@ -28,7 +28,7 @@ module bsm_fetch
 );
 
   // Sizes
-  localparam int unsigned SEQ_LIMIT = IFETCH_MAX_OUTSTANDING - NUM_THREADS;
+  localparam int unsigned SEQ_LIMIT = IFETCH_MAX_OUTSTANDING - NUM_THREADS * IFETCH_RESTART_IDS;
   localparam int unsigned SEQ_CNT_W = $clog2(NUM_THREADS * SEQ_SLOTS + 1);
   localparam int unsigned ROOM_W = FQ_CNT_W + 2;
   localparam int unsigned FTQ_READS = NUM_RESOLVE + 1;
@@ -64,6 +64,9 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0][     GHIST_W-1:0]                         ghist_q;
   logic        [ NUM_THREADS-1:0]                                           restart_q;
   logic        [ NUM_THREADS-1:0]                                           recover_q;
+  logic        [ NUM_THREADS-1:0]                                           recovery_q;
+  logic        [ NUM_THREADS-1:0]                                           restart_slot_free;
+  logic        [ NUM_THREADS-1:0]                                           recovery_slot_free;
   logic        [ NUM_THREADS-1:0]                                           idle_q;
   logic                                                                     boot_q;
   fix_t                                                                     fix_q;
@@ -210,19 +213,23 @@ module bsm_fetch
     end
   end
 
-  // Find a slot: the restart slot for the first request after a thread or
+  // Find a slot: a restart identifier for the first request after a thread or
   // recovery flush, else the lowest free sequential slot
   //
-  // A branch kill never takes the restart slot. Mispredicts come often enough
-  // that a killed restart request could still wait for a miss in that slot when
-  // a recovery follows, and the recovery's restart would then miss the replay
-  // bound.
+  // A branch kill never takes a restart identifier. Mispredicts come often
+  // enough that a killed restart request could still wait for a miss in that
+  // slot when a recovery follows, and the recovery's restart would then miss
+  // the replay bound. Slot 3 is left to recoveries for the same reason, because
+  // thread flushes can come faster than the fetch memory answers, while two
+  // recoveries are always further apart than a restart request's answer.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      restart_slot_free[t] = recover_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT];
+      recovery_slot_free[t] = recover_q[t] && recovery_q[t] && !slot_taken[t][IFETCH_RECOVERY_SLOT];
       slot_found[t] = 1'b0;
-      slot_pick[t]  = SLOT_W'(IFETCH_RESTART_SLOT);
-      if (!(recover_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT])
-          && (seq_count < SEQ_CNT_W'(SEQ_LIMIT))) begin
+      slot_pick[t] = SLOT_W'(IFETCH_RESTART_SLOT);
+      if (!restart_slot_free[t] && !recovery_slot_free[t] &&
+          (seq_count < SEQ_CNT_W'(SEQ_LIMIT))) begin
         for (int s = SEQ_SLOTS - 1; s >= 0; s--) begin
           if (!slot_taken[t][s]) begin
             slot_found[t] = 1'b1;
@@ -230,7 +237,12 @@ module bsm_fetch
           end
         end
       end
-      if (recover_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT]) slot_found[t] = 1'b1;
+      if (restart_slot_free[t]) begin
+        slot_found[t] = 1'b1;
+      end else if (recovery_slot_free[t]) begin
+        slot_found[t] = 1'b1;
+        slot_pick[t]  = SLOT_W'(IFETCH_RECOVERY_SLOT);
+      end
     end
   end
 
@@ -732,6 +744,7 @@ module bsm_fetch
         pc_q[t] <= '0;
         restart_q[t] <= 1'b0;
         recover_q[t] <= 1'b0;
+        recovery_q[t] <= 1'b0;
         idle_q[t] <= 1'b0;
       end else if (boot_q) begin
         pc_q[t] <= boot_addr_i[t];
@@ -739,6 +752,7 @@ module bsm_fetch
         if (flush_i[t].redirect) pc_q[t] <= flush_i[t].target;
         restart_q[t] <= flush_i[t].redirect;
         recover_q[t] <= flush_i[t].redirect && flush_i[t].kill_all;
+        recovery_q[t] <= flush_i[t].redirect && flush_i[t].kind == FLUSH_RECOVERY;
         idle_q[t] <= !flush_i[t].redirect;
       end else begin
         if (own_f3) begin
@@ -749,8 +763,9 @@ module bsm_fetch
           pc_q[t] <= seq_pc[t];
         end
         if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
-          restart_q[t] <= 1'b0;
-          recover_q[t] <= 1'b0;
+          restart_q[t]  <= 1'b0;
+          recover_q[t]  <= 1'b0;
+          recovery_q[t] <= 1'b0;
         end
       end
     end

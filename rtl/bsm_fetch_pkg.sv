@@ -21,7 +21,7 @@ package bsm_fetch_pkg;
   localparam int unsigned SLOT_W = IFETCH_SLOT_W;
 
   // Slot arrays have an entry for every slot number, so that every read by
-  // identifier stays in range. Slot 3 is never taken.
+  // identifier stays in range
   localparam int unsigned SLOT_COUNT = 1 << SLOT_W;
 
   // BTB row of one way

@@ -17,15 +17,18 @@ package bsm_pkg;
   localparam int unsigned FETCH_DATA_W = 8 * FETCH_BYTES;
   localparam int unsigned FETCH_INSTRS = FETCH_BYTES / 4;
   localparam int unsigned FETCH_SLOT_W = $clog2(FETCH_INSTRS);
-  localparam int unsigned IFETCH_MAX_OUTSTANDING = 6;
+  localparam int unsigned IFETCH_MAX_OUTSTANDING = 8;
   localparam int unsigned IFETCH_MAX_SEQUENTIAL = 3;
 
   // Fetch request identifier: thread in the top bit, then the slot. Slots 0
-  // and 1 carry sequential fetch, slot 2 only the first request after a thread
-  // or recovery flush.
-  localparam int unsigned IFETCH_SLOTS = 3;
+  // and 1 carry sequential fetch. Slots 2 and 3 are the thread's restart
+  // identifiers: slot 2 takes the first request after a thread or recovery
+  // flush, and slot 3 a recovery's first request while slot 2 is outstanding.
+  localparam int unsigned IFETCH_SLOTS = 4;
   localparam int unsigned IFETCH_SLOT_W = 2;
   localparam int unsigned IFETCH_RESTART_SLOT = 2;
+  localparam int unsigned IFETCH_RECOVERY_SLOT = 3;
+  localparam int unsigned IFETCH_RESTART_IDS = IFETCH_SLOTS - IFETCH_RESTART_SLOT;
   localparam int unsigned IFETCH_ID_W = THREAD_W + IFETCH_SLOT_W;
 
   localparam int unsigned GROUP_WIDTH = 3;

@@ -104,12 +104,12 @@ module bsm_fetch_checker
 
   a_request_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ifetch_req_valid_o |-> !outstanding_q[ifetch_req_id_o] && (req_slot < IFETCH_SLOT_W'(IFETCH_SLOTS))
+    ifetch_req_valid_o |-> !outstanding_q[ifetch_req_id_o] && (int'(req_slot) < IFETCH_SLOTS)
                            && (req_thread == thread_f1));
 
   a_restart_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ifetch_req_valid_o && (req_slot == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT))
+    ifetch_req_valid_o && (req_slot >= IFETCH_SLOT_W'(IFETCH_RESTART_SLOT))
     |-> (hold_q ? hold_restart_q : restart_q[thread_f1]));
 
   a_response_expected :
@@ -122,7 +122,7 @@ module bsm_fetch_checker
 
   a_sequential_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_count <= SEQ_CNT_W'(IFETCH_MAX_OUTSTANDING - NUM_THREADS));
+    seq_count <= SEQ_CNT_W'(IFETCH_MAX_OUTSTANDING - NUM_THREADS * IFETCH_RESTART_IDS));
 
   // Thread choice
   a_stopped_thread_quiet :

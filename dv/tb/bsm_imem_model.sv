@@ -199,7 +199,7 @@ module bsm_imem_model
         if (miss) misses++;
         thread_requests[request_thread(req_addr_i, req_id_i)]++;
         if (!$isunknown(req_id_i)) begin
-          if (req_id_i[IFETCH_SLOT_W-1:0] == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
+          if (req_id_i[IFETCH_SLOT_W-1:0] >= IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
             restart_requests[id_thread(req_id_i)]++;
           end
           if (out_of_order) begin

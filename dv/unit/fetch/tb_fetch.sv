@@ -170,6 +170,8 @@ module tb_fetch;
   bit flush_delay;
   int miss_thread_percent[NUM_THREADS];
   bit force_recovery;
+  bit force_thread_flush;
+  int force_thread;
   bit clear_next[NUM_THREADS];
 
   // Drain and flush requests
@@ -500,6 +502,7 @@ module tb_fetch;
     end
     drain_recovery = 0;
     force_recovery = 0;
+    force_thread_flush = 0;
     port_queue.delete();
     stall_left = 0;
   endfunction
@@ -586,12 +589,22 @@ module tb_fetch;
     rob[t].push_back('{entry: entry, executed: 0, trap: 0});
   endfunction
 
-  // A restart of an earlier flush can still hold the restart slot of its thread
-  function automatic bit restart_busy(int t);
-    logic [IFETCH_ID_W-1:0] id;
-    id = {t[0], IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)};
-    foreach (port_queue[i]) if (port_queue[i].id == id) return 1;
-    return port_stalled || restart_pending[t];
+  // A restart of an earlier flush can still hold the restart identifiers of
+  // its thread: slot 2 for a thread flush, slots 2 and 3 for a recovery
+  function automatic bit restart_busy(int t, flush_kind_e kind);
+    logic [IFETCH_ID_W-1:0] first;
+    logic [IFETCH_ID_W-1:0] second;
+    bit first_busy;
+    bit second_busy;
+    first = {t[0], IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)};
+    second = {t[0], IFETCH_SLOT_W'(IFETCH_RECOVERY_SLOT)};
+    first_busy = 0;
+    second_busy = kind != FLUSH_RECOVERY;
+    foreach (port_queue[i]) begin
+      if (port_queue[i].id == first) first_busy = 1;
+      if (port_queue[i].id == second) second_busy = 1;
+    end
+    return (first_busy && second_busy) || port_stalled || restart_pending[t];
   endfunction
 
   // Issue a flush and start the restart clock of a thread or recovery flush
@@ -610,7 +623,7 @@ module tb_fetch;
     if (kind != FLUSH_BRANCH) quiet_until = cycle + QUIET_CYCLES;
     expect_pc[t] = target;
     delayed_flush[t] = '0;
-    if (redirect && kind != FLUSH_BRANCH && !restart_busy(t)) begin
+    if (redirect && kind != FLUSH_BRANCH && !restart_busy(t, kind)) begin
       restart_pending[t] = 1;
       restart_cycle[t] = cycle;
       restart_addr[t] = target & BLOCK_MASK;
@@ -628,6 +641,14 @@ module tb_fetch;
     end
 
     // Recovery flush at once, with requests of the threads still missing
+    if (force_thread_flush) begin
+      send_flush(force_thread, FLUSH_THREAD, arch_pc[force_thread], 1);
+      flushed[force_thread] = 1;
+      drain[force_thread] = 0;
+      force_thread_flush = 0;
+      return;
+    end
+
     if (force_recovery) begin
       for (int i = 0; i < NUM_THREADS; i++) begin
         send_flush(i, FLUSH_RECOVERY, arch_pc[i], 1);
@@ -965,6 +986,16 @@ module tb_fetch;
         n++;
     end
     return n >= 2;
+  endfunction
+
+  // A request of one slot of a thread is on the port and will not answer soon
+  function automatic bit slot_missing(int t, int unsigned slot);
+    foreach (port_queue[i]) begin
+      if (port_queue[i].id == {t[0], IFETCH_SLOT_W'(slot)} && port_queue[i].due > cycle + 5) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   task automatic run_cycles(int n);
@@ -1428,6 +1459,52 @@ module tb_fetch;
     $display("  %0d recoveries, %0d restarts measured, worst %0d cycles to the request",
              forced_recoveries, restarts_measured, restart_worst);
     end_phase("recovery with two misses", ok && forced_recoveries == 16 && restarts_measured >= 24);
+
+    // A thread flush and then a recovery before any answer. The thread flush's
+    // restart holds slot 2 on a miss, and the recovery's restart of that thread
+    // must take slot 3 within the bound.
+    begin_phase("recovery behind a thread flush");
+    set_knobs(90, 0, 70, 60, 60, 0, 0, 0, 0);
+    check_restart = 1;
+    ok = 1;
+    for (int i = 0; i < 8; i++) begin
+      int t;
+      int guard;
+      t = i % 2;
+      miss_thread_percent[t] = 100;
+      run_cycles(40);
+      guard = 0;
+      while (!two_missing(t) && guard < 200) begin
+        step_cycle();
+        guard++;
+      end
+      force_thread = t;
+      force_thread_flush = 1;
+      guard = 0;
+      while (!slot_missing(t, IFETCH_RESTART_SLOT) && guard < 40) begin
+        step_cycle();
+        guard++;
+      end
+      if (!slot_missing(t, IFETCH_RESTART_SLOT)) begin
+        report_error($sformatf("thread %0d thread-flush restart not missing in slot 2", t));
+        ok = 0;
+      end
+      force_recovery = 1;
+      miss_thread_percent[t] = 0;
+      run_cycles(RESTART_LIMIT + 2);
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (restart_pending[u]) begin
+          report_error($sformatf("thread %0d recovery restart request not sent", u));
+          restart_pending[u] = 0;
+          ok = 0;
+        end
+      end
+      run_cycles(60);
+    end
+    check_restart = 0;
+    $display("  %0d restarts measured, worst %0d cycles to the request", restarts_measured,
+             restart_worst);
+    end_phase("recovery behind a thread flush", ok && restarts_measured >= 24);
 
     // Thread flushes with and without the predictor clear of a mode switch
     begin_phase("predictor clear");

@@ -198,14 +198,13 @@ given in the specification (Protocol models).
   | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
   | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
 
-- Each thread has one restart identifier. A thread flush and then a recovery
-  flush before any answer leave every identifier of the thread outstanding,
-  so with the fetch memory's longest answer of 46 cycles the restart can
-  miss the replay bound (review finding RI-1). The `replay_restart` proof,
-  which assumes that answer time, fails with this counterexample and is
-  listed in `dv/formal/known_issues.tsv`. Its concurrent twin in every
-  top-level run checks the bound only while the fetch memory answers within
-  6 cycles.
+- Each thread has two restart identifiers, and a recovery's restart takes
+  slot 3 when slot 2 is outstanding (review finding RI-1). The
+  `replay_restart` proof harness still asserts that slot 3 is never used and
+  models one restart identifier, so it fails on this tree until the harness
+  takes the pool, and it stays listed in `dv/formal/known_issues.tsv`. Its
+  concurrent twin in every top-level run checks the bound only while the
+  fetch memory answers within 6 cycles.
 - The register ownership proof is bounded to 7 steps and the store release
   proof to 8 cycles, both on the proof-size build (`BSM_TINY`). One
   k-induction attempt at each was not decided. At 10 cycles the store release
