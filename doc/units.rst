@@ -293,8 +293,10 @@ A recovery or fatal flush fills both channels. A drain flush is a thread flush
 of both threads without a redirect. A resume is a thread flush of each
 running thread, with a redirect to ``resume_pc`` and ``clear_predictor`` set.
 A flush carries ``redirect`` and ``target`` when fetch must restart. A recovery
-flush is not issued while ``performed_pending`` of a thread is set, and starts
-in the cycle after the response arrives.
+flush is issued even while an access is performed. The controller decides it
+from ``performed_next``, the next state of ``performed_pending``, so an access
+accepted in the decision cycle counts too. The thread of such an access gets
+``flush_keep`` with the broadcast and its ``target`` is the access's next PC.
 
 Retirement
 ----------
@@ -371,9 +373,9 @@ committed stores are drained.
 
 An atomic, SC or device access is performed once its request is accepted.
 From then on ``performed_pending_o`` of its thread is set until its response
-arrives, its destination is reported on ``pending_preg_o``, no interrupt is
-taken and no flush of that thread is issued. It completes, and retires, with
-its response. ``fence``, ``fence.i``, an atomic or LR with ``aq`` set, and
+arrives, its destination is reported on ``pending_preg_o`` and no interrupt
+is taken. No flush removes it, and a recovery flush keeps it at its head. It
+completes, and retires, with its response. ``fence``, ``fence.i``, an atomic or LR with ``aq`` set, and
 every CSR instruction, SC and ``mret`` retire with a thread flush that
 refetches the next instruction, so that no younger instruction has executed
 before them. An interrupt pending at their retirement replaces that refetch,
@@ -414,6 +416,16 @@ Signal                      From                    To                   Meaning
 ``arch_pc``                 ``bsm_rob``             ``bsm_lsu``          Architectural PC, checked before a
                                                                          performed access leaves
 ``csr_err``                 ``bsm_csr``             ``bsm_redundancy``   Operands of a paired CSR access differ
+``performed_next``          ``bsm_lsu``             ``bsm_redundancy``   ``performed_pending`` of the next cycle
+``flush_keep``              ``bsm_redundancy``      rename, ROB          With a recovery broadcast: the thread's
+                                                                         performed access stays at its head, and
+                                                                         rename keeps the thread's state
+``rebuild_start``           ``bsm_redundancy``      rename               Start the rebuild: with a recovery that
+                                                                         keeps nothing, or once no kept access is
+                                                                         left at a head
+``rob_kept``                ``bsm_rob``             fetch                The thread's head was kept. Its
+                                                                         retirement frees no fetch target queue
+                                                                         entry
 ``sq_drained``              ``bsm_lsu``             ``bsm_redundancy``   No committed store of the thread waits
 ==========================  ======================  ===================  ========================================
 
@@ -561,7 +573,7 @@ on them.
   buffer takes no interrupt while an incomplete AMO is at its head.
 - ``fence``, ``fence.i``, every CSR instruction and every AMO, LR and SC
   retire with a refetch of the next instruction, whether or not ``aq`` is set,
-  unless an interrupt is taken in its place.
+  unless an interrupt is taken in its place or a recovery kept the access.
 - The reorder buffer retires a head-only instruction alone in slot 0 of its
   group. After a flush request or an error, a thread retires nothing until
   the flush arrives.
