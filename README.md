@@ -198,6 +198,18 @@ given in the specification (Protocol models).
   | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
   | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
 
+- The runs of `irq_refetch` with one kind each fail for an AMO and an LR in
+  both modes and for an SC in redundant mode, with interrupts taken 68 to
+  615 cycles after they became pending, and `irq_refetch_mret_red` fails the
+  thread-select checker's room assertion. They are listed in
+  `TOP_KNOWN_ISSUES`.
+- The runs of the kept-access rule fail for the same reason: every
+  `recover_kept_` run (an SC, a device store, a late device load, an AMO and
+  a device load with an error response, each in both modes, an upset
+  detected while a pair's AMO waits, and back-to-back recoveries at AMOs),
+  and `upset_kept_amo` and `upset_kept_amo_red`, where an AMO whose
+  reorder-buffer entry was upset after its send never retires. They are
+  listed in `TOP_KNOWN_ISSUES`.
 - Each thread has two restart identifiers, and a recovery's restart takes
   slot 3 when slot 2 is outstanding (review finding RI-1). The
   `replay_restart` proof harness still asserts that slot 3 is never used and
