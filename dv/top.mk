@@ -777,12 +777,10 @@ TOP_ARGS_diverge_parked_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch_park
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_KEPT) $(TOP_KEPT_CHAIN) \
   $(TOP_KEPT_UPSET) $(TOP_RESTART_IDS) $(TOP_SWITCH_FATAL)))
 
-# The rule for a recovery during a performed access is not built. The
-# recovery flush still waits for the access's response, so the restart
-# requests come 31 to 40 cycles after the detection and the access leaves the
-# head before the flush. With an upset of its entry, an outstanding AMO never
-# retires and the run ends at its cycle limit.
-TOP_KNOWN_ISSUES += $(TOP_KEPT) $(TOP_KEPT_CHAIN) $(TOP_KEPT_UPSET)
+# A kept SC retires with the success that memory decided before the
+# recovery, but the scoreboard clears the reservation at the recovery event
+# and expects the SC to fail.
+TOP_KNOWN_ISSUES += recover_kept_sc recover_kept_sc_red
 
 # Interrupts at a refetch, one run per kind in each mode. The head monitor
 # requires an interrupt pending while an instruction of the kind waits at the

@@ -203,13 +203,12 @@ given in the specification (Protocol models).
   615 cycles after they became pending, and `irq_refetch_mret_red` fails the
   thread-select checker's room assertion. They are listed in
   `TOP_KNOWN_ISSUES`.
-- The runs of the kept-access rule fail for the same reason: every
-  `recover_kept_` run (an SC, a device store, a late device load, an AMO and
-  a device load with an error response, each in both modes, an upset
-  detected while a pair's AMO waits, and back-to-back recoveries at AMOs),
-  and `upset_kept_amo` and `upset_kept_amo_red`, where an AMO whose
-  reorder-buffer entry was upset after its send never retires. They are
-  listed in `TOP_KNOWN_ISSUES`.
+- `recover_kept_sc` and `recover_kept_sc_red` fail in the scoreboard. The SC
+  is accepted before the recovery, memory decides its success, and the kept
+  SC retires with that answer, but the reference model clears every
+  reservation at the recovery event and then expects the SC to fail. They
+  are listed in `TOP_KNOWN_ISSUES` until the reference model takes a
+  performed SC's outcome from memory.
 - Each thread has two restart identifiers, and a recovery's restart takes
   slot 3 when slot 2 is outstanding (review finding RI-1). The
   `replay_restart` proof harness still asserts that slot 3 is never used and
