@@ -227,19 +227,27 @@ given in the specification (Protocol models).
 - The retirement order proof runs the small build, whose reorder buffer has
   one bank, so the three-bank read of the full-size build is checked only by
   simulation and the `a_head_bank` assertion.
-- The load/store unit sends a load or atomic from its address stage, where
-  the address is added in the same cycle, so that request is not sent from a
-  flop. Every other data request is. AMOs, SC, LR and device accesses are sent
-  one cycle later than before, and redundant-mode store releases go every
-  second cycle (`store_amo_stall` took 8% more cycles).
+- Every data request leaves the load/store unit's port register, so a load
+  or atomic is sent in the cycle after its address stage and the load-to-use
+  latency of a hit is five cycles. AMOs, SC, LR and device accesses wait one
+  cycle in the register, and redundant-mode store releases go every second
+  cycle. A store already on the port can still be accepted in the cycle in
+  which a fatal stop is decided. The synthesis figures above were taken
+  before this change.
+- The fetch request outputs are driven from the fetch 1 choice, so they do
+  not leave a flop (Interface, Ports). APB read data follows the address of
+  the access phase, as APB provides.
 - CSR instructions complete one cycle after execute, which costs about 5% of
   the cycles of the `csr` program.
 - Thread select's pop of the fetch queue arrives late in the cycle, and the
   fetch queue's shift waits for it.
 - Rename's error reports now reach the controller two cycles after the
   detection. The retirement hold then starts in the same cycle in which the
-  first younger micro-op could retire, with no cycle to spare. This was
-  checked by reasoning and by the upset runs, and no assertion covers it.
+  first younger micro-op could retire, with no cycle to spare. The rename
+  checker's `a_younger_held` assertion, which runs in every top-level run and
+  in the rename unit testbench, follows the physical registers of the younger
+  micro-ops, so it covers only those that write a register. It does not run
+  in the reorder-buffer unit testbench, which has no rename unit.
 - Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
   equivalence proof.
 - Layout: `make pnr` ran on 9 of the 13 units (ALU, decode, thread select,
@@ -260,16 +268,6 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
-- `irq_refetch` and `irq_refetch_red` fail on the 64-cycle interrupt bound.
-  An instruction that retires with a refetch is now a retirement boundary
-  for interrupts, but with every data and fetch access missing these runs
-  still see interrupts taken later than 64 cycles after they became pending,
-  and the remaining delay was not analysed.
-  In `irq_refetch` the thread-select checker also fails its reorder-buffer
-  room assertion once, because the reorder buffer reports no free entry while
-  a thread owes an interrupt after a CSR access, with a group already in
-  flight. The entries exist, so nothing is overwritten, but the accounting
-  rule is broken in that cycle.
 - Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
   listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
   single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
