@@ -699,6 +699,8 @@ module bsm_rob
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (reinit) begin
         tail_bank_d[t] = rob_bank(new_base[t]);
+      end else if (flush_all[t] && flush_keep_i[t]) begin
+        tail_bank_d[t] = rob_bank_step(head_bank_d[t], GROUP_CNT_W'(1));
       end else if (flush_all[t]) begin
         tail_bank_d[t] = head_bank_d[t];
       end else if (flush_i[t].valid) begin
