@@ -249,9 +249,12 @@ known-issues list has it too.
        ``recover_access`` and ``recover_access_red`` (a recovery in the cycle
        in which an AMO or a device load with an error response is accepted,
        restart within 24 cycles of the detection, each AMO performed once and
-       each error load trapped at itself), and ``recover_access_held`` and
+       each error load trapped at itself), ``recover_access_held`` and
        ``recover_access_held_red`` (the same with the looser bound from the
-       response)
+       response), and the ``recover_kept_<kind>`` runs of both modes (a
+       device store, a late device load, an AMO and a device load with an
+       error response, each kept, with every restart request within the
+       bound). The SC runs fail in the scoreboard, as the README lists.
    * - RV-4
      - A mark written into the reorder buffer in the cycle of the ``_cm1``
        read was missed by that read, while the load/store unit's gate had
@@ -385,8 +388,10 @@ known-issues list has it too.
        pair in flight has work.
      - Top-level ``diverge_switch``, ``diverge_switch_parked`` and
        ``diverge_drain_persistent`` (a fault that diverges every time ends
-       fatal in redundant mode), ``diverge_mode_after_<n>``, the mode model
-       and ``release_protocol.m``
+       fatal in redundant mode), ``diverge_switch_fatal`` and
+       ``diverge_parked_fatal`` (the same with every restart request
+       missing), ``diverge_mode_after_<n>``, the mode model and
+       ``release_protocol.m``
    * - CL-3
      - A recovery kept an access whose response was an error. The access
        trapped instead of retiring, and a rebuild that waited for its
@@ -398,8 +403,9 @@ known-issues list has it too.
      - ``dv/unit/redundancy`` (no rebuild while the access is kept, a rebuild
        once it has left), top-level ``recover_access`` and
        ``recover_access_red`` (four device loads with an error response, each
-       kept and trapped), rebuild assertions in the redundancy and replay
-       checkers
+       kept and trapped), ``recover_kept_amo_error`` and
+       ``recover_kept_device_error`` in both modes, rebuild assertions in the
+       redundancy and replay checkers
    * - CL-4
      - An upset in the reorder-buffer entry of a kept access after its send
        reached the committed maps when the access retired.
@@ -410,7 +416,9 @@ known-issues list has it too.
        from the copy. An uncorrectable copy is fatal.
      - ``dv/unit/rob`` (the destination fields of a kept AMO's entry upset
        after the recovery, the AMO retires with the copied fields and no
-       error)
+       error), top-level ``upset_kept_amo`` and ``upset_kept_amo_red`` (a
+       retirement field of an outstanding AMO's entry upset after the
+       recovery, state checked against the reference model)
    * - CL-5
      - A kept AMO retired with its refetch after the restart had been sent,
        so one recovery used two restart identifiers.
@@ -418,7 +426,9 @@ known-issues list has it too.
      - A kept access retires without its refetch.
      - ``dv/unit/rob`` (a kept AMO retires without a thread flush), top-level
        ``recover_access`` and ``recover_access_red`` (the scoreboard follows
-       the retirement without a refetch)
+       the retirement without a refetch), ``recover_kept_chain`` and
+       ``recover_kept_chain_red`` (back-to-back recoveries at AMOs with every
+       restart request missing, every restart within the bound)
    * - RI-1
      - A thread whose restart request still missed met a second recovery,
        because its partner had restarted on a hit and diverged again, and
@@ -433,6 +443,9 @@ known-issues list has it too.
        slot 3 is always free at a recovery.
      - ``dv/unit/fetch`` (a thread flush whose restart misses in slot 2, then
        a recovery whose restart takes slot 3 within the bound, in both
-       threads), the fetch model's identifier checks in every top-level run.
+       threads), top-level ``recover_restart_ids`` and
+       ``recover_restart_busy`` (recoveries in a row while thread 1's restart
+       requests miss, and while a thread 1 restart after a refetch waits),
+       the fetch model's identifier checks in every top-level run.
        The ``replay_restart`` proof still assumes slot 3 is never used and
        fails until its harness takes the pool, as the README lists.
