@@ -169,10 +169,18 @@ module bsm_replay_flush_formal
     end
   end
 
-  // Keep rename busy with the rebuild that the broadcast starts, which is
-  // much longer than the window
+  // Keep rename busy with the rebuild from the cycle after it starts, which
+  // is at the broadcast or, with a kept access, once that access has left
+  logic rebuild_started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rebuild_started_q <= 1'b0;
+    else if (window_q == '0 && recovery_flush == '0) rebuild_started_q <= 1'b0;
+    else if (rebuild_start) rebuild_started_q <= 1'b1;
+  end
+
   always_comb begin
-    if (window_q != '0) assume (rename_busy_i);
+    if (window_q != '0 && rebuild_started_q) assume (rename_busy_i);
   end
 
   // Detection to recovery broadcast
