@@ -489,21 +489,22 @@ high.
 Recovery during a performed access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An AMO, SC or device access whose request has been accepted, and in redundant
-mode a paired LR, is performed: it cannot be sent again and its response must
-still be written. A recovery flush in that time keeps it. The flush removes
+An AMO, SC or device access whose request has entered the data port's
+register, and in redundant mode a paired LR, is performed: it cannot be sent
+again and its response must still be written. A recovery flush in that time keeps it. The flush removes
 every other micro-op of both threads, while the access stays at the head of
 its partition, both copies of a pair included, and the load/store unit keeps
 its queue entry and its response. The flush redirects the thread to the
 access's next PC and leaves its architectural PC at the access. The decision
-takes an access accepted in the flush cycle itself into account, so no access
-is performed after the flush has been decided without being kept.
+takes an access that becomes performed in the decision cycle itself into
+account, so no access is performed after the flush has been decided without
+being kept.
 
 The reorder buffer copies the retirement fields of each head entry at the
 first clean read of that head into a register per thread, stored as a SECDED
 codeword (Hamming over the fields plus an overall parity bit). A head that
-is sent is therefore already copied, or is copied in the cycle after the
-request at the latest. A kept head retires from its copy, and its own entry
+is sent is therefore copied already, or at its first clean read after the
+send. A kept head retires from its copy, and its own entry
 is no longer checked for the copied fields, so an upset of the entry after the
 copy cannot reach the committed maps or the free list.
 
