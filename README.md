@@ -198,11 +198,6 @@ given in the specification (Protocol models).
   | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
   | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
 
-- The runs of `irq_refetch` with one kind each fail for an AMO and an LR in
-  both modes and for an SC in redundant mode, with interrupts taken 68 to
-  615 cycles after they became pending, and `irq_refetch_mret_red` fails the
-  thread-select checker's room assertion. They are listed in
-  `TOP_KNOWN_ISSUES`.
 - `recover_kept_sc` and `recover_kept_sc_red` fail in the scoreboard. The SC
   is accepted before the recovery, memory decides its success, and the kept
   SC retires with that answer, but the reference model clears every
