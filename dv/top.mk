@@ -6,7 +6,7 @@ TOP_BUILD ?= $(BUILD)/top
 TOP_RTL_FILES ?= rtl/bsm_core.f
 TOP_ASSERT_FILES ?= $(sort $(wildcard dv/assert/bsm_*_checker.sv))
 TOP_TB_FILES ?= dv/tb/bsm_tb.f
-TOP_JOBS ?= 8
+TOP_JOBS ?= $(CORES)
 TOP_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
 TOP_RANDOM_LENGTH ?= 1500
 TOP_SMOKE ?= isa
@@ -225,7 +225,8 @@ TOP_ARGS_red_order := $(TOP_MODE_LIMIT) +DMISS=0 +MARKS_ONLY=0 \
 top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER)))
 
 # Recoveries raised in the cycle in which an AMO or an error device load is
-# accepted. The _held runs count the replay bound from the response.
+# accepted. The _held runs count the replay bound from the response, which a
+# restart ahead of the response meets at once.
 TOP_RECOVER := recover_access recover_access_red recover_access_held recover_access_held_red
 TOP_TESTS += $(TOP_RECOVER)
 TOP_RECOVER_ARGS = +RECOVER_AT=amo,device +ALLOW_FAULT_EVENTS +DMISS=0 \
@@ -353,6 +354,20 @@ $(TOP_CACHE_READY): $(shell cat $(TOP_RTL_FILES) $(TOP_TB_FILES) 2>/dev/null) $(
 
 top-compile: $(TOP_CACHE_READY)
 
+# Expected length of each run (TOP_CYCLES_<run>), for the order of the runs
+# and their watchdog
+-include dv/run_lengths.mk
+
+# Runs from the longest down, so that no long run starts last. A run with no
+# expected length goes first.
+top_longest_first = $(shell printf '%s %s\n' $(foreach test,$(1),$(or $(TOP_CYCLES_$(test)),999999999) \
+  $(test)) | sort -s -k1,1nr | cut -d' ' -f2)
+
+# Watchdog of a run with an expected length, at twice that length and 20,000
+# cycles more. It comes ahead of the run's own arguments, because the first
+# +MAX_CYCLES counts, so that a hung run ends soon after its passing length.
+top_watchdog = $(if $(TOP_CYCLES_$(1)),+MAX_CYCLES=$(shell echo $$(( 2 * $(TOP_CYCLES_$(1)) + 20000 ))))
+
 # One simulation. The result file holds PASS or FAIL and is written last.
 $(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
 	@mkdir -p $(dir $@)
@@ -361,7 +376,7 @@ $(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
 	$(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(or $(TOP_FILES_$*),$(TOP_SIM_FILES)) $(SIM_TOP) bsm_tb_top \
 	  $(SIM_SEED) $(call top_seed,$*) $(TOP_SIMOPTS_$*) \
 	  +IMAGE=$(TOP_BUILD)/prog/$(call top_program,$*).hex +SEED=$(call top_seed,$*) \
-	  $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
+	  $(call top_watchdog,$*) $(TOP_ARGS_$*) $(TOP_FETCH_ARGS) > $(TOP_BUILD)/run/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(TOP_BUILD)/run/$*.log; then \
 	  echo PASS > $@; else echo FAIL > $@; fi; \
@@ -372,7 +387,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 
 # Runs that fail for a reason in the README's known issues. A failure of one
 # of them is printed and counted apart, and does not fail test-top.
-TOP_KNOWN_ISSUES := recover_access recover_access_red
+TOP_KNOWN_ISSUES :=
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
@@ -380,7 +395,8 @@ TOP_KNOWN_ISSUES := recover_access recover_access_red
 test-top:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
-	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k top-runs || true
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(call top_longest_first,$(TOP_TESTS)))) || true
 	@passed=0; failed=0; known=0; \
 	echo "top-level summary:"; \
 	for test in $(TOP_TESTS); do \
@@ -771,12 +787,10 @@ TOP_ARGS_diverge_parked_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch_park
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_KEPT) $(TOP_KEPT_CHAIN) \
   $(TOP_KEPT_UPSET) $(TOP_RESTART_IDS) $(TOP_SWITCH_FATAL)))
 
-# The rule for a recovery during a performed access is not built. The
-# recovery flush still waits for the access's response, so the restart
-# requests come 31 to 40 cycles after the detection and the access leaves the
-# head before the flush. With an upset of its entry, an outstanding AMO never
-# retires and the run ends at its cycle limit.
-TOP_KNOWN_ISSUES += $(TOP_KEPT) $(TOP_KEPT_CHAIN) $(TOP_KEPT_UPSET)
+# A kept SC retires with the success that memory decided before the
+# recovery, but the scoreboard clears the reservation at the recovery event
+# and expects the SC to fail.
+TOP_KNOWN_ISSUES += recover_kept_sc recover_kept_sc_red
 
 # Interrupts at a refetch, one run per kind in each mode. The head monitor
 # requires an interrupt pending while an instruction of the kind waits at the

@@ -481,7 +481,8 @@ module bsm_recover_inject
                 )) begin
               longint unsigned latency;
               restarted[t] = 1'b1;
-              latency = cycle - bound_start;
+              // A restart ahead of the response meets a bound counted from it
+              latency = cycle > bound_start ? cycle - bound_start : 0;
               if (latency > worst) worst = latency;
               if (latency > 64'(REPLAY_BOUND)) begin
                 over_bound++;
