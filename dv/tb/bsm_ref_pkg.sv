@@ -1303,6 +1303,9 @@ package bsm_ref_pkg;
     longint unsigned irq_longest;
     bit irq_hold;
 
+    // An SC that the data port accepted and that has not retired or trapped
+    bit sc_performed[NUM_THREADS];
+
     // Redundant mode and the configuration changes seen so far
     bit redundant;
     bit [63:0] t1_vector;
@@ -1329,6 +1332,7 @@ package bsm_ref_pkg;
         interrupt_count[h] = 0;
         irq_waiting_since[h] = 0;
         irq_late[h] = 1'b0;
+        sc_performed[h] = 1'b0;
       end
       irq_longest = 0;
       irq_hold = 1'b0;
@@ -1476,6 +1480,7 @@ package bsm_ref_pkg;
       int h;
       ref_step_t r;
       h = int'(c.thread);
+      if (c.instr[6:0] == OPC_AMO && c.instr[31:27] == AMO_SC) sc_performed[h] = 1'b0;
       void'(check_pc(h, c.pc, "retired out of order"));
       r = model.step(h);
       commit_count[h]++;
@@ -1589,6 +1594,7 @@ package bsm_ref_pkg;
     function void check_trap(bsm_pkg::trap_trace_t t);
       int h;
       h = int'(t.thread);
+      sc_performed[h] = 1'b0;
       trap_count[h]++;
       if (t.is_interrupt) check_interrupt(h, t);
       else check_exception(h, t);
@@ -1838,9 +1844,15 @@ package bsm_ref_pkg;
       end
     endfunction
 
-    // A recovery flush or replay clears every LR reservation
+    // A recovery flush or replay clears every LR reservation. An SC that
+    // memory has already performed is kept by the flush and retires with
+    // memory's result, so its hart keeps the reservation until then.
     function void recovery();
-      for (int h = 0; h < NUM_THREADS; h++) model.resv_valid[h] = 1'b0;
+      for (int h = 0; h < NUM_THREADS; h++) if (!sc_performed[h]) model.resv_valid[h] = 1'b0;
+    endfunction
+
+    function void sc_sent(int h);
+      sc_performed[h] = 1'b1;
     endfunction
 
     function int unsigned errors();

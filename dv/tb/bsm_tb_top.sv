@@ -745,6 +745,14 @@ module bsm_tb_top;
     end
   end
 
+  // Tell the scoreboard of every SC that the data port accepts
+  always @(posedge clk) begin
+    if (rst_n && dmem_req_valid === 1'b1 && dmem_req_ready === 1'b1 && dmem_req_op == DOP_SC &&
+        bsm_ref_pkg::sb != null) begin
+      bsm_ref_pkg::sb.sc_sent(int'(dmem_req_hart));
+    end
+  end
+
   // Send every accepted plain store to the scoreboard. A hart that had
   // exited before a switch restarts it may still be running while the final
   // checks read the APB registers, so stores sent from then on are not counted.
