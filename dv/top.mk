@@ -787,11 +787,6 @@ TOP_ARGS_diverge_parked_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch_park
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_KEPT) $(TOP_KEPT_CHAIN) \
   $(TOP_KEPT_UPSET) $(TOP_RESTART_IDS) $(TOP_SWITCH_FATAL)))
 
-# A kept SC retires with the success that memory decided before the
-# recovery, but the scoreboard clears the reservation at the recovery event
-# and expects the SC to fail.
-TOP_KNOWN_ISSUES += recover_kept_sc recover_kept_sc_red
-
 # Interrupts at a refetch, one run per kind in each mode. The head monitor
 # requires an interrupt pending while an instruction of the kind waits at the
 # head (+IRQ_AT_HEAD).

@@ -198,12 +198,6 @@ given in the specification (Protocol models).
   | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
   | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
 
-- `recover_kept_sc` and `recover_kept_sc_red` fail in the scoreboard. The SC
-  is accepted before the recovery, memory decides its success, and the kept
-  SC retires with that answer, but the reference model clears every
-  reservation at the recovery event and then expects the SC to fail. They
-  are listed in `TOP_KNOWN_ISSUES` until the reference model takes a
-  performed SC's outcome from memory.
 - Each thread has two restart identifiers, and a recovery's restart takes
   slot 3 when slot 2 is outstanding (review finding RI-1). The
   `replay_restart` proof harness still asserts that slot 3 is never used and
