@@ -474,7 +474,9 @@ the refetch with which an AMO, LR or SC retires, clears the LR reservation. An
 LR/SC sequence that a replay interrupts therefore fails its SC (``rd`` is 1)
 and software retries, in both modes. In redundant mode the SC is a pair
 operation, so both copies receive the same failure value and the replay does
-not diverge again.
+not diverge again. An SC whose request the data port accepted before the
+recovery flush has already been performed. The flush keeps it, and it
+retires with the outcome that memory returned, success included.
 
 A mispredict resolved in the cycle in which a divergence is detected is
 dropped, because the recovery flush outranks the branch kill in the same
