@@ -30,7 +30,8 @@ module bsm_diverge_inject
     UNIT_DIV,
     UNIT_LSU,
     UNIT_BRANCH,
-    UNIT_STORE
+    UNIT_STORE,
+    UNIT_MISPREDICT
   } unit_e;
 
   unit_e unit;
@@ -114,6 +115,7 @@ module bsm_diverge_inject
         "lsu": unit = UNIT_LSU;
         "branch": unit = UNIT_BRANCH;
         "store": unit = UNIT_STORE;
+        "mispredict": unit = UNIT_MISPREDICT;
         default: $fatal(1, "+DIVERGE unit %s is not known", fields[0]);
       endcase
       if (fields.size() > 1) target_thread = fields[1].atoi() != 0;
@@ -268,7 +270,7 @@ module bsm_diverge_inject
   // value is set after the falling edge and released after the next rising
   // edge, so that every unit samples it exactly once.
   always @(negedge clk_i) begin
-    if (armed() && unit != UNIT_STORE) begin
+    if (armed() && unit != UNIT_STORE && unit != UNIT_MISPREDICT) begin
       complete_t [NUM_COMPLETE-1:0] done;
       wb_t [NUM_WB_PORTS-1:0] written;
       int port;
@@ -302,6 +304,45 @@ module bsm_diverge_inject
         #1;
         release bsm_core.complete;
         release bsm_core.wb;
+      end
+    end
+  end
+
+  // Report a divergence in the cycle in which a mispredict of the chosen
+  // copy resolves, so that the recovery flush and the branch kill meet
+  // whatever the pipeline timing. The report is forced on the reorder
+  // buffer's error output as the comparator raises it, and the replay then
+  // finds both copies agreeing.
+  err_t divergence_report;
+
+  always @(negedge clk_i) begin
+    if (armed() && unit == UNIT_MISPREDICT && hits == 0) begin
+      logic resolves;
+      resolves = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (resolve_i[k].valid === 1'b1 && resolve_i[k].mispredict === 1'b1 &&
+            resolve_i[k].thread === target_thread) begin
+          resolves = 1'b1;
+        end
+      end
+      if (resolves) begin
+        divergence_report = '0;
+        divergence_report.valid = 1'b1;
+        divergence_report.kind = ERR_DIVERGENCE;
+        bsm_mode_model_pkg::model.injections++;
+        hits++;
+        $display("diverge %0d: divergence reported with a mispredict of thread %0d", cycle + 1,
+                 target_thread);
+        force bsm_core.rob_err = divergence_report;
+        @(posedge clk_i);
+        #1;
+        release bsm_core.rob_err;
+
+        // Name the replayed pair once the retirements of the report's own
+        // cycle are in the model, ahead of the replay event
+        @(negedge clk_i);
+        target_pc = bsm_ref_pkg::sb.model.pc[0];
+        bsm_mode_model_pkg::model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, target_pc);
       end
     end
   end
