@@ -584,9 +584,8 @@ shared-selftest:
 test-top: shared-selftest
 
 # Corner cases of the requirements, each run checking its cover point
-# (+EXPECT_COVER). A mispredict meets a divergence report when the block's
-# branch resolves in the cycle of the report, and the slow copy's thread
-# (+DSLOW) is the thread of the mispredict.
+# (+EXPECT_COVER). The divergence injector raises the report in the cycle in
+# which a mispredict of the chosen copy resolves (+DIVERGE=mispredict:t).
 TOP_CORNER := mispredict_diverge_t0 mispredict_diverge_t1 diverge_switch_parked rob_cap_parked
 TOP_TESTS += $(TOP_CORNER)
 
@@ -600,13 +599,11 @@ $(TOP_BUILD)/prog/diverge_switch_parked.elf: $(TOP_CASES)/diverge_switch.S $(TOP
 
 top-programs: $(addprefix $(TOP_BUILD)/prog/,diverge_meet.hex diverge_switch_parked.hex)
 
-TOP_MEET_ARGS = $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DMISS=0 +EXPECT_MEET=$(1) \
-                +EXPECT_COVER=c_mispredict_diverge \
-                +DIVERGE_PC=$(call top_symbol,diverge_meet,meet_operand_$(2)) \
-                +DSLOW=$(1):$(call top_symbol,diverge_meet,meet_data_$(2))
+TOP_MEET_ARGS = $(TOP_MODE_LIMIT) +DIVERGE=mispredict:$(1) +DMISS=0 +EXPECT_MEET=$(1) \
+                +EXPECT_COVER=c_mispredict_diverge
 $(foreach thread,0 1,$(eval TOP_PROGRAM_mispredict_diverge_t$(thread) := diverge_meet))
-TOP_ARGS_mispredict_diverge_t0 = $(call TOP_MEET_ARGS,0,2)
-TOP_ARGS_mispredict_diverge_t1 = $(call TOP_MEET_ARGS,1,11)
+TOP_ARGS_mispredict_diverge_t0 = $(call TOP_MEET_ARGS,0)
+TOP_ARGS_mispredict_diverge_t1 = $(call TOP_MEET_ARGS,1)
 
 # A divergence reported in the stop step of a switch out of redundant mode,
 # to split mode and to parked
