@@ -8,7 +8,9 @@
 # copy's load, so their distance is fixed by the pipeline. Blocks 0 to 7 have
 # one addition ahead of the operand and a chain of n, blocks 8 to 15 two and a
 # chain of n - 8. Every branch is taken and runs once, so it is never in the
-# predictor and always mispredicts.
+# predictor and always mispredicts. The mispredict_diverge runs no longer
+# rely on the blocks' timing. The injector raises the divergence report in
+# the cycle of the first mispredict of the chosen copy (+DIVERGE=mispredict).
 
 #include "bsm_mode.h"
 
