@@ -41,6 +41,7 @@ module bsm_store_release_formal
   logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_free;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free;
   store_view_t [NUM_THREADS-1:0] store_view;
+  complete_t [1:0] complete;
   logic dmem_req_valid;
   logic [DMEM_ID_W-1:0] dmem_req_id;
   dmem_op_e dmem_req_op;
@@ -65,7 +66,7 @@ module bsm_store_release_formal
       .wakeup_o             (),
       .load_confirm_o       (),
       .wb_o                 (),
-      .complete_o           (),
+      .complete_o           (complete),
       .refetch_o            (),
       .retire_i,
       .rob_head_i,
@@ -123,7 +124,8 @@ module bsm_store_release_formal
     else assume (rst_ni);
   end
 
-  // Dispatch one thread per group into the indices the queues offered
+  // Dispatch one thread per group into the indices the queues offered, and an
+  // AMO as a load, as bsm_thread_select does
   always_comb begin
     int stores;
     int loads;
@@ -135,6 +137,7 @@ module bsm_store_release_formal
       if (dispatch_i[k].valid) begin
         assume (dispatch_i[k].thread == thread);
         assume (dispatch_i[k].is_load + dispatch_i[k].is_store <= 1);
+        if (dispatch_i[k].is_amo) assume (dispatch_i[k].is_load);
         if (dispatch_i[k].is_store && !dispatch_i[k].is_amo) begin
           assume (dispatch_i[k].sq_idx == sq_alloc_idx[thread][stores]);
           stores++;
@@ -155,17 +158,27 @@ module bsm_store_release_formal
   // Remember the queue index of each dispatched store by its reorder-buffer
   // entry, and which entries are live and executed
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0][SQ_IDX_W-1:0] store_index_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0][LQ_IDX_W-1:0] load_index_q;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] live_q;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] executed_q;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] plain_store_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] store_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] amo_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] load_q;
+  logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] completed_q;
   logic [NUM_THREADS-1:0][FLUSH_GAP-1:0] flushed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_index_q <= '0;
+      load_index_q <= '0;
       live_q <= '0;
       executed_q <= '0;
       plain_store_q <= '0;
+      store_q <= '0;
+      amo_q <= '0;
+      load_q <= '0;
+      completed_q <= '0;
       flushed_q <= '1;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -178,23 +191,33 @@ module bsm_store_release_formal
         if (flush_i[t].valid) live_q[t] <= '0;
       end
       if (exec_i.valid) executed_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        if (complete[p].valid) completed_q[complete[p].thread][complete[p].rob_idx] <= 1'b1;
+      end
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         if (dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid) begin
           live_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b1;
           executed_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
+          completed_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
+          store_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].is_store;
+          amo_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].is_amo;
+          load_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].is_load;
           plain_store_q[dispatch_i[k].thread][dispatch_i[k].rob_idx]
               <= dispatch_i[k].is_store && !dispatch_i[k].is_amo;
           store_index_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].sq_idx;
+          load_index_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].lq_idx;
         end
       end
     end
   end
 
-  // Execute each live micro-op once, a store in its own queue entry, and use
-  // thread and recovery flushes only. A flushed thread dispatches nothing for
-  // FLUSH_GAP cycles, the time its next group takes from decode, and nothing
-  // is dispatched in the first FLUSH_GAP cycles after reset. A store reaches
-  // the head of the reorder buffer only as its thread's oldest uncommitted one.
+  // Execute each live micro-op once, with the unit and queue entry of its
+  // dispatch, which the issue queue carries in the payload (checked by
+  // bsm_store_release_checker in the top-level runs). Use thread and recovery
+  // flushes only. A flushed thread dispatches nothing for FLUSH_GAP cycles, the
+  // time its next group takes from decode, and nothing is dispatched in the
+  // first FLUSH_GAP cycles after reset. A store reaches the head of the
+  // reorder buffer only as its thread's oldest uncommitted one.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (flush_i[t].valid) assume (flush_i[t].kind != FLUSH_BRANCH);
@@ -221,19 +244,52 @@ module bsm_store_release_formal
       assume (!executed_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
       assume ((exec_i.payload.fu == FU_STORE)
               == plain_store_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      assume ((exec_i.payload.fu == FU_AMO)
+              == amo_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      assume ((exec_i.payload.fu == FU_LOAD)
+              == (load_q[exec_i.payload.thread][exec_i.payload.rob_idx]
+                  && !amo_q[exec_i.payload.thread][exec_i.payload.rob_idx]));
       if (exec_i.payload.fu == FU_STORE) begin
         assume (exec_i.payload.sq_idx
                 == store_index_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
       end
+      if (exec_i.payload.fu inside {FU_LOAD, FU_AMO}) begin
+        assume (exec_i.payload.lq_idx
+                == load_index_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      end
     end
   end
 
-  // Retire both copies of each instruction together, a store pair only when
-  // both store views show it and agree, at most one store per thread
+  // Retire distinct entries from slot 0, as bsm_rob does (retire_order proof,
+  // bsm_retire_order_checker). A live entry retires with the store and AMO kind
+  // of its dispatch, and a store or AMO only after this unit completed it,
+  // because the reorder buffer keeps both from dispatch and retires only
+  // complete entries (bsm_store_release_checker). An entry this unit does not
+  // hold retires as an operation of another unit. Retire both copies of each
+  // instruction together, a store pair only when both store views show it and
+  // agree, at most one store per thread.
   logic pair_store;
 
   always_comb begin
     pair_store = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (retire_i[t][k].valid) begin
+          if (k > 0) assume (retire_i[t][k-1].valid);
+          for (int j = 0; j < k; j++) assume (retire_i[t][j].rob_idx != retire_i[t][k].rob_idx);
+          if (live_q[t][retire_i[t][k].rob_idx]) begin
+            assume (retire_i[t][k].is_store == store_q[t][retire_i[t][k].rob_idx]);
+            assume ((retire_i[t][k].fu == FU_AMO) == amo_q[t][retire_i[t][k].rob_idx]);
+            if (store_q[t][retire_i[t][k].rob_idx] || amo_q[t][retire_i[t][k].rob_idx]) begin
+              assume (completed_q[t][retire_i[t][k].rob_idx]);
+            end
+          end else begin
+            assume (!retire_i[t][k].is_store && !retire_i[t][k].is_load);
+            assume (!(retire_i[t][k].fu inside {FU_LOAD, FU_STORE, FU_AMO}));
+          end
+        end
+      end
+    end
     for (int k = 0; k < GROUP_WIDTH; k++) begin
       assume (retire_i[0][k].valid == retire_i[1][k].valid);
       assume (retire_i[0][k].is_store == retire_i[1][k].is_store);
