@@ -53,8 +53,9 @@ package bsm_pkg;
   localparam int unsigned WATCHDOG_RESET_LIMIT = 16384;
 
 `ifdef BSM_TINY
-  // Proof size. The ownership proof renames x1 to x4 of each thread, so the
-  // 12 physical registers leave each thread two free ones.
+  // Proof size. Rename maps only x1 to x4 of each thread, so the 12 physical
+  // registers leave each thread two free ones. This build runs no programs.
+  localparam int unsigned RENAMED_AREGS = 4;
   localparam int unsigned NUM_PREGS = 12;
   localparam int unsigned ROB_ENTRIES = 8;
   localparam int unsigned LQ_ENTRIES = 4;
@@ -66,6 +67,7 @@ package bsm_pkg;
   localparam int unsigned BTB_SETS = 16;
   localparam int unsigned PHT_ROWS = 16;
 `elsif BSM_SMALL
+  localparam int unsigned RENAMED_AREGS = NUM_AREGS - 1;
   localparam int unsigned NUM_PREGS = 80;
   localparam int unsigned ROB_ENTRIES = 16;
   localparam int unsigned LQ_ENTRIES = 8;
@@ -77,6 +79,7 @@ package bsm_pkg;
   localparam int unsigned BTB_SETS = 16;
   localparam int unsigned PHT_ROWS = 16;
 `else
+  localparam int unsigned RENAMED_AREGS = NUM_AREGS - 1;
   localparam int unsigned NUM_PREGS = 128;
   localparam int unsigned ROB_ENTRIES = 96;
   localparam int unsigned LQ_ENTRIES = 24;
@@ -161,7 +164,7 @@ package bsm_pkg;
     return SQ_IDX_W'(thread_base(cfg, thread, SQ_ENTRIES));
   endfunction
 
-  // Physical registers a thread owns, its 31 architectural ones included
+  // Physical registers a thread owns, its RENAMED_AREGS mapped ones included
   function automatic logic [PREG_CNT_W-1:0] preg_share(config_e cfg, logic thread);
     return PREG_CNT_W'(thread_share(cfg, thread, NUM_PREGS));
   endfunction

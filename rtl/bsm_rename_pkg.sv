@@ -31,7 +31,7 @@ package bsm_rename_pkg;
   localparam int unsigned SYN_AT_FREE = 10;
 
   typedef logic [MAP_CODE_W-1:0] code_t;
-  typedef code_t [NUM_AREGS-1:1] map_t;
+  typedef code_t [RENAMED_AREGS:1] map_t;
   typedef logic [FL_PTR_W:0] fl_ptr_t;
   typedef logic [LOOKUP_FLAGS_W-1:0] lookup_flags_t;
 
@@ -57,7 +57,7 @@ package bsm_rename_pkg;
   function automatic code_t map_entry(map_t map, logic [AREG_W-1:0] areg);
     code_t code;
     code = '0;
-    for (int a = 1; a < NUM_AREGS; a++) begin
+    for (int a = 1; a <= RENAMED_AREGS; a++) begin
       if (areg == AREG_W'(a)) code = map[a];
     end
     return code;

@@ -4,30 +4,30 @@ module bsm_rename_rebuild
   import bsm_pkg::*;
   import bsm_rename_pkg::*;
 (
-    input  logic                                                            clk_i,
-    input  logic                                                            rst_ni,
-    input  config_e                                                         cfg_i,
-    input  logic                                                            start_i,
-    input  logic          [ NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_a_i,
-    input  logic          [ NUM_THREADS-1:0][NUM_AREGS-1:1][MAP_CODE_W-1:0] comm_b_i,
-    input  logic          [   NUM_PREGS-1:0]                                alloc_i,
-    input  pending_preg_t [ NUM_THREADS-1:0]                                pending_preg_i,
-    input  switch_t                                                         switch_i,
-    output logic                                                            busy_o,
-    output logic                                                            map_we_o,
-    output logic                                                            map_thread_o,
-    output logic          [      AREG_W-1:0]                                map_areg_o,
-    output logic          [  MAP_CODE_W-1:0]                                map_code_o,
-    output logic          [             1:0]                                set_valid_o,
-    output logic          [             1:0][   PREG_W-1:0]                 set_preg_o,
-    output logic          [             1:0]                                set_ready_o,
-    output logic          [ NUM_THREADS-1:0]                                fill_o,
-    output logic          [      PREG_W-1:0]                                fill_preg_o,
-    output rf_copy_t      [NUM_WB_PORTS-1:0]                                copy_o,
-    output err_t                                                            err_o
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  config_e                                                           cfg_i,
+    input  logic                                                              start_i,
+    input  logic          [ NUM_THREADS-1:0][RENAMED_AREGS:1][MAP_CODE_W-1:0] comm_a_i,
+    input  logic          [ NUM_THREADS-1:0][RENAMED_AREGS:1][MAP_CODE_W-1:0] comm_b_i,
+    input  logic          [   NUM_PREGS-1:0]                                  alloc_i,
+    input  pending_preg_t [ NUM_THREADS-1:0]                                  pending_preg_i,
+    input  switch_t                                                           switch_i,
+    output logic                                                              busy_o,
+    output logic                                                              map_we_o,
+    output logic                                                              map_thread_o,
+    output logic          [      AREG_W-1:0]                                  map_areg_o,
+    output logic          [  MAP_CODE_W-1:0]                                  map_code_o,
+    output logic          [             1:0]                                  set_valid_o,
+    output logic          [             1:0][     PREG_W-1:0]                 set_preg_o,
+    output logic          [             1:0]                                  set_ready_o,
+    output logic          [ NUM_THREADS-1:0]                                  fill_o,
+    output logic          [      PREG_W-1:0]                                  fill_preg_o,
+    output rf_copy_t      [NUM_WB_PORTS-1:0]                                  copy_o,
+    output err_t                                                              err_o
 );
 
-  localparam int unsigned ARCH_REGS = NUM_AREGS - 1;
+  localparam int unsigned ARCH_REGS = RENAMED_AREGS;
   localparam int unsigned COPY_INDEX_W = AREG_W + 1;
 
   typedef enum logic [2:0] {
