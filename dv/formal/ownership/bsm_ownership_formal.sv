@@ -3,11 +3,7 @@
 module bsm_ownership_formal
   import bsm_pkg::*;
 #(
-`ifdef BSM_TINY
-    localparam int unsigned ARCH_REGS = 4,
-`else
-    localparam int unsigned ARCH_REGS = NUM_AREGS - 1,
-`endif
+    localparam int unsigned ARCH_REGS = RENAMED_AREGS,
     localparam int unsigned SPARE = NUM_PREGS / 2 - ARCH_REGS,
     localparam int unsigned PTR_W = PREG_W + 1,
     localparam int unsigned POS_W = $clog2(SPARE + 1),
