@@ -9,7 +9,6 @@ module bsm_store_release_checker
     input lsu_dispatch_t [GROUP_WIDTH-1:0]                     dispatch_i,
     input exec_t                                               exec_i,
     input flush_t      [NUM_THREADS-1:0]                       flush_i,
-    input br_clear_t   [            1:0]                       br_clear_i,
     input complete_t   [            1:0]                       complete_o,
     input retire_t     [NUM_THREADS-1:0][GROUP_WIDTH-1:0]      retire_i,
     input store_view_t [NUM_THREADS-1:0]                       store_view_o,
@@ -59,7 +58,6 @@ module bsm_store_release_checker
   agreed_t oldest;
   agreed_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_q;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_valid_q;
-  br_mask_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_mask_q;
   logic pair_write;
   logic [NUM_THREADS-1:0] copy_found;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] load_q;
@@ -150,19 +148,13 @@ module bsm_store_release_checker
   end
 
   // Keep the operands of each executed micro-op by its reorder-buffer entry
-  // until a kill of the entry or the next dispatch to it
+  // until the next dispatch to it, through a flush, because a head operation
+  // that entered the port register is sent even if a flush follows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operands_q <= '0;
       operands_valid_q <= '0;
-      operands_mask_q <= '0;
     end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int e = 0; e < ROB_ENTRIES; e++) begin
-          operands_mask_q[t][e] <= mask_cleared(br_clear_i, t[0], operands_mask_q[t][e]);
-          if (is_killed(flush_i, t[0], operands_mask_q[t][e])) operands_valid_q[t][e] <= 1'b0;
-        end
-      end
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         if (dispatch_i[k].valid) begin
           operands_valid_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
@@ -174,8 +166,6 @@ module bsm_store_release_checker
         operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].size <= exec_i.payload.mem_size;
         operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].data <= exec_i.src2;
         operands_valid_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
-        operands_mask_q[exec_i.payload.thread][exec_i.payload.rob_idx]
-            <= mask_cleared(br_clear_i, exec_i.payload.thread, exec_i.payload.br_mask);
       end
     end
   end
@@ -280,7 +270,6 @@ bind bsm_lsu bsm_store_release_checker u_store_release_checker (
     .dispatch_i,
     .exec_i,
     .flush_i,
-    .br_clear_i,
     .complete_o,
     .retire_i,
     .store_view_o,

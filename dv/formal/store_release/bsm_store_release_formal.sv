@@ -404,9 +404,9 @@ module bsm_store_release_formal
   end
 
   // Keep the operands of each executed micro-op by its reorder-buffer entry
-  // until a flush of its thread or the next dispatch to the entry. They are
-  // kept past retirement, because the harness lets an AMO retire before its
-  // request has left.
+  // until the next dispatch to the entry. They are kept through a flush,
+  // because a head operation counts as performed once it enters the port
+  // register and is then sent even if a flush follows.
   agreed_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_q;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_valid_q;
 
@@ -426,14 +426,11 @@ module bsm_store_release_formal
         if (dispatch_i[k].valid) operands_valid_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
       end
       if (exec_i.valid) operands_valid_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (flush_i[t].valid) operands_valid_q[t] <= '0;
-      end
     end
   end
 
   // A device store, AMO or SC leaves only when each copy holds an executed
-  // micro-op, not flushed since, with its address, size and stored bytes
+  // micro-op with its address, size and stored bytes
   logic pair_write;
   logic [NUM_THREADS-1:0] copy_found;
 
@@ -469,6 +466,16 @@ module bsm_store_release_formal
         assert (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
                 == stored_value(oldest[t].data, '0, oldest[t].size));
       end
+    end
+  end
+
+  // Reach each kind of write, for a cover run
+  always_comb begin
+    if (rst_ni) begin
+      cover (store_sent);
+      cover (pair_write && dmem_req_ready_i && (dmem_req_op == DOP_STORE));
+      cover (pair_write && dmem_req_ready_i && (dmem_req_op == DOP_AMO));
+      cover (pair_write && dmem_req_ready_i && (dmem_req_op == DOP_SC));
     end
   end
 
