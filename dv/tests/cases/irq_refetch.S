@@ -5,7 +5,8 @@
 # runs the kind several times, so the interrupt rises while one of them waits
 # at the head for its data miss or its refetch. Run with every data access and
 # fetch missing, the interrupt must still be taken within the bound, in place
-# of the refetch. With REDUNDANT defined, hart 0 runs the rounds as a pair.
+# of the refetch. With REDUNDANT defined, hart 0 runs the rounds as a pair,
+# and with ONLY_KIND set to 1 to 6 only that kind runs.
 
 #ifdef REDUNDANT
 #include "bsm_mode.h"
@@ -16,8 +17,19 @@
   .equ MIE_MTIE, 0x80
   .equ MSTATUS_MIE, 0x8
   .equ MSTATUS_MPIE_MPP, 0x1880
-  .equ ROUNDS, 6
   .equ REPEATS, 6
+
+# A run of one kind sweeps the timer in steps of 4 cycles over 32 rounds, so
+# that a short wait at the head is met in some round
+#ifdef ONLY_KIND
+#define RUN_KIND(kind) (ONLY_KIND == (kind))
+#define KIND_COUNT 1
+  .equ ROUNDS, 32
+#else
+#define RUN_KIND(kind) 1
+#define KIND_COUNT 6
+  .equ ROUNDS, 6
+#endif
 
 .macro DO_AMO
   li a2, 1
@@ -29,7 +41,9 @@
   lr.d a2, (s6)
 .endm
 
+# The LR gives the SC a reservation, so that the SC waits for its data miss
 .macro DO_SC
+  lr.d a2, (s6)
   sc.d a3, a2, (s6)
 .endm
 
@@ -59,7 +73,11 @@
   li s2, ROUNDS
 .Lround\@:
   # Arm the timer a little later each round
+#ifdef ONLY_KIND
+  slli a1, s2, 2
+#else
   slli a1, s2, 4
+#endif
   addi a1, a1, 12
   slli a1, a1, IRQ_DELAY_SHIFT
   ori a1, a1, IRQ_TIMER(0)
@@ -105,18 +123,30 @@ main0:
   li s3, 0
   li s8, 0
 
-  # Every kind in turn
+  # Every kind in turn, or the one kind of ONLY_KIND
+#if RUN_KIND(1)
   IRQ_ROUNDS DO_AMO, 0x20
+#endif
+#if RUN_KIND(2)
   IRQ_ROUNDS DO_LR, 0x21
+#endif
+#if RUN_KIND(3)
   IRQ_ROUNDS DO_SC, 0x22
+#endif
+#if RUN_KIND(4)
   IRQ_ROUNDS DO_CSR, 0x23
+#endif
+#if RUN_KIND(5)
   IRQ_ROUNDS DO_FENCE, 0x24
+#endif
+#if RUN_KIND(6)
   IRQ_ROUNDS DO_MRET, 0x25
+#endif
 
   # One interrupt per round and exactly one update per AMO
   csrw mie, zero
   ld a4, FRAME_IRQ_COUNT(s7)
-  EXPECT a4, 6 * ROUNDS, 0x26
+  EXPECT a4, KIND_COUNT * ROUNDS, 0x26
   ld a4, 0(s0)
   bne a4, s8, fail_count
 

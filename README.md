@@ -198,22 +198,19 @@ given in the specification (Protocol models).
   | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
   | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
 
-- A recovery flush is not issued while an AMO, SC or device access waits for
-  its response, so in that case the replay bound counts from the response.
-  The rule of the architecture's revision, which keeps the performed access,
-  restarts fetch within the bound and delays only the rebuild, is not built,
-  and neither are its review findings CL-3 to CL-5. The top-level runs
-  `recover_access` and `recover_access_red` see the restart fetch requests
-  36 to 41 cycles after the detection against the bound of 24, and are
-  listed in `TOP_KNOWN_ISSUES` (`dv/top.mk`).
-- Each thread has one restart identifier. A thread flush and then a recovery
-  flush before any answer leave every identifier of the thread outstanding,
-  so with the fetch memory's longest answer of 46 cycles the restart can
-  miss the replay bound (review finding RI-1). The `replay_restart` proof,
-  which assumes that answer time, fails with this counterexample and is
-  listed in `dv/formal/known_issues.tsv`. Its concurrent twin in every
-  top-level run checks the bound only while the fetch memory answers within
-  6 cycles.
+- `recover_kept_sc` and `recover_kept_sc_red` fail in the scoreboard. The SC
+  is accepted before the recovery, memory decides its success, and the kept
+  SC retires with that answer, but the reference model clears every
+  reservation at the recovery event and then expects the SC to fail. They
+  are listed in `TOP_KNOWN_ISSUES` until the reference model takes a
+  performed SC's outcome from memory.
+- Each thread has two restart identifiers, and a recovery's restart takes
+  slot 3 when slot 2 is outstanding (review finding RI-1). The
+  `replay_restart` proof harness still asserts that slot 3 is never used and
+  models one restart identifier, so it fails on this tree until the harness
+  takes the pool, and it stays listed in `dv/formal/known_issues.tsv`. Its
+  concurrent twin in every top-level run checks the bound only while the
+  fetch memory answers within 6 cycles.
 - The register ownership proof is bounded to 7 steps and the store release
   proof to 8 cycles, both on the proof-size build (`BSM_TINY`). One
   k-induction attempt at each was not decided. At 10 cycles the store release
