@@ -6,7 +6,8 @@ module bsm_replay_restart_checker
     parameter int unsigned FLUSH_BOUND   = 2,
     parameter int unsigned RESTART_BOUND = 8,
     parameter int unsigned STALL_LIMIT   = 2,
-    parameter int unsigned LATENCY_LIMIT = 6
+    parameter int unsigned LATENCY_LIMIT = 46,
+    parameter int unsigned RECOVERY_GAP  = 64
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -56,6 +57,7 @@ module bsm_replay_restart_checker
   logic [COUNT_W-1:0] stall_q;
   logic memory_slow;
   logic memory_slow_q;
+  logic [COUNT_W-1:0] since_recovery_q;
 
   // Find the reports that start a recovery
   always_comb begin
@@ -167,6 +169,16 @@ module bsm_replay_restart_checker
     cover property (@(posedge clk_i) disable iff (!rst_ni)
                     recovery_flush[t] ##[1:RESTART_BOUND] restart_seen[t]);
   end
+
+  // Space recoveries as the restart proof assumes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) since_recovery_q <= COUNT_W'(RECOVERY_GAP);
+    else if (recovery_flush != '0) since_recovery_q <= '0;
+    else if (since_recovery_q != COUNT_W'(RECOVERY_GAP)) since_recovery_q <= since_recovery_q + 1'b1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   recovery_flush != '0 |-> since_recovery_q == COUNT_W'(RECOVERY_GAP));
 
   // Count recoveries whose fetch memory was slower than assumed
   cover property (@(posedge clk_i) disable iff (!rst_ni) memory_slow_q && (recovery_flush == '0));

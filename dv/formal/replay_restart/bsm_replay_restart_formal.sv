@@ -5,7 +5,8 @@ module bsm_replay_restart_formal
 #(
     parameter int unsigned RESTART_BOUND = 8,
     parameter int unsigned STALL_LIMIT   = 2,
-    parameter int unsigned LATENCY_LIMIT = 46
+    parameter int unsigned LATENCY_LIMIT = 46,
+    parameter int unsigned RECOVERY_GAP  = 64
 ) (
     input logic                                               clk_i,
     input logic                                               rst_ni,
@@ -25,7 +26,8 @@ module bsm_replay_restart_formal
 );
 
   localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
-  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned SLOT_IDS = 1 << IFETCH_SLOT_W;
   localparam int unsigned BLOCK_OFS_W = $clog2(FETCH_BYTES);
 
   logic ifetch_req_valid;
@@ -33,8 +35,8 @@ module bsm_replay_restart_formal
   logic [IFETCH_ID_W-1:0] ifetch_req_id;
   logic [NUM_THREADS-1:0][FQ_CNT_W-1:0] fq_count;
   logic [NUM_THREADS-1:0] recovery_flush;
-  logic [NUM_THREADS-1:0] restart_now;
   logic [NUM_THREADS-1:0] restart_seen;
+  logic held_q;
   logic [NUM_THREADS-1:0] restart_open_q;
   logic [NUM_THREADS-1:0][COUNT_W-1:0] restart_count_q;
   logic [NUM_THREADS-1:0][XLEN-1:0] restart_target_q;
@@ -110,6 +112,21 @@ module bsm_replay_restart_formal
     end
   end
 
+  // Space recovery flushes RECOVERY_GAP cycles apart at least. The controller
+  // drops every report until the rebuild that a recovery starts has ended,
+  // which takes far longer (checked by bsm_replay_restart_checker).
+  logic [COUNT_W-1:0] since_recovery_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) since_recovery_q <= COUNT_W'(RECOVERY_GAP);
+    else if (recovery_flush != '0) since_recovery_q <= '0;
+    else if (since_recovery_q != COUNT_W'(RECOVERY_GAP)) since_recovery_q <= since_recovery_q + 1'b1;
+  end
+
+  always_comb begin
+    if (recovery_flush != '0) assume (since_recovery_q == COUNT_W'(RECOVERY_GAP));
+  end
+
   // Pop only what the fetch queue holds, at most a group
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -154,20 +171,27 @@ module bsm_replay_restart_formal
     if (stall_q >= COUNT_W'(STALL_LIMIT)) assume (ifetch_req_ready_i);
   end
 
-  // Follow each thread from its recovery flush to its restart request. Any
+  // Follow each thread from its recovery flush to its restart request, which
+  // takes a restart identifier. A request that the port still held at the
+  // flush can match the target block, so it does not count (held_q). Any
   // later flush of the thread replaces the obligation with its own.
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       recovery_flush[t] = flush_i[t].valid && (flush_i[t].kind == FLUSH_RECOVERY)
                         && flush_i[t].redirect;
-      restart_now[t] = ifetch_req_valid && (ifetch_req_id[IFETCH_ID_W-1] == t[0])
-                     && (ifetch_req_addr[XLEN-1:BLOCK_OFS_W]
-                         == flush_i[t].target[XLEN-1:BLOCK_OFS_W]);
-      restart_seen[t] = ifetch_req_valid && (ifetch_req_id[IFETCH_ID_W-1] == t[0])
+      restart_seen[t] = ifetch_req_valid && !held_q && (ifetch_req_id[IFETCH_ID_W-1] == t[0])
+                      && (ifetch_req_id[IFETCH_SLOT_W-1:0]
+                          inside {IFETCH_RESTART_SLOT, IFETCH_RECOVERY_SLOT})
                       && (ifetch_req_addr[XLEN-1:BLOCK_OFS_W]
                           == restart_target_q[t][XLEN-1:BLOCK_OFS_W]);
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= 1'b0;
+    else if (recovery_flush != '0) held_q <= ifetch_req_valid && !ifetch_req_ready_i;
+    else if (ifetch_req_valid && ifetch_req_ready_i) held_q <= 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,7 +202,7 @@ module bsm_replay_restart_formal
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (recovery_flush[t]) begin
-          restart_open_q[t] <= !restart_now[t];
+          restart_open_q[t] <= 1'b1;
           restart_count_q[t] <= COUNT_W'(1);
           restart_target_q[t] <= flush_i[t].target;
         end else if (flush_i[t].valid || restart_seen[t]) begin
@@ -204,7 +228,6 @@ module bsm_replay_restart_formal
   // Send each identifier again only after its response
   always_comb begin
     if (rst_ni && ifetch_req_valid) begin
-      assert (ifetch_req_id[IFETCH_SLOT_W-1:0] != IFETCH_SLOT_W'(3));
       assert (!outstanding_q[ifetch_req_id]);
     end
   end
@@ -219,7 +242,21 @@ module bsm_replay_restart_formal
         for (int s = 0; s < IFETCH_SLOTS; s++) begin
           assert (u_fetch.u_slots.busy_q[t][s] == outstanding_q[t*(1<<IFETCH_SLOT_W)+s]);
         end
-        assert (!outstanding_q[t*(1<<IFETCH_SLOT_W)+3]);
+        for (int s = 0; s < SLOT_IDS; s++) begin
+          if (outstanding_q[t*SLOT_IDS+s]) assert (age_q[t*SLOT_IDS+s] < COUNT_W'(LATENCY_LIMIT));
+        end
+        if (outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]) begin
+          assert (age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] < since_recovery_q);
+          assert (since_recovery_q
+                  <= age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] + COUNT_W'(RESTART_BOUND + STALL_LIMIT));
+        end
+        if (u_fetch.recovery_q[t]) begin
+          assert (!outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]);
+          assert (since_recovery_q <= COUNT_W'(RESTART_BOUND + STALL_LIMIT));
+          if (!restart_open_q[t]) begin
+            assert (ifetch_req_valid && (ifetch_req_id[IFETCH_ID_W-1] == t[0]));
+          end
+        end
         if (restart_open_q[t]) begin
           assert (fetched_q);
           assert (u_fetch.pc_q[t] == restart_target_q[t]);
