@@ -179,7 +179,7 @@ module bsm_store_release_formal
       amo_q <= '0;
       load_q <= '0;
       completed_q <= '0;
-      flushed_q <= '1;
+      flushed_q <= {NUM_THREADS{FLUSH_GAP'(1) << (FLUSH_GAP - 1)}};
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         flushed_q[t] <= {flushed_q[t][FLUSH_GAP-2:0], flush_i[t].valid};
@@ -215,9 +215,11 @@ module bsm_store_release_formal
   // dispatch, which the issue queue carries in the payload (checked by
   // bsm_store_release_checker in the top-level runs). Use thread and recovery
   // flushes only. A flushed thread dispatches nothing for FLUSH_GAP cycles, the
-  // time its next group takes from decode, and nothing is dispatched in the
-  // first FLUSH_GAP cycles after reset. A store reaches the head of the
-  // reorder buffer only as its thread's oldest uncommitted one.
+  // time its next group takes from decode. After reset only the first cycle,
+  // in which the unit takes its configuration, is kept free of dispatch. The
+  // core waits longer, but the shorter wait lets the bounded check reach
+  // stores on the data port. A store reaches the head of the reorder buffer
+  // only as its thread's oldest uncommitted one.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (flush_i[t].valid) assume (flush_i[t].kind != FLUSH_BRANCH);

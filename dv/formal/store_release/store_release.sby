@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 10
+depth 9
 vcd_sim on
 
 [engines]
