@@ -138,7 +138,7 @@ as the table says.
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
-| Formal proofs: register ownership (7 steps, proof size), retirement order, store release (8 steps, proof size), replay flush (unbounded) | all pass | 4 of 4 | `make formal` |
+| Formal proofs: register ownership (7 steps, proof size), retirement order, store release (9 cycles, proof size), replay flush (unbounded) | all pass | 3 of 4 (retirement order fails its induction step on this tree) | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | fails (known issue) | `make formal` |
 | `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed), with the IPC window runs, two at a time at the lowest priority, and one debug run beside it | `.ci/run` |
 
@@ -206,19 +206,31 @@ given in the specification (Protocol models).
   performed SC's outcome from memory.
 - Each thread has two restart identifiers, and a recovery's restart takes
   slot 3 when slot 2 is outstanding (review finding RI-1). The
-  `replay_restart` proof harness still asserts that slot 3 is never used and
-  models one restart identifier, so it fails on this tree until the harness
-  takes the pool, and it stays listed in `dv/formal/known_issues.tsv`. Its
-  concurrent twin in every top-level run checks the bound only while the
-  fetch memory answers within 6 cycles.
+  `replay_restart` proof models the pool and assumes recoveries at least 64
+  cycles apart, but its induction step still fails: after a recovery, with
+  thread 0's slot 2 outstanding and slot 3 free, fetch sends nothing for six
+  cycles. It is not yet known whether that state is reachable, and the proof
+  stays listed in `dv/formal/known_issues.tsv`. Its concurrent twin checks
+  the bound in every top-level recovery with answers of up to 46 cycles.
 - The register ownership proof is bounded to 7 steps and the store release
-  proof to 8 cycles, both on the proof-size build (`BSM_TINY`). One
-  k-induction attempt at each was not decided. At 10 cycles the store release
-  proof finds an SC to a device address sent while thread 0's copy holds no
-  matching operation, and it is not yet known whether the RTL or a missing
-  rule of the harness is at fault. The ownership proof does not cover mode
-  switches or the parked configuration, and the store release property for
-  device stores, AMOs and SCs has no concurrent twin in the top-level runs.
+  proof to 9 cycles, both on the proof-size build (`BSM_TINY`), because one
+  unbounded attempt at each was not decided within far more than the CI
+  budget. The eighth ownership step takes more than 5 minutes of processor
+  time, and the store release check takes about 7 minutes, over the budget,
+  because cycle 8 is the first in which a write can leave. Its 9 cycles
+  reach device stores and AMOs on the data port but no plain store (first in
+  cycle 9) and no SC. The ownership proof does not cover mode switches or
+  the parked configuration. The store release proof assumes rules of the
+  issue queue, reorder buffer and thread select that no proof covers, and
+  the store release checker asserts them in every top-level run, except the
+  queue indices that a dispatch takes and the flush kill fields
+  (`dv/formal/README.rst`, Store release).
+- The retirement order proof fails its induction step on this tree, on the
+  invariant that ties the head, tail and window pointers of the reorder
+  buffer to the harness model. Its base case passes. It passed before the
+  reorder buffer began to keep a performed head through a recovery, and the
+  cause has not been analysed yet. It is not listed in
+  `dv/formal/known_issues.tsv`, so `make formal` fails.
 - The retirement order proof runs the small build, whose reorder buffer has
   one bank, so the three-bank read of the full-size build is checked only by
   simulation and the `a_head_bank` assertion.
