@@ -232,8 +232,7 @@ module bsm_rob_checker
     end
   end
 
-  // Check each entry's payload flops load only when a writer addresses the entry. The enables
-  // are checked rather than the stored bits, because upset injection flips those bits directly.
+  // Check each entry's payload flops load only when a writer addresses the entry
   for (genvar e = 0; e < ROB_ENTRIES; e++) begin : g_payload
     a_dispatch_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_write[e] == dispatch_hit[e])
@@ -254,6 +253,14 @@ module bsm_rob_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_write[e] |-> dispatch_hit[e] || complete_hit[e] || refetch_hit[e])
     else $error("entry %0d result written with no dispatch, completion or refetch mark", e);
+
+    // Check the stored payload too, so that a load outside the enables is seen. The upset
+    // runs, which flip these bits, leave the checkers out.
+    a_payload_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entries[e] != $past(entries[e]) |->
+        $past(dispatch_hit[e] || complete_hit[e] || refetch_hit[e] || release_hit[e]))
+    else $error("entry %0d payload changed with no dispatch, completion, refetch mark or release", e);
   end
 
   // Check the tail's bank flops follow the tail
