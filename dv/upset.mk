@@ -18,6 +18,10 @@ UPSET_CI_RUNS ?= 4
 UPSET_CI_PROGRAM ?= smt_matmul_listwalk
 UPSET_CI_GAP ?= 2800
 
+# Watchdog of a sample attempt, about four times its passing length (49,000
+# cycles), so that a hung attempt ends in minutes
+UPSET_CI_MAX_CYCLES ?= 200000
+
 # Full campaign
 UPSET_COUNT ?= 2000
 UPSET_PER_RUN ?= 100
@@ -48,7 +52,8 @@ upset-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(sort $(UPSET_C
     $(UPSET_PROGRAM) $(UPSET_BOUND_PROGRAM))))
 
 # One run: name, seed, program, upsets, gap, targets, extra arguments, least
-# number of recoveries. A program that ends before its last upset is run again
+# number of recoveries, and the watchdog if not UPSET_MAX_CYCLES. A program
+# that ends before its last upset is run again
 # with the upsets still to inject and a new upset seed, up to UPSET_ATTEMPTS
 # times, and the attempts are added up. The result file holds PASS or FAIL,
 # the summed summary lines and the misses, and is written last.
@@ -64,7 +69,7 @@ define upset_run
 	  upset_seed=$$(( $(2) + 1000 * (attempt - 1) )); \
 	  echo "upsets: run $(1) seed $(2) attempt $$attempt, $$remaining upsets in $(3)"; \
 	  $(SIM) $(call SIM_CACHE,$(TOP_CACHE)) $(UPSET_SIM_FILES) $(SIM_TOP) bsm_tb_top $(SIM_SEED) $(2) \
-	    +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(UPSET_MAX_CYCLES) \
+	    +IMAGE=$(TOP_BUILD)/prog/$(3).hex +SEED=$(2) +MAX_CYCLES=$(or $(9),$(UPSET_MAX_CYCLES)) \
 	    +ALLOW_FAULT_EVENTS +UPSETS=$$remaining +UPSET_SEED=$$upset_seed +UPSET_GAP=$(5) \
 	    +UPSET_TARGETS=$(6) $(7) $(UPSET_MODE_ARGS) $(TOP_FETCH_ARGS) > $$log 2>&1; \
 	  status=$$?; \
@@ -104,7 +109,7 @@ define upset_run
 endef
 
 $(UPSET_BUILD)/ci/run_%.result: | upset-programs
-	$(call upset_run,ci,$*,$(UPSET_CI_PROGRAM),$$(( ($(UPSET_CI_COUNT) + $(UPSET_CI_RUNS) - $*) / $(UPSET_CI_RUNS) )),$(UPSET_CI_GAP),$(UPSET_TARGETS),,0)
+	$(call upset_run,ci,$*,$(UPSET_CI_PROGRAM),$$(( ($(UPSET_CI_COUNT) + $(UPSET_CI_RUNS) - $*) / $(UPSET_CI_RUNS) )),$(UPSET_CI_GAP),$(UPSET_TARGETS),,0,$(UPSET_CI_MAX_CYCLES))
 
 $(UPSET_BUILD)/full/run_%.result: | upset-programs
 	$(call upset_run,full,$*,$(UPSET_PROGRAM),$$(( ($(UPSET_COUNT) + $(UPSET_FULL_RUNS) - $*) / $(UPSET_FULL_RUNS) )),$(UPSET_GAP),$(UPSET_TARGETS),,0)
@@ -163,12 +168,13 @@ define upset_summary
 	echo "logs in $(1)"
 endef
 
-# Small sample for CI
+# Small sample for CI. The bound run, two and a half times as long as a
+# sample run, starts first.
 test-upsets:
 	@rm -rf $(UPSET_BUILD)/ci
 	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory upset-programs
 	@$(MAKE) -f $(UPSET_MAKEFILE) --no-print-directory $(call sub_jobs,$(UPSET_JOBS)) -k \
-	  $(addprefix $(UPSET_BUILD)/ci/,$(addsuffix .result,$(addprefix run_,$(UPSET_CI_SEEDS)) bound)) \
+	  $(addprefix $(UPSET_BUILD)/ci/,$(addsuffix .result,bound $(addprefix run_,$(UPSET_CI_SEEDS)))) \
 	  || true
 	@echo "upset sample:"
 	$(call upset_summary,$(UPSET_BUILD)/ci,$(addprefix run_,$(UPSET_CI_SEEDS)) bound)
