@@ -7,7 +7,8 @@ reported the faults below, each with its failing case. A second reading of
 the plan added the cases R2-1 to R2-6, and a review of the revisions after
 the first full-size build added RV-1 to RV-7, and a review of the revisions
 for timing closure added CL-1 to CL-5 and RI-1. The corner cases that the
-requirements name are listed as CC-1 to CC-5 with the runs that reach them.
+requirements name are listed as CC-1 to CC-5 with the runs that reach them,
+and IR-1 is the fault that the runs of CC-5 found in the built rule.
 The table gives the fix that the
 specification now contains and the test or run that covers it. Where a case is
 covered only in part, the row says which part is not, and the README's
@@ -126,9 +127,9 @@ known-issues list has it too.
      - Waking load consumers on data return gave a six-cycle load-to-use
        path and about 1.35 IPC for a list walk paired with CRC.
      - Medium
-     - The request leaves from the address stage with the store-queue search
-       in parallel, and consumers wake speculatively for a hit (four
-       cycles).
+     - The request leaves the port register in the cycle after the address
+       stage, with the store-queue search in parallel, and consumers wake
+       speculatively for a hit (five cycles).
      - ``dv/unit/issue_queue`` speculative wakeup and cancel,
        ``dv/unit/lsu`` hit timing, ``make ipc``, ``make throughput``
        (``tp_crc_listwalk``)
@@ -235,18 +236,25 @@ known-issues list has it too.
      - An AMO accepted in the cycle of a recovery was kept, but the rebuild
        read committed maps without its destination and freed its register.
      - High
-     - A recovery flush is not issued while an AMO, SC or device access
-       waits for its response. The access retires with its response first,
-       so the committed maps hold its destination when the rebuild reads
-       them. The replay bound then counts from the response, which the
-       README lists.
-     - ``dv/unit/redundancy`` (a recovery held while an access is
-       performed), ``dv/unit/lsu`` (a pair flushed after its access was
-       performed), top-level ``irq_amo``, ``recover_access_held`` and
-       ``recover_access_held_red`` (a recovery in the cycle in which an AMO
-       or a device load with an error response is accepted). The runs
-       ``recover_access`` and ``recover_access_red``, which count the bound
-       from the detection, fail, as the README lists.
+     - The recovery flush is issued at once and keeps the performed access
+       at its head, and fetch restarts at the access's next PC within the
+       replay bound. The access retires with its response, and the rebuild
+       starts only after that (CL-3), so the committed maps hold its
+       destination when the rebuild reads them. Holding the flush back until
+       the response, which missed the bound, is no longer done.
+     - ``dv/unit/redundancy`` (the flush keeps a performed access and the
+       rebuild waits for it), ``dv/unit/flush`` (restart after a kept
+       access), ``dv/unit/rob`` (a kept AMO), ``dv/unit/lsu`` (a pair
+       flushed after its access was performed), top-level ``irq_amo``,
+       ``recover_access`` and ``recover_access_red`` (a recovery in the cycle
+       in which an AMO or a device load with an error response is accepted,
+       restart within 24 cycles of the detection, each AMO performed once and
+       each error load trapped at itself), ``recover_access_held`` and
+       ``recover_access_held_red`` (the same with the looser bound from the
+       response), and the ``recover_kept_<kind>`` runs of both modes (a
+       device store, a late device load, an AMO and a device load with an
+       error response, each kept, with every restart request within the
+       bound). The SC runs fail in the scoreboard, as the README lists.
    * - RV-4
      - A mark written into the reorder buffer in the cycle of the ``_cm1``
        read was missed by that read, while the load/store unit's gate had
@@ -333,10 +341,29 @@ known-issues list has it too.
      - An instruction that retires with a refetch is a retirement boundary,
        and a pending interrupt is taken in place of the refetch.
      - Top-level ``irq_refetch`` and ``irq_refetch_red``, checked by the
-       scoreboard's interrupt bound and the commit monitor. Both fail on the
-       bound in this tree, which takes the interrupt only after the refetch,
-       and are listed as known issues. The pair takes every interrupt at one
-       instruction.
+       scoreboard's interrupt bound and the commit monitor. The pair takes
+       every interrupt at one instruction. IR-1 gives the fault that both
+       runs found first.
+   * - IR-1
+     - With every data access and fetch missing, an interrupt that rose while
+       an AMO or LR waited for its response was not taken when the access
+       retired, because the outstanding access still blocked interrupts in
+       its own retirement cycle. The access retired with its refetch, and an
+       interrupt that rose while a thread waited for that refetch's fetch
+       miss was taken only at the next instruction (78 cycles against the
+       bound of 64 plus 2). While an interrupt was owed, the reorder buffer
+       reported no free entry below a group already in flight.
+     - Medium
+     - The retirement of a CSR access, AMO, LR, SC or ``mret`` leaves the
+       decision to the next cycle whenever ``mip`` and ``mie`` hold an
+       interrupt, and that cycle takes it or refetches. A thread that holds
+       no instruction takes a pending interrupt at its architectural PC, a
+       pair only when both copies are empty. An owed interrupt keeps only the
+       retired entry out of the free count.
+     - Top-level ``irq_refetch`` (longest wait 42 cycles) and
+       ``irq_refetch_red`` (44 cycles), ``irq_amo``, and ``dv/unit/rob``
+       (interrupt in an empty thread and pair, the owed entry kept from
+       dispatch), with the thread-select checker's room assertion
    * - CL-1
      - A load's consumer issued on the speculative wakeup, and with the hit
        outcome registered a cycle later, the consumer's own dependants issued
@@ -361,38 +388,64 @@ known-issues list has it too.
        pair in flight has work.
      - Top-level ``diverge_switch``, ``diverge_switch_parked`` and
        ``diverge_drain_persistent`` (a fault that diverges every time ends
-       fatal in redundant mode), ``diverge_mode_after_<n>``, the mode model
-       and ``release_protocol.m``
+       fatal in redundant mode), ``diverge_switch_fatal`` and
+       ``diverge_parked_fatal`` (the same with every restart request
+       missing), ``diverge_mode_after_<n>``, the mode model and
+       ``release_protocol.m``
    * - CL-3
      - A recovery kept an access whose response was an error. The access
        trapped instead of retiring, and a rebuild that waited for its
        retirement never started.
      - High
      - The rebuild starts when no kept access is left at any head, retired
-       or trapped.
-     - Not built. The recovery flush still waits for a performed access's
-       response (RV-3), so no access is kept. ``recover_access_held`` covers
-       the error response under that rule.
+       or trapped. Rename keeps the flushed thread's state until then, and
+       dispatch waits for the rebuild.
+     - ``dv/unit/redundancy`` (no rebuild while the access is kept, a rebuild
+       once it has left), top-level ``recover_access`` and
+       ``recover_access_red`` (four device loads with an error response, each
+       kept and trapped), ``recover_kept_amo_error`` and
+       ``recover_kept_device_error`` in both modes, rebuild assertions in the
+       redundancy and replay checkers
    * - CL-4
      - An upset in the reorder-buffer entry of a kept access after its send
        reached the committed maps when the access retired.
      - Medium
-     - The retirement fields of a performed access are copied at the send
-       into a SECDED-protected register, and a kept access retires from it.
-     - Not built, because no access is kept yet (CL-3).
+     - The retirement fields of each head are copied at its first clean read
+       into a SECDED-protected register per thread, so a sent access is
+       copied by its first read after the send, and a kept access retires
+       from the copy. An uncorrectable copy is fatal.
+     - ``dv/unit/rob`` (the destination fields of a kept AMO's entry upset
+       after the recovery, the AMO retires with the copied fields and no
+       error), top-level ``upset_kept_amo`` and ``upset_kept_amo_red`` (a
+       retirement field of an outstanding AMO's entry upset after the
+       recovery, state checked against the reference model)
    * - CL-5
      - A kept AMO retired with its refetch after the restart had been sent,
        so one recovery used two restart identifiers.
      - Medium
      - A kept access retires without its refetch.
-     - Not built, because no access is kept yet (CL-3).
+     - ``dv/unit/rob`` (a kept AMO retires without a thread flush), top-level
+       ``recover_access`` and ``recover_access_red`` (the scoreboard follows
+       the retirement without a refetch), ``recover_kept_chain`` and
+       ``recover_kept_chain_red`` (back-to-back recoveries at AMOs with every
+       restart request missing, every restart within the bound)
    * - RI-1
      - A thread whose restart request still missed met a second recovery,
        because its partner had restarted on a hit and diverged again, and
        found its only restart identifier outstanding.
      - High
-     - Each thread has a pool of restart identifiers, sized from the fetch
-       memory's longest answer (46 cycles, stated in the interface
-       specification) and the shortest time between two recoveries.
-     - Not built. The ``replay_restart`` proof with the 46-cycle memory
-       fails with this case and is listed as a known failing proof.
+     - Each thread has two restart identifiers. Slot 2 takes the first
+       request after any thread or recovery flush, and slot 3 a recovery's
+       first request while slot 2 is outstanding. A recovery's identifier is
+       answered within 70 cycles of its detection (24 to the request, 46 for
+       the fetch memory's longest answer, stated in the interface
+       specification), and two recoveries are more than 142 cycles apart, so
+       slot 3 is always free at a recovery.
+     - ``dv/unit/fetch`` (a thread flush whose restart misses in slot 2, then
+       a recovery whose restart takes slot 3 within the bound, in both
+       threads), top-level ``recover_restart_ids`` and
+       ``recover_restart_busy`` (recoveries in a row while thread 1's restart
+       requests miss, and while a thread 1 restart after a refetch waits),
+       the fetch model's identifier checks in every top-level run.
+       The ``replay_restart`` proof still assumes slot 3 is never used and
+       fails until its harness takes the pool, as the README lists.
