@@ -355,8 +355,12 @@ $(TOP_CACHE_READY): $(shell cat $(TOP_RTL_FILES) $(TOP_TB_FILES) 2>/dev/null) $(
 top-compile: $(TOP_CACHE_READY)
 
 # Expected length of each run (TOP_CYCLES_<run>), for the order of the runs
-# and their watchdog
--include dv/run_lengths.mk
+# and their watchdog. Set TOP_LENGTHS empty when you lengthen the programs
+# (TOP_RANDOM_LENGTH, say), so that every run keeps its own limit.
+TOP_LENGTHS ?= dv/run_lengths.mk
+ifneq ($(TOP_LENGTHS),)
+-include $(TOP_LENGTHS)
+endif
 
 # Runs from the longest down, so that no long run starts last. A run with no
 # expected length goes first.
@@ -366,7 +370,9 @@ top_longest_first = $(shell printf '%s %s\n' $(foreach test,$(1),$(or $(TOP_CYCL
 # Watchdog of a run with an expected length, at twice that length and 20,000
 # cycles more. It comes ahead of the run's own arguments, because the first
 # +MAX_CYCLES counts, so that a hung run ends soon after its passing length.
-top_watchdog = $(if $(TOP_CYCLES_$(1)),+MAX_CYCLES=$(shell echo $$(( 2 * $(TOP_CYCLES_$(1)) + 20000 ))))
+# Window runs keep their own limit, which follows TOP_WINDOW.
+top_watchdog = $(if $(and $(TOP_CYCLES_$(1)),$(if $(filter +WINDOW=%,$(TOP_ARGS_$(1))),,window)), \
+  +MAX_CYCLES=$(shell echo $$(( 2 * $(TOP_CYCLES_$(1)) + 20000 ))))
 
 # One simulation. The result file holds PASS or FAIL and is written last.
 $(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
