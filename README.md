@@ -262,10 +262,10 @@ given in the specification (Protocol models).
   single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
   load confirm and the wakeup of a missing load each leave a flop one cycle
   later than before, which lengthens a pointer chase.
-- `make ci` needs about 240 minutes of processor time, estimated from its
+- `make ci` needs about 230 minutes of processor time, estimated from its
   suites run one by one with the simulator on one thread (`dv/README.rst`,
-  Continuous integration). That is about two hours on two cores, at CI's
-  limit of 120 minutes and above the 90 minutes that would leave a margin,
+  Continuous integration). That is about 115 minutes on two cores, close to
+  CI's limit of 120 minutes and above the 90 minutes that would leave a margin,
   and about 30 minutes on eight cores. `.ci/run` itself was not run with
   these changes. The last run, before them, took 41 minutes on 8 cores.
 - The full upset campaigns (`make upsets`, `make upsets
