@@ -140,7 +140,7 @@ as the table says.
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs: register ownership (7 steps, proof size), retirement order, store release (8 steps, proof size), replay flush (unbounded) | all pass | 4 of 4 | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | fails (known issue) | `make formal` |
-| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed) before the simulator ran on one thread, with the IPC window runs, two at a time at the lowest priority, and one debug run beside it. About 30 minutes estimated since, from processor time | `.ci/run`, suite targets one by one |
+| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed) before the simulator ran on one thread, with the IPC window runs, two at a time at the lowest priority, and one debug run beside it. About 31 minutes estimated since, from processor time | `.ci/run`, suite targets one by one |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
@@ -262,11 +262,12 @@ given in the specification (Protocol models).
   single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
   load confirm and the wakeup of a missing load each leave a flop one cycle
   later than before, which lengthens a pointer chase.
-- `make ci` needs about 230 minutes of processor time, estimated from its
+- `make ci` needs about 245 minutes of processor time, estimated from its
   suites run one by one with the simulator on one thread (`dv/README.rst`,
-  Continuous integration). That is about 115 minutes on two cores, close to
-  CI's limit of 120 minutes and above the 90 minutes that would leave a margin,
-  and about 30 minutes on eight cores. `.ci/run` itself was not run with
+  Continuous integration). That is about 120 minutes on two cores, at CI's
+  limit of 120 minutes and far above the 90 minutes that would leave a
+  margin, so CI on a two-core machine is expected to be stopped. On eight
+  cores it is about 31 minutes. `.ci/run` itself was not run with
   these changes. The last run, before them, took 41 minutes on 8 cores.
 - The full upset campaigns (`make upsets`, `make upsets
   UPSET_MODE=redundant`) were not run on this tree. The figures above come
