@@ -156,8 +156,8 @@ The load-to-use latency, counted between the selects of a load and of its
 consumer, is five cycles for a hit (``n`` and ``n+5``). A miss wakes the
 consumer on bus 5 in the cycle in which its data is on the writeback bus, which
 is two cycles after the response arrives, so a miss answered ``k`` cycles after
-its request is accepted gives ``k+6`` cycles. The extra cycle over the address
-stage is the port register, from which every data request leaves.
+its request is accepted gives ``k+6`` cycles. Both figures include the cycle in
+the port register, from which every data request leaves.
 
 A speculative wakeup (load hit) is confirmed or cancelled by ``load_confirm``
 three cycles later (``n+7`` for a load selected in ``n``), in the cycle in which
@@ -452,15 +452,16 @@ on them.
   When the register is free or its request is accepted, it is loaded with
   the load or atomic of the address stage, or else with the unit's own choice
   of a head operation (AMO, LR, SC or device access), a load sent again or a
-  committed store. A load is written to the
-  load queue as waiting to be sent, is offered for exactly one cycle, and is
-  sent again from the queue when it is not accepted then. A load sent again
+  committed store. A load is written to the load queue as waiting to be sent,
+  is offered for exactly one cycle, and is sent again from the queue when it
+  is not accepted then. A load sent again
   is not chosen while the address stage holds a load or atomic, so that a
   result made in the address stage (a misaligned access or a failed SC) can
   enter the load pipeline in the next cycle.
 - A broadcast in the cycle in which a request is chosen keeps it out of the
   port register. A load or LR that a broadcast kills while it is on the port
-  is still sent and its response is dropped by identifier. An AMO, SC, device
+  is still offered in that cycle, and when it is accepted its response is
+  dropped by identifier. An AMO, SC, device
   access or pair operation is recorded as performed when it enters the port
   register, stays there until it is accepted, and is no longer killed.
   A head operation is the oldest micro-op of its thread, so only a thread,
