@@ -263,6 +263,12 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
+- `mispredict_diverge_t0` misses its cover point. Since loads leave a cycle
+  after their address stage, thread 0's mispredict no longer resolves in the
+  cycle of the divergence report with the block the run selects (block 2 of
+  `diverge_meet`), and blocks 0, 1, 3, 4, 9 and 10 did not meet it either
+  (0 and 1 meet a mispredict of thread 1). The block choice must be tuned
+  again. `mispredict_diverge_t1` still meets it.
 - `irq_refetch` and `irq_refetch_red` fail on the 64-cycle interrupt bound.
   An instruction that retires with a refetch is now a retirement boundary
   for interrupts, but with every data and fetch access missing these runs
