@@ -230,8 +230,8 @@ given in the specification (Protocol models).
   latency of a hit is five cycles. AMOs, SC, LR and device accesses wait one
   cycle in the register, and redundant-mode store releases go every second
   cycle. A store already on the port can still be accepted in the cycle in
-  which a fatal stop is decided. The synthesis figures above were taken
-  before this change.
+  which a fatal stop is decided. The synthesis, IPC and throughput figures
+  above were measured before this change and have not been taken again.
 - The fetch request outputs are driven from the fetch 1 choice, so they do
   not leave a flop (Interface, Ports). APB read data follows the address of
   the access phase, as APB provides.
