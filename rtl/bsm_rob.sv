@@ -17,6 +17,7 @@ module bsm_rob
     input  logic          [ NUM_THREADS-1:0]                                 mark_pending_i,
     input  store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
+    input  logic          [ NUM_THREADS-1:0]                                 flush_keep_i,
     input  br_clear_t     [             1:0]                                 br_clear_i,
     output retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     output commit_trace_t [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                commit_trace_o,
@@ -37,6 +38,7 @@ module bsm_rob
     output logic          [ NUM_THREADS-1:0][       XLEN-1:0]                arch_pc_o,
     output logic          [ NUM_THREADS-1:0]                                 wfi_wait_o,
     output logic          [ NUM_THREADS-1:0]                                 has_work_o,
+    output logic          [ NUM_THREADS-1:0]                                 kept_o,
     output err_t                                                             err_o
 );
 
@@ -49,7 +51,12 @@ module bsm_rob
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_q;
   logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_q;
   logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_d;
-  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank_q;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank_d;
+  logic [ROB_ENTRIES-1:0] next_group_q;
+  logic [ROB_ENTRIES-1:0] next_group_d;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] next_base;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] next_share;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] head_d;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_d;
@@ -68,6 +75,7 @@ module bsm_rob
   logic [NUM_THREADS-1:0] killed_any;
   logic [NUM_THREADS-1:0] killed_edge;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] killed_first;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] killed_bank;
   logic [NUM_THREADS-1:0] flush_all;
   logic [NUM_THREADS-1:0] first_dispatch;
   logic [NUM_THREADS-1:0][XLEN-1:0] first_dispatch_pc;
@@ -119,6 +127,7 @@ module bsm_rob
 
   typedef struct packed {
     logic owed;
+    logic idle;
     logic valid;
     logic parity_error;
     logic refetch;
@@ -132,7 +141,9 @@ module bsm_rob
   typedef struct packed {
     logic [NUM_THREADS-1:0] select;
     logic [NUM_THREADS-1:0] irq_take;
+    logic [NUM_THREADS-1:0] irq_owe;
     logic [NUM_THREADS-1:0] owed_irq;
+    logic [NUM_THREADS-1:0] idle_irq;
     logic [NUM_THREADS-1:0] wfi_sleep;
   } choice_t;
 
@@ -162,6 +173,19 @@ module bsm_rob
   logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_next;
   err_t [NUM_THREADS-1:0] thread_err;
   logic [ROB_ENTRIES-1:0] retire_clear;
+
+  // Performed accesses kept through a recovery
+  logic [NUM_THREADS-1:0] kept_q;
+  logic [NUM_THREADS-1:0] keep_capture;
+  rob_keep_t [NUM_THREADS-1:0] keep_head;
+  logic [NUM_THREADS-1:0] keep_clear;
+  logic [NUM_THREADS-1:0] keep_valid;
+  rob_keep_t [NUM_THREADS-1:0] keep_copy;
+  logic [NUM_THREADS-1:0] keep_corrected;
+  logic [NUM_THREADS-1:0] keep_bad;
+  logic [NUM_THREADS-1:0] keep_use;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] keep_idx;
+  err_t keep_err;
 
   // Architectural state
   logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc_q;
@@ -204,14 +228,23 @@ module bsm_rob
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
+      // Owe the decision to the next cycle for any interrupt that mip and mie hold, because the
+      // retiring access is itself the performed access, and a CSR write or mret may enable it
       if (pair_mode) begin
         choice.irq_take[t] = &in.irq_pending && &irq_allowed && !complete_differs;
+        choice.irq_owe[t]  = (&in.irq_pending || &in.wfi_wake) && !(|in.irq_block);
         choice.owed_irq[t] = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
       end else begin
         choice.irq_take[t] = in.irq_pending[t] && irq_allowed[t];
+        choice.irq_owe[t]  = (in.irq_pending[t] || in.wfi_wake[t]) && !in.irq_block[t];
         choice.owed_irq[t] = in.irq_pending[t] && !in.irq_block[t] && !in.performed_pending[t];
       end
-      ready[t] = !in.retire_stop[t] && (state[t].owed || state[t].valid && (choice.irq_take[t] ||
+      // Take an interrupt in a thread that holds nothing, such as one that waits for the fetch
+      // of its refetch. A pair does so only when both copies are empty.
+      choice.idle_irq[t] = (pair_mode ? state[0].idle && state[1].idle : state[t].idle) &&
+          choice.irq_take[t];
+      ready[t] = !in.retire_stop[t] && (state[t].owed || choice.idle_irq[t] ||
+          state[t].valid && (choice.irq_take[t] ||
           state[t].parity_error || (state[t].complete && !choice.wfi_sleep[t] && !fence_hold[t])));
       // A pair acts on an owed interrupt or refetch together, so neither copy takes an event alone
       event_ready[t] = state[t].valid && !state[t].owed && !in.retire_stop[t] &&
@@ -253,8 +286,9 @@ module bsm_rob
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
       end
-      free_count_o[t] = owed_q[t] ? '0 : new_share[t] - count_q[t];
-      tail_bank[t]    = rob_bank(tail_q[t]);
+      // Keep the entry that the owed head names out of the offer, and nothing more, so that a
+      // group already in flight still fits
+      free_count_o[t] = new_share[t] - count_q[t] - ROB_CNT_W'(owed_q[t]);
       head_idx_o[t]   = owed_q[t] ? owed_head_q[t] : window_q[t][0];
       has_work_o[t]   = count_q[t] != '0 || owed_q[t];
       arch_pc_o[t]    = arch_pc_q[t];
@@ -297,10 +331,13 @@ module bsm_rob
       .rst_ni,
       .cfg_i         (cfg_q),
       .dispatch_i    (dispatch_write),
-      .tail_bank_i   (tail_bank),
+      .tail_bank_i   (tail_bank_q),
+      .next_group_i  (next_group_q),
       .complete_i,
       .refetch_i,
       .flush_i,
+      .keep_i        (flush_keep_i),
+      .keep_idx_i    (keep_idx),
       .br_clear_i,
       .retire_clear_i(retire_clear),
       .port_idx_i    (port_idx_cm1),
@@ -308,7 +345,8 @@ module bsm_rob
       .port_view_o   (port_view_cm1),
       .killed_any_o  (killed_any),
       .killed_edge_o (killed_edge),
-      .killed_first_o(killed_first)
+      .killed_first_o(killed_first),
+      .killed_bank_o (killed_bank)
   );
 
   // Hold loads while an ordering mark of their thread waits, now or in the read cycle. A mark
@@ -360,6 +398,7 @@ module bsm_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head[t].owed = owed_q[t];
+      head[t].idle = count_q[t] == '0 && !owed_q[t] && !flush_wait_q[t] && arch_pc_known_q[t];
       head[t].valid = slot_cm2[t][0].valid && !flush_wait_q[t];
       head[t].parity_error = parity_error_cm2_q[t][0];
       head[t].refetch = head_refetch[t];
@@ -449,7 +488,16 @@ module bsm_rob
           end
         end
         refetch_cm1[t][j] = refetch_i.valid && refetch_i.thread == t[0] &&
-            refetch_i.rob_idx == read_idx_cm1[t][j];
+            refetch_i.rob_idx == read_idx_cm1[t][j] && !(j == 0 && keep_use[t]);
+
+        // Read a kept head's retirement fields from its copy
+        if (j == 0 && keep_use[t]) begin
+          read_cm1[t][0].entry.info = keep_copy[t].info;
+          read_cm1[t][0].entry.next_pc = keep_copy[t].next_pc;
+          read_cm1[t][0].entry.result.refetch = 1'b0;
+          read_cm1[t][0].parity_fail[PARITY_INFO] = 1'b0;
+          read_cm1[t][0].parity_fail[PARITY_NEXT_PC] = 1'b0;
+        end
         parity_error_cm1[t][j] = |read_cm1[t][j].parity_fail;
       end
     end
@@ -490,7 +538,9 @@ module bsm_rob
         .arch_pc_known_i    (arch_pc_known_q[t]),
         .priv_i             (priv[t]),
         .irq_take_i         (irq_take_cm2[t]),
-        .owed_i             (owed_q[t]),
+        .irq_owe_i          (choice_cm2.irq_owe[t]),
+        .owed_i             (owed_q[t] || choice_cm2.idle_irq[t]),
+        .kept_i             (kept_q[t]),
         .owed_irq_i         (choice_cm2.owed_irq[t]),
         .irq_cause_i        (irq_cause[t]),
         .wfi_wake_i         (wake[t]),
@@ -520,8 +570,74 @@ module bsm_rob
     );
   end
 
-  // Only the selected thread can report, so thread 0 never hides thread 1
-  assign err_o = thread_err[0].valid ? thread_err[0] : thread_err[1];
+  // Copy each head's retirement fields for a recovery that may keep it
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      keep_capture[t] = slot_cm2[t][0].valid && !slot_cm2_q[t][0].parity_fail[PARITY_INFO] &&
+          !slot_cm2_q[t][0].parity_fail[PARITY_NEXT_PC];
+      keep_head[t].info = slot_cm2_q[t][0].entry.info;
+      keep_head[t].next_pc = slot_cm2_q[t][0].entry.next_pc;
+      keep_clear[t] = retire_count[t] != '0 || (flush_all[t] && !flush_keep_i[t]) || reinit;
+      keep_use[t] = kept_q[t] && keep_valid[t] && !keep_bad[t] && !ahead_cm2[t];
+      keep_idx[t] = window_q[t][0];
+    end
+  end
+
+  bsm_rob_keep u_keep (
+      .clk_i,
+      .rst_ni,
+      .capture_i      (keep_capture),
+      .head_i         (keep_head),
+      .clear_i        (keep_clear),
+      .valid_o        (keep_valid),
+      .copy_o         (keep_copy),
+      .corrected_o    (keep_corrected),
+      .uncorrectable_o(keep_bad)
+  );
+
+  assign kept_o = kept_q;
+
+  // Track the heads that a recovery kept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_all[t] && flush_keep_i[t]) kept_q[t] <= 1'b1;
+        else if (keep_clear[t]) kept_q[t] <= 1'b0;
+      end
+    end
+  end
+
+  // Report a kept head that has no good copy as a committed-state error,
+  // which is fatal, because its access can't be performed again. A
+  // corrected copy is reported when the head retires from it.
+  always_comb begin
+    keep_err = '0;
+    for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+      if (kept_q[t] && retire_count[t] != '0 && keep_valid[t] && keep_corrected[t] &&
+          !keep_err.valid) begin
+        keep_err.valid = 1'b1;
+        keep_err.kind = ERR_MAP_CORRECTED;
+        keep_err.thread = t[0];
+        keep_err.syndrome = SYNDROME_W'(keep_idx[t]);
+      end
+    end
+    for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+      if (kept_q[t] && (keep_valid[t] ? keep_bad[t] :
+          slot_cm2[t][0].valid && !keep_capture[t])) begin
+        keep_err.valid = 1'b1;
+        keep_err.kind = ERR_MAP_COMMITTED;
+        keep_err.thread = t[0];
+        keep_err.syndrome = SYNDROME_W'(keep_idx[t]);
+      end
+    end
+  end
+
+  // Only the selected thread can report, so thread 0 never hides thread 1.
+  // A fatal report of a kept head goes first.
+  assign err_o = (keep_err.valid && keep_err.kind == ERR_MAP_COMMITTED) ? keep_err :
+      thread_err[0].valid ? thread_err[0] : thread_err[1].valid ? thread_err[1] : keep_err;
 
   // Free the retired entries
   always_comb begin
@@ -556,6 +672,9 @@ module bsm_rob
         head_d[t]  = new_base[t];
         tail_d[t]  = new_base[t];
         count_d[t] = '0;
+      end else if (flush_all[t] && flush_keep_i[t]) begin
+        tail_d[t]  = rob_wrap_add(head_d[t], ROB_CNT_W'(1), base[t], share[t]);
+        count_d[t] = ROB_CNT_W'(1);
       end else if (flush_all[t]) begin
         tail_d[t]  = head_d[t];
         count_d[t] = '0;
@@ -572,6 +691,70 @@ module bsm_rob
         tail_d[t]  = rob_wrap_add(tail_q[t], dispatch_count[t], base[t], share[t]);
         count_d[t] = count_d[t] + dispatch_count[t];
       end
+    end
+  end
+
+  // Keep the tail's bank in flops of its own, stepped as the tail is
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (reinit) begin
+        tail_bank_d[t] = rob_bank(new_base[t]);
+      end else if (flush_all[t] && flush_keep_i[t]) begin
+        tail_bank_d[t] = rob_bank_step(head_bank_d[t], GROUP_CNT_W'(1));
+      end else if (flush_all[t]) begin
+        tail_bank_d[t] = head_bank_d[t];
+      end else if (flush_i[t].valid) begin
+        tail_bank_d[t] = killed_edge[t] ? killed_bank[t] : tail_bank_q[t];
+      end else begin
+        tail_bank_d[t] = rob_bank_step(tail_bank_q[t], GROUP_CNT_W'(dispatch_count[t]));
+      end
+    end
+  end
+
+  // Mark the entries that each thread's next group will take, from the tail's next state, so
+  // that the entry array writes no other entry
+  always_comb begin
+    next_group_d = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      next_base[t]  = reinit ? new_base[t] : base[t];
+      next_share[t] = reinit ? new_share[t] : share[t];
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        if (ROB_CNT_W'(ROB_IDX_W'(e) - next_base[t]) < next_share[t]) begin
+          for (int k = 0; k < GROUP_WIDTH; k++) begin
+            if (tail_d[t] == rob_wrap_sub(
+                    ROB_IDX_W'(e), ROB_CNT_W'(k), next_base[t], next_share[t]
+                )) begin
+              next_group_d[e] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Start with the groups at the reset partitions' bases
+  function automatic logic [ROB_ENTRIES-1:0] reset_group();
+    logic [ROB_ENTRIES-1:0] group;
+    group = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (k < int'(rob_share(RESET_CFG, t[THREAD_W-1:0]))) begin
+          group[int'(rob_base(RESET_CFG, t[THREAD_W-1:0]))+k] = 1'b1;
+        end
+      end
+    end
+    return group;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tail_bank_q[t] <= rob_bank(rob_base(RESET_CFG, t[THREAD_W-1:0]));
+      end
+      next_group_q <= reset_group();
+    end else begin
+      tail_bank_q  <= tail_bank_d;
+      next_group_q <= next_group_d;
     end
   end
 
@@ -645,7 +828,7 @@ module bsm_rob
       owed_head_q     <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (flush_all[t] && flush_i[t].redirect) begin
+        if (flush_all[t] && flush_i[t].redirect && !flush_keep_i[t]) begin
           arch_pc_q[t]       <= flush_i[t].target;
           arch_pc_known_q[t] <= 1'b1;
         end else if (arch_pc_we[t]) begin

@@ -46,6 +46,12 @@ module tb_rename;
   wb_t           [NUM_WB_PORTS-1:0]                  rf_write;
   logic          [        XLEN-1:0]                  rf_model       [NUM_PREGS];
 
+  // Start the rebuild with every recovery broadcast, as the controller does
+  // when no access is kept
+  logic                                              rebuild_start;
+  assign rebuild_start = (flush[0].valid && flush[0].kind == FLUSH_RECOVERY) ||
+      (flush[1].valid && flush[1].kind == FLUSH_RECOVERY);
+
   bsm_rename dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -64,6 +70,8 @@ module tb_rename;
       .wakeup_i        (wakeup),
       .load_confirm_i  (load_confirm),
       .pending_preg_i  (pending_preg),
+      .flush_keep_i    ('0),
+      .rebuild_start_i (rebuild_start),
       .switch_i        (mode_switch),
       .rf_copy_o       (rf_copy),
       .busy_o          (busy),
@@ -1149,6 +1157,8 @@ module tb_rename;
 
   task automatic test_map_fatal(bit disagree);
     int areg;
+    logic [MAP_CODE_W-1:0] upset_a;
+    logic [MAP_CODE_W-1:0] upset_b;
     $display("[%0t] speculative entry %s", $time,
              disagree ? "copies disagree" : "uncorrectable in both copies");
     errors_expected = 1'b1;
@@ -1163,6 +1173,8 @@ module tb_rename;
       flip_spec(1, 0, areg, 5);
       flip_spec(1, 0, areg, 6);
     end
+    upset_a = spec_code(0, 0, areg);
+    upset_b = spec_code(1, 0, areg);
     new_group();
     send_uop(0, 0, 0, 0);
     send_uop(1, areg, 0, 0);
@@ -1171,6 +1183,8 @@ module tb_rename;
     idle(3);
     check(hold_seen == 1 && errors_of(ERR_MAP_SPECULATIVE) == 1,
           "micro-op held, speculative map error");
+    check(spec_code(0, 0, areg) == upset_a && spec_code(1, 0, areg) == upset_b,
+          "entry left to the rebuild, not written back");
     check(
         last_err.syndrome[4:0] == areg[4:0] && last_err.syndrome[12:11] == 2'd1
           && last_err.syndrome[9] == disagree,

@@ -68,6 +68,7 @@ module tb_rob;
   logic [NUM_THREADS-1:0] wfi_wake;
   logic [NUM_THREADS-1:0] sq_drained;
   logic [NUM_THREADS-1:0] performed_pending;
+  logic [NUM_THREADS-1:0] flush_keep;
   logic [NUM_THREADS-1:0] retire_stop;
   logic [NUM_THREADS-1:0] irq_block;
   tflush_req_t [NUM_THREADS-1:0] tflush_req;
@@ -91,6 +92,7 @@ module tb_rob;
       .mark_pending_i     (mark_pending),
       .store_view_i       (store_view),
       .flush_i            ({decode_flush(flush[1]), decode_flush(flush[0])}),
+      .flush_keep_i       (flush_keep),
       .br_clear_i         ({decode_clear(br_clear[1]), decode_clear(br_clear[0])}),
       .retire_o           (retire),
       .commit_trace_o     (commit_trace),
@@ -111,6 +113,7 @@ module tb_rob;
       .arch_pc_o          (arch_pc),
       .wfi_wait_o         (wfi_wait),
       .has_work_o         (has_work),
+      .kept_o             (),
       .err_o              (err)
   );
 
@@ -239,6 +242,21 @@ module tb_rob;
     return m;
   endfunction
 
+  // Fill the fields that rename and dispersal form ahead of the write
+  function automatic rob_dispatch_t seal(rob_dispatch_t d);
+    d.next_pc = d.pc + 64'd4;
+    d.next_pc_parity = ^d.next_pc;
+    d.info_parity = ^{d.pc, d.instr, d.fu, d.op, d.rd_used, d.rd, d.prd, d.old_prd, d.is_load,
+                      d.is_store, d.lq_idx, d.sq_idx, d.ftq_idx, d.head_only};
+    d.br_mask_parity = ^d.br_mask;
+    d.value = '0;
+    if (d.exc_valid && d.exc_cause == EXC_ILLEGAL) d.value = XLEN'(d.instr);
+    if (d.exc_valid && d.exc_cause inside {EXC_INSTR_ACCESS, EXC_INSTR_MISALIGNED, EXC_BREAKPOINT})
+      d.value = d.pc;
+    d.result_parity = ^{d.complete, d.exc_valid, d.exc_cause, d.value};
+    return d;
+  endfunction
+
   // Dispatch a group into one thread, checking the allocation indices
   task automatic dispatch_group(int t, ref model_instr_t group[$]);
     int unsigned wait_cycles;
@@ -282,7 +300,11 @@ module tb_rob;
       dispatch[k].complete = group[k].fu == FU_SYSTEM || (group[k].exc && !group[k].auto_complete);
       dispatch[k].exc_valid = group[k].exc && !group[k].auto_complete;
       dispatch[k].exc_cause = group[k].cause;
-      dispatch[k].br_mask = group[k].mask;
+      // Take off this cycle's releases, as dispersal does
+      dispatch[k].br_mask = mask_cleared(
+          {decode_clear(br_clear[1]), decode_clear(br_clear[0])}, t[0], group[k].mask
+      );
+      dispatch[k] = seal(dispatch[k]);
       if (dispatch[k].complete) begin
         group[k].completed = 1'b1;
         if (group[k].fu == FU_SYSTEM) group[k].value = '0;
@@ -1205,6 +1227,96 @@ module tb_rob;
     check(retired_total[0] == 6, "traffic after the interrupt retired");
   endtask
 
+  // A recovery keeps a performed AMO at the head, which retires from its copy
+  task automatic test_kept_access();
+    model_instr_t amo;
+    int unsigned  n;
+    int unsigned  seen;
+    localparam int unsigned VICTIM = 2;
+    bsm_rob_pkg::rob_entry_t upset_entry;
+    logic [PREG_W-1:0] prd;
+    logic [PREG_W-1:0] old_prd;
+    logic [AREG_W-1:0] rd;
+    bit retired_right;
+    $display("test: recovery keeps a performed access");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 2, 1'b1);
+    amo = make_instr(0, FU_AMO, OP_W'(AMO_ADD), 1'b0);
+    dispatch_one(0, amo);
+    dispatch_plain(0, 3, 1'b0);
+    n = 0;
+    while (retired_total[0] < 2 && n < 200) begin
+      step();
+      n++;
+    end
+    step(3);
+    check(retired_total[0] == 2 && model_q[0][0].fu == FU_AMO && model_q[0][0].idx == VICTIM,
+          "AMO at the head");
+    prd = dut.u_array.g_entry[VICTIM].entry_q.info.retire.prd;
+    old_prd = dut.u_array.g_entry[VICTIM].entry_q.info.retire.old_prd;
+    rd = dut.u_array.g_entry[VICTIM].entry_q.info.retire.rd;
+    performed_pending[0] = 1'b1;
+    step(2);
+
+    // Recovery broadcast that keeps the head
+    flush = '0;
+    flush[0].valid = 1'b1;
+    flush[0].kind = FLUSH_RECOVERY;
+    flush[0].redirect = 1'b1;
+    flush[0].target = amo.pc + 4;
+    flush_keep[0] = 1'b1;
+    @(posedge clk);
+    #1;
+    while (model_q[0].size() > 1) void'(model_q[0].pop_back());
+    model_tail[0] = wrap(0, model_q[0][0].idx, 1);
+    model_count[0] = 1;
+    next_pc_model[0] = amo.pc + 4;
+    @(negedge clk);
+    flush = '0;
+    flush_keep = '0;
+    check(has_work[0] && free_count[0] == ROB_CNT_W'(part_share(0) - 1),
+          "only the kept access is left");
+    check(arch_pc[0] == amo.pc, "the architectural PC stays at the access");
+
+    // Upset the kept entry's destination fields, which retirement must not use
+    upset_entry = dut.u_array.g_entry[VICTIM].entry_q;
+    upset_entry.info.retire.prd[0] = ~upset_entry.info.retire.prd[0];
+    upset_entry.info.retire.rd[1] = ~upset_entry.info.retire.rd[1];
+    force dut.u_array.g_entry[VICTIM].entry_q = upset_entry;
+    step();
+    release dut.u_array.g_entry[VICTIM].entry_q;
+    step(3);
+
+    // Complete the access and see it retire without a refetch
+    seen = tflush_count[0];
+    complete_manual = '0;
+    complete_manual[NUM_COMPLETE-1].valid = 1'b1;
+    complete_manual[NUM_COMPLETE-1].rob_idx = ROB_IDX_W'(VICTIM);
+    complete_manual[NUM_COMPLETE-1].value = amo.value;
+    model_q[0][0].completed = 1'b1;
+    step();
+    complete_manual = '0;
+    retired_right = 1'b0;
+    n = 0;
+    while (retired_total[0] < 3 && n < 20) begin
+      @(posedge clk);
+      #1;
+      if (retire[0][0].valid) begin
+        retired_right = retire[0][0].prd == prd && retire[0][0].old_prd == old_prd &&
+            retire[0][0].rd == rd;
+      end
+      step();
+      n++;
+    end
+    performed_pending[0] = 1'b0;
+    check(retired_total[0] == 3 && tflush_count[0] == seen, "kept AMO retires without a refetch");
+    check(retired_right, "kept AMO retires from its copy despite the upset");
+    check(arch_pc[0] == amo.pc + 4 && err_count == 0, "next PC taken, no error reported");
+    dispatch_plain(0, 3, 1'b1);
+    wait_drained(0);
+    check(retired_total[0] == 6, "retirement goes on after the kept access");
+  endtask
+
   task automatic test_stores_and_refetch();
     model_instr_t m;
     int unsigned  seen;
@@ -1755,7 +1867,11 @@ module tb_rob;
       n++;
       if (retired_total[t] != retired && tflush_count[t] == seen) begin
         if (drop_irq) irq_pending[t] = 1'b0;
-        if (head_idx[t] != ROB_IDX_W'(head) || free_count[t] != '0) hidden = 1'b0;
+        // Only the owed entry stays out of the offer, so a group in flight still fits
+        if (head_idx[t] != ROB_IDX_W'(head) ||
+            int'(free_count[t]) != int'(part_share(t)) - int'(model_count[t]) - 1) begin
+          hidden = 1'b0;
+        end
       end
     end
     irq_pending[t] = 1'b0;
@@ -1788,7 +1904,7 @@ module tb_rob;
           last_trap[0].is_interrupt && last_trap[0].epc == m.pc + 4 &&
           retired_total[0] == retired + 1,
         "csr access retires and the interrupt replaces its refetch");
-    check(hidden, "head hidden and dispatch closed until the interrupt");
+    check(hidden, "head hidden and the owed entry kept from dispatch until the interrupt");
     answer_tflush(0);
     expect_irq[0] = 1'b0;
 
@@ -1806,7 +1922,7 @@ module tb_rob;
           last_tflush[0].target == m.pc + 4 && trap_count[0] == 1 &&
           retired_total[0] == retired + 1,
         "csr access refetches when the interrupt is no longer pending");
-    check(hidden, "head hidden until the refetch");
+    check(hidden, "head hidden and the owed entry kept from dispatch until the refetch");
     answer_tflush(0);
 
     // Take it at a fence in the cycle of its retirement
@@ -1842,10 +1958,59 @@ module tb_rob;
           last_trap[0].is_interrupt && last_trap[0].epc == MEPC && mret_count[0] == 1 &&
           retired_total[0] == retired + 1,
         "mret retires and the interrupt replaces its flush to mepc");
-    check(hidden, "head hidden and dispatch closed until the interrupt");
+    check(hidden, "head hidden and the owed entry kept from dispatch until the interrupt");
     answer_tflush(0);
     expect_irq[0] = 1'b0;
     irq_cause[0]  = '0;
+  endtask
+
+  // Take an interrupt in threads that hold nothing, as while a refetch misses
+  task automatic test_empty_interrupt();
+    int unsigned seen;
+    int unsigned retired;
+    $display("test: interrupt in a thread that holds nothing");
+    do_reset(CFG_SPLIT_PARKED);
+    dispatch_plain(0, 3, 1'b1);
+    wait_drained(0);
+    irq_cause[0] = IRQ_M_TIMER;
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = arch_pc[0];
+    seen = tflush_count[0];
+    retired = retired_total[0];
+    irq_pending[0] = 1'b1;
+    wait_tflush(0, seen);
+    irq_pending[0] = 1'b0;
+    check(
+        tflush_count[0] == seen + 1 && last_tflush[0].reason == TFLUSH_TRAP &&
+          last_trap[0].is_interrupt && last_trap[0].epc == expect_irq_epc[0] &&
+          retired_total[0] == retired,
+        "empty thread takes the interrupt at its architectural PC");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+    irq_cause[0]  = '0;
+
+    // Take it in a pair only once both copies are empty
+    reset_pair();
+    dispatch_plain_pairs(2, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      irq_cause[t] = IRQ_M_EXTERNAL;
+      expect_irq[t] = 1'b1;
+      expect_irq_epc[t] = arch_pc[t];
+    end
+    seen = tflush_count[0];
+    irq_pending = '1;
+    wait_tflush(0, seen);
+    irq_pending = '0;
+    check(
+        trap_count[0] == trap_count[1] && last_trap[0].is_interrupt && last_trap[1].is_interrupt &&
+          last_trap[0].epc == last_trap[1].epc && last_trap[0].epc == expect_irq_epc[0],
+        "both empty copies take the interrupt at one PC");
+    answer_tflush(0);
+    answer_tflush(1);
+    expect_irq = '{default: 1'b0};
+    irq_cause = '0;
   endtask
 
   task automatic test_pair_refetch_interrupt();
@@ -2278,6 +2443,7 @@ module tb_rob;
       wfi_wake[t] = 1'b0;
       sq_drained[t] = 1'b1;
       performed_pending[t] = 1'b0;
+      flush_keep[t] = 1'b0;
       retire_stop[t] = 1'b0;
       irq_block[t] = 1'b0;
     end
@@ -2305,9 +2471,11 @@ module tb_rob;
     test_pair_refetch();
     test_pair_refetch_irq();
     test_pair_refetch_interrupt();
+    test_empty_interrupt();
     test_pair_wfi();
     test_pair_random();
     test_pair_config_change();
+    test_kept_access();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
