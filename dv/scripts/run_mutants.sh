@@ -6,9 +6,11 @@ table=$2
 units_file=$3
 export waivers=dv/mutants/waivers.tsv
 
-# Refuse to run without the simulator, which would make every mutant look killed
-if [ -z "${SIM:-}" ] || ! command -v ${SIM%% *} >/dev/null; then
-  echo "mutants: the simulator command (SIM) is not set or not found"
+# Refuse to run without the simulator and its options, which would make
+# every mutant look killed
+if [ -z "${SIM:-}" ] || ! command -v ${SIM%% *} >/dev/null || [ -z "${SIM_TOP:-}" ] ||
+  [ -z "${SIM_SEED:-}" ]; then
+  echo "mutants: the simulator command or its options (SIM, SIM_TOP, SIM_SEED) are not set"
   echo "mutants: 0 passed, 1 failed"
   exit 1
 fi
@@ -21,7 +23,10 @@ run_one() {
   local copy="$out/$id" log="$out/$id.log" status
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools Makefile "$copy/"
+  # Copy every folder a test may read, leaving out the build folder
+  for item in *; do
+    [ "$item" = build ] || cp -r "$item" "$copy/"
+  done
 
   # Check the drawn line is still there before changing it
   if [ "$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')" != "$old" ]; then
@@ -46,7 +51,9 @@ PY
   fi
   if [ "$status" -eq 126 ] || [ "$status" -eq 127 ]; then
     echo "mutant $id ($file:$line): its test could not be started, which is no kill" | tee "$out/$id.result"
-  elif [ "$status" -ne 0 ] && grep -Eqi "syntax error|compil.*error|elaborat.*error|parse error" "$log"; then
+  # A diagnostic of the compiler or the simulator's build means no test ran
+  elif [ "$status" -ne 0 ] && { grep -Eqi "syntax error|compil.*error|elaborat.*error|parse error" "$log" ||
+    grep -Eq "^[A-Za-z_-]+: error:|^[^ :]+:[0-9]+(:[0-9]+)?: (fatal )?error:" "$log"; }; then
     echo "mutant $id ($file:$line): does not build, which is no kill" | tee "$out/$id.result"
   elif [ "$status" -ne 0 ]; then
     echo "mutant $id ($file:$line): killed by $test" | tee "$out/$id.result"
