@@ -263,6 +263,12 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
+- Mutant M40 (`rtl/bsm_rob_array.sv` line 291, drawn to replace M02, whose
+  line the APB answer registers removed) survives the `rob` testbench. It
+  adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
+  `ROB_BANKS` equals that value, so the mutant is equivalent by reasoning.
+  An equivalence proof of the array with the script the other equivalent
+  mutants use did not finish in 500 seconds, so `make mutants` reports it.
 - `mispredict_diverge_t0` misses its cover point. Since loads leave a cycle
   after their address stage, thread 0's mispredict no longer resolves in the
   cycle of the divergence report with the block the run selects (block 2 of
