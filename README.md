@@ -233,8 +233,8 @@ given in the specification (Protocol models).
   latency of a hit is five cycles. AMOs, SC, LR and device accesses wait one
   cycle in the register, and redundant-mode store releases go every second
   cycle. A store already on the port can still be accepted in the cycle in
-  which a fatal stop is decided. The synthesis figures above were taken
-  before this change.
+  which a fatal stop is decided. The synthesis, IPC and throughput figures
+  above were measured before this change and have not been taken again.
 - The fetch request outputs are driven from the fetch 1 choice, so they do
   not leave a flop (Interface, Ports). APB read data follows the address of
   the access phase, as APB provides.
@@ -269,6 +269,18 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
+- Mutant M40 (`rtl/bsm_rob_array.sv` line 291, drawn to replace M02, whose
+  line the APB answer registers removed) survives the `rob` testbench. It
+  adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
+  `ROB_BANKS` equals that value, so the mutant is equivalent by reasoning.
+  An equivalence proof of the array with the script the other equivalent
+  mutants use did not finish in 500 seconds, so `make mutants` reports it.
+- `mispredict_diverge_t0` misses its cover point. Since loads leave a cycle
+  after their address stage, thread 0's mispredict no longer resolves in the
+  cycle of the divergence report with the block the run selects (block 2 of
+  `diverge_meet`), and blocks 0, 1, 3, 4, 9 and 10 did not meet it either
+  (0 and 1 meet a mispredict of thread 1). The block choice must be tuned
+  again. `mispredict_diverge_t1` still meets it.
 - Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
   listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
   single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
