@@ -595,10 +595,6 @@ test-top: shared-selftest
 TOP_CORNER := mispredict_diverge_t0 mispredict_diverge_t1 diverge_switch_parked rob_cap_parked
 TOP_TESTS += $(TOP_CORNER)
 
-# The blocks were chosen for the load timing before the data port register.
-# Thread 0's run no longer meets the report with its block (README, Known issues).
-TOP_KNOWN_ISSUES += mispredict_diverge_t0
-
 $(TOP_BUILD)/prog/diverge_meet.elf: $(TOP_CASES)/diverge_meet.S $(TOP_MODE_STARTUP)
 	@mkdir -p $(dir $@)
 	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@

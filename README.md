@@ -273,14 +273,8 @@ given in the specification (Protocol models).
   line the APB answer registers removed) survives the `rob` testbench. It
   adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
   `ROB_BANKS` equals that value, so the mutant is equivalent by reasoning.
-  An equivalence proof of the array with the script the other equivalent
-  mutants use did not finish in 500 seconds, so `make mutants` reports it.
-- `mispredict_diverge_t0` misses its cover point. Since loads leave a cycle
-  after their address stage, thread 0's mispredict no longer resolves in the
-  cycle of the divergence report with the block the run selects (block 2 of
-  `diverge_meet`), and blocks 0, 1, 3, 4, 9 and 10 did not meet it either
-  (0 and 1 meet a mispredict of thread 1). The block choice must be tuned
-  again. `mispredict_diverge_t1` still meets it.
+  An equivalence proof of the array did not finish in 500 seconds, so M40 is
+  waived in `dv/mutants/waivers.tsv` beside M32, the two waivers allowed.
 - Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
   listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
   single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
