@@ -523,6 +523,18 @@ throughput-runs:
 	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS))) || true
 
+# Cycle accounting of the pairs in TOP_LOSS_PAIRS over their windows
+TOP_LOSS_PAIRS ?= $(TOP_TP_PAIRS)
+
+.PHONY: throughput-loss
+
+throughput-loss:
+	@rm -f $(addprefix $(TOP_BUILD)/run/tp_,$(addsuffix .result,$(TOP_LOSS_PAIRS)))
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
+	  $(addprefix $(TOP_BUILD)/run/tp_,$(addsuffix .result,$(TOP_LOSS_PAIRS))) || true
+	@bash dv/scripts/throughput.sh split $(TOP_BUILD)/run $(addprefix tp_,$(TOP_LOSS_PAIRS))
+	@bash dv/scripts/throughput.sh loss $(TOP_BUILD)/run $(addprefix tp_,$(TOP_LOSS_PAIRS))
+
 # Single-thread IPC of each kernel over its window, and of wide over its region
 ipc:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide))

@@ -3,7 +3,39 @@
 #
 # throughput.sh RUN_DIR                 runs every pair, both harts against the target
 # throughput.sh ipc RUN_DIR TEST...     reports runs of hart 0 alone
+# throughput.sh loss RUN_DIR TEST...    prints the cycle accounting of each run
 set -u
+
+# Print the window's cycle accounting of one run, both harts side by side
+loss_table() {
+  local test=$1 log=$2
+  if ! grep -q '^window loss: ' "$log" 2>/dev/null; then
+    echo "  $test: no cycle accounting, see $log"
+    return 1
+  fi
+  echo "  $test ($(cat "${log%.log}.result" 2>/dev/null || echo FAIL))"
+  printf "    %-40s %9s %9s\n" "" "hart 0" "hart 1"
+  sed -n 's/^window loss: \([0-9]*\) \([0-9]*\) \(.*\)$/\1 \2 \3/p' "$log" |
+    while read -r hart0 hart1 name; do
+      printf "    %-40s %9s %9s\n" "$name" "$hart0" "$hart1"
+    done
+}
+
+if [ "${1:-}" = loss ]; then
+  run_dir=$2
+  shift 2
+  echo "throughput: cycle accounting over the window"
+  broken=0
+  for test in "$@"; do
+    loss_table "$test" "$run_dir/$test.log" || broken=$((broken + 1))
+    [ "$(cat "$run_dir/$test.result" 2>/dev/null)" = PASS ] || broken=$((broken + 1))
+  done
+  if [ $broken -ne 0 ]; then
+    echo "throughput: $broken runs failed or gave no accounting"
+    exit 1
+  fi
+  exit 0
+fi
 if [ $# -eq 1 ]; then
   mode=split
   run_dir=$1

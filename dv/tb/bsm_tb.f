@@ -7,6 +7,9 @@ dv/tb/bsm_diverge_inject.sv
 dv/tb/bsm_diverge_bind.sv
 dv/tb/bsm_rob_monitor.sv
 dv/tb/bsm_rob_monitor_bind.sv
+dv/tb/bsm_loss_pkg.sv
+dv/tb/bsm_loss_monitor.sv
+dv/tb/bsm_loss_monitor_bind.sv
 dv/tb/bsm_recover_inject.sv
 dv/tb/bsm_recover_bind.sv
 dv/tb/bsm_upset_inject.sv

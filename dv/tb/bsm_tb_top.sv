@@ -245,7 +245,8 @@ module bsm_tb_top;
       .commit_trace_i   (dut.commit_trace),
       .fetch_requests_i ({u_imem.thread_requests[1], u_imem.thread_requests[0]}),
       .fetch_responses_i({u_imem.thread_responses[1], u_imem.thread_responses[0]}),
-      .data_requests_i  ({u_dmem.hart_accesses[1], u_dmem.hart_accesses[0]})
+      .data_requests_i  ({u_dmem.hart_accesses[1], u_dmem.hart_accesses[0]}),
+      .loss_counts_i    (dut.u_loss_monitor.counts)
   );
 
   // Drive the interrupt wires from the device control register

@@ -2,6 +2,7 @@
 
 module bsm_window_monitor
   import bsm_pkg::*;
+  import bsm_loss_pkg::*;
 (
     input logic                                        clk_i,
     input logic                                        rst_ni,
@@ -9,7 +10,8 @@ module bsm_window_monitor
     input commit_trace_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] commit_trace_i,
     input logic          [NUM_THREADS-1:0][       63:0] fetch_requests_i,
     input logic          [NUM_THREADS-1:0][       63:0] fetch_responses_i,
-    input logic          [NUM_THREADS-1:0][       63:0] data_requests_i
+    input logic          [NUM_THREADS-1:0][       63:0] data_requests_i,
+    input var longint unsigned                          loss_counts_i  [NUM_THREADS][NUM_COUNTS]
 );
 
   longint unsigned cycles;
@@ -22,6 +24,8 @@ module bsm_window_monitor
   logic [NUM_THREADS-1:0][63:0] fetch_requests_end;
   logic [NUM_THREADS-1:0][63:0] fetch_responses_end;
   logic [NUM_THREADS-1:0][63:0] data_requests_end;
+  longint unsigned loss_start[NUM_THREADS][NUM_COUNTS];
+  longint unsigned loss_end[NUM_THREADS][NUM_COUNTS];
   logic was_open;
   logic closed;
 
@@ -43,11 +47,13 @@ module bsm_window_monitor
         fetch_requests_start  = fetch_requests_i;
         fetch_responses_start = fetch_responses_i;
         data_requests_start   = data_requests_i;
+        loss_start            = loss_counts_i;
       end
       if (!window_open_i && was_open) begin
         fetch_requests_end  = fetch_requests_i;
         fetch_responses_end = fetch_responses_i;
         data_requests_end   = data_requests_i;
+        loss_end            = loss_counts_i;
         closed = 1'b1;
       end
       if (window_open_i) begin
@@ -93,6 +99,10 @@ module bsm_window_monitor
                data_requests_end[t] - data_requests_start[t]);
     end
     $display("window: %0d cycles with no retirement of either hart", both_idle);
+    for (int c = 0; c < NUM_COUNTS; c++) begin
+      $display("window loss: %0d %0d %s", loss_end[0][c] - loss_start[0][c],
+               loss_end[1][c] - loss_start[1][c], count_name(c));
+    end
     return 0;
   endfunction
 
