@@ -23,7 +23,7 @@ module bsm_fetch_btb
 
   localparam int unsigned WAY_W = $clog2(BTB_WAYS);
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned DRAIN_LEVEL = QUEUE_DEPTH / 2;
+  localparam int unsigned DRAIN_LEVEL = QUEUE_DEPTH - 2 * NUM_PUSH;
   localparam int unsigned WAIT_W = 5;
 
   typedef struct packed {
@@ -124,9 +124,9 @@ module bsm_fetch_btb
     end
   end
 
-  // Ask fetch for a cycle without a read once the queue is half full or its
-  // oldest update has waited the longest count. Below that, updates go in
-  // the cycles that fetch leaves free anyway.
+  // Ask fetch for a cycle without a read once the queue could not take two
+  // more cycles of pushes, or its oldest update has waited the longest count.
+  // Below that, updates go in the cycles that fetch leaves free anyway.
   assign busy_o  = sweep_q;
   assign drain_o = head_valid && ((count >= COUNT_W'(DRAIN_LEVEL)) || (wait_q == '1));
 

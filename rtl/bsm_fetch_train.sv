@@ -73,12 +73,24 @@ module bsm_fetch_train
   end
 
   // Step the counter read at prediction, and the BTB after a mispredict
+  //
+  // A taken branch that the BTB held at its slot, and that its counter called
+  // not taken, mispredicted on direction alone. Its entry is left as it is, so
+  // that direction mispredicts do not fill the BTB update queue.
   always_comb begin
     logic [PHT_COL_W-1:0] col;
     logic [1:0] counter;
+    logic held;
+    logic direction_only;
     for (int k = 0; k < NUM_RESOLVE; k++) begin
       col = pht_col(read_entry_i[k].ghist, train_q[k].pc);
       counter = read_entry_i[k].row[2*col+:2];
+      held = 1'b0;
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        if (read_entry_i[k].btb_match[w] && (read_entry_i[k].btb_slot[w] == train_q[k].pc[BLOCK_W-1:2]))
+          held = 1'b1;
+      end
+      direction_only = (train_q[k].ctrl == CTRL_BRANCH) && held && !counter[1];
       if (train_q[k].taken && (counter != 2'b11)) counter = counter + 1'b1;
       if (!train_q[k].taken && (counter != 2'b00)) counter = counter - 1'b1;
       pht_push_o[k] = train_live[k] && (train_q[k].ctrl == CTRL_BRANCH);
@@ -87,7 +99,7 @@ module bsm_fetch_train
       pht_counter_o[k] = counter;
 
       btb_push_o[k] = train_live[k] && train_q[k].taken && train_q[k].mispredict
-                   && (train_q[k].ctrl != CTRL_NONE);
+                   && (train_q[k].ctrl != CTRL_NONE) && !direction_only;
       btb_update_o[k].set = train_q[k].pc[BLOCK_W+:BTB_SET_W];
       btb_update_o[k].way = btb_way(
         read_entry_i[k].btb_match,
