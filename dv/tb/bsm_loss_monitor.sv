@@ -25,6 +25,7 @@ module bsm_loss_monitor
     input logic          [NUM_THREADS-1:0][    GROUP_WIDTH:0]    fits_ckpt_i,
     input logic          [    NUM_IQS-1:0][NUM_THREADS-1:0][GROUP_WIDTH:0] fits_iq_i,
     input logic          [    NUM_IQS-1:0][NUM_THREADS-1:0][   IQ_CNT_W-1:0] iq_count_i,
+    input logic          [    NUM_IQS-1:0][NUM_THREADS-1:0][PREG_CNT_W+1:0] iq_flight_i,
     input br_resolve_t   [NUM_RESOLVE-1:0]                       resolve_i,
     input logic          [NUM_RESOLVE-1:0]                       train_live_i,
     input ftq_entry_t    [NUM_RESOLVE-1:0]                       train_entry_i,
@@ -149,8 +150,8 @@ module bsm_loss_monitor
       default: queue_ok = 1'b1;
     endcase
     if (!queue_ok) begin
-      if (entry.iq == IQ_A) queue = int'(IQ_A);
-      if (iq_count_i[queue][t] >= iq_cap(cfg_i, t[0])) return DS_CAP_IQ;
+      if (int'(iq_count_i[queue][t]) + int'(iq_flight_i[queue][t]) >= int'(iq_cap(cfg_i, t[0])))
+        return DS_CAP_IQ;
       return DS_IQ_FULL;
     end
     return DS_UNEXPLAINED;

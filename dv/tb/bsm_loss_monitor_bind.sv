@@ -21,6 +21,7 @@ bind bsm_core bsm_loss_monitor u_loss_monitor (
     .fits_ckpt_i       (u_thread_select.fits_ckpt),
     .fits_iq_i         (u_thread_select.fits_iq),
     .iq_count_i        (iq_count),
+    .iq_flight_i       (u_thread_select.flight_iq),
     .resolve_i         (resolve),
     .train_live_i      (u_fetch.u_train.train_live),
     .train_entry_i     (u_fetch.train_entry),
