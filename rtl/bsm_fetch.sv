@@ -125,6 +125,7 @@ module bsm_fetch
   logic        [        XLEN-1:0]                                           target_f2;
   logic                                                                     redirect_f2;
   logic                                                                     ghist_shift_f2;
+  logic                                                                     ghist_pair_f2;
   logic                                                                     push_f2;
   logic                                                                     pop_f2;
   request_t                                                                 predict_f2;
@@ -409,11 +410,18 @@ module bsm_fetch
     if (entry_f2.kind == CTRL_RETURN) target_f2 = ras_top[thread_f2_q];
     redirect_f2 = live_f2 && taken_f2;
 
-    // Shift one history bit per block that holds a predicted branch
+    // Shift one history bit per predicted branch up to the taken transfer.
+    // Every branch ahead of the last one was predicted not taken. A block
+    // with a loop branch and the loop's exit branch would otherwise shift the
+    // same bit on every pass, and the exit could never be predicted.
     ghist_shift_f2 = 1'b0;
+    ghist_pair_f2 = live_f2;
     for (int w = 0; w < BTB_WAYS; w++) begin
-      if (branch_f2[w] && (!taken_f2 || (btb_f2[w].slot <= entry_f2.slot)))
+      if (branch_f2[w] && (!taken_f2 || (btb_f2[w].slot <= entry_f2.slot))) begin
         ghist_shift_f2 = live_f2;
+      end else begin
+        ghist_pair_f2 = 1'b0;
+      end
     end
     ghist_bit_f2 = taken_f2 && (entry_f2.kind == CTRL_BRANCH);
     push_f2 = redirect_f2 && (entry_f2.kind == CTRL_CALL);
@@ -566,6 +574,7 @@ module bsm_fetch
     logic                 ras_pop;
     logic                 ftq_cut;
     logic [FTQ_IDX_W-1:0] ftq_cut_idx;
+    logic [  GHIST_W-1:0] restore_ghist;
 
     assign own_f2  = (thread_f2_q == t[0]);
     assign own_f3  = redirect_f3 && (thread_f3 == t[0]);
@@ -654,7 +663,7 @@ module bsm_fetch
         .cut_idx_i(ftq_cut_idx),
         .alloc_valid_i(live_f2 && own_f2),
         .alloc_data_i({
-          ghist_q[t], row_f2_q, pht_f2, ras_ptr[t], ras_top[t], match_f2, way_valid_f2, way_slot_f2
+          ghist_q[t], row_f2_q, pht_f2, ras_ptr[t], ras_top[t], usable_f2, way_valid_f2, way_slot_f2
         }),
         .alloc_idx_o(ftq_tail[t]),
         .retire_valid_i(retire_valid_q[t]),
@@ -697,6 +706,18 @@ module bsm_fetch
       end
     end
 
+    // Add a not-taken bit for each predicted branch of the killed block ahead
+    // of the mispredicted transfer, as fetch 2 shifted them
+    always_comb begin
+      restore_ghist = flush_entry[t].ghist;
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        if (flush_entry[t].btb_usable[w]
+            && (flush_entry[t].btb_slot[w] < restore_q[t].pc[BLOCK_W-1:2])) begin
+          restore_ghist = {restore_ghist[GHIST_W-2:0], 1'b0};
+        end
+      end
+    end
+
     // Global history
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -705,12 +726,14 @@ module bsm_fetch
         if (restore_q[t].clear) begin
           ghist_q[t] <= '0;
         end else if (restore_q[t].shift) begin
-          ghist_q[t] <= {flush_entry[t].ghist[GHIST_W-2:0], restore_q[t].taken};
+          ghist_q[t] <= {restore_ghist[GHIST_W-2:0], restore_q[t].taken};
         end else begin
-          ghist_q[t] <= flush_entry[t].ghist;
+          ghist_q[t] <= restore_ghist;
         end
       end else if (own_f3) begin
         ghist_q[t] <= req_f3.ghist;
+      end else if (ghist_shift_f2 && ghist_pair_f2 && own_f2) begin
+        ghist_q[t] <= {ghist_q[t][GHIST_W-3:0], 1'b0, ghist_bit_f2};
       end else if (ghist_shift_f2 && own_f2) begin
         ghist_q[t] <= {ghist_q[t][GHIST_W-2:0], ghist_bit_f2};
       end

@@ -73,7 +73,7 @@ package bsm_fetch_pkg;
     logic [PHT_ROW_BITS-1:0]               row;
     logic [RAS_PTR_W-1:0]                  ras_ptr;
     logic [XLEN-1:0]                       ras_top;
-    logic [BTB_WAYS-1:0]                   btb_match;
+    logic [BTB_WAYS-1:0]                   btb_usable;
     logic [BTB_WAYS-1:0]                   btb_valid;
     logic [BTB_WAYS-1:0][FETCH_SLOT_W-1:0] btb_slot;
   } ftq_entry_t;

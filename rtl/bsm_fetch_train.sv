@@ -87,7 +87,7 @@ module bsm_fetch_train
       counter = read_entry_i[k].row[2*col+:2];
       held = 1'b0;
       for (int w = 0; w < BTB_WAYS; w++) begin
-        if (read_entry_i[k].btb_match[w] && (read_entry_i[k].btb_slot[w] == train_q[k].pc[BLOCK_W-1:2]))
+        if (read_entry_i[k].btb_usable[w] && (read_entry_i[k].btb_slot[w] == train_q[k].pc[BLOCK_W-1:2]))
           held = 1'b1;
       end
       direction_only = (train_q[k].ctrl == CTRL_BRANCH) && held && !counter[1];
@@ -102,7 +102,7 @@ module bsm_fetch_train
                    && (train_q[k].ctrl != CTRL_NONE) && !direction_only;
       btb_update_o[k].set = train_q[k].pc[BLOCK_W+:BTB_SET_W];
       btb_update_o[k].way = btb_way(
-        read_entry_i[k].btb_match,
+        read_entry_i[k].btb_usable,
         read_entry_i[k].btb_valid,
         read_entry_i[k].btb_slot,
         train_q[k].pc[BLOCK_W-1:2],

@@ -114,7 +114,7 @@ module bsm_loss_monitor
     if (resolve.ctrl != CTRL_BRANCH) return CAUSE_TARGET;
     held = 1'b0;
     for (int w = 0; w < BTB_WAYS; w++) begin
-      if (entry.btb_match[w] && (entry.btb_slot[w] == resolve.pc[BLOCK_W-1:2])) held = 1'b1;
+      if (entry.btb_usable[w] && (entry.btb_slot[w] == resolve.pc[BLOCK_W-1:2])) held = 1'b1;
     end
     return (resolve.taken && !held) ? CAUSE_TARGET : CAUSE_DIRECTION;
   endfunction
