@@ -96,9 +96,6 @@ module bsm_fetch
   logic                                                                     thread_f1;
   logic        [      SLOT_W-1:0]                                           slot_f1;
   logic        [        XLEN-1:0]                                           pc_f1;
-  logic        [   BTB_SET_W-1:0]                                           set_f1;
-  logic        [ NUM_THREADS-1:0][   BTB_SET_W-1:0]                         pc_set;
-  logic        [   BTB_SET_W-1:0]                                           hold_set;
   logic                                                                     restart_f1;
   logic                                                                     tie_f1;
   logic                                                                     accept_f1;
@@ -255,12 +252,6 @@ module bsm_fetch
     end
   end
 
-  // Fold the BTB set of each PC register ahead of the thread choice
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) pc_set[t] = btb_set(pc_q[t]);
-    hold_set = btb_set(hold_pc_q);
-  end
-
   // Pick a thread: a restart first, then the thread not in fetch 2, then the
   // smaller icount, alternating on a tie. A request of the thread in fetch 2
   // would be killed by a predicted-taken transfer found there.
@@ -283,7 +274,6 @@ module bsm_fetch
     valid_f1 = |eligible_f1;
     slot_f1 = slot_pick[thread_f1];
     pc_f1 = pc_q[thread_f1];
-    set_f1 = pc_set[thread_f1];
     restart_f1 = restart_q[thread_f1];
 
     // A stalled request stays on the port unchanged
@@ -292,7 +282,6 @@ module bsm_fetch
       thread_f1 = hold_thread_q;
       slot_f1 = hold_slot_q;
       pc_f1 = hold_pc_q;
-      set_f1 = hold_set;
       restart_f1 = hold_restart_q;
       tie_f1 = 1'b0;
     end
@@ -344,7 +333,7 @@ module bsm_fetch
       .busy_o          (btb_busy),
       .drain_o         (btb_drain),
       .read_i          (valid_f1),
-      .read_set_i      (set_f1),
+      .read_set_i      (pc_f1[BLOCK_W+:BTB_SET_W]),
       .read_data_o     (btb_rdata),
       .update_i        (btb_push),
       .update_set_i    (btb_push_set),

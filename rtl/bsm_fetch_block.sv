@@ -130,7 +130,7 @@ module bsm_fetch_block
   // Teach the BTB a corrected jal, or forget an entry of the wrong kind
   always_comb begin
     btb_update = '0;
-    btb_update.set = btb_set(request_i.pc);
+    btb_update.set = request_i.pc[BLOCK_W+:BTB_SET_W];
     btb_update.way =
         btb_way(request_i.btb_match, request_i.btb_valid, request_i.btb_slot, fix_slot, victim_i);
     if (fix_found) begin

@@ -96,20 +96,11 @@ package bsm_fetch_pkg;
     return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
   endfunction
 
-  // BTB set and tag of a block. The set folds in two fields of higher address
-  // bits, because programs at a large power-of-two distance, such as the two
-  // harts' code, would otherwise share every set. The tag holds the folded
-  // bits, so a set and tag still name one block.
-  function automatic logic [BTB_SET_W-1:0] btb_set(logic [XLEN-1:0] pc);
-    return pc[BLOCK_W+:BTB_SET_W] ^ pc[BLOCK_W+BTB_SET_W+:BTB_SET_W]
-         ^ pc[BLOCK_W+2*BTB_SET_W+:BTB_SET_W];
-  endfunction
-
+  // BTB tag and target, the target's upper bits come from the block
   function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc);
     return pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W];
   endfunction
 
-  // BTB target, whose upper bits come from the block
   function automatic logic [XLEN-1:0] btb_target(logic [XLEN-1:0] pc, btb_entry_t entry);
     return {pc[XLEN-1:BTB_TARGET_W+2], entry.target, 2'b00};
   endfunction

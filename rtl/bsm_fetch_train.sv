@@ -100,7 +100,7 @@ module bsm_fetch_train
 
       btb_push_o[k] = train_live[k] && train_q[k].taken && train_q[k].mispredict
                    && (train_q[k].ctrl != CTRL_NONE) && !direction_only;
-      btb_update_o[k].set = btb_set(train_q[k].pc);
+      btb_update_o[k].set = train_q[k].pc[BLOCK_W+:BTB_SET_W];
       btb_update_o[k].way = btb_way(
         read_entry_i[k].btb_usable,
         read_entry_i[k].btb_valid,
