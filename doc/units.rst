@@ -49,6 +49,14 @@ and the counter row read for the prediction. These are the fetch-side part of
 the branch checkpoint. Fetch frees queue entries when the last instruction of
 a block retires, and stops fetching a thread whose queue is full.
 
+The global history takes one bit for every predicted branch of a block up to
+its predicted-taken transfer, a zero for each branch ahead of the last one and
+the last one's direction. A branch kill restores the history of its block from
+the target queue, adds a zero for every predicted branch of the block ahead of
+the mispredicted transfer, and then the branch's outcome. A loop whose branch
+shares a block with the branch that closes the outer loop then still sees its
+exit in the history.
+
 A direct jump (``jal``) whose target was not predicted is redirected by fetch in
 ``_f3`` from predecode, so a ``jal`` never mispredicts later and needs no
 checkpoint. Conditional branches and ``jalr`` take a checkpoint
@@ -491,9 +499,12 @@ on them.
 - BTB updates (the predecode correction and both trainings of a cycle) wait
   in an eight-entry queue in front of the single-port BTB RAMs, and the
   oldest is written in a cycle without a fetch request. Once the queue holds
-  four updates, or its oldest has waited 31 cycles, fetch leaves the cycle
-  without a new request, so updates are written even when fetch never
-  idles. A request that a stalled port holds still reads the
+  two updates, so that it can still take two cycles of three pushes, or its
+  oldest has waited 31 cycles, fetch leaves the cycle without a new request,
+  so updates are written even when fetch never idles. A taken branch that
+  the BTB held at its slot and whose counter predicted it not taken
+  mispredicted on direction alone, and training leaves its entry unchanged
+  rather than queueing a copy of it. A request that a stalled port holds still reads the
   BTB. An update must never be dropped, and the fetch checker asserts it.
   The queue grew from four to eight entries of 73 bits and takes a third
   write, which adds about 300 flops.
