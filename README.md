@@ -126,9 +126,9 @@ as the table says.
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 110 of 116 passed in `.ci/run`. The 4 known-issue runs failed (`recover_access` and `recover_access_red` on the replay bound, `irq_refetch` and `irq_refetch_red` on the interrupt bound). `red_crc` and `upset_map_both_red` failed there and pass alone on this tree after the testbench fixes | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.529, sort+matmul 1.526, sort+listwalk 1.392 (missed), crc+matmul 1.642, crc+listwalk 1.484 (missed), matmul+listwalk 1.518 | `make throughput` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.573, sort+matmul 1.501, sort+listwalk 1.334 (missed), crc+matmul 1.698, crc+listwalk 1.572, matmul+listwalk 1.486 (missed) | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.641 against 0.799 (80.2%), 0.818 against 1.158 (70.6%), 0.755 against 1.071 (70.5%), 0.590 against 0.679 (86.9%) | `make red-ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.630 against 0.800 (78.8%), 0.823 against 1.166 (70.6%), 0.757 against 1.056 (71.7%), 0.563 against 0.691 (81.5%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
@@ -266,11 +266,18 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
-- Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
-  listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
-  single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
-  load confirm and the wakeup of a missing load each leave a flop one cycle
-  later than before, which lengthens a pointer chase.
+- Split-mode throughput of sort with listwalk (1.334 IPC) and matmul with
+  listwalk (1.486 IPC) misses the target of 1.5 (`make throughput`). The
+  cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the largest
+  losses on an empty fetch queue behind a fetch miss, during which a thread
+  can send no further request, on listwalk's load-queue and register shares
+  behind its dependent loads, on sort's data-dependent merge branch and on
+  matmul's 16-trip loop exits, which the 12-bit history cannot see. The two
+  harts' code shares every BTB set, because it lies at the same offsets 4 MB
+  apart, which costs listwalk about 300 target mispredicts per window.
+  Single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`),
+  because the load confirm and the wakeup of a missing load each leave a flop
+  one cycle later than before, which lengthens a pointer chase.
 - `.ci/run` took 41 minutes on 8 cores, against the half hour that CI aims
   at, with the suites side by side in one job pool. The top-level runs, the
   throughput windows and the Verilator coverage builds form the longest chain.
