@@ -746,6 +746,14 @@ module bsm_tb_top;
     end
   end
 
+  // Tell the scoreboard of every SC that the data port accepts
+  always @(posedge clk) begin
+    if (rst_n && dmem_req_valid === 1'b1 && dmem_req_ready === 1'b1 && dmem_req_op == DOP_SC &&
+        bsm_ref_pkg::sb != null) begin
+      bsm_ref_pkg::sb.sc_sent(int'(dmem_req_hart));
+    end
+  end
+
   // Send every accepted plain store to the scoreboard. A hart that had
   // exited before a switch restarts it may still be running while the final
   // checks read the APB registers, so stores sent from then on are not counted.
@@ -939,6 +947,9 @@ module bsm_tb_top;
     failures += u_flush_cover.report();
     failures += dut.u_rob.u_rob_monitor.report();
     failures += dut.u_recover_inject.report();
+    failures += dut.u_restart_monitor.report();
+    failures += dut.u_irq_head_monitor.report();
+    failures += dut.u_upset_inject.kept_report();
     failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     bsm_ref_pkg::sb.final_report();
