@@ -1467,7 +1467,10 @@ module tb_fetch;
     set_knobs(90, 0, 70, 60, 60, 0, 0, 0, 0);
     check_restart = 1;
     ok = 1;
-    for (int i = 0; i < 8; i++) begin
+
+    // Add up to four rounds when a restart slot still held a miss at a flush,
+    // so that restart went unmeasured, until 24 restarts are measured
+    for (int i = 0; (i < 8) || ((i < 12) && (restarts_measured < 24)); i++) begin
       int t;
       int guard;
       t = i % 2;
