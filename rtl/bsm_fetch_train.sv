@@ -87,8 +87,10 @@ module bsm_fetch_train
       counter = read_entry_i[k].row[2*col+:2];
       held = 1'b0;
       for (int w = 0; w < BTB_WAYS; w++) begin
-        if (read_entry_i[k].btb_usable[w] && (read_entry_i[k].btb_slot[w] == train_q[k].pc[BLOCK_W-1:2]))
+        if (read_entry_i[k].btb_usable[w]
+            && (read_entry_i[k].btb_slot[w] == train_q[k].pc[BLOCK_W-1:2])) begin
           held = 1'b1;
+        end
       end
       direction_only = (train_q[k].ctrl == CTRL_BRANCH) && held && !counter[1];
       if (train_q[k].taken && (counter != 2'b11)) counter = counter + 1'b1;
