@@ -263,9 +263,10 @@ given in the specification (Protocol models).
   losses on an empty fetch queue behind a fetch miss, during which a thread
   can send no further request, on listwalk's load-queue and register shares
   behind its dependent loads, on sort's data-dependent merge branch and on
-  matmul's 16-trip loop exits, which the 12-bit history cannot see. The two
-  harts' code shares every BTB set, because it lies at the same offsets 4 MB
-  apart, which costs listwalk about 300 target mispredicts per window.
+  matmul's 16-trip loop exits, which the 12-bit history cannot see. Beside
+  sort, listwalk takes 304 target mispredicts per window (taken branches that
+  the BTB did not hold). The two harts' code lies at the same offsets 4 MB
+  apart, so it shares every BTB set, which was not measured apart.
   Single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`),
   because the load confirm and the wakeup of a missing load each leave a flop
   one cycle later than before, which lengthens a pointer chase.
