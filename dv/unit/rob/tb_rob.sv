@@ -1025,12 +1025,14 @@ module tb_rob;
         1: upset_entry.next_pc[17] = ~upset_entry.next_pc[17];
         default: upset_entry.result.value[40] = ~upset_entry.result.value[40];
       endcase
+      $assertoff(0, dut.u_rob_checker.g_payload[VICTIM].a_payload_stable);
       force dut.u_array.g_entry[VICTIM].entry_q = upset_entry;
       step();
       release dut.u_array.g_entry[VICTIM].entry_q;
       for (int i = 0; i < model_q[0].size(); i++) model_q[0][i].auto_complete = 1'b1;
       auto_on = 1'b1;
       step(40);
+      $asserton(0, dut.u_rob_checker.g_payload[VICTIM].a_payload_stable);
       check(
           err_count == 1 && last_err.kind == ERR_ROB_PARITY &&
                 last_err.syndrome[ROB_IDX_W-1:0] == ROB_IDX_W'(VICTIM) &&
@@ -1098,6 +1100,7 @@ module tb_rob;
         1: upset_entry.next_pc[5] = ~upset_entry.next_pc[5];
         default: upset_entry.result.value[3] = ~upset_entry.result.value[3];
       endcase
+      $assertoff(0, dut.u_rob_checker.g_payload[HEAD].a_payload_stable);
       force dut.u_array.g_entry[HEAD].entry_q = upset_entry;
       step();
       release dut.u_array.g_entry[HEAD].entry_q;
@@ -1107,6 +1110,7 @@ module tb_rob;
       auto_on = 1'b1;
       retire_stop[0] = 1'b0;
       step(40);
+      $asserton(0, dut.u_rob_checker.g_payload[HEAD].a_payload_stable);
       check(
           err_count == 1 && last_err.kind == ERR_ROB_PARITY &&
                 last_err.syndrome[ROB_IDX_W-1:0] == ROB_IDX_W'(victim) &&
@@ -1282,10 +1286,12 @@ module tb_rob;
     upset_entry = dut.u_array.g_entry[VICTIM].entry_q;
     upset_entry.info.retire.prd[0] = ~upset_entry.info.retire.prd[0];
     upset_entry.info.retire.rd[1] = ~upset_entry.info.retire.rd[1];
+    $assertoff(0, dut.u_rob_checker.g_payload[VICTIM].a_payload_stable);
     force dut.u_array.g_entry[VICTIM].entry_q = upset_entry;
     step();
     release dut.u_array.g_entry[VICTIM].entry_q;
     step(3);
+    $asserton(0, dut.u_rob_checker.g_payload[VICTIM].a_payload_stable);
 
     // Complete the access and see it retire without a refetch
     seen = tflush_count[0];
