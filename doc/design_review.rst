@@ -251,10 +251,10 @@ known-issues list has it too.
        restart within 24 cycles of the detection, each AMO performed once and
        each error load trapped at itself), ``recover_access_held`` and
        ``recover_access_held_red`` (the same with the looser bound from the
-       response), and the ``recover_kept_<kind>`` runs of both modes (a
-       device store, a late device load, an AMO and a device load with an
-       error response, each kept, with every restart request within the
-       bound). The SC runs fail in the scoreboard, as the README lists.
+       response), and the ``recover_kept_<kind>`` runs of both modes (an
+       SC, a device store, a late device load, an AMO and a device load with
+       an error response, each kept, with every restart request within the
+       bound)
    * - RV-4
      - A mark written into the reorder buffer in the cycle of the ``_cm1``
        read was missed by that read, while the load/store unit's gate had
