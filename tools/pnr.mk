@@ -1,7 +1,7 @@
 # Layout, equivalence and netlist simulation commands, included by the Makefile
 
 PNR_DIR       ?= $(BUILD)/pnr
-PNR_CORES     ?= 2
+PNR_CORES     ?= 3
 EQUIV_WALL    ?= 3600
 PNR_UNIT_RUN  ?= PNR_CORES=$(PNR_CORES) EQUIV_WALL=$(EQUIV_WALL) bash tools/pnr_unit.sh
 

@@ -14,6 +14,9 @@ set libs [concat \
   [list $lib_dir/fakeram_256x64.lib $lib_dir/fakeram7_256x32.lib \
      $lib_dir/fakeregfile_128x64.lib]]
 read_liberty $libs
+if {[info exists ::env(PNR_CORES)]} {
+  set_thread_count $::env(PNR_CORES)
+}
 
 # Keep off the cells that the layout platform bars
 set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}

@@ -9,7 +9,8 @@ out=$(mkdir -p "$2" && cd "$2" && pwd)
 top=bsm_$unit
 root=$(pwd)
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-cores=${PNR_CORES:-2}
+cores=${PNR_CORES:-3}
+export PNR_CORES=$cores
 equiv_wall=${EQUIV_WALL:-3600}
 start=$(date +%s)
 

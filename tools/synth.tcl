@@ -4,6 +4,10 @@
 
 lassign $argv top file_list constraints out_dir
 set defines [lrange $argv 4 end]
+set threads 3
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set threads $::env(SYNTH_THREADS)
+}
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 
@@ -15,6 +19,7 @@ set libs [concat \
   [list $lib_dir/fakeram_256x64.lib $lib_dir/fakeram7_256x32.lib \
      $lib_dir/fakeregfile_128x64.lib]]
 read_liberty $libs
+set_thread_count $threads
 
 set sources [list]
 foreach line [split [read [open $file_list]] "\n"] {
