@@ -31,5 +31,9 @@ ELAB_FINDINGS  ?= grep -E "^(Warning|ERROR)"
 # Synthesis of one build: top, file list, constraints, output folder
 SYNTH_RUN      ?= $(SYNTH) tools/synth.tcl
 
+# Timing summary of a synthesis folder: worst slacks, failing endpoints by
+# unit and the worst distinct paths of the layout estimate
+SYNTH_REPORT   ?= python3 tools/synth_report.py
+
 # Random start state of one module's flops: seed, module
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
