@@ -122,7 +122,8 @@ synth:
 	$(SYNTH_RUN) $(TOP) $(RTL_F) syn/bsm_core.sdc $(BUILD)/synth BSM_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
 	python3 syn/unit_cells.py $(BUILD)/synth/$(TOP).v $(TOP) > $(BUILD)/synth/units.rpt
 	@cat $(BUILD)/synth/units.rpt
-	@cat $(BUILD)/synth/worst_slack.rpt
+	@$(SYNTH_REPORT) $(BUILD)/synth
+	@cat $(BUILD)/synth/failing_units.rpt $(BUILD)/synth/estimate_paths.rpt
 
 # Layout unit by unit, the equivalence of each routed unit, the netlist
 # simulation of the synthesized core and the sign-off table
