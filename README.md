@@ -97,7 +97,7 @@ says which tool runs each step.
 | `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
 | `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
 | `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
-| `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit |
+| `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit, the worst slack before repair and that of the layout estimate (`syn/README.rst`) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit (`PNR_UNITS`), the netlist simulation and the sign-off table (`syn/README.rst`) |
 | `make gate-sim` | `isa` on the synthesized core from unknown flops, against the reference model |
 | `make model` | The two protocol models (outside CI) |
@@ -132,6 +132,7 @@ as the table says.
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -95 ps (missed), on the data port (`u_lsu/u_wb/wb_slot_q` to `dmem_req_wdata_o` and `dmem_req_addr_o`), every other path of the estimate met | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 668,583 and 107,473 | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 9 of 13, on the tree before this build's timing work (`syn/README.rst`) | `make pnr` |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
