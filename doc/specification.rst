@@ -53,10 +53,10 @@ The core runs on one clock at 425 MHz. The stages, their suffixes and the
 work in each are listed in :doc:`units`. A dependent ALU operation issues in
 the cycle after its producer, because the producer's select broadcasts its tag
 in the same cycle. Multiply results wake their consumers at their fixed
-latency. A load sends its request from the address stage, searches the store
-queue in parallel and wakes its consumers speculatively so that they meet the
-data of a hit, which gives a load-to-use distance of four cycles between the
-two selects. Divides wake their consumers when the quotient is known.
+latency. A load sends its request from a register in the cycle after its
+address stage, searches the store queue in parallel and wakes its consumers
+speculatively so that they meet the data of a hit, which gives a load-to-use
+distance of five cycles between the two selects. Divides wake their consumers when the quotient is known.
 
 Threads and their shares
 ------------------------
@@ -182,8 +182,10 @@ before it has any effect.
 The entries are held in three banks by index modulo three. Every partition
 in the table of shares starts and ends on a multiple of three, so slot ``k``
 of a thread's group always lies in bank (head + ``k``) mod 3 and each slot
-reads one bank of 32 entries. A build whose partitions are not multiples of
-three, such as the small build of the proofs, keeps a single bank.
+reads one bank of 32 entries. Dispatch steers slot ``k`` to bank (tail +
+``k``) mod 3 by the tail's bank, which is kept in flops beside the tail. A
+build whose partitions are not multiples of three, such as the small build of
+the proofs, keeps a single bank.
 
 Exceptions and interrupts are taken at the head. An instruction that traps
 does not retire. Interrupts are taken only at a retirement boundary, never
@@ -194,8 +196,9 @@ CSR instructions, AMOs, LR, SC, ``fence``, ``fence.i``, ``ecall``,
 ``ebreak``, ``mret``, ``wfi`` and every device-region access execute only at
 the head of their partition. A memory operation among them also waits until
 every committed store of its thread has been accepted by the data port. An
-AMO, SC or device access is performed when its request is accepted, and from
-then on it cannot be flushed. It completes and retires with its response, so
+AMO, SC or device access is performed when its request enters the data
+port's register, one cycle or more before it is accepted, and from then on
+it cannot be flushed. It completes and retires with its response, so
 nothing younger of its thread retires before it and an error response gives a
 precise access fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC
 and ``mret`` retire with a thread flush that refetches the next instruction.
@@ -203,14 +206,19 @@ and ``mret`` retire with a thread flush that refetches the next instruction.
 Such an instruction is a retirement boundary. An interrupt that is pending and
 enabled when it retires is taken in place of the refetch, with ``mepc`` at the
 next PC (the address that ``mret`` returns to), so its latency does not include
-a second fetch. At ``fence``, ``fence.i``, an AMO, LR or SC the interrupt is
-taken in the cycle of the retirement. After a CSR instruction or ``mret`` it is
-taken in the next cycle in which the thread may retire, when the CSR write or
-the enable restored by ``mret`` is in effect. If it is then no longer pending
-and enabled, the refetch is made instead. Until then the reorder buffer
-reports the retired instruction as its head and no free entries, so nothing
-younger starts. In redundant mode the pair takes the interrupt at the same
-instruction.
+a second fetch. At ``fence`` and ``fence.i`` the interrupt is taken in the
+cycle of the retirement. After a CSR instruction, an AMO, LR, SC or ``mret``
+the decision is left to the next cycle in which the thread may retire, when
+the CSR write or the enable restored by ``mret`` is in effect and the access
+no longer counts as outstanding. It is left there whenever ``mip`` and ``mie``
+hold an interrupt, even one that ``mstatus.MIE`` still masks. If the interrupt
+is then not pending and enabled, the refetch is made instead. Until then the
+reorder buffer reports the retired instruction as its head and keeps its
+entry out of the free count, so nothing younger starts and a group already
+in flight still fits. A thread that holds no instruction, as while the fetch
+of a refetch misses, takes a pending and enabled interrupt at its
+architectural PC. In redundant mode the pair takes the interrupt at the same
+instruction, and an empty pair only when both copies are empty.
 
 Privilege and CSRs
 ------------------
@@ -378,8 +386,8 @@ without a request.
 
 A flush removes the waiting copy of its own thread only. The other copy keeps
 waiting, and the pair forms again when the refetched copy arrives. From the
-cycle after the request of a pair is accepted, ``performed_pending`` of both
-threads is set until the pair retires. No flush removes either copy or drops
+cycle after the request of a pair enters the port register,
+``performed_pending`` of both threads is set until the pair retires. No flush removes either copy or drops
 the response in that time, so a recovery flush lets the access complete and
 retire.
 

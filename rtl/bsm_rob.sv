@@ -49,7 +49,12 @@ module bsm_rob
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_q;
   logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_q;
   logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] head_bank_d;
-  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank_q;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] tail_bank_d;
+  logic [ROB_ENTRIES-1:0] next_group_q;
+  logic [ROB_ENTRIES-1:0] next_group_d;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] next_base;
+  logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] next_share;
   logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] count_q;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] head_d;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] tail_d;
@@ -68,6 +73,7 @@ module bsm_rob
   logic [NUM_THREADS-1:0] killed_any;
   logic [NUM_THREADS-1:0] killed_edge;
   logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] killed_first;
+  logic [NUM_THREADS-1:0][ROB_BANK_W-1:0] killed_bank;
   logic [NUM_THREADS-1:0] flush_all;
   logic [NUM_THREADS-1:0] first_dispatch;
   logic [NUM_THREADS-1:0][XLEN-1:0] first_dispatch_pc;
@@ -119,6 +125,7 @@ module bsm_rob
 
   typedef struct packed {
     logic owed;
+    logic idle;
     logic valid;
     logic parity_error;
     logic refetch;
@@ -132,7 +139,9 @@ module bsm_rob
   typedef struct packed {
     logic [NUM_THREADS-1:0] select;
     logic [NUM_THREADS-1:0] irq_take;
+    logic [NUM_THREADS-1:0] irq_owe;
     logic [NUM_THREADS-1:0] owed_irq;
+    logic [NUM_THREADS-1:0] idle_irq;
     logic [NUM_THREADS-1:0] wfi_sleep;
   } choice_t;
 
@@ -204,14 +213,23 @@ module bsm_rob
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
+      // Owe the decision to the next cycle for any interrupt that mip and mie hold, because the
+      // retiring access is itself the performed access, and a CSR write or mret may enable it
       if (pair_mode) begin
         choice.irq_take[t] = &in.irq_pending && &irq_allowed && !complete_differs;
+        choice.irq_owe[t]  = (&in.irq_pending || &in.wfi_wake) && !(|in.irq_block);
         choice.owed_irq[t] = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
       end else begin
         choice.irq_take[t] = in.irq_pending[t] && irq_allowed[t];
+        choice.irq_owe[t]  = (in.irq_pending[t] || in.wfi_wake[t]) && !in.irq_block[t];
         choice.owed_irq[t] = in.irq_pending[t] && !in.irq_block[t] && !in.performed_pending[t];
       end
-      ready[t] = !in.retire_stop[t] && (state[t].owed || state[t].valid && (choice.irq_take[t] ||
+      // Take an interrupt in a thread that holds nothing, such as one that waits for the fetch
+      // of its refetch. A pair does so only when both copies are empty.
+      choice.idle_irq[t] = (pair_mode ? state[0].idle && state[1].idle : state[t].idle) &&
+          choice.irq_take[t];
+      ready[t] = !in.retire_stop[t] && (state[t].owed || choice.idle_irq[t] ||
+          state[t].valid && (choice.irq_take[t] ||
           state[t].parity_error || (state[t].complete && !choice.wfi_sleep[t] && !fence_hold[t])));
       // A pair acts on an owed interrupt or refetch together, so neither copy takes an event alone
       event_ready[t] = state[t].valid && !state[t].owed && !in.retire_stop[t] &&
@@ -253,8 +271,9 @@ module bsm_rob
       for (int k = 0; k < GROUP_WIDTH; k++) begin
         alloc_idx_o[t][k] = rob_wrap_add(tail_q[t], ROB_CNT_W'(k), base[t], share[t]);
       end
-      free_count_o[t] = owed_q[t] ? '0 : new_share[t] - count_q[t];
-      tail_bank[t]    = rob_bank(tail_q[t]);
+      // Keep the entry that the owed head names out of the offer, and nothing more, so that a
+      // group already in flight still fits
+      free_count_o[t] = new_share[t] - count_q[t] - ROB_CNT_W'(owed_q[t]);
       head_idx_o[t]   = owed_q[t] ? owed_head_q[t] : window_q[t][0];
       has_work_o[t]   = count_q[t] != '0 || owed_q[t];
       arch_pc_o[t]    = arch_pc_q[t];
@@ -297,7 +316,8 @@ module bsm_rob
       .rst_ni,
       .cfg_i         (cfg_q),
       .dispatch_i    (dispatch_write),
-      .tail_bank_i   (tail_bank),
+      .tail_bank_i   (tail_bank_q),
+      .next_group_i  (next_group_q),
       .complete_i,
       .refetch_i,
       .flush_i,
@@ -308,7 +328,8 @@ module bsm_rob
       .port_view_o   (port_view_cm1),
       .killed_any_o  (killed_any),
       .killed_edge_o (killed_edge),
-      .killed_first_o(killed_first)
+      .killed_first_o(killed_first),
+      .killed_bank_o (killed_bank)
   );
 
   // Hold loads while an ordering mark of their thread waits, now or in the read cycle. A mark
@@ -360,6 +381,7 @@ module bsm_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head[t].owed = owed_q[t];
+      head[t].idle = count_q[t] == '0 && !owed_q[t] && !flush_wait_q[t] && arch_pc_known_q[t];
       head[t].valid = slot_cm2[t][0].valid && !flush_wait_q[t];
       head[t].parity_error = parity_error_cm2_q[t][0];
       head[t].refetch = head_refetch[t];
@@ -490,7 +512,8 @@ module bsm_rob
         .arch_pc_known_i    (arch_pc_known_q[t]),
         .priv_i             (priv[t]),
         .irq_take_i         (irq_take_cm2[t]),
-        .owed_i             (owed_q[t]),
+        .irq_owe_i          (choice_cm2.irq_owe[t]),
+        .owed_i             (owed_q[t] || choice_cm2.idle_irq[t]),
         .owed_irq_i         (choice_cm2.owed_irq[t]),
         .irq_cause_i        (irq_cause[t]),
         .wfi_wake_i         (wake[t]),
@@ -572,6 +595,68 @@ module bsm_rob
         tail_d[t]  = rob_wrap_add(tail_q[t], dispatch_count[t], base[t], share[t]);
         count_d[t] = count_d[t] + dispatch_count[t];
       end
+    end
+  end
+
+  // Keep the tail's bank in flops of its own, stepped as the tail is
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (reinit) begin
+        tail_bank_d[t] = rob_bank(new_base[t]);
+      end else if (flush_all[t]) begin
+        tail_bank_d[t] = head_bank_d[t];
+      end else if (flush_i[t].valid) begin
+        tail_bank_d[t] = killed_edge[t] ? killed_bank[t] : tail_bank_q[t];
+      end else begin
+        tail_bank_d[t] = rob_bank_step(tail_bank_q[t], GROUP_CNT_W'(dispatch_count[t]));
+      end
+    end
+  end
+
+  // Mark the entries that each thread's next group will take, from the tail's next state, so
+  // that the entry array writes no other entry
+  always_comb begin
+    next_group_d = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      next_base[t]  = reinit ? new_base[t] : base[t];
+      next_share[t] = reinit ? new_share[t] : share[t];
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        if (ROB_CNT_W'(ROB_IDX_W'(e) - next_base[t]) < next_share[t]) begin
+          for (int k = 0; k < GROUP_WIDTH; k++) begin
+            if (tail_d[t] == rob_wrap_sub(
+                    ROB_IDX_W'(e), ROB_CNT_W'(k), next_base[t], next_share[t]
+                )) begin
+              next_group_d[e] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Start with the groups at the reset partitions' bases
+  function automatic logic [ROB_ENTRIES-1:0] reset_group();
+    logic [ROB_ENTRIES-1:0] group;
+    group = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (k < int'(rob_share(RESET_CFG, t[THREAD_W-1:0]))) begin
+          group[int'(rob_base(RESET_CFG, t[THREAD_W-1:0]))+k] = 1'b1;
+        end
+      end
+    end
+    return group;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tail_bank_q[t] <= rob_bank(rob_base(RESET_CFG, t[THREAD_W-1:0]));
+      end
+      next_group_q <= reset_group();
+    end else begin
+      tail_bank_q  <= tail_bank_d;
+      next_group_q <= next_group_d;
     end
   end
 
