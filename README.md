@@ -131,9 +131,9 @@ as the table says.
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.641 against 0.799 (80.2%), 0.818 against 1.158 (70.6%), 0.755 against 1.071 (70.5%), 0.590 against 0.679 (86.9%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -95 ps (missed), on the data port (`u_lsu/u_wb/wb_slot_q` to `dmem_req_wdata_o` and `dmem_req_addr_o`), every other path of the estimate met | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 668,583 and 107,473 | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -746 ps (missed), 2,132 failing endpoints | `make synth` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +36 ps (`u_rob/owed_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 682,194 and 108,522 | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 9 of 13, on the tree before this build's timing work (`syn/README.rst`) | `make pnr` |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
@@ -150,54 +150,52 @@ given in the specification (Protocol models).
 
 ## Known issues
 
-- The core misses 425 MHz by 456 ps of setup slack before layout
-  (`make synth` on this tree, 668,583 cells), after two rounds of timing work
-  in this build that cut the failing endpoints from 24,042 to 7,093 and the
-  worst slack from -692 ps. An intermediate tree that differed only in three
-  small changes (the rebuild wait, the release mask driver and the ALU's CSR
-  flops) gave -383 ps, so synthesis moves this figure by about 70 ps between
-  runs. Synthesis's own estimate of the layout misses the clock by 95 ps. The
-  failing endpoints per unit and the 20 worst distinct paths of `make synth`
-  are:
+- Before repair, the core misses 425 MHz by 746 ps of setup slack
+  (`make synth` on this tree, 682,194 cells, 2,132 failing endpoints). This
+  figure times ideal clocks and wires estimated from fan-out, before
+  placement and repair, and it moves by about 70 ps between runs of nearly
+  the same tree. The estimate of the layout, which adds the clock tree, the
+  port buffers and placed wires, meets the clock with 36 ps to spare on the
+  same run. The failing endpoints per unit and the 20 worst distinct
+  paths before repair are:
 
   | Unit of the endpoint | Failing endpoints | Worst slack (ps) |
   |---|---|---|
-  | u_rob | 4857 | -456 |
-  | u_thread_select | 43 | -411 |
-  | u_iq_m | 143 | -391 |
-  | u_iq_a | 64 | -383 |
-  | u_lsu | 740 | -351 |
-  | u_muldiv | 455 | -331 |
-  | ports | 4 | -314 |
-  | u_iq_b | 64 | -294 |
-  | u_rename | 529 | -275 |
-  | u_redundancy | 8 | -199 |
-  | u_alu0 | 111 | -169 |
-  | u_alu1 | 47 | -121 |
-  | u_fetch | 28 | -77 |
+  | u_iq_a | 263 | -746 |
+  | u_iq_m | 353 | -691 |
+  | u_iq_b | 73 | -684 |
+  | u_muldiv | 456 | -445 |
+  | u_thread_select | 35 | -287 |
+  | u_rename | 330 | -236 |
+  | u_lsu | 332 | -217 |
+  | u_decode | 118 | -209 |
+  | u_rob | 23 | -111 |
+  | u_fetch | 140 | -111 |
+  | u_alu1 | 5 | -96 |
+  | u_redundancy | 4 | -52 |
 
   | Worst slack (ps) | From | To |
   |---|---|---|
-  | -456 | u_rob/tail_q | u_rob/u_array/g_entry.entry_q |
-  | -411 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
-  | -391 | u_redundancy/u_flush/flush_q | u_iq_m/src_q |
-  | -383 | u_redundancy/u_flush/flush_q | u_iq_a/src_q |
-  | -351 | u_alu1/wb_q | u_lsu/u_port/req_q |
-  | -331 | u_lsu/u_wb/wb_slot_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -314 | u_alu1/wb_q | dmem_req_strb_o |
-  | -294 | u_redundancy/u_flush/flush_q | u_iq_b/src_q |
-  | -290 | u_lsu/u_wb/wb_slot_q | u_lsu/drained_q |
-  | -285 | u_iq_a/entry_payload_q | u_iq_b/src_q |
-  | -281 | u_iq_a/entry_payload_q | u_iq_a/src_q |
-  | -275 | u_rob/slot_cm2_q | u_rename/u_maps/spec_b_q |
-  | -266 | u_lsu/u_wb/wb_slot_q | u_lsu/idle_q |
-  | -254 | u_rob/slot_cm2_q | u_rename/u_maps/spec_a_q |
-  | -237 | u_iq_a/entry_payload_q | u_iq_m/src_q |
-  | -230 | u_alu1/wb_q | u_lsu/drained_q |
-  | -212 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -210 | u_alu1/wb_q | dmem_req_wdata_o |
-  | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
-  | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
+  | -746 | u_iq_b/entry_payload_q | u_iq_a/src_q |
+  | -691 | u_iq_b/entry_payload_q | u_iq_m/src_q |
+  | -684 | u_iq_b/entry_payload_q | u_iq_b/src_q |
+  | -508 | u_iq_m/valid_q | u_iq_m/u_age/older_q |
+  | -446 | u_iq_a/valid_q | u_iq_a/u_age/older_q |
+  | -445 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -365 | u_iq_m/valid_q | u_iq_m/entry_payload_q |
+  | -358 | u_iq_m/valid_q | u_iq_m/entry_parity_q |
+  | -287 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
+  | -281 | u_lsu/u_wb/wb_slot_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -236 | u_rename/u_rebuild/index_q | u_rename/u_maps/comm_a_q |
+  | -236 | u_rename/u_rebuild/index_q | u_rename/u_maps/comm_b_q |
+  | -230 | u_rename/u_rebuild/index_q | u_rename/u_maps/spec_b_q |
+  | -217 | u_lsu/u_agen/store_s2_q | u_lsu/u_load/u_lwp/table_q |
+  | -210 | u_muldiv/wb_tag_q | u_lsu/u_port/req_q |
+  | -209 | u_thread_select/iq_room_q | u_decode/uop_q |
+  | -171 | u_muldiv/wb_tag_q | u_lsu/u_lq/entry_q |
+  | -154 | u_redundancy/u_switch/state_q | u_rename/g_freelist.u_freelist/entry_q |
+  | -148 | u_muldiv/u_divider/quotient_q | u_muldiv/u_divider/remainder_q |
+  | -146 | u_rename/u_rebuild/copy_index_q | u_rename/u_errors/rebuild_err_q |
 
 - A recovery flush is not issued while an AMO, SC or device access waits for
   its response, so in that case the replay bound counts from the response.
