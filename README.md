@@ -134,7 +134,7 @@ as the table says.
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -746 ps (missed), 2,132 failing endpoints | `make synth` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +36 ps (`u_rob/owed_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 682,194 and 108,522 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 9 of 13, on the tree before this build's timing work (`syn/README.rst`) | `make pnr` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13 passed, each on an earlier tree (`syn/README.rst` gives the tree of each unit). Fetch not laid out | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
@@ -244,13 +244,11 @@ given in the specification (Protocol models).
   in the reorder-buffer unit testbench, which has no rename unit.
 - Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
   equivalence proof.
-- Layout: `make pnr` ran on 9 of the 13 units (ALU, decode, thread select,
-  CSR, redundancy controller, multiply/divide, issue queue, bypass, register
-  file), each with every net routed, no router DRC violation, no negative
-  setup or hold slack at WC and BC, and its routed netlist proved equal to its
-  RTL (`syn/README.rst`). Those runs used the tree before this build's
-  timing work, and the load/store unit, fetch, rename and the
-  reorder buffer have not been laid out.
+- Layout: `make pnr-units` passed on 12 of the 13 units, each with every net
+  routed, no router DRC violation, no negative setup or hold slack at WC and
+  BC, and its routed netlist proved equal to its RTL (`syn/README.rst`). Each
+  ran on an earlier tree than this one, and the RTL of every unit has changed
+  since. Fetch has not been laid out.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
