@@ -131,9 +131,9 @@ as the table says.
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.641 against 0.799 (80.2%), 0.818 against 1.158 (70.6%), 0.755 against 1.071 (70.5%), 0.590 against 0.679 (86.9%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -746 ps (missed), 2,132 failing endpoints | `make synth` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +36 ps (`u_rob/owed_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 682,194 and 108,522 | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints | `make synth` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +42 ps (`u_fetch/g_thread[0].u_queue/count_q` to `ifetch_req_addr_o`) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 686,187 and 109,798 | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13 passed, each on an earlier tree (`syn/README.rst` gives the tree of each unit). Fetch not laid out | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
@@ -150,52 +150,51 @@ given in the specification (Protocol models).
 
 ## Known issues
 
-- Before repair, the core misses 425 MHz by 746 ps of setup slack
-  (`make synth` on this tree, 682,194 cells, 2,132 failing endpoints). This
+- Before repair, the core misses 425 MHz by 563 ps of setup slack
+  (`make synth` on this tree, 686,187 cells, 5,811 failing endpoints). This
   figure times ideal clocks and wires estimated from fan-out, before
   placement and repair, and it moves by about 70 ps between runs of nearly
   the same tree. The estimate of the layout, which adds the clock tree, the
-  port buffers and placed wires, meets the clock with 36 ps to spare on the
-  same run. The failing endpoints per unit and the 20 worst distinct
-  paths before repair are:
+  port buffers and placed wires, meets the clock with 42 ps to spare on the
+  same run. The failing endpoints per unit and the 20 worst distinct paths
+  before repair are:
 
   | Unit of the endpoint | Failing endpoints | Worst slack (ps) |
   |---|---|---|
-  | u_iq_a | 263 | -746 |
-  | u_iq_m | 353 | -691 |
-  | u_iq_b | 73 | -684 |
-  | u_muldiv | 456 | -445 |
-  | u_thread_select | 35 | -287 |
-  | u_rename | 330 | -236 |
-  | u_lsu | 332 | -217 |
-  | u_decode | 118 | -209 |
-  | u_rob | 23 | -111 |
-  | u_fetch | 140 | -111 |
-  | u_alu1 | 5 | -96 |
-  | u_redundancy | 4 | -52 |
+  | u_muldiv | 322 | -563 |
+  | u_rob | 3609 | -504 |
+  | u_lsu | 541 | -335 |
+  | u_iq_b | 64 | -328 |
+  | u_iq_m | 66 | -306 |
+  | u_rename | 674 | -304 |
+  | u_redundancy | 266 | -300 |
+  | u_iq_a | 69 | -296 |
+  | u_alu0 | 128 | -281 |
+  | u_thread_select | 34 | -177 |
+  | u_fetch | 38 | -142 |
 
   | Worst slack (ps) | From | To |
   |---|---|---|
-  | -746 | u_iq_b/entry_payload_q | u_iq_a/src_q |
-  | -691 | u_iq_b/entry_payload_q | u_iq_m/src_q |
-  | -684 | u_iq_b/entry_payload_q | u_iq_b/src_q |
-  | -508 | u_iq_m/valid_q | u_iq_m/u_age/older_q |
-  | -446 | u_iq_a/valid_q | u_iq_a/u_age/older_q |
-  | -445 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -365 | u_iq_m/valid_q | u_iq_m/entry_payload_q |
-  | -358 | u_iq_m/valid_q | u_iq_m/entry_parity_q |
-  | -287 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
-  | -281 | u_lsu/u_wb/wb_slot_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -236 | u_rename/u_rebuild/index_q | u_rename/u_maps/comm_a_q |
-  | -236 | u_rename/u_rebuild/index_q | u_rename/u_maps/comm_b_q |
-  | -230 | u_rename/u_rebuild/index_q | u_rename/u_maps/spec_b_q |
-  | -217 | u_lsu/u_agen/store_s2_q | u_lsu/u_load/u_lwp/table_q |
-  | -210 | u_muldiv/wb_tag_q | u_lsu/u_port/req_q |
-  | -209 | u_thread_select/iq_room_q | u_decode/uop_q |
-  | -171 | u_muldiv/wb_tag_q | u_lsu/u_lq/entry_q |
-  | -154 | u_redundancy/u_switch/state_q | u_rename/g_freelist.u_freelist/entry_q |
-  | -148 | u_muldiv/u_divider/quotient_q | u_muldiv/u_divider/remainder_q |
-  | -146 | u_rename/u_rebuild/copy_index_q | u_rename/u_errors/rebuild_err_q |
+  | -563 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -504 | u_redundancy/u_switch/cfg_q | u_rob/u_array/g_entry.entry_q |
+  | -493 | u_redundancy/u_switch/cfg_q | u_rob/next_group_q |
+  | -356 | u_rob/u_keep/code_q | u_rob/u_compare/pair_ok_o |
+  | -335 | u_muldiv/wb_tag_q | u_lsu/u_port/req_q |
+  | -330 | u_rob/u_keep/code_q | u_rob/u_compare/pair_diverge_o |
+  | -327 | u_iq_b/entry_payload_q | u_iq_b/src_q |
+  | -306 | u_iq_b/entry_payload_q | u_iq_m/src_q |
+  | -305 | u_muldiv/wb_tag_q | u_lsu/u_lq/entry_q |
+  | -305 | u_redundancy/u_switch/state_q | u_rename/u_maps/comm_a_q |
+  | -300 | u_muldiv/wb_tag_q | u_redundancy/u_replay/last_pc_q |
+  | -296 | u_iq_b/entry_payload_q | u_iq_a/src_q |
+  | -296 | u_muldiv/wb_tag_q | u_redundancy/u_replay/fatal_pc_q |
+  | -288 | u_redundancy/u_switch/cfg_q | u_lsu/u_sq/view_q |
+  | -287 | u_rob/u_keep/code_q | u_rob/u_compare/pair_diff_o |
+  | -281 | u_bypass/ex_q | u_alu0/resolve_q |
+  | -281 | u_rob/arch_pc_q | u_rename/u_maps/spec_a_q |
+  | -275 | u_redundancy/u_switch/state_q | u_rename/u_maps/comm_b_q |
+  | -274 | u_bypass/ex_q | u_alu0/complete_q |
+  | -267 | u_redundancy/u_switch/state_q | u_rename/u_maps/spec_b_q |
 
 - `recover_kept_sc` and `recover_kept_sc_red` fail in the scoreboard. The SC
   is accepted before the recovery, memory decides its success, and the kept
