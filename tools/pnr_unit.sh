@@ -59,7 +59,10 @@ mkdir -p "$out"/eq/in
 cp "$out"/synth/ref.v "$out"/synth/ref.v.boxes "$out"/eq/in/
 cp "$results"/6_final.v "$out"/eq/in/routed.v
 cp -r "$out"/synth/stages "$out"/eq/in/stages
-libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* | sed "s/.*/'&'/" | paste -sd, - | sed 's/,/, /g')
+# The reference instantiates the macros as library cells and lists none of
+# them in its boxes file, so the checker reads them from their libraries.
+libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
+  "$lib_dir"/{fakeram_256x64,fakeram7_256x32,fakeregfile_128x64}.lib | sed "s/.*/'&'/" | paste -sd, - | sed 's/,/, /g')
 cat > "$out"/eq/job.yaml <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
