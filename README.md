@@ -134,7 +134,7 @@ as the table says.
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints | `make synth` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +42 ps (`u_fetch/g_thread[0].u_queue/count_q` to `ifetch_req_addr_o`) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 686,187 and 109,798 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13 passed, each on an earlier tree (`syn/README.rst` gives the tree of each unit). Fetch not laid out | `make pnr` (`make pnr-units`) |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13 passed. Fetch and the reorder buffer ran on this tree's RTL, the other eleven on earlier trees whose RTL has changed since (`syn/README.rst` gives the tree of each unit) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
@@ -237,11 +237,12 @@ given in the specification (Protocol models).
   in the reorder-buffer unit testbench, which has no rename unit.
 - Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
   equivalence proof.
-- Layout: `make pnr-units` passed on 12 of the 13 units, each with every net
+- Layout: `make pnr-units` passed on all 13 units, each with every net
   routed, no router DRC violation, no negative setup or hold slack at WC and
-  BC, and its routed netlist proved equal to its RTL (`syn/README.rst`). Each
-  ran on an earlier tree than this one, and the RTL of every unit has changed
-  since. Fetch has not been laid out.
+  BC, and its routed netlist proved equal to its RTL (`syn/README.rst`).
+  Only fetch and the reorder buffer ran on this tree's RTL. The other eleven
+  ran on earlier trees and must be run again. The reorder buffer meets setup
+  at WC by 12.3 ps, on a path from one port to another through the unit.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
