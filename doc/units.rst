@@ -49,6 +49,14 @@ and the counter row read for the prediction. These are the fetch-side part of
 the branch checkpoint. Fetch frees queue entries when the last instruction of
 a block retires, and stops fetching a thread whose queue is full.
 
+The global history takes one bit for every predicted branch of a block up to
+its predicted-taken transfer, a zero for each branch ahead of the last one and
+the last one's direction. A branch kill restores the history of its block from
+the target queue, adds a zero for every predicted branch of the block ahead of
+the mispredicted transfer, and then the branch's outcome. A loop whose branch
+shares a block with the branch that closes the outer loop then still sees its
+exit in the history.
+
 A direct jump (``jal``) whose target was not predicted is redirected by fetch in
 ``_f3`` from predecode, so a ``jal`` never mispredicts later and needs no
 checkpoint. Conditional branches and ``jalr`` take a checkpoint
@@ -166,8 +174,8 @@ The load-to-use latency, counted between the selects of a load and of its
 consumer, is five cycles for a hit (``n`` and ``n+5``). A miss wakes the
 consumer on bus 5 in the cycle in which its data is on the writeback bus, which
 is two cycles after the response arrives, so a miss answered ``k`` cycles after
-its request is accepted gives ``k+6`` cycles. The extra cycle over the address
-stage is the port register, from which every data request leaves.
+its request is accepted gives ``k+6`` cycles. Both figures include the cycle in
+the port register, from which every data request leaves.
 
 A speculative wakeup (load hit) is confirmed or cancelled by ``load_confirm``
 three cycles later (``n+7`` for a load selected in ``n``), in the cycle in which
@@ -474,15 +482,16 @@ on them.
   When the register is free or its request is accepted, it is loaded with
   the load or atomic of the address stage, or else with the unit's own choice
   of a head operation (AMO, LR, SC or device access), a load sent again or a
-  committed store. A load is written to the
-  load queue as waiting to be sent, is offered for exactly one cycle, and is
-  sent again from the queue when it is not accepted then. A load sent again
+  committed store. A load is written to the load queue as waiting to be sent,
+  is offered for exactly one cycle, and is sent again from the queue when it
+  is not accepted then. A load sent again
   is not chosen while the address stage holds a load or atomic, so that a
   result made in the address stage (a misaligned access or a failed SC) can
   enter the load pipeline in the next cycle.
 - A broadcast in the cycle in which a request is chosen keeps it out of the
   port register. A load or LR that a broadcast kills while it is on the port
-  is still sent and its response is dropped by identifier. An AMO, SC, device
+  is still offered in that cycle, and when it is accepted its response is
+  dropped by identifier. An AMO, SC, device
   access or pair operation is recorded as performed when it enters the port
   register, stays there until it is accepted, and is no longer killed.
   A head operation is the oldest micro-op of its thread, so only a thread,
@@ -503,9 +512,12 @@ on them.
 - BTB updates (the predecode correction and both trainings of a cycle) wait
   in an eight-entry queue in front of the single-port BTB RAMs, and the
   oldest is written in a cycle without a fetch request. Once the queue holds
-  four updates, or its oldest has waited 31 cycles, fetch leaves the cycle
-  without a new request, so updates are written even when fetch never
-  idles. A request that a stalled port holds still reads the
+  two updates, so that it can still take two cycles of three pushes, or its
+  oldest has waited 31 cycles, fetch leaves the cycle without a new request,
+  so updates are written even when fetch never idles. A taken branch that
+  the BTB held at its slot and whose counter predicted it not taken
+  mispredicted on direction alone, and training leaves its entry unchanged
+  rather than queueing a copy of it. A request that a stalled port holds still reads the
   BTB. An update must never be dropped, and the fetch checker asserts it.
   The queue grew from four to eight entries of 73 bits and takes a third
   write, which adds about 300 flops.

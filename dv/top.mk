@@ -355,8 +355,12 @@ $(TOP_CACHE_READY): $(shell cat $(TOP_RTL_FILES) $(TOP_TB_FILES) 2>/dev/null) $(
 top-compile: $(TOP_CACHE_READY)
 
 # Expected length of each run (TOP_CYCLES_<run>), for the order of the runs
-# and their watchdog
--include dv/run_lengths.mk
+# and their watchdog. Set TOP_LENGTHS empty when you lengthen the programs
+# (TOP_RANDOM_LENGTH, say), so that every run keeps its own limit.
+TOP_LENGTHS ?= dv/run_lengths.mk
+ifneq ($(TOP_LENGTHS),)
+-include $(TOP_LENGTHS)
+endif
 
 # Runs from the longest down, so that no long run starts last. A run with no
 # expected length goes first.
@@ -366,7 +370,9 @@ top_longest_first = $(shell printf '%s %s\n' $(foreach test,$(1),$(or $(TOP_CYCL
 # Watchdog of a run with an expected length, at twice that length and 20,000
 # cycles more. It comes ahead of the run's own arguments, because the first
 # +MAX_CYCLES counts, so that a hung run ends soon after its passing length.
-top_watchdog = $(if $(TOP_CYCLES_$(1)),+MAX_CYCLES=$(shell echo $$(( 2 * $(TOP_CYCLES_$(1)) + 20000 ))))
+# Window runs keep their own limit, which follows TOP_WINDOW.
+top_watchdog = $(if $(and $(TOP_CYCLES_$(1)),$(if $(filter +WINDOW=%,$(TOP_ARGS_$(1))),,window)), \
+  +MAX_CYCLES=$(shell echo $$(( 2 * $(TOP_CYCLES_$(1)) + 20000 ))))
 
 # One simulation. The result file holds PASS or FAIL and is written last.
 $(TOP_BUILD)/run/%.result: | top-programs $(TOP_CACHE_READY)
@@ -539,6 +545,18 @@ throughput-runs:
 	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
 	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TP_TESTS))) || true
 
+# Cycle accounting of the pairs in TOP_LOSS_PAIRS over their windows
+TOP_LOSS_PAIRS ?= $(TOP_TP_PAIRS)
+
+.PHONY: throughput-loss
+
+throughput-loss:
+	@rm -f $(addprefix $(TOP_BUILD)/run/tp_,$(addsuffix .result,$(TOP_LOSS_PAIRS)))
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
+	  $(addprefix $(TOP_BUILD)/run/tp_,$(addsuffix .result,$(TOP_LOSS_PAIRS))) || true
+	@bash dv/scripts/throughput.sh split $(TOP_BUILD)/run $(addprefix tp_,$(TOP_LOSS_PAIRS))
+	@bash dv/scripts/throughput.sh loss $(TOP_BUILD)/run $(addprefix tp_,$(TOP_LOSS_PAIRS))
+
 # Single-thread IPC of each kernel over its window, and of wide over its region
 ipc:
 	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IPC_TESTS) wide))
@@ -584,9 +602,8 @@ shared-selftest:
 test-top: shared-selftest
 
 # Corner cases of the requirements, each run checking its cover point
-# (+EXPECT_COVER). A mispredict meets a divergence report when the block's
-# branch resolves in the cycle of the report, and the slow copy's thread
-# (+DSLOW) is the thread of the mispredict.
+# (+EXPECT_COVER). The divergence injector raises the report in the cycle in
+# which a mispredict of the chosen copy resolves (+DIVERGE=mispredict:t).
 TOP_CORNER := mispredict_diverge_t0 mispredict_diverge_t1 diverge_switch_parked rob_cap_parked
 TOP_TESTS += $(TOP_CORNER)
 
@@ -600,13 +617,11 @@ $(TOP_BUILD)/prog/diverge_switch_parked.elf: $(TOP_CASES)/diverge_switch.S $(TOP
 
 top-programs: $(addprefix $(TOP_BUILD)/prog/,diverge_meet.hex diverge_switch_parked.hex)
 
-TOP_MEET_ARGS = $(TOP_MODE_LIMIT) +DIVERGE=alu:1 +DMISS=0 +EXPECT_MEET=$(1) \
-                +EXPECT_COVER=c_mispredict_diverge \
-                +DIVERGE_PC=$(call top_symbol,diverge_meet,meet_operand_$(2)) \
-                +DSLOW=$(1):$(call top_symbol,diverge_meet,meet_data_$(2))
+TOP_MEET_ARGS = $(TOP_MODE_LIMIT) +DIVERGE=mispredict:$(1) +DMISS=0 +EXPECT_MEET=$(1) \
+                +EXPECT_COVER=c_mispredict_diverge
 $(foreach thread,0 1,$(eval TOP_PROGRAM_mispredict_diverge_t$(thread) := diverge_meet))
-TOP_ARGS_mispredict_diverge_t0 = $(call TOP_MEET_ARGS,0,2)
-TOP_ARGS_mispredict_diverge_t1 = $(call TOP_MEET_ARGS,1,11)
+TOP_ARGS_mispredict_diverge_t0 = $(call TOP_MEET_ARGS,0)
+TOP_ARGS_mispredict_diverge_t1 = $(call TOP_MEET_ARGS,1)
 
 # A divergence reported in the stop step of a switch out of redundant mode,
 # to split mode and to parked

@@ -81,9 +81,9 @@ reset.
 
 The test command is `make ci`, which runs the suites of `make lint`,
 `make elab`, `make test`, `make coverage` and `make formal` side by side from
-one pool of eight jobs (`dv/README.rst`, Continuous integration). `.ci/run`
-installs the cross assembler, the device-tree compiler and Spike, and runs
-it. The tool commands are defined in `tools/tools.mk`, and `tools/README.rst`
+one pool with a job for each core (`dv/README.rst`, Continuous integration).
+`.ci/run` installs the cross assembler, the device-tree compiler and Spike,
+and runs it. The tool commands are defined in `tools/tools.mk`, and `tools/README.rst`
 says which tool runs each step.
 
 | Target | What it does |
@@ -126,9 +126,9 @@ as the table says.
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 110 of 116 passed in `.ci/run`. The 4 known-issue runs failed (`recover_access` and `recover_access_red` on the replay bound, `irq_refetch` and `irq_refetch_red` on the interrupt bound). `red_crc` and `upset_map_both_red` failed there and pass alone on this tree after the testbench fixes | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.529, sort+matmul 1.526, sort+listwalk 1.392 (missed), crc+matmul 1.642, crc+listwalk 1.484 (missed), matmul+listwalk 1.518 | `make throughput` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.573, sort+matmul 1.501, sort+listwalk 1.334 (missed), crc+matmul 1.698, crc+listwalk 1.572, matmul+listwalk 1.486 (missed) | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.641 against 0.799 (80.2%), 0.818 against 1.158 (70.6%), 0.755 against 1.071 (70.5%), 0.590 against 0.679 (86.9%) | `make red-ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.630 against 0.800 (78.8%), 0.823 against 1.166 (70.6%), 0.757 against 1.056 (71.7%), 0.563 against 0.691 (81.5%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints | `make synth` |
@@ -139,9 +139,9 @@ as the table says.
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
-| Formal proofs: register ownership (7 steps, proof size), retirement order, store release (8 steps, proof size), replay flush (unbounded) | all pass | 4 of 4 | `make formal` |
+| Formal proofs: register ownership (7 steps, proof size), retirement order, store release (9 cycles, proof size), replay flush (unbounded) | all pass | 3 of 4 (retirement order fails its induction step on this tree) | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | fails (known issue) | `make formal` |
-| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed), with the IPC window runs, two at a time at the lowest priority, and one debug run beside it | `.ci/run` |
+| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed) before the simulator ran on one thread, with the IPC window runs, two at a time at the lowest priority, and one debug run beside it. About 31 minutes estimated since, from processor time | `.ci/run`, suite targets one by one |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
@@ -198,19 +198,31 @@ given in the specification (Protocol models).
 
 - Each thread has two restart identifiers, and a recovery's restart takes
   slot 3 when slot 2 is outstanding (review finding RI-1). The
-  `replay_restart` proof harness still asserts that slot 3 is never used and
-  models one restart identifier, so it fails on this tree until the harness
-  takes the pool, and it stays listed in `dv/formal/known_issues.tsv`. Its
-  concurrent twin in every top-level run checks the bound only while the
-  fetch memory answers within 6 cycles.
+  `replay_restart` proof models the pool and assumes recoveries at least 64
+  cycles apart, but its induction step still fails: after a recovery, with
+  thread 0's slot 2 outstanding and slot 3 free, fetch sends nothing for six
+  cycles. It is not yet known whether that state is reachable, and the proof
+  stays listed in `dv/formal/known_issues.tsv`. Its concurrent twin checks
+  the bound in every top-level recovery with answers of up to 46 cycles.
 - The register ownership proof is bounded to 7 steps and the store release
-  proof to 8 cycles, both on the proof-size build (`BSM_TINY`). One
-  k-induction attempt at each was not decided. At 10 cycles the store release
-  proof finds an SC to a device address sent while thread 0's copy holds no
-  matching operation, and it is not yet known whether the RTL or a missing
-  rule of the harness is at fault. The ownership proof does not cover mode
-  switches or the parked configuration, and the store release property for
-  device stores, AMOs and SCs has no concurrent twin in the top-level runs.
+  proof to 9 cycles, both on the proof-size build (`BSM_TINY`), because one
+  unbounded attempt at each was not decided within far more than the CI
+  budget. The eighth ownership step takes more than 5 minutes of processor
+  time, and the store release check takes about 7 minutes, over the budget,
+  because cycle 8 is the first in which a write can leave. Its 9 cycles
+  reach device stores and AMOs on the data port but no plain store (first in
+  cycle 9) and no SC. The ownership proof does not cover mode switches or
+  the parked configuration. The store release proof assumes rules of the
+  issue queue, reorder buffer and thread select that no proof covers, and
+  the store release checker asserts them in every top-level run, except the
+  queue indices that a dispatch takes and the flush kill fields
+  (`dv/formal/README.rst`, Store release).
+- The retirement order proof fails its induction step on this tree, on the
+  invariant that ties the head, tail and window pointers of the reorder
+  buffer to the harness model. Its base case passes. It passed before the
+  reorder buffer began to keep a performed head through a recovery, and the
+  cause has not been analysed yet. It is not listed in
+  `dv/formal/known_issues.tsv`, so `make formal` fails.
 - The retirement order proof runs the small build, whose reorder buffer has
   one bank, so the three-bank read of the full-size build is checked only by
   simulation and the `a_head_bank` assertion.
@@ -219,8 +231,8 @@ given in the specification (Protocol models).
   latency of a hit is five cycles. AMOs, SC, LR and device accesses wait one
   cycle in the register, and redundant-mode store releases go every second
   cycle. A store already on the port can still be accepted in the cycle in
-  which a fatal stop is decided. The synthesis figures above were taken
-  before this change.
+  which a fatal stop is decided. The synthesis, IPC and throughput figures
+  above were measured before this change and have not been taken again.
 - The fetch request outputs are driven from the fetch 1 choice, so they do
   not leave a flop (Interface, Ports). APB read data follows the address of
   the access phase, as APB provides.
@@ -254,15 +266,32 @@ given in the specification (Protocol models).
   build's pipeline changes. It passes in the simulator, and the cause was not
   analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
   on it.
-- Split-mode throughput of sort with listwalk (1.392 IPC) and crc with
-  listwalk (1.484 IPC) misses the target of 1.5 (`make throughput`), and
-  single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`). The
-  load confirm and the wakeup of a missing load each leave a flop one cycle
-  later than before, which lengthens a pointer chase.
-- `.ci/run` took 41 minutes on 8 cores, against the half hour that CI aims
-  at, with the suites side by side in one job pool. The top-level runs, the
-  throughput windows and the Verilator coverage builds form the longest chain.
-  The finishing time of each suite was not recorded in that run.
+- Mutant M40 (`rtl/bsm_rob_array.sv` line 291, drawn to replace M02, whose
+  line the APB answer registers removed) survives the `rob` testbench. It
+  adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
+  `ROB_BANKS` equals that value, so the mutant is equivalent by reasoning.
+  An equivalence proof of the array did not finish in 500 seconds, so M40 is
+  waived in `dv/mutants/waivers.tsv` beside M32, the two waivers allowed.
+- Split-mode throughput of sort with listwalk (1.334 IPC) and matmul with
+  listwalk (1.486 IPC) misses the target of 1.5 (`make throughput`). The
+  cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the largest
+  losses on an empty fetch queue behind a fetch miss, during which a thread
+  can send no further request, on listwalk's load-queue and register shares
+  behind its dependent loads, on sort's data-dependent merge branch and on
+  matmul's 16-trip loop exits, which the 12-bit history cannot see. Beside
+  sort, listwalk takes 304 target mispredicts per window (taken branches that
+  the BTB did not hold). The two harts' code lies at the same offsets 4 MB
+  apart, so it shares every BTB set, which was not measured apart.
+  Single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`),
+  because the load confirm and the wakeup of a missing load each leave a flop
+  one cycle later than before, which lengthens a pointer chase.
+- `make ci` needs about 245 minutes of processor time, estimated from its
+  suites run one by one with the simulator on one thread (`dv/README.rst`,
+  Continuous integration). That is about 120 minutes on two cores, at CI's
+  limit of 120 minutes and far above the 90 minutes that would leave a
+  margin, so CI on a two-core machine is expected to be stopped. On eight
+  cores it is about 31 minutes. `.ci/run` itself was not run with
+  these changes. The last run, before them, took 41 minutes on 8 cores.
 - The full upset campaigns (`make upsets`, `make upsets
   UPSET_MODE=redundant`) were not run on this tree. The figures above come
   from the previous build, whose rename, reorder buffer and issue queues
