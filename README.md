@@ -131,11 +131,11 @@ as the table says.
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.630 against 0.800 (78.8%), 0.823 against 1.166 (70.6%), 0.757 against 1.056 (71.7%), 0.563 against 0.691 (81.5%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints | `make synth` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +42 ps (`u_fetch/g_thread[0].u_queue/count_q` to `ifetch_req_addr_o`) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints, on the tree with the kept access | `make synth` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +42 ps (`u_fetch/g_thread[0].u_queue/count_q` to `ifetch_req_addr_o`), on the tree with the kept access | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 686,187 and 109,798 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13 passed. Fetch and the reorder buffer ran on this tree's RTL, the other eleven on earlier trees whose RTL has changed since (`syn/README.rst` gives the tree of each unit) | `make pnr` (`make pnr-units`) |
-| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13 passed, each on an earlier tree whose RTL has changed since. Fetch and the reorder buffer ran on the tree with the kept access, before the last prediction changes (`syn/README.rst` gives the tree of each unit) | `make pnr` (`make pnr-units`) |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of `make synth` on the tree with the kept access, before the last prediction changes | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
@@ -151,7 +151,8 @@ given in the specification (Protocol models).
 ## Known issues
 
 - Before repair, the core misses 425 MHz by 563 ps of setup slack
-  (`make synth` on this tree, 686,187 cells, 5,811 failing endpoints). This
+  (`make synth` on the tree with the kept access, before the last prediction
+  changes, 686,187 cells, 5,811 failing endpoints). This
   figure times ideal clocks and wires estimated from fan-out, before
   placement and repair, and it moves by about 70 ps between runs of nearly
   the same tree. The estimate of the layout, which adds the clock tree, the
@@ -252,8 +253,8 @@ given in the specification (Protocol models).
 - Layout: `make pnr-units` passed on all 13 units, each with every net
   routed, no router DRC violation, no negative setup or hold slack at WC and
   BC, and its routed netlist proved equal to its RTL (`syn/README.rst`).
-  Only fetch and the reorder buffer ran on this tree's RTL. The other eleven
-  ran on earlier trees and must be run again. The reorder buffer meets setup
+  Each ran on an earlier tree, fetch and the reorder buffer on the tree with
+  the kept access, so every unit must be run again. The reorder buffer meets setup
   at WC by 12.3 ps, on a path from one port to another through the unit.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
