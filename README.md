@@ -97,7 +97,7 @@ says which tool runs each step.
 | `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
 | `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
 | `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
-| `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit |
+| `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit, the worst slack before repair and that of the layout estimate (`syn/README.rst`) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit (`PNR_UNITS`), the netlist simulation and the sign-off table (`syn/README.rst`) |
 | `make gate-sim` | `isa` on the synthesized core from unknown flops, against the reference model |
 | `make model` | The two protocol models (outside CI) |
@@ -131,10 +131,11 @@ as the table says.
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.630 against 0.800 (78.8%), 0.823 against 1.166 (70.6%), 0.757 against 1.056 (71.7%), 0.563 against 0.691 (81.5%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | not run on this tree (see Known issues). All 60 injected upsets of the CI sample ended with matching state | `make upsets`, `make test-upsets` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, over 55 recoveries | `make test-upsets` |
-| Worst setup slack at 2353 ps, slow corner, before layout | 0 ps or better | -456 ps (missed), 7,093 failing endpoints | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 668,583 and 107,473 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 9 of 13, on the tree before this build's timing work (`syn/README.rst`) | `make pnr` |
-| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of this tree's `make synth` | `make gate-sim` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints, on the tree with the kept access | `make synth` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +42 ps (`u_fetch/g_thread[0].u_queue/count_q` to `ifetch_req_addr_o`), on the tree with the kept access | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 686,187 and 109,798 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13 passed, each on an earlier tree whose RTL has changed since. Fetch and the reorder buffer ran on the tree with the kept access, before the last prediction changes (`syn/README.rst` gives the tree of each unit) | `make pnr` (`make pnr-units`) |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of `make synth` on the tree with the kept access, before the last prediction changes | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
@@ -149,54 +150,52 @@ given in the specification (Protocol models).
 
 ## Known issues
 
-- The core misses 425 MHz by 456 ps of setup slack before layout
-  (`make synth` on this tree, 668,583 cells), after two rounds of timing work
-  in this build that cut the failing endpoints from 24,042 to 7,093 and the
-  worst slack from -692 ps. An intermediate tree that differed only in three
-  small changes (the rebuild wait, the release mask driver and the ALU's CSR
-  flops) gave -383 ps, so synthesis moves this figure by about 70 ps between
-  runs. Synthesis's own estimate of the layout misses the clock by 95 ps. The
-  failing endpoints per unit and the 20 worst distinct paths of `make synth`
-  are:
+- Before repair, the core misses 425 MHz by 563 ps of setup slack
+  (`make synth` on the tree with the kept access, before the last prediction
+  changes, 686,187 cells, 5,811 failing endpoints). This
+  figure times ideal clocks and wires estimated from fan-out, before
+  placement and repair, and it moves by about 70 ps between runs of nearly
+  the same tree. The estimate of the layout, which adds the clock tree, the
+  port buffers and placed wires, meets the clock with 42 ps to spare on the
+  same run. The failing endpoints per unit and the 20 worst distinct paths
+  before repair are:
 
   | Unit of the endpoint | Failing endpoints | Worst slack (ps) |
   |---|---|---|
-  | u_rob | 4857 | -456 |
-  | u_thread_select | 43 | -411 |
-  | u_iq_m | 143 | -391 |
-  | u_iq_a | 64 | -383 |
-  | u_lsu | 740 | -351 |
-  | u_muldiv | 455 | -331 |
-  | ports | 4 | -314 |
-  | u_iq_b | 64 | -294 |
-  | u_rename | 529 | -275 |
-  | u_redundancy | 8 | -199 |
-  | u_alu0 | 111 | -169 |
-  | u_alu1 | 47 | -121 |
-  | u_fetch | 28 | -77 |
+  | u_muldiv | 322 | -563 |
+  | u_rob | 3609 | -504 |
+  | u_lsu | 541 | -335 |
+  | u_iq_b | 64 | -328 |
+  | u_iq_m | 66 | -306 |
+  | u_rename | 674 | -304 |
+  | u_redundancy | 266 | -300 |
+  | u_iq_a | 69 | -296 |
+  | u_alu0 | 128 | -281 |
+  | u_thread_select | 34 | -177 |
+  | u_fetch | 38 | -142 |
 
   | Worst slack (ps) | From | To |
   |---|---|---|
-  | -456 | u_rob/tail_q | u_rob/u_array/g_entry.entry_q |
-  | -411 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
-  | -391 | u_redundancy/u_flush/flush_q | u_iq_m/src_q |
-  | -383 | u_redundancy/u_flush/flush_q | u_iq_a/src_q |
-  | -351 | u_alu1/wb_q | u_lsu/u_port/req_q |
-  | -331 | u_lsu/u_wb/wb_slot_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -314 | u_alu1/wb_q | dmem_req_strb_o |
-  | -294 | u_redundancy/u_flush/flush_q | u_iq_b/src_q |
-  | -290 | u_lsu/u_wb/wb_slot_q | u_lsu/drained_q |
-  | -285 | u_iq_a/entry_payload_q | u_iq_b/src_q |
-  | -281 | u_iq_a/entry_payload_q | u_iq_a/src_q |
-  | -275 | u_rob/slot_cm2_q | u_rename/u_maps/spec_b_q |
-  | -266 | u_lsu/u_wb/wb_slot_q | u_lsu/idle_q |
-  | -254 | u_rob/slot_cm2_q | u_rename/u_maps/spec_a_q |
-  | -237 | u_iq_a/entry_payload_q | u_iq_m/src_q |
-  | -230 | u_alu1/wb_q | u_lsu/drained_q |
-  | -212 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -210 | u_alu1/wb_q | dmem_req_wdata_o |
-  | -206 | u_lsu/u_wb/wb_slot_q | u_lsu/u_ids/free_id_q |
-  | -203 | u_thread_select/iq_room_q | u_thread_select/room_preg_q |
+  | -563 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -504 | u_redundancy/u_switch/cfg_q | u_rob/u_array/g_entry.entry_q |
+  | -493 | u_redundancy/u_switch/cfg_q | u_rob/next_group_q |
+  | -356 | u_rob/u_keep/code_q | u_rob/u_compare/pair_ok_o |
+  | -335 | u_muldiv/wb_tag_q | u_lsu/u_port/req_q |
+  | -330 | u_rob/u_keep/code_q | u_rob/u_compare/pair_diverge_o |
+  | -327 | u_iq_b/entry_payload_q | u_iq_b/src_q |
+  | -306 | u_iq_b/entry_payload_q | u_iq_m/src_q |
+  | -305 | u_muldiv/wb_tag_q | u_lsu/u_lq/entry_q |
+  | -305 | u_redundancy/u_switch/state_q | u_rename/u_maps/comm_a_q |
+  | -300 | u_muldiv/wb_tag_q | u_redundancy/u_replay/last_pc_q |
+  | -296 | u_iq_b/entry_payload_q | u_iq_a/src_q |
+  | -296 | u_muldiv/wb_tag_q | u_redundancy/u_replay/fatal_pc_q |
+  | -288 | u_redundancy/u_switch/cfg_q | u_lsu/u_sq/view_q |
+  | -287 | u_rob/u_keep/code_q | u_rob/u_compare/pair_diff_o |
+  | -281 | u_bypass/ex_q | u_alu0/resolve_q |
+  | -281 | u_rob/arch_pc_q | u_rename/u_maps/spec_a_q |
+  | -275 | u_redundancy/u_switch/state_q | u_rename/u_maps/comm_b_q |
+  | -274 | u_bypass/ex_q | u_alu0/complete_q |
+  | -267 | u_redundancy/u_switch/state_q | u_rename/u_maps/spec_b_q |
 
 - Each thread has two restart identifiers, and a recovery's restart takes
   slot 3 when slot 2 is outstanding (review finding RI-1). The
@@ -251,13 +250,12 @@ given in the specification (Protocol models).
   in the reorder-buffer unit testbench, which has no rename unit.
 - Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
   equivalence proof.
-- Layout: `make pnr` ran on 9 of the 13 units (ALU, decode, thread select,
-  CSR, redundancy controller, multiply/divide, issue queue, bypass, register
-  file), each with every net routed, no router DRC violation, no negative
-  setup or hold slack at WC and BC, and its routed netlist proved equal to its
-  RTL (`syn/README.rst`). Those runs used the tree before this build's
-  timing work, and the load/store unit, fetch, rename and the
-  reorder buffer have not been laid out.
+- Layout: `make pnr-units` passed on all 13 units, each with every net
+  routed, no router DRC violation, no negative setup or hold slack at WC and
+  BC, and its routed netlist proved equal to its RTL (`syn/README.rst`).
+  Each ran on an earlier tree, fetch and the reorder buffer on the tree with
+  the kept access, so every unit must be run again. The reorder buffer meets setup
+  at WC by 12.3 ps, on a path from one port to another through the unit.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
