@@ -9,11 +9,11 @@ COV_VERILATOR_FLAGS := --binary --timing --assert --coverage-line --coverage-use
                        -Wno-fatal -Wno-lint -Wno-style
 COV_TB := $(COV_BUILD)/top/bsm_tb
 
-# Compile the top-level model lightly. At the default -Os a file of its
-# generated C++ took five times as long to compile as at -O0, and the build
-# outweighed the runs. The code that runs once at the start (the Slow files)
-# gets no optimization at all.
-COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Compile the top-level model at -O2 in place of the default -Os, which took
+# five times as long per file as -O0. At -O2 the whole build took 666 s of
+# processor time, no more than at -O1, and sort ran in 100 s against 163 s.
+# The code that runs once at the start (the Slow files) is not optimized.
+COV_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 # Top-level runs, each a test of test-top with its own program and arguments
 COV_SPLIT := isa exceptions interrupts csr atomics store_amo irq_amo device wide smt_sort_crc \
