@@ -199,6 +199,13 @@ module bsm_rob_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         dispatch_i[k].valid |-> dispatch_i[k].rob_idx == alloc_idx_o[dispatch_i[k].thread][k])
     else $error("dispatch slot %0d wrote an index that was not offered", k);
+
+    // Dispersal has already taken this cycle's releases off the dispatched mask
+    a_dispatch_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dispatch_i[k].valid |->
+        mask_cleared(br_clear_i, dispatch_i[k].thread, dispatch_i[k].br_mask) == dispatch_i[k].br_mask)
+    else $error("dispatch slot %0d carries a checkpoint bit released in its cycle", k);
   end
 
   // Find the writers of each entry from the ports alone

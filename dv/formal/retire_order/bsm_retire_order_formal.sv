@@ -194,6 +194,9 @@ module bsm_retire_order_formal
         assume (dispatch_i[k].rob_idx == alloc_idx[thread][k]);
         assume (ROB_CNT_W'(k) < free_count[thread]);
         assume ((live_mask[thread] & ~dispatch_i[k].br_mask) == '0);
+        // Dispersal takes this cycle's releases off the dispatch data, which
+        // the reorder-buffer checker asserts in every top-level run
+        assume ((dispatch_i[k].br_mask & clear_bits[thread]) == '0);
         if (k > 0) begin
           assume (dispatch_i[k-1].valid && dispatch_i[k-1].thread == thread);
           assume ((dispatch_i[k-1].br_mask & ~clear_bits[thread] & ~dispatch_i[k].br_mask) == '0);
@@ -255,6 +258,8 @@ module bsm_retire_order_formal
       count = u_rob.count_q[t];
 
       if (count > share) pointers_match = 1'b0;
+      // An owed interrupt keeps its retired entry out of the free count
+      if (32'(count) + 32'(u_rob.owed_q[t]) > 32'(share)) pointers_match = 1'b0;
       if (share != '0) begin
         if (32'(head_q[t] - base) >= 32'(share)) pointers_match = 1'b0;
         if (u_rob.tail_q[t] != rob_wrap_add(head_q[t], count, base, share)) pointers_match = 1'b0;
