@@ -1,18 +1,20 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported the faults below, each with its failing case. A second reading of
-the plan added the cases R2-1 to R2-6, and a review of the revisions after
-the first full-size build added RV-1 to RV-7, and a review of the revisions
-for timing closure added CL-1 to CL-5 and RI-1. The corner cases that the
-requirements name are listed as CC-1 to CC-5 with the runs that reach them,
-and IR-1 is the fault that the runs of CC-5 found in the built rule.
-The table gives the fix that the
-specification now contains and the test or run that covers it. Where a case is
-covered only in part, the row says which part is not, and the README's
-known-issues list has it too.
+The architecture was reviewed before design work against the requirements
+and the plan alone. Concrete cases were worked through it, and each fault
+below was reported with its failing case. A second reading of the plan added
+R2-1 to R2-6, and the review of the revisions after the first full-size build
+added RV-1 to RV-7. The revisions for timing closure added RI-1, and their
+review added CL-1 to CL-5. TS-1 is the clock miss that those revisions
+address. The corner cases that the requirements name are listed as CC-1 to
+CC-6 with the runs that reach them, and IR-1 is the fault that the runs of
+CC-5 found in the built rule.
+
+The table gives the fix that the specification now contains and the test or
+run that covers it. Where a case is covered only in part, or a covering run
+or proof fails, the row says so, and the known issues of the README list it
+too.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +34,9 @@ known-issues list has it too.
        retirement and rereads with one bubble otherwise.
      - ``dv/unit/rob`` (36 instructions retire in 12 cycles, and back-to-back
        three-wide pair groups), top-level ``wide`` program and the ``red_``
-       kernels, ownership assertion in the rename checker
+       kernels, ownership assertion in the rename checker, the
+       ``retire_order`` proof, and ``retire_pipeline.m`` (``make model``),
+       which fails when the compare group is read at the old head
    * - OP-2
      - A pair asleep in ``wfi`` retired nothing, the watchdog fired three
        times at one PC and the core stopped with a fatal fault.
@@ -88,7 +92,10 @@ known-issues list has it too.
      - Parity on free-list entries, pointers and their checkpoint copies, and
        an allocated bit per register checked at every pop and free.
      - ``dv/unit/rename`` pointer and entry upsets, ownership assertion in
-       the rename checker, ``make upsets``. The formal proof is not built.
+       the rename checker, the upset sample of ``make test-upsets`` and the
+       campaign of ``make upsets`` (not run on this tree, see BU-5). The
+       ``ownership`` proof is bounded to 7 steps on the proof-size build and
+       leaves out mode switches and the parked configuration.
    * - ER-3
      - A corrected map entry was written back a cycle after rename had
        written a newer mapping to it, which undid the newer mapping.
@@ -132,15 +139,18 @@ known-issues list has it too.
        speculatively for a hit (five cycles).
      - ``dv/unit/issue_queue`` speculative wakeup and cancel,
        ``dv/unit/lsu`` hit timing, ``make ipc``, ``make throughput``
-       (``tp_crc_listwalk``)
+       (``tp_crc_listwalk``). The throughput target is missed by sort with
+       listwalk and matmul with listwalk, a known issue.
    * - BU-3
      - Checking payload parity before select put about 22 logic levels in the
        wakeup-select loop.
      - Medium
      - The parity error is registered per entry and the issued payload is
        checked again in register read.
-     - ``dv/unit/issue_queue`` parity blocking, ``make synth`` (the core
-       does not meet its clock, see the README)
+     - ``dv/unit/issue_queue`` parity blocking, the issue queue's layout in
+       ``make pnr-units``, which meets the clock, and ``make synth``, whose
+       whole-core timing before repair still fails with issue-queue
+       endpoints among the failing ones (a known issue, see TS-1)
    * - BU-4
      - With four sequential fetch requests outstanding and a 30-cycle miss,
        a restart request could not leave within the replay bound.
@@ -150,14 +160,18 @@ known-issues list has it too.
        valid on the port.
      - ``dv/unit/fetch`` outstanding limits and restart slot, recovery bound
        in ``make test-upsets`` with every fetch missing, the fetch model's
-       identifier checks in every top-level run
+       identifier checks in every top-level run, the ``replay_flush`` proof,
+       and the ``replay_restart`` proof, whose induction step fails (a known
+       issue, see RI-1)
    * - BU-5
      - Two thousand separate upset runs would take most of an hour.
      - Medium
      - Many upsets per long simulation, checked at retirement boundaries and
        sharded across cores.
-     - ``make upsets``: 2,020 upsets in 20 runs of about three minutes on
-       eight cores, split mode only
+     - ``make upsets``, 2,000 upsets in 20 runs of 100 and a bound run of
+       20, in split mode or with ``UPSET_MODE=redundant``, and the 60-upset
+       sample of ``make test-upsets`` in CI. The full campaigns were not run
+       on this tree.
    * - R2-1
      - A device load retired when its request was accepted. A younger
        instruction freed its register, which was reallocated and then
@@ -201,7 +215,10 @@ known-issues list has it too.
        copy. A mismatch blocks the store and stops the core with a fatal
        fault.
      - ``dv/unit/lsu`` release-gate cases, top-level
-       ``diverge_store_release``
+       ``diverge_store_release``, ``release_protocol.m`` (``make model``),
+       and the ``store_release`` proof, bounded to 9 cycles, which reach
+       device stores and AMOs but no plain store or SC. Its concurrent twin
+       checks plain stores in every top-level run.
    * - R2-6
      - Another master wrote a reserved lock location, and SC still succeeded
        because only the core tracked the reservation.
@@ -231,7 +248,8 @@ known-issues list has it too.
        count.
      - ``dv/unit/fetch`` (recoveries while both of a thread's requests miss,
        restart request within the bound), ``make test-upsets`` recovery bound
-       with every fetch missing
+       with every fetch missing, and the ``replay_restart`` proof, whose
+       induction step fails (a known issue, see RI-1)
    * - RV-3
      - An AMO accepted in the cycle of a recovery was kept, but the rebuild
        read committed maps without its destination and freed its register.
@@ -251,10 +269,11 @@ known-issues list has it too.
        restart within 24 cycles of the detection, each AMO performed once and
        each error load trapped at itself), ``recover_access_held`` and
        ``recover_access_held_red`` (the same with the looser bound from the
-       response), and the ``recover_kept_<kind>`` runs of both modes (an
-       SC, a device store, a late device load, an AMO and a device load with
-       an error response, each kept, with every restart request within the
-       bound)
+       response), the ``recover_kept_<kind>`` runs of both modes (an SC, a
+       device store and a late device load, and an AMO and a device load that
+       each get an error response, each kept, with every restart request
+       within the bound), and ``recover_kept_pair_upset`` (a map error of the
+       pair reported while its AMO waits)
    * - RV-4
      - A mark written into the reorder buffer in the cycle of the ``_cm1``
        read was missed by that read, while the load/store unit's gate had
@@ -280,7 +299,7 @@ known-issues list has it too.
      - Low
      - Training writes only its own counter through the macro's write mask.
      - ``dv/unit/fetch`` (two branches of one row trained from one stale
-       copy) and the read-during-write test of ``bsm_ram_1r1w``
+       copy) and its read-during-write test of ``bsm_ram_1r1w``
    * - RV-7
      - A second pass of ``sort`` sorted its own output, so later windows
        measured an easy kernel.
@@ -340,10 +359,26 @@ known-issues list has it too.
      - Medium
      - An instruction that retires with a refetch is a retirement boundary,
        and a pending interrupt is taken in place of the refetch.
-     - Top-level ``irq_refetch`` and ``irq_refetch_red``, checked by the
-       scoreboard's interrupt bound and the commit monitor. The pair takes
-       every interrupt at one instruction. IR-1 gives the fault that both
-       runs found first.
+     - Top-level ``irq_refetch`` and ``irq_refetch_red``, and
+       ``irq_refetch_<kind>`` and ``irq_refetch_<kind>_red`` for each kind
+       alone, checked by the scoreboard's interrupt bound, the head monitor
+       and the commit monitor. The pair takes every interrupt at one
+       instruction, which ``switch_irq_redundant`` and the redundant runs
+       check with ``c_irq_pair``. IR-1 gives the fault that both runs found
+       first.
+   * - CC-6
+     - A replay came between a pair's LR and its SC, or while a pair's SC
+       that the data port had accepted waited for its response.
+     - Medium
+     - Every recovery flush clears the LR reservation, so the SC after the
+       replay fails in both copies with the same value and software retries.
+       An SC that the data port accepted before the flush is kept and retires
+       with the result that memory returned.
+     - Top-level ``diverge_pair_lrsc``, which requires ``c_lrsc_replay``,
+       ``recover_kept_sc`` and ``recover_kept_sc_red`` (a recovery while an
+       SC waits for its response), ``lrsc_refetch`` and ``lrsc_refetch_red``
+       (each kind of refetch between LR and SC), ``dv/unit/lsu`` atomics
+       phase
    * - IR-1
      - With every data access and fetch missing, an interrupt that rose while
        an AMO or LR waited for its response was not taken when the access
@@ -375,8 +410,10 @@ known-issues list has it too.
      - ``dv/unit/execute`` (a hit and a miss under a chain of three dependent
        ALU operations in queue A, a dependant of a dependant on ALU 1 and a
        second consumer in queue B, and a miss whose consumer a branch kills
-       at the cancel), issue-queue checker assertion that a cancelled
-       consumer never reaches execute
+       at the cancel), the issue-queue checker's assertions that a
+       speculative issue is confirmed and that no firm wakeup comes before
+       the confirm, and the bypass checker's assertion that a cancelled
+       micro-op never reaches execute
    * - CL-2
      - A pair diverged while a switch to split mode waited, its restart
        missed, the rebuild ended, and a rule that let a thread without work
@@ -439,8 +476,8 @@ known-issues list has it too.
        first request while slot 2 is outstanding. A recovery's identifier is
        answered within 70 cycles of its detection (24 to the request, 46 for
        the fetch memory's longest answer, stated in the interface
-       specification), and two recoveries are more than 142 cycles apart, so
-       slot 3 is always free at a recovery.
+       specification), and two recoveries are more than 190 cycles apart
+       (142 in the small build), so slot 3 is always free at a recovery.
      - ``dv/unit/fetch`` (a thread flush whose restart misses in slot 2, then
        a recovery whose restart takes slot 3 within the bound, in both
        threads), top-level ``recover_restart_ids`` and
@@ -448,4 +485,26 @@ known-issues list has it too.
        requests miss, and while a thread 1 restart after a refetch waits),
        the fetch model's identifier checks in every top-level run.
        The ``replay_restart`` proof models the pool, and its induction step
-       still fails, as the README lists.
+       still fails, a known issue that ``make formal`` lists.
+   * - TS-1
+     - The second full-size build, with every feature, missed the 425 MHz
+       clock by about 0.7 ns before layout.
+     - High
+     - Each long path is cut by a register, and the clock is not relaxed.
+       A load's speculative wakeup is timed from its issue and its hit
+       outcome comes from a register (CL-1). The ordering search registers
+       its hit vector, and the retirement gate covers the added cycle. Fetch
+       choice and the caps of dispersal use registered counts, each
+       retirement slot reads one of three reorder-buffer banks, and the
+       divider does one subtraction per cycle with registered results.
+     - ``make synth``, which still misses the clock before repair (worst
+       slack -563 ps, a known issue) while its estimate of the layout meets
+       it by 42 ps, and ``make pnr-units``, whose 13 units meet it on
+       earlier trees. The rules are covered by ``dv/unit/rob`` and
+       ``dv/unit/lsu`` (mark gate, RV-4), ``dv/unit/thread_select`` (caps
+       from registered room), ``dv/unit/execute`` (divider) and the
+       reorder-buffer checker's ``a_head_bank`` assertion. The review of
+       these revisions found no fault in the registered ordering search
+       against the retirement gate, in stale dispersal counts at the caps,
+       or in an interrupt pending at an AMO's retirement in redundant mode
+       (``irq_refetch_amo_red``).
