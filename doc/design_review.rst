@@ -26,9 +26,9 @@ too.
      - Fix
      - Covered by
    * - OP-1
-     - One thread retiring every cycle: the compare stage read the same head
-       entries again while retirement moved the head, so a group retired twice
-       and freed its previous registers twice.
+     - With one thread retiring every cycle, the compare stage read the same
+       head entries again while retirement moved the head, so a group retired
+       twice and freed its previous registers twice.
      - High
      - The compare stage reads at a look-ahead pointer that assumes full
        retirement and rereads with one bubble otherwise.
@@ -48,8 +48,8 @@ too.
        ``switch_irq_redundant`` (the pair in ``wfi`` for many watchdog
        periods)
    * - OP-3
-     - ``sw`` then ``amoadd`` to one address: the AMO reached memory while the
-       retired store still sat in the store queue and read the old value.
+     - In ``sw`` then ``amoadd`` to one address, the AMO reached memory while
+       the retired store still sat in the store queue and read the old value.
      - High
      - Head-only memory operations wait until every committed store of their
        thread has been accepted.
@@ -59,8 +59,9 @@ too.
        cycle, so requiring both in one cycle deadlocked the first atomic in
        redundant mode.
      - High
-     - Pair operations: the first copy waits in its unit, the second is
-       compared with it, the operation is done once and written to both.
+     - The AMO is a pair operation. The first copy waits in its unit, the
+       second is compared with it, and the operation is done once and
+       written to both.
      - ``dv/unit/lsu`` pair cases with the copies far apart in both orders,
        ``dv/unit/csr`` pair accesses, top-level ``diverge_pair_amo``,
        ``diverge_pair_lrsc`` and ``diverge_pair_device`` and every ``red_``
