@@ -59,9 +59,9 @@ too.
        cycle, so requiring both in one cycle deadlocked the first atomic in
        redundant mode.
      - High
-     - The AMO is a pair operation. The first copy waits in its unit, the
-       second is compared with it, and the operation is done once and
-       written to both.
+     - AMOs, LR, SC, CSR and device accesses are pair operations. The first
+       copy waits in its unit, the second is compared with it, and the
+       operation is done once and written to both.
      - ``dv/unit/lsu`` pair cases with the copies far apart in both orders,
        ``dv/unit/csr`` pair accesses, top-level ``diverge_pair_amo``,
        ``diverge_pair_lrsc`` and ``diverge_pair_device`` and every ``red_``
