@@ -35,8 +35,10 @@ too.
      - ``dv/unit/rob`` (36 instructions retire in 12 cycles, and back-to-back
        three-wide pair groups), top-level ``wide`` program and the ``red_``
        kernels, ownership assertion in the rename checker, the
-       ``retire_order`` proof, and ``retire_pipeline.m`` (``make model``),
-       which fails when the compare group is read at the old head
+       ``retire_order`` proof, and ``retire_pipeline.m``, which fails when
+       the compare group is read at the old head. That model took 1,496 s on
+       a loaded machine, past the five-minute limit of ``make model``, which
+       then counts it as failed.
    * - OP-2
      - A pair asleep in ``wfi`` retired nothing, the watchdog fired three
        times at one PC and the core stopped with a fatal fault.
