@@ -85,8 +85,9 @@ too.
      - An accepted AMO, SC or device access cannot be flushed, no interrupt
        is taken while its response is outstanding, and it retires with its
        response.
-     - Top-level ``irq_amo`` program, ``dv/unit/rob`` interrupt behind an
-       incomplete AMO
+     - Top-level ``irq_amo`` program, ``recover_access`` and
+       ``recover_access_red`` (a recovery as each AMO is accepted, every AMO
+       performed once), ``dv/unit/rob`` interrupt behind an incomplete AMO
    * - ER-2
      - A flipped speculative free-list pointer handed out a register holding
        a committed value, the pair agreed on the corrupted state and every
