@@ -159,9 +159,10 @@ too.
      - With four sequential fetch requests outstanding and a 30-cycle miss,
        a restart request could not leave within the replay bound.
      - Medium
-     - At most three sequential requests are outstanding, so a redirect
-       always has a slot, and the bound counts the restart request being
-       valid on the port.
+     - At most two sequential requests of a thread are outstanding, and its
+       restart requests have identifiers of their own (RV-2, RI-1), so a
+       redirect always has a slot. The bound counts the restart request
+       being valid on the port.
      - ``dv/unit/fetch`` outstanding limits and restart slot, recovery bound
        in ``make test-upsets`` with every fetch missing, the fetch model's
        identifier checks in every top-level run, the ``replay_flush`` proof,
