@@ -82,9 +82,10 @@ too.
      - An interrupt or recovery flush after an AMO's request was accepted
        removed the AMO, and it ran a second time after the handler.
      - High
-     - An accepted AMO, SC or device access cannot be flushed, no interrupt
-       is taken while its response is outstanding, and it retires with its
-       response.
+     - An AMO, SC or device access counts as performed once its request
+       enters the data port's register. From then on it cannot be flushed,
+       no interrupt is taken while its response is outstanding, and it
+       retires with its response.
      - Top-level ``irq_amo`` program, ``recover_access`` and
        ``recover_access_red`` (a recovery as each AMO is accepted, every AMO
        performed once), ``dv/unit/rob`` interrupt behind an incomplete AMO
