@@ -88,7 +88,9 @@ known-issues list has it too.
      - Parity on free-list entries, pointers and their checkpoint copies, and
        an allocated bit per register checked at every pop and free.
      - ``dv/unit/rename`` pointer and entry upsets, ownership assertion in
-       the rename checker, ``make upsets``. The formal proof is not built.
+       the rename checker, ``make upsets``. The ``ownership`` proof checks
+       the free lists and allocated bits without upsets, bounded to 7 steps
+       on the proof-size build.
    * - ER-3
      - A corrected map entry was written back a cycle after rename had
        written a newer mapping to it, which undid the newer mapping.
@@ -145,9 +147,10 @@ known-issues list has it too.
      - With four sequential fetch requests outstanding and a 30-cycle miss,
        a restart request could not leave within the replay bound.
      - Medium
-     - At most three sequential requests are outstanding, so a redirect
-       always has a slot, and the bound counts the restart request being
-       valid on the port.
+     - At most two sequential requests of a thread are outstanding, and a
+       recovery's restart takes one of the thread's two restart identifiers
+       (RV-2, RI-1), so it never waits for a sequential slot. The bound
+       counts the restart request being valid on the port.
      - ``dv/unit/fetch`` outstanding limits and restart slot, recovery bound
        in ``make test-upsets`` with every fetch missing, the fetch model's
        identifier checks in every top-level run
