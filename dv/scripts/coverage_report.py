@@ -260,13 +260,20 @@ def main():
                 print(f"  missed: {name}")
 
     # Figures against the target
+    below = []
     for name, value in (("lines", line_percent), ("branches", branch_percent)):
         verdict = "met" if value >= target else "MISSED"
         print(f"coverage {name}: {value:.1f}% against {target:g}%, {verdict}")
+        if value < target:
+            below.append(name)
+    status = 0
+    if below:
+        print(f"coverage report: below the target: {' '.join(below)}")
+        status = 1
     if missed:
         print(f"coverage report: corner cover points missed: {' '.join(missed)}")
-        return 1
-    return 0
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
