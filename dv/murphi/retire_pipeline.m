@@ -135,6 +135,58 @@ begin
   clear_group();
 end;
 
+-- Whether the retire stage ends the cycle in a recovery or a refetch
+function flushes(): boolean;
+begin
+  if !group_valid then
+    return false;
+  endif;
+  for s: slot_t do
+    if s < group_count then
+      if group_entry[0][s].marked | group_entry[1][s].marked then
+        return s = 0;
+      endif;
+      if !group_entry[0][s].complete | !group_entry[1][s].complete then
+        return false;
+      endif;
+      if group_entry[0][s].value != group_entry[1][s].value
+         | group_entry[0][s].seq != group_entry[1][s].seq then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Whether a store can be waiting for the port after the retire stage
+function store_waiting(): boolean;
+begin
+  if stores_released < stores_retired then
+    return true;
+  endif;
+  if group_valid then
+    for s: slot_t do
+      if s < group_count then
+        if group_entry[0][s].store then
+          return true;
+        endif;
+      endif;
+    endfor;
+  endif;
+  return false;
+end;
+
+-- Whether a copy can dispatch after the retire stage
+function can_dispatch(): boolean;
+begin
+  for t: thread_t do
+    if dispatched[t] < PROGRAM & (count[t] < PARTITION | group_valid) then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
 startstate "reset"
   for t: thread_t do
     for i: index_t do
@@ -168,8 +220,27 @@ ruleset dispatch_now: boolean;
         complete1: 0..PARTITION;
         event: 0..2;
         release_ready: boolean do
+  -- Take only inputs that can change the next state. Completing an empty or
+  -- complete entry, an event that misses its entry, a dispatch or release with
+  -- nothing to move and any input of a flushing cycle repeat the next state of
+  -- other inputs. The terms run in this order because an entry is read only
+  -- after an earlier term found it valid.
   rule "cycle"
-    retired < PROGRAM | stores_released < stores_retired
+    (retired < PROGRAM | stores_released < stores_retired)
+    & (complete0 = PARTITION
+       | (rob[0][complete0].valid
+          & (!rob[0][complete0].complete
+             | (event = 2 & marks_used < MARKS & !rob[0][complete0].store))))
+    & (complete1 = PARTITION
+       | (rob[1][complete1].valid
+          & (!rob[1][complete1].complete | (event = 1 & !fault_used))))
+    & (event = 0
+       | (event = 1 & complete1 < PARTITION & !fault_used)
+       | (event = 2 & complete0 < PARTITION & marks_used < MARKS
+          & !rob[0][complete0].store))
+    & (!dispatch_now | can_dispatch())
+    & (!release_ready | store_waiting())
+    & (!flushes() | (!dispatch_now & complete0 = PARTITION & complete1 = PARTITION & event = 0))
   ==>
   var
     retire_count: group_count_t;
