@@ -779,21 +779,40 @@ each instruction retires exactly once and in order, that no marked load
 retires, that every entry holds the instruction at its offset from the head,
 so that entry ``i`` of one partition pairs with entry ``i`` of the other, that
 no store leaves before retirement, that one upset costs one recovery and that
-a mark costs none. Reading the compare group at the old head instead of the
-look-ahead pointer makes it fail, which is the double retirement of the
-review, and so does retiring a marked load.
+a mark costs none.
 
-=======================  ========  ===============  ==================  ==========
-Model                    States    Rules fired      Result              Run time
-=======================  ========  ===============  ==================  ==========
-``release_protocol.m``   13,106    39,222           No error            1 s
-``retire_pipeline.m``    43,343    13,000,209       No error            1,496 s
-=======================  ========  ===============  ==================  ==========
+In every cycle the environment chooses whether the copies dispatch, which
+entry of each copy completes, the event and whether the release port is
+ready. Most of these choices complete an empty or already complete entry, or
+fall in a cycle that ends in a flush and ignores them, so the cycle rule takes
+only the choices that can change the next state. Taking every choice reaches
+the same 43,343 states, so the model leaves nothing out, but it fires
+13,000,209 rules and ran for 353 s under the conditions of the table below.
 
-The run times were measured on a shared eight-core machine under heavy load.
-``make model`` stops a model after five minutes, so under such load
-``retire_pipeline.m`` fails there, and its figures above come from the same
-binary run without the limit.
+``make model`` also builds two faulted copies of ``retire_pipeline.m`` from
+the patches in ``dv/murphi/faults`` and fails unless the checker reports the
+error named at the top of each patch. In ``old_head.patch`` the compare stage
+reads the group at the head as it stood at the start of the cycle instead of
+at the look-ahead pointer, and it sees the entries as they were before
+retirement. This is the double retirement of the review. The checker reports that the compare group is not
+at the head, and with that check removed it reports the repeated retirement.
+In ``marked_load.patch`` the retire stage compares a marked load like any
+other entry, and the checker reports that a marked load retired.
+
+A model must finish within five minutes on one core, and ``make model`` stops
+it there. The figures below come from ``make model MODEL_THREADS=1`` on one
+core of an eight-core machine, shared with another job, so each run time is
+up to twice the processor time of the run. ``retire_pipeline.m`` took 18 s
+and 35 s in two such runs.
+
+==================================  ========  ===========  ==================  ========
+Model                               States    Rules fired  Result              Run time
+==================================  ========  ===========  ==================  ========
+``release_protocol.m``              13,106    39,222       No error            0 s
+``retire_pipeline.m``               43,343    730,022      No error            18 s
+``retire_pipeline.m``, old head     4,572     58,422       Error, as required  3 s
+``retire_pipeline.m``, marked load  1,965     2,396        Error, as required  0 s
+==================================  ========  ===========  ==================  ========
 
 The models leave out the issue, execution and memory latencies, which they
 replace by free interleaving, and the second thread's work in split mode.

@@ -27,5 +27,32 @@ for model in dv/murphi/*.m; do
     failed=$((failed + 1))
   fi
 done
-echo "models: $passed passed, $failed failed"
+
+# Check that each faulted copy of a model reports its error
+for fault in dv/murphi/faults/*/*.patch; do
+  [ -e "$fault" ] || continue
+  model=$(basename "$(dirname "$fault")")
+  name=$model.$(basename "$fault" .patch)
+  echo "fault: $name"
+  if ! patch -s -o "$out/$name.m" "dv/murphi/$model.m" "$fault" >"$out/$name.patch.log" 2>&1 \
+    || ! rumur --deadlock-detection stuck --threads "$threads" --output "$out/$name.c" "$out/$name.m" >"$out/$name.gen.log" 2>&1 \
+    || ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >"$out/$name.cc.log" 2>&1; then
+    echo "fault: $name did not build"
+    failed=$((failed + 1))
+    continue
+  fi
+  expected=$(sed -n 's/^Expected error: //p' "$fault" | head -n 1)
+  timeout 300 "$out/$name" >"$out/$name.log" 2>&1
+  status=$?
+  found=$(grep -A2 "error trace for the error" "$out/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')
+  if [ "$status" -ne 0 ] && [ "$status" -ne 124 ] && [ -n "$found" ] && [ "$found" = "${expected:-$found}" ]; then
+    echo "fault: $name found: $found"
+    passed=$((passed + 1))
+  else
+    echo "fault: $name MISSED (expected: ${expected:-any error}, got: ${found:-none}), see $out/$name.log"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "checks: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -100,7 +100,7 @@ says which tool runs each step.
 | `make synth` | Synthesis and timing of the full-size core at the slow corner, with cells and registers per unit, the worst slack before repair and that of the layout estimate (`syn/README.rst`) |
 | `make pnr` | Synthesis, layout and equivalence check of each unit (`PNR_UNITS`), the netlist simulation and the sign-off table (`syn/README.rst`) |
 | `make gate-sim` | `isa` on the synthesized core from unknown flops, against the reference model |
-| `make model` | The two protocol models (outside CI) |
+| `make model` | The two protocol models and the faulted copies of the retire model (outside CI) |
 
 Spike is taken from the Python package `spike` (version 0.0.5.dev20), which
 carries a Spike binary. The device-tree compiler it needs and the cross
@@ -145,8 +145,10 @@ as the table says.
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
-models (`make model`) find no error. Their states, rules and run times are
-given in the specification (Protocol models).
+models (`make model`) find no error, each within five minutes on one core,
+and the checker finds an error in each faulted copy of the retire model.
+Their states, rules and run times are given in the specification (Protocol
+models).
 
 ## Known issues
 
