@@ -799,8 +799,18 @@ TOP_ARGS_diverge_switch_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch) \
 TOP_ARGS_diverge_parked_fatal = $(call TOP_SWITCH_FATAL_ARGS,diverge_switch_parked) \
                                        +MODE_AFTER_INJECTION=60:0 +HARTS=1
 
+# A switch to split mode written 12 cycles after a persistent divergence is
+# injected, with every fetch missing. The drain may remove the diverged pair
+# before its first compare, or the pair is compared and the core stops.
+TOP_SWITCH_ESCAPE := diverge_switch_escape
+TOP_TESTS += $(TOP_SWITCH_ESCAPE)
+TOP_PROGRAM_diverge_switch_escape := diverge_switch
+TOP_ARGS_diverge_switch_escape = +MAX_CYCLES=400000 +DIVERGE=alu:1:persistent +DSLOW=0:10000010 \
+                                 +DIVERGE_PC=$(call top_symbol,diverge_switch,switch_operand) \
+                                 +IMISS=1000 +DMISS_LATENCY=100 +MODE_AFTER_INJECTION=12:2
+
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_KEPT) $(TOP_KEPT_CHAIN) \
-  $(TOP_KEPT_UPSET) $(TOP_RESTART_IDS) $(TOP_SWITCH_FATAL)))
+  $(TOP_KEPT_UPSET) $(TOP_RESTART_IDS) $(TOP_SWITCH_FATAL) $(TOP_SWITCH_ESCAPE)))
 
 # Interrupts at a refetch, one run per kind in each mode. The head monitor
 # requires an interrupt pending while an instruction of the kind waits at the

@@ -44,6 +44,11 @@ package bsm_mode_model_pkg;
     int unsigned injections;
     int unsigned errors;
 
+    // A persistent divergence not yet detected, whose stop a drain flush may
+    // prevent by removing the diverged pair before its compare
+    bit persistent_unseen;
+    bit fatal_optional;
+
     // Transient divergences not yet seen as a replay, and those that a drain
     // flush may remove before their compare
     int unsigned unseen_faults;
@@ -79,6 +84,8 @@ package bsm_mode_model_pkg;
       refused = 0;
       injections = 0;
       errors = 0;
+      persistent_unseen = 1'b0;
+      fatal_optional = 1'b0;
       unseen_faults = 0;
       optional_replays = 0;
       replays_seen = 0;
@@ -132,6 +139,13 @@ package bsm_mode_model_pkg;
         optional_replays += unseen_faults;
         unseen_faults = 0;
       end
+      if (mode[0] && persistent_unseen) begin
+        $display("[mode] cycle %0d: a persistent divergence not yet replayed, the drain may remove it",
+                 cycle);
+        optional_replays += REPLAY_LIMIT - 1;
+        fatal_optional = 1'b1;
+        persistent_unseen = 1'b0;
+      end
       requested = normalize(value);
       switching = 1'b1;
       switch_cycle = cycle;
@@ -170,6 +184,7 @@ package bsm_mode_model_pkg;
         end
         FAULT_PERSISTENT: begin
           replays += REPLAY_LIMIT - 1;
+          persistent_unseen = 1'b1;
           fatal = 1'b1;
           fatal_cause = '0;
           fatal_cause[3:0] = ERR_DIVERGENCE;
@@ -201,6 +216,7 @@ package bsm_mode_model_pkg;
     // replayed pair has been compared.
     function void replay_seen(longint unsigned cycle);
       replays_seen++;
+      persistent_unseen = 1'b0;
       if (unseen_faults > 0) unseen_faults--;
       if (divergence_pending && mode[0] && !fatal) begin
         replay_open  = 1'b1;
@@ -256,12 +272,20 @@ package bsm_mode_model_pkg;
                               logic [APB_DATA_W-1:0] cnt_replay,
                               logic [APB_DATA_W-1:0] fatal_cause_seen,
                               logic [XLEN-1:0] fatal_pc_seen, longint unsigned replay_events);
-      if (switching && !fatal)
+      bit stop;
+
+      // Take the outcome without a stop where the drain removed the fault
+      stop = fatal;
+      if (fatal_optional && fatal_seen === 1'b0) begin
+        $display("[mode] the drain flush removed the persistent divergence before its compare");
+        stop = 1'b0;
+      end
+      if (switching && !stop)
         fail($sformatf("switch to %b requested at cycle %0d never ended", requested, switch_cycle));
       if (redundant_seen !== mode[0])
         fail($sformatf("mode_redundant_o %b at the end, expected %b", redundant_seen, mode[0]));
-      if (fatal_seen !== fatal)
-        fail($sformatf("fatal output %b at the end, expected %b", fatal_seen, fatal));
+      if (fatal_seen !== stop)
+        fail($sformatf("fatal output %b at the end, expected %b", fatal_seen, stop));
       // Upsets can make a pair diverge, so their runs take any replay count
       if (!any_replays && (cnt_replay > APB_DATA_W'(replays) ||
                            cnt_replay < APB_DATA_W'(replays - optional_replays)))
@@ -276,9 +300,9 @@ package bsm_mode_model_pkg;
                  replay_events - (replays - optional_replays), optional_replays,
                  longint'(replays) - replay_events);
       end
-      if (fatal && fatal_cause_seen !== fatal_cause)
+      if (stop && fatal_cause_seen !== fatal_cause)
         fail($sformatf("FATAL_CAUSE %h, expected %h", fatal_cause_seen, fatal_cause));
-      if (fatal && fatal_pc_known && fatal_pc_seen !== fatal_pc)
+      if (stop && fatal_pc_known && fatal_pc_seen !== fatal_pc)
         fail($sformatf("FATAL_PC %h, expected %h", fatal_pc_seen, fatal_pc));
       $display("[mode] modes %s, %0d refused writes, %0d replays, fatal %0d cause %h, %0d errors",
                history(), refused, replays, fatal, fatal_cause, errors);

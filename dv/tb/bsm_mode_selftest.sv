@@ -159,6 +159,32 @@ module bsm_mode_selftest;
     model.check_final(1'b0, 1'b0, 32'd2, 32'h0, 64'h0, 2);
     expect_errors("two replays of one transient fault", model.errors - earlier, 2);
 
+    // A write ahead of the first report of a persistent divergence allows the
+    // stop after two replays or no stop at all
+    model = new();
+    model.mode_write(100, 32'h3, 1'b0);
+    model.mode_changed(200, 2'b11);
+    model.fault(bsm_mode_model_pkg::FAULT_PERSISTENT, 64'h8000_0050);
+    model.mode_write(300, 32'h2, 1'b0);
+    model.mode_changed(400, 2'b10);
+    earlier = model.errors;
+    model.check_final(1'b0, 1'b0, 32'd0, 32'h0, 64'h0, 0);
+    expect_errors("a persistent divergence removed by the drain flush", model.errors - earlier, 0);
+    earlier = model.errors;
+    model.check_final(1'b0, 1'b1, 32'd2, 32'h2a, 64'h8000_0050, 2);
+    expect_errors("a persistent divergence found in the stop step", model.errors - earlier, 0);
+
+    // Once the first report is seen, the stop is no longer optional
+    model = new();
+    model.mode_write(100, 32'h3, 1'b0);
+    model.mode_changed(200, 2'b11);
+    model.fault(bsm_mode_model_pkg::FAULT_PERSISTENT, 64'h8000_0060);
+    model.replay_seen(250);
+    model.mode_write(300, 32'h2, 1'b0);
+    earlier = model.errors;
+    model.check_final(1'b1, 1'b0, 32'd2, 32'h0, 64'h0, 2);
+    expect_errors("no stop after a persistent divergence was reported", model.errors - earlier, 3);
+
     // A waiting switch restarts only after the replayed pair or a trap
     model = new();
     model.mode_write(100, 32'h3, 1'b0);

@@ -830,7 +830,7 @@ module bsm_tb_top;
     end
 
     for (int h = 0; h < NUM_THREADS; h++) begin
-      if (running_harts[h] && !bsm_mode_model_pkg::model.fatal) begin
+      if (running_harts[h] && !bsm_mode_model_pkg::model.stopped) begin
         if (!exited[h]) begin
           $display("CHECK FAILED: hart %0d did not exit", h);
           failures++;
