@@ -89,23 +89,6 @@ formal-runs: $(addprefix formal-,$(FORMAL_PROOFS))
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@bash dv/scripts/run_formal.sh run $(BUILD)/formal $(FORMAL_KNOWN_ISSUES) $*
 
-# Reference model against Spike on the model's own test programs
-SPIKE_VENV    ?= $(BUILD)/spike-venv
-SPIKE         ?= $(SPIKE_VENV)/bin/spike
-SPIKE_PROGRAMS := ref_alu ref_mem ref_trap
-RISCV_PREFIX  ?= riscv64-unknown-elf-
-
-spike-check:
-	@mkdir -p $(BUILD)/spike
-	@passed=0; failed=0; \
-	for program in $(SPIKE_PROGRAMS); do \
-	  $(RISCV_PREFIX)gcc -march=rv64ima_zicsr_zifencei -mabi=lp64 -nostdlib -nostartfiles \
-	    -Wl,-Ttext=0x80000000 -Wl,-N -Wl,--no-relax dv/tests/cases/$$program.S -o $(BUILD)/spike/$$program.elf \
-	  && SPIKE=$(SPIKE) WORK=$(BUILD)/spike bash dv/scripts/spike_check.sh $(BUILD)/spike/$$program.elf \
-	  && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
-	done; \
-	echo "spike: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
-
 # Split-mode throughput windows. The recipe is marked as recursive, so that
 # the make that the script starts draws its jobs from the caller's pool.
 throughput:
@@ -121,6 +104,9 @@ clean:
 -include dv/top.mk
 -include dv/upset.mk
 include dv/coverage.mk
+
+# Reference model against Spike, on its own programs and the top-level ones
+include dv/spike.mk
 
 # Synthesis and timing of the full-size core at the slow corner
 synth:
