@@ -116,16 +116,17 @@ cat > "$work/$name.dts" <<EOF
 EOF
 dtc -q -I dts -O dtb -o "$work/$name.dtb" "$work/$name.dts"
 
-# Run Spike until the tohost write. Its boot ROM below 0x80000000 is dropped,
-# and the counter reads and CSR write records are masked because the boot
-# ROM and Spike's own CSRs make them differ by design.
+# Run Spike until the tohost write. Its commit log goes to a file, which takes
+# a quarter of the processor time of a log on stderr. The boot ROM below
+# 0x80000000 is dropped, and the counter reads and CSR write records are
+# masked because the boot ROM and Spike's own CSRs make them differ by design.
 echo "spike_check: running Spike"
 status=0
 timeout "$SPIKE_TIMEOUT" "$SPIKE" --isa=rv64ima_zicsr_zifencei_zicntr --priv=mu \
   -m0x10000000:0x1000,0x80000000:0x1000000 --dtb="$work/$name.dtb" --pc="0x$entry" \
-  --log-commits "$run_elf" 2> "$work/$name.spike.raw" > "$work/$name.spike.out" || status=$?
+  --log="$work/$name.spike.raw" --log-commits "$run_elf" > "$work/$name.spike.out" 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then
-  tail -n 3 "$work/$name.spike.raw"
+  tail -n 3 "$work/$name.spike.out"
   echo "spike_check: Spike ended with status $status, not at a passing tohost write"
 fi
 
