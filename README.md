@@ -124,7 +124,7 @@ as the table says.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
-| Reference model against Spike | all match | 3 of 3 programs match | `make test` (spike-check) |
+| Reference model against Spike, one commit stream per program and hart | all match | 46 of 46 streams match: hart 0 of the model's 3 programs, 7 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs (run alone with `make spike-check`, not in `.ci/run`). `exceptions` is left out, its U-mode `wfi` differs (dv/README.rst, Reference model against Spike) | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 110 of 116 passed in `.ci/run`. The 4 known-issue runs failed (`recover_access` and `recover_access_red` on the replay bound, `irq_refetch` and `irq_refetch_red` on the interrupt bound). `red_crc` and `upset_map_both_red` failed there and pass alone on this tree after the testbench fixes | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.573, sort+matmul 1.501, sort+listwalk 1.334 (missed), crc+matmul 1.698, crc+listwalk 1.572, matmul+listwalk 1.486 (missed) | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
