@@ -188,6 +188,36 @@ module tb_redundancy;
     pwrite = 1'b0;
   endtask
 
+  // Hold one transfer in its access phase across reset and check its answer
+  task automatic apb_held(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] read_data);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b1;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? 4'hf : 4'h0;
+    pprot   = apb_prot;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    check(!pready && !pslverr && prdata == '0,
+          $sformatf("held access at %h not answered in the first cycle after reset", addr));
+    check(!u_dut.mode_request, $sformatf("held access at %h requests no switch", addr));
+    @(negedge clk);
+    #1;
+    check(pready && pslverr,
+          $sformatf("held access at %h fails in the second cycle after reset", addr));
+    check(!u_dut.mode_request, $sformatf("held access at %h requests no switch", addr));
+    read_data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                            input logic [3:0] strobe = 4'hf, input logic expect_error = 1'b0);
     logic [APB_DATA_W-1:0] unused;
@@ -720,7 +750,7 @@ module tb_redundancy;
     check(!pready, "held access answered in the cycle in which reset ends");
     @(posedge clk);
     #1;
-    check(pready && prdata == BSM_ID_VALUE, "held access not answered one cycle after reset");
+    check(pready && pslverr && prdata == '0, "held read fails one cycle after reset");
     // End the transfer at the edge that takes the answer
     @(posedge clk);
     #1;
@@ -1097,6 +1127,21 @@ module tb_redundancy;
     check(cfg == CFG_SPLIT_BOTH && !u_dut.switching, "no switch after a write in reset");
     apb(1'b0, REG_MODE, '0, '0, 1'b0, data);
     check(data == 32'h2, "MODE after reset");
+
+    // Transfers held in their access phase across reset fail
+    apb_held(1'b1, REG_MODE, 32'h1, data);
+    repeat (4) begin
+      #1;
+      check(!u_dut.mode_request && !u_dut.switching, "no switch after a held MODE write");
+      @(negedge clk);
+    end
+    check(cfg == CFG_SPLIT_BOTH && !mode_redundant, "configuration kept after a held MODE write");
+    apb_expect(REG_MODE, 32'h2, "MODE after a held write");
+    apb_held(1'b1, REG_WATCHDOG, 32'h5, data);
+    apb_expect(REG_WATCHDOG, 32'(WATCHDOG_RESET_LIMIT), "WATCHDOG after a held write");
+    apb_held(1'b0, REG_MODE, '0, data);
+    check(data == '0, "held read returns zero");
+    apb_expect(REG_MODE, 32'h2, "read after a held read");
   endtask
 
   // The watchdog counts a redundant pair as one thread
