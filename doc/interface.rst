@@ -288,9 +288,10 @@ The APB slave has no wait states: ``pready_o`` is high in every access phase
 that follows a setup phase. The slave decides ``pready_o``, ``pslverr_o`` and
 whether a write takes effect in the setup phase, from the request and from
 the state of that cycle, and drives them from flops in the access phase.
-While ``rst_ni`` is low it answers nothing, so a transfer that is in its
-access phase during reset completes in the second cycle after reset, and a
-write held across reset starts no switch. Reads are allowed at every protection level. A write
+While ``rst_ni`` is low it answers nothing. A transfer that is held in its
+access phase across reset is answered in the second cycle after reset, with
+``pslverr_o`` high, because the core it addressed has been reset since its
+setup phase. Reads are allowed at every protection level. A write
 takes effect only when ``pprot_i`` bit 0 (privileged) is set. Bits 1 and 2 of
 ``pprot_i`` are ignored. ``pstrb_i`` selects the bytes written, and a byte
 whose strobe is low keeps the value that the register reads.
@@ -309,6 +310,7 @@ Write with ``pprot_i`` bit 0 low                           Write
 ``MODE`` write after a fatal stop                          Write
 ``MODE`` write that asks for the configuration in effect,  Write
 after the byte strobes are applied
+Transfer held in its access phase across reset             Read or write
 =========================================================  ==============
 
 When an error report and a write that clears its ``ERR_STATUS`` bit meet in

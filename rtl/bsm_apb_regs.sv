@@ -173,7 +173,9 @@ module bsm_apb_regs
 
   // Decide the answer in the setup phase and give it from flops in the access
   // phase. The reset clears the flops, so a master that holds its access phase
-  // across reset is answered one cycle after reset ends.
+  // across reset is answered one cycle after reset ends. Such a transfer is
+  // decided with penable_i already high and fails, because the core it
+  // addressed has been reset since its setup phase.
   assign ready_d = psel_i && !(penable_i && ready_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,8 +185,8 @@ module bsm_apb_regs
       write_ok_q <= 1'b0;
     end else begin
       ready_q <= ready_d;
-      error_q <= ready_d && (!mapped || (pwrite_i && (refused || !writable)));
-      write_ok_q <= ready_d && pwrite_i && mapped && writable && !refused;
+      error_q <= ready_d && (penable_i || !mapped || (pwrite_i && (refused || !writable)));
+      write_ok_q <= ready_d && !penable_i && pwrite_i && mapped && writable && !refused;
     end
   end
 
@@ -194,7 +196,7 @@ module bsm_apb_regs
   assign pslverr_o = error_q;
 
   // Read data follows the address of the access phase, as APB allows
-  assign prdata_o = (access && ready_q && !pwrite_i && mapped) ? read_data : '0;
+  assign prdata_o = (access && ready_q && !error_q && !pwrite_i) ? read_data : '0;
   assign mode_request_cfg_o = mode_requested;
 
   // Decode a MODE write under its strobes
