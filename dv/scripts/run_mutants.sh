@@ -84,7 +84,7 @@ fi
 rm -f "$out"/*.result
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line unit class test old new; do
   grep -qx "$unit" "$units_file" && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
-done | xargs -0 -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _
+done | xargs -0 -r -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _
 
 killed=$(cat "$out"/*.result 2>/dev/null | grep -c "killed by\|waived\|proved equivalent")
 survived=$(cat "$out"/*.result 2>/dev/null | grep -vc "killed by\|waived\|proved equivalent")
