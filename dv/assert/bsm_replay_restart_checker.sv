@@ -9,26 +9,29 @@ module bsm_replay_restart_checker
     parameter int unsigned LATENCY_LIMIT = 46,
     parameter int unsigned RECOVERY_GAP  = 64
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input config_e                                cfg,
-    input err_t                                   rename_err,
-    input err_t                                   rob_err,
-    input err_t    [    NUM_IQS-1:0]              iq_err,
-    input err_t                                   lsu_err,
-    input err_t                                   csr_err,
-    input logic    [NUM_THREADS-1:0]              performed_pending,
-    input logic                                   rename_busy,
-    input logic                                   rebuild_start,
-    input flush_t  [NUM_THREADS-1:0]              flush,
-    input logic    [NUM_THREADS-1:0]              fetch_stop,
-    input logic                                   fault_fatal_o,
-    input logic                                   ifetch_req_valid_o,
-    input logic                                   ifetch_req_ready_i,
-    input logic    [       XLEN-1:0]              ifetch_req_addr_o,
-    input logic    [IFETCH_ID_W-1:0]              ifetch_req_id_o,
-    input logic                                   ifetch_rsp_valid_i,
-    input logic    [IFETCH_ID_W-1:0]              ifetch_rsp_id_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input config_e                                        cfg,
+    input err_t                                           rename_err,
+    input err_t                                           rob_err,
+    input err_t        [    NUM_IQS-1:0]                  iq_err,
+    input err_t                                           lsu_err,
+    input err_t                                           csr_err,
+    input logic        [NUM_THREADS-1:0]                  performed_pending,
+    input logic                                           rename_busy,
+    input logic                                           rebuild_start,
+    input flush_t      [NUM_THREADS-1:0]                  flush,
+    input logic        [NUM_THREADS-1:0]                  fetch_stop,
+    input br_resolve_t [            1:0]                  resolve,
+    input retire_t     [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire,
+    input logic        [NUM_THREADS-1:0]                  rob_kept,
+    input logic                                           fault_fatal_o,
+    input logic                                           ifetch_req_valid_o,
+    input logic                                           ifetch_req_ready_i,
+    input logic        [       XLEN-1:0]                  ifetch_req_addr_o,
+    input logic        [IFETCH_ID_W-1:0]                  ifetch_req_id_o,
+    input logic                                           ifetch_rsp_valid_i,
+    input logic        [IFETCH_ID_W-1:0]                  ifetch_rsp_id_i
 );
 
   localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
@@ -58,6 +61,7 @@ module bsm_replay_restart_checker
   logic memory_slow;
   logic memory_slow_q;
   logic [COUNT_W-1:0] since_recovery_q;
+  logic [NUM_THREADS-1:0] quiet_back;
 
   // Find the reports that start a recovery
   always_comb begin
@@ -146,6 +150,17 @@ module bsm_replay_restart_checker
     end
   end
 
+  // Find cycles in which no branch resolves and a thread retires nothing but
+  // a kept access
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      quiet_back[t] = !resolve[0].valid && !resolve[1].valid;
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (retire[t][k].valid && !rob_kept[t]) quiet_back[t] = 1'b0;
+      end
+    end
+  end
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     // Recovery broadcast to restart request, with fetch running and no
     // other flush meanwhile
@@ -158,6 +173,9 @@ module bsm_replay_restart_checker
                      recovery_flush[t] && !restart_now[t]
                      |=> (!fetch_stop[t] && (flush == '0)) until
                          (restart_seen[t] || fault_fatal_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     recovery_flush[t] && !restart_now[t]
+                     |=> quiet_back[t] until (restart_seen[t] || fault_fatal_o));
 
     // Detection to restart request
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -200,6 +218,9 @@ bind bsm_core bsm_replay_restart_checker u_replay_restart_checker (
     .rebuild_start     (u_redundancy.rebuild_start_o),
     .flush,
     .fetch_stop,
+    .resolve,
+    .retire,
+    .rob_kept,
     .fault_fatal_o,
     .ifetch_req_valid_o,
     .ifetch_req_ready_i,
