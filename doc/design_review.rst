@@ -447,5 +447,5 @@ known-issues list has it too.
        ``recover_restart_busy`` (recoveries in a row while thread 1's restart
        requests miss, and while a thread 1 restart after a refetch waits),
        the fetch model's identifier checks in every top-level run.
-       The ``replay_restart`` proof models the pool, and its induction step
-       still fails, as the README lists.
+       The ``replay_restart`` proof models the pool and proves each
+       restart request valid within 12 cycles of the recovery broadcast.

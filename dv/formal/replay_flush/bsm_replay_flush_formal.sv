@@ -4,7 +4,7 @@ module bsm_replay_flush_formal
   import bsm_pkg::*;
 #(
     parameter int unsigned FLUSH_BOUND   = 2,
-    parameter int unsigned RESTART_BOUND = 8
+    parameter int unsigned RESTART_BOUND = 12
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,

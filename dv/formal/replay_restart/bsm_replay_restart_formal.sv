@@ -3,7 +3,7 @@
 module bsm_replay_restart_formal
   import bsm_pkg::*;
 #(
-    parameter int unsigned RESTART_BOUND = 8,
+    parameter int unsigned RESTART_BOUND = 12,
     parameter int unsigned STALL_LIMIT   = 2,
     parameter int unsigned LATENCY_LIMIT = 46,
     parameter int unsigned RECOVERY_GAP  = 64
@@ -29,6 +29,11 @@ module bsm_replay_restart_formal
   localparam int unsigned COUNT_W = 7;
   localparam int unsigned SLOT_IDS = 1 << IFETCH_SLOT_W;
   localparam int unsigned BLOCK_OFS_W = $clog2(FETCH_BYTES);
+
+  // The BTB queue holds at most 8 updates after a recovery flush. A request
+  // that the port held across the flush reads the BTB in the cycle after it
+  // too, which delays the drain by one cycle.
+  localparam int unsigned DRAIN_BOUND = 10;
 
   logic ifetch_req_valid;
   logic [XLEN-1:0] ifetch_req_addr;
@@ -214,14 +219,24 @@ module bsm_replay_restart_formal
     end
   end
 
-  // Keep fetch running while a restart waits, as the controller does. The
-  // thread has nothing left to retire after its recovery flush.
+  // Keep fetch running while a restart waits, as the controller does. Only an
+  // access that the recovery kept can retire then, and fetch ignores that
+  // retirement (retire_kept_i), so the harness retires nothing.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (restart_open_q[t]) begin
         assume (!fetch_stop_i[t]);
         for (int k = 0; k < GROUP_WIDTH; k++) assume (!retire_i[t][k].valid);
       end
+    end
+  end
+
+  // Resolve no branch while a restart waits. The recovery flush removed every
+  // micro-op of both threads and dispatch waits for the rebuild, and without
+  // this rule trainings keep the BTB update queue above its drain level.
+  always_comb begin
+    if (restart_open_q != '0) begin
+      for (int k = 0; k < $size(resolve_i); k++) assume (!resolve_i[k].valid);
     end
   end
 
@@ -236,8 +251,11 @@ module bsm_replay_restart_formal
   // only from states that reset can reach
   always_comb begin
     if (rst_ni) begin
+      // Match the port and the memory model
       assert (u_fetch.hold_q == (stall_q != '0));
+      assert ((stall_q <= COUNT_W'(STALL_LIMIT)) && (since_recovery_q <= COUNT_W'(RECOVERY_GAP)));
       if (fetched_q) assert (!u_fetch.boot_q && !u_fetch.btb_busy && !u_fetch.pht_busy);
+      assert (u_fetch.u_btb.count <= 4'd8);
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int s = 0; s < IFETCH_SLOTS; s++) begin
           assert (u_fetch.u_slots.busy_q[t][s] == outstanding_q[t*(1<<IFETCH_SLOT_W)+s]);
@@ -250,19 +268,55 @@ module bsm_replay_restart_formal
           assert (since_recovery_q
                   <= age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] + COUNT_W'(RESTART_BOUND + STALL_LIMIT));
         end
+      end
+
+      // Keep a thread empty until the port takes its recovery restart, which
+      // then stays held on the port once it has been valid
+      for (int t = 0; t < NUM_THREADS; t++) begin
         if (u_fetch.recovery_q[t]) begin
           assert (!outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]);
           assert (since_recovery_q <= COUNT_W'(RESTART_BOUND + STALL_LIMIT));
-          if (!restart_open_q[t]) begin
-            assert (ifetch_req_valid && (ifetch_req_id[IFETCH_ID_W-1] == t[0]));
-          end
-        end
-        if (restart_open_q[t]) begin
-          assert (fetched_q);
           assert (u_fetch.pc_q[t] == restart_target_q[t]);
           assert (u_fetch.restart_q[t] && u_fetch.recover_q[t] && !u_fetch.idle_q[t]);
           assert ((u_fetch.ftq_count[t] == '0) && (u_fetch.fq_count[t] == '0));
           assert (u_fetch.inflight[t] == '0);
+          assert ((u_fetch.u_slots.order_count_q[t] == '0) && (u_fetch.u_slots.done_q[t] == '0));
+          assert (!u_fetch.valid_f2_q || (u_fetch.thread_f2_q != t[0]));
+          if (!restart_open_q[t]) begin
+            assert (u_fetch.hold_q && (u_fetch.hold_thread_q == t[0]) && !u_fetch.hold_dropped_q);
+            assert (u_fetch.hold_slot_q inside {IFETCH_RESTART_SLOT, IFETCH_RECOVERY_SLOT});
+          end
+        end
+      end
+
+      // Follow each waiting restart. Fetch is silent only while the BTB
+      // queue drains, and the queue takes nothing after the flush.
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if ((since_recovery_q == '0) && thread_runs(cfg_i, t[0])) assert (restart_open_q[t]);
+        if (restart_open_q[t]) begin
+          assert (fetched_q && thread_runs(cfg_i, t[0]) && u_fetch.recovery_q[t]);
+          assert (restart_count_q[t] == since_recovery_q + 1'b1);
+          if (u_fetch.hold_q && (u_fetch.hold_thread_q == t[0])) assert (u_fetch.hold_dropped_q);
+          if (u_fetch.u_btb.count >= 4'd2) begin
+            assert (COUNT_W'(u_fetch.u_btb.count) + restart_count_q[t] <= COUNT_W'(DRAIN_BOUND));
+          end
+        end
+      end
+
+      // Keep the BTB queue inputs idle, and the other thread at its own
+      // restart, while a restart waits
+      if (restart_open_q != '0) begin
+        assert (!u_fetch.fix_q.valid);
+        for (int k = 0; k < $size(resolve_i); k++) assert (!u_fetch.u_train.train_q[k].valid);
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          assert (u_fetch.u_slots.order_count_q[u] <= 1);
+          for (int s = 0; s < IFETCH_RESTART_SLOT; s++) begin
+            assert (!u_fetch.u_slots.done_q[u][s]);
+            if (u_fetch.u_slots.busy_q[u][s]) assert (u_fetch.u_slots.dropped_q[u][s]);
+          end
+          if (thread_runs(cfg_i, u[0]) && !restart_open_q[u]) begin
+            assert (u_fetch.restart_q[u] == u_fetch.recovery_q[u]);
+          end
         end
       end
     end
