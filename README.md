@@ -140,7 +140,7 @@ as the table says.
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs: register ownership (7 steps, proof size), retirement order, store release (9 cycles, proof size), replay flush (unbounded) | all pass | 3 of 4 (retirement order fails its induction step on this tree) | `make formal` |
-| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request within 12 cycles of the recovery broadcast, 15 of the 24 from detection with `replay_flush`, in 76 s of processor time | `make formal` (`make formal-replay_restart`) |
+| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request within 12 cycles of the recovery broadcast, 15 of the 24 from detection with `replay_flush`, in 80 s of processor time | `make formal` (`make formal-replay_restart`) |
 | `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed) before the simulator ran on one thread, with the IPC window runs, two at a time at the lowest priority, and one debug run beside it. About 31 minutes estimated since, from processor time | `.ci/run`, suite targets one by one |
 
 The throughput figure counts the cycles of a window in which both kernels
