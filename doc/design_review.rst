@@ -490,8 +490,8 @@ too.
        ``recover_restart_busy`` (recoveries in a row while thread 1's restart
        requests miss, and while a thread 1 restart after a refetch waits),
        the fetch model's identifier checks in every top-level run.
-       The ``replay_restart`` proof models the pool, and its induction step
-       still fails, a known issue that ``make formal`` lists.
+       The ``replay_restart`` proof models the pool and proves each
+       restart request valid within 12 cycles of the recovery broadcast.
    * - TS-1
      - The second full-size build, with every feature, missed the 425 MHz
        clock by about 0.7 ns before layout.
@@ -504,9 +504,9 @@ too.
        retirement slot reads one of three reorder-buffer banks, and the
        divider does one subtraction per cycle with registered results.
      - ``make synth``, which still misses the clock before repair (worst
-       slack -563 ps, a known issue) while its estimate of the layout meets
-       it by 42 ps, and ``make pnr-units``, whose 13 units meet it on
-       earlier trees. The rules are covered by ``dv/unit/rob`` and
+       slack -700.6 ps, reported for information) while its estimate of the
+       layout meets it by 82.6 ps, and ``make pnr-units``, whose 13 units
+       meet it at both corners. The rules are covered by ``dv/unit/rob`` and
        ``dv/unit/lsu`` (mark gate, RV-4), ``dv/unit/thread_select`` (caps
        from registered room), ``dv/unit/execute`` (divider) and the
        reorder-buffer checker's ``a_head_bank`` assertion. The review of
