@@ -156,8 +156,9 @@ known-issues list has it too.
      - Medium
      - Many upsets per long simulation, checked at retirement boundaries and
        sharded across cores.
-     - ``make upsets``: 2,020 upsets in 20 runs of about three minutes on
-       eight cores, split mode only
+     - ``make upsets`` and ``make upsets UPSET_MODE=redundant``: 2,020
+       upsets each in 20 runs and the bound run, 29 and 13 minutes on two
+       cores
    * - R2-1
      - A device load retired when its request was accepted. A younger
        instruction freed its register, which was reallocated and then
