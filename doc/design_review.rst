@@ -174,10 +174,10 @@ too.
      - Medium
      - Many upsets per long simulation, checked at retirement boundaries and
        sharded across cores.
-     - ``make upsets``, 2,000 upsets in 20 runs of 100 and a bound run of
-       20, in split mode or with ``UPSET_MODE=redundant``, and the 60-upset
-       sample of ``make test-upsets`` in CI. The full campaigns were not run
-       on this tree.
+     - ``make upsets`` and ``make upsets UPSET_MODE=redundant``, 2,020
+       upsets each in 20 runs of 100 and a bound run of 20, 29 and 13
+       minutes on two cores, and the 60-upset sample of ``make test-upsets``
+       in CI.
    * - R2-1
      - A device load retired when its request was accepted. A younger
        instruction freed its register, which was reallocated and then
