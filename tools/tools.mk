@@ -23,6 +23,11 @@ LINT_SLANG     ?= slang -Werror
 ELAB_LINT      ?= gatesyn lint --rules chip --no-latches
 ELAB_READ      ?= gatesyn tools/elab.tcl
 
+# Elaboration check of the macro build: define, stub files. The lint step
+# reads no Liberty file, so it takes the macros from their port stubs as
+# empty black boxes. The front end links the macros' Liberty files instead.
+ELAB_MACRO_ARGS = -D $(1) --empty-blackboxes $(addprefix --ours ,$(2))
+
 # Synthesis, layout and equivalence
 SYNTH          ?= gatesyn
 PNR            ?= laypnr
