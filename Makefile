@@ -11,8 +11,8 @@ UNITS     ?= $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f
 
 export SIM SIM_TOP SIM_SEED VERILATOR
 
-.PHONY: all ci ci-suites ci-programs lint lint-verilator lint-slang elab test unit-tests spike-check \
-        throughput mutants formal model synth clean coverage pnr pnr-units gate-sim
+.PHONY: all ci ci-suites ci-programs lint lint-verilator lint-slang lint-macro-pins elab test unit-tests \
+        spike-check throughput mutants formal model synth clean coverage pnr pnr-units gate-sim
 
 all: ci
 
@@ -39,24 +39,55 @@ ci-suites: ci-programs .WAIT coverage test-top throughput test-upsets formal mut
 
 ci-programs: top-programs upset-programs top-compile
 
+# Macro build, which synthesis and layout read. Lint takes the macros from
+# port stubs, which simulation never reads.
+MACRO_DEFINE   := BSM_ASAP7_MACROS
+MACRO_STUBS    := syn/bsm_asap7_macros.sv
+MACRO_PLATFORM := $(FLOW_HOME)/platforms/asap7
+
+# No unit of the core uses the 256 x 32 macro, so its branch of the wrapper
+# is linted with the wrapper as top
+RAM_1RW_FILES  := rtl/bsm_ram_1rw.sv rtl/bsm_ram_1rw_model.sv
+
 # Lint every shipped build
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-macro-pins
 
 lint-verilator:
 	@echo "lint: verilator on $(RTL_F)"
 	$(LINT_VERILATOR) rtl/bsm_lint.vlt -f $(RTL_F) --top-module $(TOP)
+	@echo "lint: verilator on $(RTL_F) with the macros"
+	$(LINT_VERILATOR) rtl/bsm_lint.vlt +define+$(MACRO_DEFINE) $(MACRO_STUBS) -f $(RTL_F) --top-module $(TOP)
+	@echo "lint: verilator on the 256 x 32 macro branch of bsm_ram_1rw"
+	$(LINT_VERILATOR) rtl/bsm_lint.vlt +define+$(MACRO_DEFINE) $(MACRO_STUBS) $(RAM_1RW_FILES) \
+	  --top-module bsm_ram_1rw -GDEPTH=256 -GWIDTH=32
 
 lint-slang:
 	@echo "lint: slang on $(RTL_F)"
 	$(LINT_SLANG) -f $(RTL_F) --top $(TOP)
+	@echo "lint: slang on $(RTL_F) with the macros"
+	$(LINT_SLANG) +define+$(MACRO_DEFINE) $(MACRO_STUBS) -f $(RTL_F) --top $(TOP)
+	@echo "lint: slang on the 256 x 32 macro branch of bsm_ram_1rw"
+	$(LINT_SLANG) +define+$(MACRO_DEFINE) $(MACRO_STUBS) $(RAM_1RW_FILES) --top bsm_ram_1rw -G DEPTH=256 -G WIDTH=32
 
-# Check the elaborated design for latches, loops and bad drivers
+# Check the stubs' ports against the macros' LEF and Liberty files
+lint-macro-pins:
+	python3 syn/check_macro_stubs.py $(MACRO_STUBS) $(MACRO_PLATFORM)
+
+# Check the elaborated design for latches, loops and bad drivers, in the
+# default build and the macro build
+ELAB_LOGS := $(addprefix $(BUILD)/elab/,elab.log read.log macros_elab.log macros_read.log)
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP)"
 	$(ELAB_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	$(ELAB_READ) $(TOP) $(RTL_F) > $(BUILD)/elab/read.log 2>&1 || (cat $(BUILD)/elab/read.log; exit 1)
-	@if $(ELAB_FINDINGS) $(BUILD)/elab/elab.log $(BUILD)/elab/read.log; then \
+	@echo "elab: $(TOP) with the macros"
+	$(ELAB_LINT) --top $(TOP) $(call ELAB_MACRO_ARGS,$(MACRO_DEFINE),$(MACRO_STUBS)) -f $(RTL_F) \
+	  > $(BUILD)/elab/macros_elab.log 2>&1 || (cat $(BUILD)/elab/macros_elab.log; exit 1)
+	$(ELAB_READ) $(TOP) $(RTL_F) $(MACRO_DEFINE) > $(BUILD)/elab/macros_read.log 2>&1 \
+	  || (cat $(BUILD)/elab/macros_read.log; exit 1)
+	@if $(ELAB_FINDINGS) $(ELAB_LOGS); then \
 	  echo "elab: the findings above fail the check"; exit 1; \
 	else echo "elab: no findings"; fi
 

@@ -12,3 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_core.sv" -match "*iq_wakeup*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/bsm_core.sv" -match "*rebuild_start_o*"
 // The entry array's write vectors are read only by the bound reorder-buffer checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bsm_rob_array.sv" -match "*_write'"
+// The macro stubs hold only ports, so their inputs are never read and their outputs never driven
+lint_off -rule UNUSEDSIGNAL -file "*syn/bsm_asap7_macros.sv"
+lint_off -rule UNDRIVEN -file "*syn/bsm_asap7_macros.sv"
+// The three macro stubs share one file
+lint_off -rule DECLFILENAME -file "*syn/bsm_asap7_macros.sv"
