@@ -163,7 +163,7 @@ def main():
             faults += compare(macro, stub, source, pins)
         if faults:
             failed += 1
-            print(f"macro-pins: {macro}: {faults} differences")
+            print(f"macro-pins: {macro}: {faults} findings")
         else:
             passed += 1
             print(f"macro-pins: {macro}: {len(stub)} ports match the LEF and Liberty files")
