@@ -37,59 +37,67 @@ module bsm_ownership_checker
   logic windows_sized;
   logic committed_counted;
 
+  // The walk covers only each window's own entries and keeps bit vectors
+  // instead of per-register counts, because this block runs in every cycle of
+  // every top-level run and was the largest share of their simulation time.
   always @(negedge clk_i) begin
-    int unsigned held[NUM_PREGS];
-    int unsigned in_flight;
-    int unsigned committed;
-    int unsigned runs;
+    logic [NUM_PREGS-1:0] held;
+    logic [NUM_PREGS-1:0] free;
+    logic [NUM_PREGS-1:0] flight_bad;
+    logic                 distinct;
+    logic                 sized;
+    int unsigned          in_flight;
+    int unsigned          runs;
 
-    windows_distinct <= 1'b1;
-    free_unallocated <= 1'b1;
-    flight_owned <= 1'b1;
-    none_lost <= 1'b1;
-    windows_sized <= 1'b1;
-    for (int p = 0; p < NUM_PREGS; p++) held[p] = 0;
+    held = '0;
+    free = '0;
+    flight_bad = '0;
+    distinct = 1'b1;
+    sized = 1'b1;
     in_flight = 0;
     runs = 0;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [PTR_W-1:0] size;
       logic [PTR_W-1:0] popped;
+      logic [NUM_PREGS-1:0] mine;
       int unsigned share;
+      int unsigned walk;
 
       size = fl_tail[t][PTR_W-1:0] - fl_commit[t][PTR_W-1:0];
       popped = fl_spec[t][PTR_W-1:0] - fl_commit[t][PTR_W-1:0];
       share = thread_runs(built_cfg_q, t[0]) ? int'(preg_share(built_cfg_q, t[0])) - ARCH_REGS : 0;
       if (thread_runs(built_cfg_q, t[0])) runs++;
-      if (int'(size) != share || popped > size) windows_sized <= 1'b0;
+      if (int'(size) != share || popped > size) sized = 1'b0;
+      mine = alloc & inflight & (t[0] ? owner : ~owner);
 
       // Walk the window from the committed pointer: in flight first, then free
-      for (int i = 0; i < DEPTH; i++) begin
-        if (i < int'(size)) begin
-          logic [PREG_W-1:0] preg;
-          preg = fl_entry[t][(int'(fl_commit[t][PREG_W-1:0]) + i) % DEPTH][PREG_W-1:0];
-          if (int'(preg) >= NUM_PREGS) begin
-            windows_distinct <= 1'b0;
+      walk = (int'(size) < DEPTH) ? int'(size) : DEPTH;
+      for (int i = 0; i < walk; i++) begin
+        logic [PREG_W-1:0] preg;
+        preg = fl_entry[t][(int'(fl_commit[t][PREG_W-1:0]) + i) % DEPTH][PREG_W-1:0];
+        if (int'(preg) >= NUM_PREGS) begin
+          distinct = 1'b0;
+        end else begin
+          if (held[preg]) distinct = 1'b0;
+          held[preg] = 1'b1;
+          if (i < int'(popped)) begin
+            in_flight++;
+            if (!mine[preg]) flight_bad[preg] = 1'b1;
           end else begin
-            held[preg]++;
-            if (i < int'(popped)) begin
-              in_flight++;
-              if (!(alloc[preg] && inflight[preg] && owner[preg] == t[0])) flight_owned <= 1'b0;
-            end else if (alloc[preg]) begin
-              free_unallocated <= 1'b0;
-            end
+            free[preg] = 1'b1;
           end
         end
       end
     end
 
-    committed = 0;
-    for (int p = 0; p < NUM_PREGS; p++) begin
-      if (held[p] > 1) windows_distinct <= 1'b0;
-      if (held[p] == 0 && !alloc[p]) none_lost <= 1'b0;
-      if (alloc[p] && !inflight[p]) committed++;
-    end
-    committed_counted <= committed == runs * ARCH_REGS && $countones(inflight) == in_flight;
+    windows_distinct <= distinct;
+    free_unallocated <= (free & alloc) == '0;
+    flight_owned <= flight_bad == '0;
+    none_lost <= (held | alloc) == '1;
+    windows_sized <= sized;
+    committed_counted <= $countones(alloc & ~inflight) == runs * ARCH_REGS
+                         && $countones(inflight) == in_flight;
   end
 
   // Ownership properties, outside the rebuild
