@@ -141,6 +141,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   irq_pending;
   logic          [    NUM_THREADS-1:0][      CAUSE_W-1:0]                irq_cause;
   logic          [    NUM_THREADS-1:0]                                   wfi_wake;
+  logic          [    NUM_THREADS-1:0]                                   wfi_legal;
   tflush_req_t   [    NUM_THREADS-1:0]                                   tflush_req;
   logic          [    NUM_THREADS-1:0][         XLEN-1:0]                arch_pc;
   logic          [    NUM_THREADS-1:0]                                   wfi_wait;
@@ -302,6 +303,7 @@ module bsm_core
       .mret_o             (mret),
       .mepc_i             (mepc),
       .priv_i             (priv),
+      .wfi_legal_i        (wfi_legal),
       .irq_pending_i      (irq_pending),
       .irq_cause_i        (irq_cause),
       .wfi_wake_i         (wfi_wake),
@@ -337,6 +339,7 @@ module bsm_core
       .irq_pending_o (irq_pending),
       .irq_cause_o   (irq_cause),
       .wfi_wake_o    (wfi_wake),
+      .wfi_legal_o   (wfi_legal),
       .switch_i      (mode_switch),
       .err_o         (csr_err)
   );

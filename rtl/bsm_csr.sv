@@ -21,11 +21,12 @@ module bsm_csr
     output logic        [NUM_THREADS-1:0]                  irq_pending_o,
     output logic        [NUM_THREADS-1:0][    CAUSE_W-1:0] irq_cause_o,
     output logic        [NUM_THREADS-1:0]                  wfi_wake_o,
+    output logic        [NUM_THREADS-1:0]                  wfi_legal_o,
     input  switch_t                                        switch_i,
     output err_t                                           err_o
 );
 
-  localparam int unsigned CONTEXT_REGS = 11;
+  localparam int unsigned CONTEXT_REGS = 12;
 
   // Divergence syndrome of a pair access
   localparam int unsigned SYN_ADDR = 0;
@@ -131,6 +132,7 @@ module bsm_csr
         .irq_pending_o    (irq_pending_o[t]),
         .irq_cause_o      (irq_cause_o[t]),
         .wfi_wake_o       (wfi_wake_o[t]),
+        .wfi_legal_o      (wfi_legal_o[t]),
         .state_o          (context_state[t]),
         .load_i           (t == 1 && context_load),
         .load_priv_i      (priv_o[NUM_THREADS-1-t]),

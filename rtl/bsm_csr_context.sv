@@ -3,7 +3,7 @@
 module bsm_csr_context
   import bsm_pkg::*;
 #(
-    localparam int unsigned STATE_REGS = 11
+    localparam int unsigned STATE_REGS = 12
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
@@ -32,6 +32,7 @@ module bsm_csr_context
     output logic                                  irq_pending_o,
     output logic      [    CAUSE_W-1:0]           irq_cause_o,
     output logic                                  wfi_wake_o,
+    output logic                                  wfi_legal_o,
     output logic      [ STATE_REGS-1:0][XLEN-1:0] state_o,
     input  logic                                  load_i,
     input  priv_e                                 load_priv_i,
@@ -45,7 +46,10 @@ module bsm_csr_context
   localparam logic [11:0] CSR_MIE = 12'h304;
   localparam logic [11:0] CSR_MTVEC = 12'h305;
   localparam logic [11:0] CSR_MCOUNTEREN = 12'h306;
+  localparam logic [11:0] CSR_MENVCFG = 12'h30A;
   localparam logic [11:0] CSR_MCOUNTINHIBIT = 12'h320;
+  localparam logic [11:0] CSR_MHPMEVENT3 = 12'h323;
+  localparam logic [11:0] CSR_MHPMEVENT31 = 12'h33F;
   localparam logic [11:0] CSR_MSCRATCH = 12'h340;
   localparam logic [11:0] CSR_MEPC = 12'h341;
   localparam logic [11:0] CSR_MCAUSE = 12'h342;
@@ -53,8 +57,12 @@ module bsm_csr_context
   localparam logic [11:0] CSR_MIP = 12'h344;
   localparam logic [11:0] CSR_MCYCLE = 12'hB00;
   localparam logic [11:0] CSR_MINSTRET = 12'hB02;
+  localparam logic [11:0] CSR_MHPMCOUNTER3 = 12'hB03;
+  localparam logic [11:0] CSR_MHPMCOUNTER31 = 12'hB1F;
   localparam logic [11:0] CSR_CYCLE = 12'hC00;
   localparam logic [11:0] CSR_INSTRET = 12'hC02;
+  localparam logic [11:0] CSR_HPMCOUNTER3 = 12'hC03;
+  localparam logic [11:0] CSR_HPMCOUNTER31 = 12'hC1F;
   localparam logic [11:0] CSR_MVENDORID = 12'hF11;
   localparam logic [11:0] CSR_MARCHID = 12'hF12;
   localparam logic [11:0] CSR_MIMPID = 12'hF13;
@@ -65,6 +73,8 @@ module bsm_csr_context
   localparam int unsigned MSTATUS_MIE = 3;
   localparam int unsigned MSTATUS_MPIE = 7;
   localparam int unsigned MSTATUS_MPP_LSB = 11;
+  localparam int unsigned MSTATUS_MPRV = 17;
+  localparam int unsigned MSTATUS_TW = 21;
   localparam int unsigned MSTATUS_UXL_LSB = 32;
   localparam logic [1:0] XL_64 = 2'd2;
   localparam logic [1:0] MPP_M = 2'b11;
@@ -75,11 +85,14 @@ module bsm_csr_context
       (1 << IRQ_TIMER_BIT) | (1 << IRQ_EXTERNAL_BIT));
   localparam int unsigned COUNTER_CY = 0;
   localparam int unsigned COUNTER_IR = 2;
+  localparam int unsigned NUM_USER_COUNTERS = 32;
+  localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_USER_COUNTERS);
   localparam logic [XLEN-1:0] COUNTER_MASK = XLEN'((1 << COUNTER_CY) | (1 << COUNTER_IR));
   localparam logic [XLEN-1:0] MISA_VALUE = 64'h8000_0000_0010_1101;
   localparam int unsigned MTVEC_MODE_BIT = 0;
   localparam int unsigned MTVEC_RESERVED_BIT = 1;
   localparam int unsigned INSTR_ALIGN_BITS = 2;
+  localparam int unsigned MENVCFG_FIOM = 0;
 
   // Registers carried by a context copy
   localparam int unsigned STATE_MSTATUS = 0;
@@ -93,6 +106,7 @@ module bsm_csr_context
   localparam int unsigned STATE_MCOUNTINHIBIT = 8;
   localparam int unsigned STATE_MCYCLE = 9;
   localparam int unsigned STATE_MINSTRET = 10;
+  localparam int unsigned STATE_MENVCFG = 11;
 
   // Counters and their parts
   localparam int unsigned NUM_COUNTERS = 2;
@@ -101,56 +115,65 @@ module bsm_csr_context
   localparam int unsigned COUNT_PART_W = 8;
   localparam int unsigned COUNT_PARTS = XLEN / COUNT_PART_W;
 
-  priv_e                                     priv_q;
-  logic                                      mie_bit_q;
-  logic                                      mpie_q;
-  priv_e                                     mpp_q;
-  logic  [        XLEN-1:0]                  mie_q;
-  logic  [        XLEN-1:0]                  mtvec_q;
-  logic  [        XLEN-1:0]                  mscratch_q;
-  logic  [        XLEN-1:0]                  mepc_q;
-  logic  [        XLEN-1:0]                  mcause_q;
-  logic  [        XLEN-1:0]                  mtval_q;
-  logic  [        XLEN-1:0]                  mcounteren_q;
-  logic  [        XLEN-1:0]                  mcountinhibit_q;
-  logic  [        XLEN-1:0]                  mcycle;
-  logic  [        XLEN-1:0]                  mcycle_sum;
-  logic  [NUM_COUNTERS-1:0]                  count_load;
-  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_load_value;
-  logic  [NUM_COUNTERS-1:0][GROUP_CNT_W-1:0] count_step;
-  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_value;
-  logic  [NUM_COUNTERS-1:0][       XLEN-1:0] count_sum;
-  logic  [ GROUP_CNT_W-1:0]                  instret_pending_q;
-  logic  [        XLEN-1:0]                  minstret;
-  logic                                      pending_valid_q;
-  logic  [            11:0]                  pending_addr_q;
-  logic  [        XLEN-1:0]                  pending_data_q;
+  priv_e                                          priv_q;
+  logic                                           mie_bit_q;
+  logic                                           mpie_q;
+  priv_e                                          mpp_q;
+  logic                                           mprv_q;
+  logic                                           tw_q;
+  logic                                           fiom_q;
+  logic  [             XLEN-1:0]                  mie_q;
+  logic  [             XLEN-1:0]                  mtvec_q;
+  logic  [             XLEN-1:0]                  mscratch_q;
+  logic  [             XLEN-1:0]                  mepc_q;
+  logic  [             XLEN-1:0]                  mcause_q;
+  logic  [             XLEN-1:0]                  mtval_q;
+  logic  [             XLEN-1:0]                  mcounteren_q;
+  logic  [             XLEN-1:0]                  mcountinhibit_q;
+  logic  [             XLEN-1:0]                  mcycle;
+  logic  [             XLEN-1:0]                  mcycle_sum;
+  logic  [     NUM_COUNTERS-1:0]                  count_load;
+  logic  [     NUM_COUNTERS-1:0][       XLEN-1:0] count_load_value;
+  logic  [     NUM_COUNTERS-1:0][GROUP_CNT_W-1:0] count_step;
+  logic  [     NUM_COUNTERS-1:0][       XLEN-1:0] count_value;
+  logic  [     NUM_COUNTERS-1:0][       XLEN-1:0] count_sum;
+  logic  [      GROUP_CNT_W-1:0]                  instret_pending_q;
+  logic  [             XLEN-1:0]                  minstret;
+  logic                                           pending_valid_q;
+  logic  [                 11:0]                  pending_addr_q;
+  logic  [             XLEN-1:0]                  pending_data_q;
 
-  logic  [        XLEN-1:0]                  mstatus;
-  logic  [        XLEN-1:0]                  mip_d;
-  logic  [        XLEN-1:0]                  mip_q;
-  priv_e                                     priv_d;
-  logic                                      mie_bit_d;
-  logic  [        XLEN-1:0]                  mie_d;
-  logic  [        XLEN-1:0]                  irq_active;
-  logic                                      irq_wake_d;
-  logic                                      irq_pending_d;
-  logic  [     CAUSE_W-1:0]                  irq_cause_d;
-  logic                                      irq_wake_q;
-  logic                                      irq_pending_q;
-  logic  [     CAUSE_W-1:0]                  irq_cause_q;
-  logic  [        XLEN-1:0]                  read_value;
-  logic                                      implemented;
-  logic                                      denied;
-  logic  [        XLEN-1:0]                  old_value;
-  logic                                      access_illegal;
-  logic  [        XLEN-1:0]                  write_value;
-  logic  [        XLEN-1:0]                  load_mstatus;
-  logic                                      cycle_write;
-  logic                                      instret_write;
-  logic                                      commit;
-  logic  [ GROUP_CNT_W-1:0]                  retired;
-  logic                                      flush_all;
+  logic  [             XLEN-1:0]                  mstatus;
+  logic  [             XLEN-1:0]                  menvcfg;
+  logic  [             XLEN-1:0]                  mip_d;
+  logic  [             XLEN-1:0]                  mip_q;
+  priv_e                                          priv_d;
+  logic                                           mie_bit_d;
+  logic                                           tw_d;
+  logic                                           wfi_legal_d;
+  logic                                           wfi_legal_q;
+  logic  [             XLEN-1:0]                  mie_d;
+  logic  [             XLEN-1:0]                  irq_active;
+  logic                                           irq_wake_d;
+  logic                                           irq_pending_d;
+  logic  [          CAUSE_W-1:0]                  irq_cause_d;
+  logic                                           irq_wake_q;
+  logic                                           irq_pending_q;
+  logic  [          CAUSE_W-1:0]                  irq_cause_q;
+  logic  [             XLEN-1:0]                  read_value;
+  logic                                           implemented;
+  logic                                           hpm_access;
+  logic  [NUM_USER_COUNTERS-1:0]                  user_counters;
+  logic                                           denied;
+  logic  [             XLEN-1:0]                  old_value;
+  logic                                           access_illegal;
+  logic  [             XLEN-1:0]                  write_value;
+  logic  [             XLEN-1:0]                  load_mstatus;
+  logic                                           cycle_write;
+  logic                                           instret_write;
+  logic                                           commit;
+  logic  [      GROUP_CNT_W-1:0]                  retired;
+  logic                                           flush_all;
 
   // Assemble read-only views
   always_comb begin
@@ -158,12 +181,24 @@ module bsm_csr_context
     mstatus[MSTATUS_MIE] = mie_bit_q;
     mstatus[MSTATUS_MPIE] = mpie_q;
     mstatus[MSTATUS_MPP_LSB+:2] = (mpp_q == PRIV_M) ? MPP_M : 2'b00;
+    mstatus[MSTATUS_MPRV] = mprv_q;
+    mstatus[MSTATUS_TW] = tw_q;
     mstatus[MSTATUS_UXL_LSB+:2] = XL_64;
+    menvcfg = '0;
+    menvcfg[MENVCFG_FIOM] = fiom_q;
     mip_d = '0;
     mip_d[IRQ_SOFTWARE_BIT] = irq_software_i;
     mip_d[IRQ_TIMER_BIT] = irq_timer_i;
     mip_d[IRQ_EXTERNAL_BIT] = irq_external_i;
   end
+
+  // Find the performance counters and events, which read 0
+  assign hpm_access = (access_addr_i >= CSR_MHPMCOUNTER3 && access_addr_i <= CSR_MHPMCOUNTER31) ||
+      (access_addr_i >= CSR_MHPMEVENT3 && access_addr_i <= CSR_MHPMEVENT31) ||
+      (access_addr_i >= CSR_HPMCOUNTER3 && access_addr_i <= CSR_HPMCOUNTER31);
+
+  // Take the counter enables that U mode sees
+  assign user_counters = mcounteren_q[NUM_USER_COUNTERS-1:0];
 
   // Read and check the addressed register
   always_comb begin
@@ -175,6 +210,7 @@ module bsm_csr_context
       CSR_MIE: read_value = mie_q;
       CSR_MTVEC: read_value = mtvec_q;
       CSR_MCOUNTEREN: read_value = mcounteren_q;
+      CSR_MENVCFG: read_value = menvcfg;
       CSR_MCOUNTINHIBIT: read_value = mcountinhibit_q;
       CSR_MSCRATCH: read_value = mscratch_q;
       CSR_MEPC: read_value = mepc_q;
@@ -185,15 +221,16 @@ module bsm_csr_context
       CSR_MINSTRET, CSR_INSTRET: read_value = minstret;
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MCONFIGPTR: read_value = '0;
       CSR_MHARTID: read_value = hartid_i;
-      default: implemented = 1'b0;
+      default: implemented = hpm_access;
     endcase
 
     // Deny M registers in U mode, counters that mcounteren hides, and read-only writes
     denied = 1'b0;
     if (priv_q == PRIV_U) begin
       if (access_addr_i[9:8] != 2'b00) denied = 1'b1;
-      if (access_addr_i == CSR_CYCLE && !mcounteren_q[COUNTER_CY]) denied = 1'b1;
-      if (access_addr_i == CSR_INSTRET && !mcounteren_q[COUNTER_IR]) denied = 1'b1;
+      if (access_addr_i[11:COUNTER_INDEX_W] == CSR_CYCLE[11:COUNTER_INDEX_W] &&
+          !user_counters[access_addr_i[COUNTER_INDEX_W-1:0]])
+        denied = 1'b1;
     end
     if (access_addr_i[11:10] == 2'b11 && access_writes_i) denied = 1'b1;
 
@@ -241,16 +278,19 @@ module bsm_csr_context
     end
   end
 
-  // Choose the next privilege and interrupt enables
+  // Choose the next privilege, interrupt enables and wait timeout
   always_comb begin
     priv_d    = priv_q;
     mie_bit_d = mie_bit_q;
+    tw_d      = tw_q;
     if (reset_i) begin
       priv_d    = PRIV_M;
       mie_bit_d = 1'b0;
+      tw_d      = 1'b0;
     end else if (load_i) begin
       priv_d    = load_priv_i;
       mie_bit_d = load_mstatus[MSTATUS_MIE];
+      tw_d      = load_mstatus[MSTATUS_TW];
     end else if (trap_req_i.valid) begin
       priv_d    = PRIV_M;
       mie_bit_d = 1'b0;
@@ -259,7 +299,9 @@ module bsm_csr_context
       mie_bit_d = mpie_q;
     end else if (commit && pending_addr_q == CSR_MSTATUS) begin
       mie_bit_d = pending_data_q[MSTATUS_MIE];
+      tw_d      = pending_data_q[MSTATUS_TW];
     end
+    wfi_legal_d = priv_d == PRIV_M || !tw_d;
 
     mie_d = mie_q;
     if (reset_i) mie_d = '0;
@@ -284,6 +326,8 @@ module bsm_csr_context
     if (!rst_ni) begin
       priv_q        <= PRIV_M;
       mie_bit_q     <= 1'b0;
+      tw_q          <= 1'b0;
+      wfi_legal_q   <= 1'b1;
       mie_q         <= '0;
       mip_q         <= '0;
       irq_wake_q    <= 1'b0;
@@ -292,6 +336,8 @@ module bsm_csr_context
     end else begin
       priv_q        <= priv_d;
       mie_bit_q     <= mie_bit_d;
+      tw_q          <= tw_d;
+      wfi_legal_q   <= wfi_legal_d;
       mie_q         <= mie_d;
       mip_q         <= mip_d;
       irq_wake_q    <= irq_wake_d;
@@ -305,18 +351,21 @@ module bsm_csr_context
     if (!rst_ni) begin
       mpie_q   <= 1'b0;
       mpp_q    <= PRIV_U;
+      mprv_q   <= 1'b0;
       mepc_q   <= '0;
       mcause_q <= '0;
       mtval_q  <= '0;
     end else if (reset_i) begin
       mpie_q   <= 1'b0;
       mpp_q    <= PRIV_U;
+      mprv_q   <= 1'b0;
       mepc_q   <= '0;
       mcause_q <= '0;
       mtval_q  <= '0;
     end else if (load_i) begin
       mpie_q   <= load_mstatus[MSTATUS_MPIE];
       mpp_q    <= (load_mstatus[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+      mprv_q   <= load_mstatus[MSTATUS_MPRV];
       mepc_q   <= load_state_i[STATE_MEPC];
       mcause_q <= load_state_i[STATE_MCAUSE];
       mtval_q  <= load_state_i[STATE_MTVAL];
@@ -329,11 +378,13 @@ module bsm_csr_context
     end else if (mret_i) begin
       mpie_q <= 1'b1;
       mpp_q  <= PRIV_U;
+      if (mpp_q != PRIV_M) mprv_q <= 1'b0;
     end else if (commit) begin
       case (pending_addr_q)
         CSR_MSTATUS: begin
           mpie_q <= pending_data_q[MSTATUS_MPIE];
           mpp_q  <= (pending_data_q[MSTATUS_MPP_LSB+:2] == MPP_M) ? PRIV_M : PRIV_U;
+          mprv_q <= pending_data_q[MSTATUS_MPRV];
         end
         CSR_MEPC: mepc_q <= {pending_data_q[XLEN-1:INSTR_ALIGN_BITS], INSTR_ALIGN_BITS'(0)};
         CSR_MCAUSE: mcause_q <= pending_data_q;
@@ -350,22 +401,26 @@ module bsm_csr_context
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
+      fiom_q          <= 1'b0;
     end else if (reset_i) begin
       mtvec_q         <= '0;
       mscratch_q      <= '0;
       mcounteren_q    <= '0;
       mcountinhibit_q <= '0;
+      fiom_q          <= 1'b0;
     end else if (load_i) begin
       mtvec_q         <= load_state_i[STATE_MTVEC];
       mscratch_q      <= load_state_i[STATE_MSCRATCH];
       mcounteren_q    <= load_state_i[STATE_MCOUNTEREN];
       mcountinhibit_q <= load_state_i[STATE_MCOUNTINHIBIT];
+      fiom_q          <= load_state_i[STATE_MENVCFG][MENVCFG_FIOM];
     end else if (commit) begin
       case (pending_addr_q)
         CSR_MTVEC: mtvec_q <= pending_data_q & ~(XLEN'(1) << MTVEC_RESERVED_BIT);
         CSR_MSCRATCH: mscratch_q <= pending_data_q;
         CSR_MCOUNTEREN: mcounteren_q <= pending_data_q & COUNTER_MASK;
         CSR_MCOUNTINHIBIT: mcountinhibit_q <= pending_data_q & COUNTER_MASK;
+        CSR_MENVCFG: fiom_q <= pending_data_q[MENVCFG_FIOM];
         default: ;
       endcase
     end
@@ -458,6 +513,7 @@ module bsm_csr_context
   end
 
   assign wfi_wake_o    = irq_wake_q;
+  assign wfi_legal_o   = wfi_legal_q;
   assign irq_pending_o = irq_pending_q;
   assign irq_cause_o   = irq_cause_q;
 
@@ -479,6 +535,7 @@ module bsm_csr_context
     state_o[STATE_MCOUNTINHIBIT] = mcountinhibit_q;
     state_o[STATE_MCYCLE] = mcycle_sum;
     state_o[STATE_MINSTRET] = minstret;
+    state_o[STATE_MENVCFG] = menvcfg;
   end
 
   assign load_mstatus = load_state_i[STATE_MSTATUS];

@@ -27,6 +27,7 @@ module bsm_rob
     output logic          [ NUM_THREADS-1:0]                                 mret_o,
     input  logic          [ NUM_THREADS-1:0][       XLEN-1:0]                mepc_i,
     input  priv_e         [ NUM_THREADS-1:0]                                 priv_i,
+    input  logic          [ NUM_THREADS-1:0]                                 wfi_legal_i,
     input  logic          [ NUM_THREADS-1:0]                                 irq_pending_i,
     input  logic          [ NUM_THREADS-1:0][    CAUSE_W-1:0]                irq_cause_i,
     input  logic          [ NUM_THREADS-1:0]                                 wfi_wake_i,
@@ -108,6 +109,7 @@ module bsm_rob
   logic [NUM_THREADS-1:0] wake;
   logic [NUM_THREADS-1:0] drained;
   priv_e [NUM_THREADS-1:0] priv;
+  logic [NUM_THREADS-1:0] wfi_legal;
   logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
   logic [NUM_THREADS-1:0] head_refetch;
   logic [NUM_THREADS-1:0] head_pc_error;
@@ -116,13 +118,13 @@ module bsm_rob
 
   // Inputs and outcome of the thread choice
   typedef struct packed {
-    logic [NUM_THREADS-1:0]  irq_pending;
-    logic [NUM_THREADS-1:0]  irq_block;
-    logic [NUM_THREADS-1:0]  performed_pending;
-    logic [NUM_THREADS-1:0]  retire_stop;
-    logic [NUM_THREADS-1:0]  wfi_wake;
-    logic [NUM_THREADS-1:0]  sq_drained;
-    priv_e [NUM_THREADS-1:0] priv;
+    logic [NUM_THREADS-1:0] irq_pending;
+    logic [NUM_THREADS-1:0] irq_block;
+    logic [NUM_THREADS-1:0] performed_pending;
+    logic [NUM_THREADS-1:0] retire_stop;
+    logic [NUM_THREADS-1:0] wfi_wake;
+    logic [NUM_THREADS-1:0] sq_drained;
+    logic [NUM_THREADS-1:0] wfi_legal;
   } choice_in_t;
 
   typedef struct packed {
@@ -220,7 +222,7 @@ module bsm_rob
     logic [NUM_THREADS-1:0] event_ready;
     for (int t = 0; t < NUM_THREADS; t++) begin
       choice.wfi_sleep[t] = state[t].system && state[t].wfi &&
-          (pair_mode ? in.priv[0] : in.priv[t]) == PRIV_M &&
+          (pair_mode ? in.wfi_legal[0] : in.wfi_legal[t]) &&
           !(pair_mode ? &in.wfi_wake : in.wfi_wake[t]);
       fence_hold[t] = state[t].system && state[t].fence &&
           !(pair_mode ? &in.sq_drained : in.sq_drained[t]);
@@ -360,6 +362,7 @@ module bsm_rob
       wake[t]      = pair ? &wfi_wake_i : wfi_wake_i[t];
       drained[t]   = pair ? &sq_drained_i : sq_drained_i[t];
       priv[t]      = pair ? priv_i[0] : priv_i[t];
+      wfi_legal[t] = pair ? wfi_legal_i[0] : wfi_legal_i[t];
       irq_cause[t] = pair ? irq_cause_i[0] : irq_cause_i[t];
     end
   end
@@ -423,7 +426,7 @@ module bsm_rob
           retire_stop: retire_stop_i,
           wfi_wake: wfi_wake_i,
           sq_drained: sq_drained_i,
-          priv: priv_i
+          wfi_legal: wfi_legal_i
       };
   assign choice_cm2 = choose_threads(
       choice_in, head, pair, head_complete_differs_cm2_q, last_thread_q
@@ -537,6 +540,7 @@ module bsm_rob
         .arch_pc_i          (arch_pc_q[t]),
         .arch_pc_known_i    (arch_pc_known_q[t]),
         .priv_i             (priv[t]),
+        .wfi_legal_i        (wfi_legal[t]),
         .irq_take_i         (irq_take_cm2[t]),
         .irq_owe_i          (choice_cm2.irq_owe[t]),
         .owed_i             (owed_q[t] || choice_cm2.idle_irq[t]),

@@ -13,6 +13,7 @@ module bsm_rob_retire
     input  logic          [       XLEN-1:0]                  arch_pc_i,
     input  logic                                             arch_pc_known_i,
     input  priv_e                                            priv_i,
+    input  logic                                             wfi_legal_i,
     input  logic                                             irq_take_i,
     input  logic                                             irq_owe_i,
     input  logic                                             owed_i,
@@ -99,7 +100,7 @@ module bsm_rob_retire
   assign head_valid = selected_i && slot_i[0].valid;
   assign head_wfi = pair_slot_ok[0] && entry[0].info.fu == FU_SYSTEM &&
       entry[0].info.op == OP_W'(SYS_WFI) &&
-      entry[0].result.complete && !entry[0].result.exc_valid && priv_i == PRIV_M;
+      entry[0].result.complete && !entry[0].result.exc_valid && wfi_legal_i;
 
   // Build an error syndrome
   function automatic logic [SYNDROME_W-1:0] error_syndrome(
@@ -247,7 +248,7 @@ module bsm_rob_retire
             end
           end
           OP_W'(SYS_WFI): begin
-            if (priv_i == PRIV_M) begin
+            if (wfi_legal_i) begin
               if (wfi_wake_i) begin
                 retire_slot[0] = 1'b1;
                 arch_pc_we_o = 1'b1;
@@ -277,10 +278,11 @@ module bsm_rob_retire
           default: ;
         endcase
 
-        // Trap MRET and WFI in U mode and unknown system operations as illegal
+        // Trap MRET in U mode, WFI that mstatus.TW forbids and unknown system operations as illegal
         if (!(entry[0].info.op inside {OP_W'(SYS_ECALL), OP_W'(SYS_EBREAK), OP_W'(SYS_FENCE),
-                                   OP_W'(SYS_FENCE_I)}) && (priv_i != PRIV_M ||
-            !(entry[0].info.op inside {OP_W'(SYS_MRET), OP_W'(SYS_WFI)}))) begin
+                                   OP_W'(SYS_FENCE_I)}) &&
+            !(entry[0].info.op == OP_W'(SYS_MRET) && priv_i == PRIV_M) &&
+            !(entry[0].info.op == OP_W'(SYS_WFI) && wfi_legal_i)) begin
           trap_req_o.valid = 1'b1;
           trap_req_o.cause = EXC_ILLEGAL;
           trap_req_o.epc = entry[0].info.pc;

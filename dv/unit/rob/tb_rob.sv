@@ -63,6 +63,7 @@ module tb_rob;
   logic [NUM_THREADS-1:0] mret;
   logic [NUM_THREADS-1:0][XLEN-1:0] mepc;
   priv_e [NUM_THREADS-1:0] priv;
+  logic [NUM_THREADS-1:0] wfi_legal;
   logic [NUM_THREADS-1:0] irq_pending;
   logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
   logic [NUM_THREADS-1:0] wfi_wake;
@@ -102,6 +103,7 @@ module tb_rob;
       .mret_o             (mret),
       .mepc_i             (mepc),
       .priv_i             (priv),
+      .wfi_legal_i        (wfi_legal),
       .irq_pending_i      (irq_pending),
       .irq_cause_i        (irq_cause),
       .wfi_wake_i         (wfi_wake),
@@ -2428,6 +2430,64 @@ module tb_rob;
     check(err_count == 0, "no error in random pair traffic");
   endtask
 
+
+  // Run wfi in U mode, whose legality the CSR unit gives from mstatus.TW
+  task automatic test_user_wfi();
+    model_instr_t m;
+    int unsigned  seen;
+    $display("test: wfi in U mode follows the CSR unit's legality");
+    do_reset(CFG_SPLIT_PARKED);
+    priv[0] = PRIV_U;
+    dispatch_plain(0, 2, 1'b1);
+    wait_drained(0);
+
+    // Trap when TW is set
+    wfi_legal[0] = 1'b0;
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_WFI), 1'b0);
+    m.traps = 1'b1;
+    dispatch_one(0, m);
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    check(
+        trap_count[0] == 1 && last_trap[0].cause == CAUSE_W'(EXC_ILLEGAL) &&
+          last_trap[0].epc == m.pc && !wfi_wait[0] &&
+          last_trap[0].tval == XLEN'(32'h0000_0013 | (32'(m.rd) << 7)),
+        "wfi in U mode with TW set is illegal");
+    answer_tflush(0);
+
+    // Wait at the head, as in M mode, when TW is clear
+    wfi_legal[0] = 1'b1;
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_WFI), 1'b0);
+    dispatch_one(0, m);
+    dispatch_plain(0, 2, 1'b1);
+    step(20);
+    check(wfi_wait[0] && model_q[0].size() == 3, "wfi in U mode with TW clear waits at the head");
+    wfi_wake[0] = 1'b1;
+    step(3);
+    wfi_wake[0] = 1'b0;
+    wait_drained(0);
+    check(!wfi_wait[0] && trap_count[0] == 1, "wfi in U mode retired after wake");
+
+    // Take the interrupt after a U-mode wfi that it wakes
+    m = make_instr(0, FU_SYSTEM, OP_W'(SYS_WFI), 1'b0);
+    dispatch_one(0, m);
+    step(5);
+    expect_irq[0] = 1'b1;
+    expect_irq_epc[0] = m.pc + 4;
+    irq_cause[0] = IRQ_M_TIMER;
+    irq_pending[0] = 1'b1;
+    wfi_wake[0] = 1'b1;
+    seen = tflush_count[0];
+    wait_tflush(0, seen);
+    irq_pending[0] = 1'b0;
+    wfi_wake[0] = 1'b0;
+    check(last_trap[0].is_interrupt && last_trap[0].epc == m.pc + 4 && model_q[0].size() == 0,
+          "U-mode wfi retired and the interrupt taken after it");
+    answer_tflush(0);
+    expect_irq[0] = 1'b0;
+    priv[0] = PRIV_M;
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2444,6 +2504,7 @@ module tb_rob;
       trap_vector[t] = VECTOR;
       mepc[t] = MEPC;
       priv[t] = PRIV_M;
+      wfi_legal[t] = 1'b1;
       irq_pending[t] = 1'b0;
       irq_cause[t] = '0;
       wfi_wake[t] = 1'b0;
@@ -2482,6 +2543,7 @@ module tb_rob;
     test_pair_random();
     test_pair_config_change();
     test_kept_access();
+    test_user_wfi();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
