@@ -11,7 +11,10 @@ module tb_csr;
   localparam logic [11:0] MIE = 12'h304;
   localparam logic [11:0] MTVEC = 12'h305;
   localparam logic [11:0] MCOUNTEREN = 12'h306;
+  localparam logic [11:0] MENVCFG = 12'h30A;
   localparam logic [11:0] MCOUNTINHIBIT = 12'h320;
+  localparam logic [11:0] MHPMEVENT3 = 12'h323;
+  localparam logic [11:0] MHPMEVENT31 = 12'h33F;
   localparam logic [11:0] MSCRATCH = 12'h340;
   localparam logic [11:0] MEPC = 12'h341;
   localparam logic [11:0] MCAUSE = 12'h342;
@@ -19,11 +22,28 @@ module tb_csr;
   localparam logic [11:0] MIP = 12'h344;
   localparam logic [11:0] MCYCLE = 12'hB00;
   localparam logic [11:0] MINSTRET = 12'hB02;
+  localparam logic [11:0] MHPMCOUNTER3 = 12'hB03;
+  localparam logic [11:0] MHPMCOUNTER31 = 12'hB1F;
   localparam logic [11:0] CYCLE = 12'hC00;
   localparam logic [11:0] TIME = 12'hC01;
   localparam logic [11:0] INSTRET = 12'hC02;
+  localparam logic [11:0] HPMCOUNTER3 = 12'hC03;
+  localparam logic [11:0] HPMCOUNTER31 = 12'hC1F;
   localparam logic [11:0] MVENDORID = 12'hF11;
   localparam logic [11:0] MHARTID = 12'hF14;
+
+  // Fields of mstatus and the values a read gives
+  localparam logic [XLEN-1:0] MPRV = 64'h0000_0000_0002_0000;
+  localparam logic [XLEN-1:0] TW = 64'h0000_0000_0020_0000;
+  localparam logic [XLEN-1:0] MPP_M = 64'h0000_0000_0000_1800;
+  localparam logic [XLEN-1:0] MPIE = 64'h0000_0000_0000_0080;
+  localparam logic [XLEN-1:0] MIE_BIT = 64'h0000_0000_0000_0008;
+  localparam logic [XLEN-1:0] UXL_64 = 64'h0000_0002_0000_0000;
+
+  // Context copy slots of mstatus and menvcfg
+  localparam int unsigned STATE_MSTATUS = 0;
+  localparam int unsigned STATE_MENVCFG = 11;
+  localparam int unsigned STATE_COUNT = 12;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -43,6 +63,7 @@ module tb_csr;
   logic [NUM_THREADS-1:0] irq_pending;
   logic [NUM_THREADS-1:0][CAUSE_W-1:0] irq_cause;
   logic [NUM_THREADS-1:0] wfi_wake;
+  logic [NUM_THREADS-1:0] wfi_legal;
   switch_t mode_switch;
   err_t err;
 
@@ -68,6 +89,7 @@ module tb_csr;
       .irq_pending_o (irq_pending),
       .irq_cause_o   (irq_cause),
       .wfi_wake_o    (wfi_wake),
+      .wfi_legal_o   (wfi_legal),
       .switch_i      (mode_switch),
       .err_o         (err)
   );
@@ -178,6 +200,8 @@ module tb_csr;
     expect_read(0, MTVEC, 64'd0, "mtvec after reset");
     expect_read(1, MVENDORID, 64'd0, "mvendorid");
     check(priv[0] == PRIV_M && priv[1] == PRIV_M, "both threads start in M mode");
+    check(wfi_legal == '1, "wfi legal in both threads after reset");
+    expect_read(0, MENVCFG, 64'd0, "menvcfg after reset");
     do_reset(CFG_REDUNDANT);
     expect_read(1, MHARTID, 64'd0, "mhartid of thread 1 in a redundant pair");
   endtask
@@ -229,7 +253,7 @@ module tb_csr;
     csr_write(0, MIE, '1);
     expect_read(0, MIE, 64'h888, "mie keeps the M interrupt bits");
     csr_write(0, MSTATUS, '1);
-    expect_read(0, MSTATUS, 64'h0000_0002_0000_1888, "mstatus writable fields");
+    expect_read(0, MSTATUS, 64'h0000_0002_0022_1888, "mstatus writable fields");
   endtask
 
   task automatic test_illegal();
@@ -549,7 +573,7 @@ module tb_csr;
     step();
     mode_switch = '0;
     same = 1'b1;
-    for (int i = 0; i < 11; i++) same = same && context_reg(0, i) == context_reg(1, i);
+    for (int i = 0; i < STATE_COUNT; i++) same = same && context_reg(0, i) == context_reg(1, i);
     check(same && priv[1] == PRIV_U, "T1_COPY copies every register, counters and privilege");
     step(15);
     check(context_reg(0, 9) == context_reg(1, 9) && context_reg(0, 10) == context_reg(1, 10),
@@ -563,7 +587,7 @@ module tb_csr;
     step();
     mode_switch = '0;
     same = 1'b1;
-    for (int i = 1; i < 11; i++) if (i != 9) same = same && context_reg(1, i) == '0;
+    for (int i = 1; i < STATE_COUNT; i++) if (i != 9) same = same && context_reg(1, i) == '0;
     check(same && context_reg(1, 0) == 64'h0000_0002_0000_0000 && context_reg(1, 9
           ) < 3 && priv[1] == PRIV_M, "T1_RESET gives context 1 its reset values");
     check(context_reg(0, 3) == 64'h1234 && priv[0] == PRIV_U, "context 0 untouched by the reset");
@@ -681,6 +705,296 @@ module tb_csr;
           "copied mcycle carries with its source (%h, %h)", value, other));
   endtask
 
+  // Enter U mode from M mode through mret with MPP at U
+  task automatic return_to_user(int t);
+    mret[t] = 1'b1;
+    step();
+    mret = '0;
+  endtask
+
+  task automatic test_status_fields();
+    logic [XLEN-1:0] vector;
+    logic [XLEN-1:0] old;
+    bit illegal;
+    $display("test: mstatus MPRV and TW, and wfi legality");
+    do_reset(CFG_SPLIT_BOTH);
+
+    // Write, set and clear MPRV and TW
+    csr_write(0, MSTATUS, MPRV);
+    expect_read(0, MSTATUS, UXL_64 | MPRV, "MPRV writable");
+    csr_write(0, MSTATUS, TW);
+    expect_read(0, MSTATUS, UXL_64 | TW, "TW writable, MPRV cleared by the write");
+    csr_access(0, CSR_RS, MSTATUS, MPRV, 1'b1, old, illegal);
+    retire_csr(0);
+    expect_read(0, MSTATUS, UXL_64 | MPRV | TW, "csrrs sets MPRV beside TW");
+    csr_access(0, CSR_RC, MSTATUS, TW, 1'b1, old, illegal);
+    check(old == (UXL_64 | MPRV | TW) && !illegal, "csrrc returns both fields");
+    retire_csr(0);
+    expect_read(0, MSTATUS, UXL_64 | MPRV, "csrrc clears TW alone");
+    expect_read(1, MSTATUS, UXL_64, "thread 1 keeps its own fields");
+
+    // Every other field reads as before
+    csr_write(0, MSTATUS, 64'hffff_fffd_ffdd_e777);
+    expect_read(0, MSTATUS, UXL_64, "fields other than MIE, MPIE, MPP, MPRV and TW ignore writes");
+    csr_write(0, MSTATUS, 64'h0000_0000_0000_0800);
+    expect_read(0, MSTATUS, UXL_64, "an MPP write of 01 gives 00");
+    csr_write(0, MSTATUS, 64'h0000_0000_0000_1000);
+    expect_read(0, MSTATUS, UXL_64, "an MPP write of 10 gives 00");
+
+    // A flushed write of TW is dropped
+    csr_access(0, CSR_RW, MSTATUS, TW, 1'b1, old, illegal);
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_THREAD;
+    step();
+    flush = '0;
+    retire_csr(0);
+    expect_read(0, MSTATUS, UXL_64, "flushed TW write dropped");
+    check(wfi_legal[0], "wfi legal with the flushed TW write");
+
+    // Keep M-mode wfi legal whatever TW holds
+    csr_write(0, MSTATUS, TW | MPRV);
+    check(wfi_legal[0] && priv[0] == PRIV_M, "wfi legal in M mode with TW set");
+
+    // mret back to M keeps MPRV
+    csr_write(0, MSTATUS, TW | MPRV | MPP_M);
+    return_to_user(0);
+    check(priv[0] == PRIV_M && wfi_legal[0], "mret with MPP at M stays in M mode");
+    expect_read(0, MSTATUS, UXL_64 | MPRV | TW | MPIE, "mret to M keeps MPRV");
+
+    // mret to U clears MPRV and makes wfi illegal under TW
+    return_to_user(0);
+    check(priv[0] == PRIV_U, "mret with MPP at U enters U mode");
+    check(!wfi_legal[0], "wfi illegal in U mode with TW set");
+    check(dut.context_state[0][STATE_MSTATUS] == (UXL_64 | TW | MPIE | MIE_BIT), $sformatf(
+          "mret to U clears MPRV and keeps TW (mstatus %h)", dut.context_state[0][STATE_MSTATUS]));
+    expect_illegal(0, CSR_RS, MSTATUS, 1'b0, "U mode cannot read mstatus");
+
+    // A trap leaves MPRV and TW as they are
+    take_trap(0, 1'b0, CAUSE_W'(EXC_ILLEGAL), 64'h100, 64'h1050_0073, vector);
+    check(priv[0] == PRIV_M && wfi_legal[0], "trap from U enters M mode, wfi legal again");
+    expect_read(0, MSTATUS, UXL_64 | TW | MPIE, "trap keeps TW, MPP is U");
+    csr_write(0, MSTATUS, MPRV | TW);
+    take_trap(0, 1'b0, CAUSE_W'(EXC_ECALL_M), 64'h104, 64'h0, vector);
+    expect_read(0, MSTATUS, UXL_64 | MPRV | TW | MPP_M, "trap keeps MPRV");
+
+    // U-mode wfi is legal when TW is clear
+    csr_write(0, MSTATUS, 64'h0);
+    return_to_user(0);
+    check(priv[0] == PRIV_U && wfi_legal[0], "wfi legal in U mode with TW clear");
+    check(wfi_legal[1], "thread 1 unaffected");
+  endtask
+
+  task automatic test_menvcfg();
+    logic [XLEN-1:0] old;
+    bit illegal;
+    $display("test: menvcfg");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_write(0, MENVCFG, '1);
+    expect_read(0, MENVCFG, 64'h1, "menvcfg keeps FIOM alone");
+    expect_read(1, MENVCFG, 64'h0, "thread 1 menvcfg untouched");
+    csr_access(0, CSR_RCI, MENVCFG, 64'h1, 1'b1, old, illegal);
+    check(old == 64'h1 && !illegal, "csrrci returns FIOM");
+    retire_csr(0);
+    expect_read(0, MENVCFG, 64'h0, "csrrci clears FIOM");
+    csr_access(0, CSR_RSI, MENVCFG, 64'h1, 1'b1, old, illegal);
+    retire_csr(0);
+    expect_read(0, MENVCFG, 64'h1, "csrrsi sets FIOM");
+    csr_write(0, MENVCFG, 64'hffff_ffff_ffff_fffe);
+    expect_read(0, MENVCFG, 64'h0, "other bits ignore writes and FIOM is written 0");
+    csr_write(0, MENVCFG, 64'h1);
+    csr_access(0, CSR_RW, MENVCFG, 64'h0, 1'b1, old, illegal);
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_THREAD;
+    step();
+    flush = '0;
+    retire_csr(0);
+    expect_read(0, MENVCFG, 64'h1, "flushed menvcfg write dropped");
+
+    // U mode has no access
+    csr_write(0, MSTATUS, 64'h0);
+    return_to_user(0);
+    expect_illegal(0, CSR_RS, MENVCFG, 1'b0, "U mode cannot read menvcfg");
+    expect_illegal(0, CSR_RW, MENVCFG, 1'b1, "U mode cannot write menvcfg");
+    expect_illegal(0, CSR_RS, 12'h31A, 1'b0, "menvcfgh is not implemented on RV64");
+  endtask
+
+  task automatic test_hpm();
+    logic [XLEN-1:0] old;
+    bit illegal;
+    bit zero;
+    bit legal;
+    $display("test: performance counters and events");
+    do_reset(CFG_SPLIT_BOTH);
+
+    // Read 0 and ignore writes in M mode
+    for (int n = 3; n <= 31; n++) begin
+      zero  = 1'b1;
+      legal = 1'b1;
+      csr_access(0, CSR_RW, MHPMCOUNTER3 + 12'(n - 3), '1, 1'b1, old, illegal);
+      zero &= old == '0;
+      legal &= !illegal;
+      retire_csr(0);
+      csr_access(0, CSR_RS, MHPMEVENT3 + 12'(n - 3), '1, 1'b1, old, illegal);
+      zero &= old == '0;
+      legal &= !illegal;
+      retire_csr(0);
+      csr_read(0, MHPMCOUNTER3 + 12'(n - 3), old, illegal);
+      zero &= old == '0;
+      legal &= !illegal;
+      csr_read(0, MHPMEVENT3 + 12'(n - 3), old, illegal);
+      zero &= old == '0;
+      legal &= !illegal;
+      csr_read(0, HPMCOUNTER3 + 12'(n - 3), old, illegal);
+      zero &= old == '0;
+      legal &= !illegal;
+      check(zero && legal, $sformatf(
+            "mhpmcounter%0d, mhpmevent%0d and hpmcounter%0d read 0", n, n, n));
+    end
+    expect_illegal(0, CSR_RW, HPMCOUNTER3, 1'b1, "write to hpmcounter3 refused");
+    expect_illegal(0, CSR_RS, HPMCOUNTER31, 1'b1, "csrrs write to hpmcounter31 refused");
+    csr_access(0, CSR_RS, HPMCOUNTER31, '0, 1'b0, old, illegal);
+    check(!illegal && old == '0, "hpmcounter31 read without a write is legal in M mode");
+
+    // Keep the neighbours of the ranges illegal
+    expect_illegal(0, CSR_RS, 12'hB01, 1'b0, "0xB01 not implemented");
+    expect_illegal(0, CSR_RS, 12'hB20, 1'b0, "0xB20 not implemented");
+    expect_illegal(0, CSR_RS, 12'hB83, 1'b0, "mhpmcounter3h not implemented on RV64");
+    expect_illegal(0, CSR_RS, 12'h321, 1'b0, "0x321 not implemented");
+    expect_illegal(0, CSR_RS, 12'h322, 1'b0, "0x322 not implemented");
+    expect_illegal(0, CSR_RS, 12'hC20, 1'b0, "0xC20 not implemented");
+    expect_illegal(0, CSR_RS, 12'hC83, 1'b0, "hpmcounter3h not implemented on RV64");
+    expect_illegal(0, CSR_RS, 12'h7A0, 1'b0, "tselect not implemented");
+
+    // mcounteren keeps its HPM bits at 0, so U mode never reads them
+    csr_write(0, MCOUNTEREN, '1);
+    expect_read(0, MCOUNTEREN, 64'h5, "mcounteren HPM bits read 0");
+    csr_write(0, MSTATUS, 64'h0);
+    return_to_user(0);
+    legal = 1'b0;
+    for (int n = 3; n <= 31; n++) begin
+      csr_read(0, HPMCOUNTER3 + 12'(n - 3), old, illegal);
+      legal |= !illegal;
+      csr_read(0, MHPMCOUNTER3 + 12'(n - 3), old, illegal);
+      legal |= !illegal;
+      csr_read(0, MHPMEVENT3 + 12'(n - 3), old, illegal);
+      legal |= !illegal;
+    end
+    check(!legal, "hpmcounter, mhpmcounter and mhpmevent 3 to 31 illegal in U mode");
+    csr_read(0, CYCLE, old, illegal);
+    check(!illegal, "cycle still readable in U mode when mcounteren allows");
+    csr_read(0, INSTRET, old, illegal);
+    check(!illegal, "instret still readable in U mode when mcounteren allows");
+    expect_illegal(0, CSR_RS, TIME, 1'b0, "time still illegal in U mode");
+  endtask
+
+  task automatic return_pair();
+    mret = '1;
+    step();
+    mret = '0;
+  endtask
+
+  // Pair the new registers of a redundant pair as every other
+  task automatic test_pair_new_csrs();
+    logic [XLEN-1:0] first_value;
+    logic [XLEN-1:0] second_value;
+    bit illegal;
+    bit errors;
+    $display("test: paired accesses to mstatus fields, menvcfg and counters");
+    do_reset(CFG_REDUNDANT);
+    errors = 1'b0;
+
+    pair_access(0, 11, CSR_RSI, MENVCFG, 64'h1, 1'b1, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(first_value == '0 && second_value == '0 && !illegal, "menvcfg pair reads 0");
+    check(context_reg(0, STATE_MENVCFG) == '0 && context_reg(1, STATE_MENVCFG) == '0,
+          "paired menvcfg write waits for retirement");
+    retire_pair_csr();
+    check(context_reg(0, STATE_MENVCFG) == 64'h1 && context_reg(1, STATE_MENVCFG) == 64'h1,
+          "both contexts take FIOM");
+
+    pair_access(1, 5, CSR_RS, MSTATUS, TW | MPRV, 1'b1, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(first_value == UXL_64 && second_value == UXL_64, "mstatus pair reads the same value");
+    retire_pair_csr();
+    check(context_reg(0, STATE_MSTATUS) == (UXL_64 | TW | MPRV) && context_reg(1, STATE_MSTATUS
+          ) == (UXL_64 | TW | MPRV), "both contexts take MPRV and TW");
+
+    pair_access(0, 20, CSR_RW, MHPMCOUNTER3 + 12'd4, '1, 1'b1, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(first_value == '0 && second_value == '0 && !illegal, "mhpmcounter7 pair write legal");
+    retire_pair_csr();
+    pair_access(1, 3, CSR_RS, HPMCOUNTER31, '0, 1'b0, first_value, second_value, illegal);
+    errors |= err.valid;
+    check(second_value == '0 && !illegal, "hpmcounter31 pair reads 0");
+    step();
+    check(!errors && !err.valid, "no divergence for matching pairs");
+
+    // A differing operand of a menvcfg pair is a divergence
+    csr_access(0, CSR_RW, MENVCFG, 64'h0, 1'b1, first_value, illegal);
+    step(4);
+    csr_access(1, CSR_RW, MENVCFG, 64'h1, 1'b1, second_value, illegal);
+    check(
+        err.valid && err.kind == ERR_DIVERGENCE && err.syndrome[14] &&
+          err.syndrome[11:0] == MENVCFG,
+        $sformatf("menvcfg operand mismatch raises a divergence (syndrome %h)", err.syndrome));
+    step();
+
+    // A paired U-mode wfi follows both contexts' TW
+    flush[0].valid = 1'b1;
+    flush[0].kind  = FLUSH_RECOVERY;
+    flush[1].valid = 1'b1;
+    flush[1].kind  = FLUSH_RECOVERY;
+    step();
+    flush = '0;
+    return_pair();
+    check(priv[0] == PRIV_U && priv[1] == PRIV_U && wfi_legal == '0,
+          "a pair in U mode with TW set has wfi illegal");
+    check(context_reg(0, STATE_MSTATUS) == (UXL_64 | TW | MPIE) && context_reg(1, STATE_MSTATUS
+          ) == (UXL_64 | TW | MPIE), "mret of the pair clears MPRV in both contexts");
+  endtask
+
+  // Copy and reset MPRV, TW and FIOM at mode switches
+  task automatic test_status_switch();
+    $display("test: MPRV, TW and FIOM at mode switches");
+    do_reset(CFG_SPLIT_BOTH);
+    csr_write(0, MSTATUS, MPRV | TW | MPP_M);
+    csr_write(0, MENVCFG, 64'h1);
+    csr_write(1, MSTATUS, 64'h0);
+    return_to_user(1);
+    check(wfi_legal[1], "thread 1 in U mode with TW clear");
+
+    // Copy context 0 in M mode
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_COPY;
+    cfg = CFG_REDUNDANT;
+    step();
+    mode_switch = '0;
+    check(context_reg(1, STATE_MSTATUS) == (UXL_64 | MPRV | TW | MPP_M) && context_reg(
+          1, STATE_MENVCFG) == 64'h1 && priv[1] == PRIV_M && wfi_legal[1],
+          "T1_COPY takes MPRV, TW and FIOM");
+
+    // Reset context 1
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_RESET;
+    cfg = CFG_SPLIT_BOTH;
+    step();
+    mode_switch = '0;
+    check(context_reg(1, STATE_MSTATUS) == UXL_64 && context_reg(1, STATE_MENVCFG
+          ) == '0 && wfi_legal[1], "T1_RESET clears MPRV, TW and FIOM");
+    expect_read(1, MENVCFG, 64'h0, "menvcfg of the reset context");
+
+    // Copy context 0 in U mode with TW set
+    csr_write(0, MSTATUS, TW);
+    return_to_user(0);
+    check(!wfi_legal[0], "thread 0 in U mode with TW set");
+    mode_switch.valid = 1'b1;
+    mode_switch.t1_init = T1_COPY;
+    cfg = CFG_REDUNDANT;
+    step();
+    mode_switch = '0;
+    check(priv[1] == PRIV_U && !wfi_legal[1], "the copy has U-mode wfi illegal as its source");
+  endtask
+
   initial begin
     access = '0;
     mode_switch = '0;
@@ -696,6 +1010,11 @@ module tb_csr;
     test_context_switch();
     test_counter_copy();
     test_counter_carries();
+    test_status_fields();
+    test_menvcfg();
+    test_hpm();
+    test_pair_new_csrs();
+    test_status_switch();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("csr unit test failed");
     $finish;
