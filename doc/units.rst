@@ -251,6 +251,17 @@ is fetched again. Code that runs many CSR instructions in a row pays the
 extra cycle for each of them, and code without CSR instructions is not
 affected.
 
+Each CSR context decodes the address on its own. The performance counters
+and events (``mhpmcounter3`` to ``mhpmcounter31``, ``mhpmevent3`` to
+``mhpmevent31`` and ``hpmcounter3`` to ``hpmcounter31``) are recognized by
+their address ranges and hold no state, so they read 0 and a write to them
+retires without effect. A U-mode access to a counter from 0xC00 to 0xC1F is
+refused unless its bit in ``mcounteren`` is set, and only CY and IR can be
+set. ``mstatus.MPRV`` and ``menvcfg.FIOM`` are kept and read back, but they
+drive nothing, because the core has no address translation or memory
+protection and its fences already order device accesses as they order
+memory. ``menvcfg`` is carried by a context copy with the other registers.
+
 Branch resolution and flushes
 -----------------------------
 
@@ -364,7 +375,8 @@ Input                      Use in redundant mode
 =========================  ====================================================
 ``irq_pending_i``          Interrupt taken only when both threads' bits are set
 ``irq_cause_i``,           Thread 0's value for both copies
-``priv_i``
+``priv_i``,
+``wfi_legal_i``
 ``wfi_wake_i``,            Both threads' bits must be set
 ``sq_drained_i``
 ``mark_pending_i``         Either thread's bit holds the load pair
@@ -408,9 +420,11 @@ before them. An interrupt pending at their retirement replaces that refetch,
 as the specification states. After a CSR instruction or ``mret`` the
 interrupt or the refetch is raised from the next cycle on, and until then
 ``head_idx_o`` holds the retired entry and ``free_count_o`` of the thread is
-zero. ``wfi`` in U mode is an illegal instruction. In M mode it waits at the
-head until an interrupt is pending in ``mip`` and enabled in ``mie``, whatever
-``mstatus.MIE`` says, and then retires.
+zero. The CSR unit tells the reorder buffer on ``wfi_legal`` whether a
+thread may run ``wfi``, which it may in M mode, and in U mode while
+``mstatus.TW`` is clear. A ``wfi`` that may not run is an illegal instruction.
+One that may run waits at the head until an interrupt is pending in ``mip``
+and enabled in ``mie``, whatever ``mstatus.MIE`` says, and then retires.
 
 Errors
 ------
@@ -616,9 +630,9 @@ on them.
 - No input of the retire stage reaches the ``_cm1`` read. The read pointer
   follows a guess of the thread choice made from registered state and from
   ``irq_pending_i``, ``irq_block_i``, ``performed_pending_i``,
-  ``retire_stop_i``, ``wfi_wake_i``, ``sq_drained_i`` and ``priv_i`` of the
-  cycle before. A change of one of them can therefore cost one bubble. These
-  inputs, ``store_view_i`` and ``mark_pending_i`` still decide retirement in
+  ``retire_stop_i``, ``wfi_wake_i``, ``sq_drained_i`` and ``wfi_legal_i`` of
+  the cycle before. A change of one of them can therefore cost one bubble.
+  These inputs, ``store_view_i`` and ``mark_pending_i`` still decide retirement in
   the cycle they arrive, which is why they must leave flops.
 - The reorder buffer steers dispatch slot ``k`` to the bank ``k`` places after
   the bank of its registered tail. Slot ``k`` of a dispatch group must
@@ -639,11 +653,11 @@ on them.
   counters are split into 8-bit parts in the same way, and saturate on a
   carry out of their top part.
 - Each CSR context registers the synchronized interrupt lines as ``mip``.
-  ``irq_pending``, ``irq_cause`` and ``wfi_wake`` leave flops that are loaded
-  from the next values of ``mip``, ``mie``, ``mstatus.MIE`` and the
-  privilege, so they always agree with the registers a CSR read returns. A
-  retired write that clears ``mstatus.MIE`` or a bit of ``mie`` removes the
-  interrupt from the cycle in which the register changes. An interrupt line
+  ``irq_pending``, ``irq_cause``, ``wfi_wake`` and ``wfi_legal`` leave flops
+  that are loaded from the next values of ``mip``, ``mie``, ``mstatus.MIE``,
+  ``mstatus.TW`` and the privilege, so they always agree with the registers
+  a CSR read returns. A retired write that clears ``mstatus.MIE`` or a bit of
+  ``mie`` removes the interrupt from the cycle in which the register changes. An interrupt line
   reaches ``mip`` and the reorder buffer one cycle after its synchronizer.
 - The redundancy controller decides a recovery flush in the cycle after the
   detection and stops retirement in that cycle. The flush is broadcast one
