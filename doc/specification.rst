@@ -229,34 +229,59 @@ Each thread has one M/U context. The CSRs and the values that software can
 see are listed below. Every CSR not listed, ``time`` included, is illegal, as
 is an access from U mode to an M-mode CSR and a write to a read-only CSR.
 
-=================================  ==============================================================
-CSR                                Content
-=================================  ==============================================================
-``mstatus``                        MIE, MPIE and MPP are writable. An MPP write of 01 or 10 gives
-                                   00. UXL reads 2.
-``misa``                           RV64 with I, M, A and U. Writes are ignored.
-``mie``, ``mip``                   MEIE, MTIE and MSIE (mask 0x888). ``mip`` shows the
-                                   synchronized interrupt wires and ignores writes.
-``mtvec``                          Direct or vectored. Bit 1 reads 0. Vectored interrupts go to
-                                   base + 4 x cause.
-``mepc``                           Bits 1:0 read 0.
-``mcause``, ``mtval``,             As the privileged architecture defines them.
+==================================  =============================================================
+CSR                                 Content
+==================================  =============================================================
+``mstatus``                         MIE, MPIE, MPP, MPRV (bit 17) and TW (bit 21) are writable.
+                                    An MPP write of 01 or 10 gives 00. UXL reads 2 and every
+                                    other field reads 0.
+``misa``                            RV64 with I, M, A and U. Writes are ignored.
+``mie``, ``mip``                    MEIE, MTIE and MSIE (mask 0x888). ``mip`` shows the
+                                    synchronized interrupt wires and ignores writes.
+``mtvec``                           Direct or vectored. Bit 1 reads 0. Vectored interrupts go to
+                                    base + 4 x cause.
+``mepc``                            Bits 1:0 read 0.
+``mcause``, ``mtval``,              As the privileged architecture defines them.
 ``mscratch``
-``mhartid``                        Thread number in split mode, 0 for both copies in redundant
-                                   mode.
-``mvendorid``, ``marchid``,        0.
+``mhartid``                         Thread number in split mode, 0 for both copies in redundant
+                                    mode.
+``mvendorid``, ``marchid``,         0.
 ``mimpid``, ``mconfigptr``
-``mcycle``, ``minstret``           Writable. A write to ``minstret`` replaces the increment of
-                                   that instruction.
-``mcounteren``, ``mcountinhibit``  CY and IR only. ``mcountinhibit.IR`` is sampled before the
-                                   instruction.
-``cycle``, ``instret``             Readable in U mode when ``mcounteren`` allows.
-=================================  ==============================================================
+``menvcfg``                         FIOM (bit 0) is writable and has no effect. Every other bit
+                                    reads 0 and ignores writes.
+``mcycle``, ``minstret``            Writable. A write to ``minstret`` replaces the increment of
+                                    that instruction.
+``mhpmcounter3`` to                 Read 0. Writes are legal and ignored.
+``mhpmcounter31``, ``mhpmevent3``
+to ``mhpmevent31``
+``mcounteren``, ``mcountinhibit``   CY and IR only. ``mcountinhibit.IR`` is sampled before the
+                                    instruction.
+``cycle``, ``instret``              Readable in U mode when ``mcounteren`` allows.
+``hpmcounter3`` to                  Read 0 in M mode. Illegal in U mode, because their
+``hpmcounter31``                    ``mcounteren`` bits read 0.
+==================================  =============================================================
+
+The addresses are those of the privileged architecture: ``menvcfg`` is
+0x30A, ``mhpmevent3`` to ``mhpmevent31`` are 0x323 to 0x33F, ``mhpmcounter3``
+to ``mhpmcounter31`` are 0xB03 to 0xB1F and ``hpmcounter3`` to
+``hpmcounter31`` are 0xC03 to 0xC1F.
 
 ``mtval`` holds the instruction word for an illegal instruction, the PC for
 ``ebreak``, 0 for ``ecall`` and interrupts, the address for a misaligned or
-faulting access, and the target for a misaligned jump. ``wfi`` and ``mret`` in
-U mode are illegal instructions.
+faulting access, and the target for a misaligned jump.
+
+``mret`` in U mode is an illegal instruction. An ``mret`` that returns to U
+mode (MPP is 00) also clears MPRV. MPRV has no other effect, because the
+core has no address translation and no memory protection, so the outcome of
+a data access does not depend on its privilege. FIOM has no effect because
+every ``fence`` already orders device accesses as it orders memory accesses.
+
+``wfi`` in M mode waits until an interrupt is pending in ``mip`` and enabled
+in ``mie``, whatever ``mstatus.MIE`` and TW hold, and then retires. In U mode
+``wfi`` is an illegal instruction when TW is 1. When TW is 0 it executes
+exactly as in M mode. An interrupt that wakes it is then taken, because
+interrupts are always globally enabled in U mode, and ``mepc`` holds the
+address after the ``wfi``.
 
 In redundant mode both contexts take thread 0's synchronized interrupt lines
 into ``mip``, and ``mhartid`` reads 0 in both. A CSR instruction is a pair
