@@ -31,7 +31,10 @@ package bsm_ref_pkg;
   localparam bit [11:0] ADDR_MIE = 12'h304;
   localparam bit [11:0] ADDR_MTVEC = 12'h305;
   localparam bit [11:0] ADDR_MCOUNTEREN = 12'h306;
+  localparam bit [11:0] ADDR_MENVCFG = 12'h30a;
   localparam bit [11:0] ADDR_MCOUNTINHIBIT = 12'h320;
+  localparam bit [11:0] ADDR_MHPMEVENT3 = 12'h323;
+  localparam bit [11:0] ADDR_MHPMEVENT31 = 12'h33f;
   localparam bit [11:0] ADDR_MSCRATCH = 12'h340;
   localparam bit [11:0] ADDR_MEPC = 12'h341;
   localparam bit [11:0] ADDR_MCAUSE = 12'h342;
@@ -39,8 +42,12 @@ package bsm_ref_pkg;
   localparam bit [11:0] ADDR_MIP = 12'h344;
   localparam bit [11:0] ADDR_MCYCLE = 12'hb00;
   localparam bit [11:0] ADDR_MINSTRET = 12'hb02;
+  localparam bit [11:0] ADDR_MHPMCOUNTER3 = 12'hb03;
+  localparam bit [11:0] ADDR_MHPMCOUNTER31 = 12'hb1f;
   localparam bit [11:0] ADDR_CYCLE = 12'hc00;
   localparam bit [11:0] ADDR_INSTRET = 12'hc02;
+  localparam bit [11:0] ADDR_HPMCOUNTER3 = 12'hc03;
+  localparam bit [11:0] ADDR_HPMCOUNTER31 = 12'hc1f;
   localparam bit [11:0] ADDR_MVENDORID = 12'hf11;
   localparam bit [11:0] ADDR_MARCHID = 12'hf12;
   localparam bit [11:0] ADDR_MIMPID = 12'hf13;
@@ -51,8 +58,11 @@ package bsm_ref_pkg;
   localparam int unsigned MSTATUS_MIE = 3;
   localparam int unsigned MSTATUS_MPIE = 7;
   localparam int unsigned MSTATUS_MPP_LO = 11;
+  localparam int unsigned MSTATUS_MPRV = 17;
+  localparam int unsigned MSTATUS_TW = 21;
   localparam bit [63:0] MSTATUS_UXL_RV64 = 64'h0000_0002_0000_0000;
-  localparam bit [63:0] MSTATUS_WRITE_MASK = 64'h0000_0000_0000_1888;
+  localparam bit [63:0] MSTATUS_WRITE_MASK = 64'h0000_0000_0022_1888;
+  localparam bit [63:0] MENVCFG_WRITE_MASK = 64'h0000_0000_0000_0001;
   localparam bit [63:0] MIE_WRITE_MASK = 64'h0000_0000_0000_0888;
   localparam bit [63:0] COUNTER_MASK = 64'h0000_0000_0000_0005;
   localparam int unsigned COUNTER_CY = 0;
@@ -204,6 +214,7 @@ package bsm_ref_pkg;
     bit [63:0] minstret[NUM_THREADS];
     bit [63:0] mcounteren[NUM_THREADS];
     bit [63:0] mcountinhibit[NUM_THREADS];
+    bit [63:0] menvcfg[NUM_THREADS];
     bit resv_valid[NUM_THREADS];
     bit [63:0] resv_addr[NUM_THREADS];
 
@@ -269,6 +280,7 @@ package bsm_ref_pkg;
       minstret[h] = '0;
       mcounteren[h] = '0;
       mcountinhibit[h] = '0;
+      menvcfg[h] = '0;
       resv_valid[h] = 1'b0;
       resv_addr[h] = '0;
       device_queue[h].delete();
@@ -296,6 +308,7 @@ package bsm_ref_pkg;
       minstret[to] = minstret[from];
       mcounteren[to] = mcounteren[from];
       mcountinhibit[to] = mcountinhibit[from];
+      menvcfg[to] = menvcfg[from];
       resv_valid[to] = 1'b0;
       resv_valid[from] = 1'b0;
       booted[to] = booted[from];
@@ -538,21 +551,31 @@ package bsm_ref_pkg;
     // CSR access rules
     function bit csr_exists(bit [11:0] addr);
       case (addr)
-        ADDR_MSTATUS, ADDR_MISA, ADDR_MIE, ADDR_MTVEC, ADDR_MCOUNTEREN, ADDR_MCOUNTINHIBIT,
-        ADDR_MSCRATCH, ADDR_MEPC, ADDR_MCAUSE, ADDR_MTVAL, ADDR_MIP, ADDR_MCYCLE, ADDR_MINSTRET,
-        ADDR_CYCLE, ADDR_INSTRET, ADDR_MVENDORID, ADDR_MARCHID, ADDR_MIMPID, ADDR_MHARTID,
-        ADDR_MCONFIGPTR:
+        ADDR_MSTATUS, ADDR_MISA, ADDR_MIE, ADDR_MTVEC, ADDR_MCOUNTEREN, ADDR_MENVCFG,
+        ADDR_MCOUNTINHIBIT, ADDR_MSCRATCH, ADDR_MEPC, ADDR_MCAUSE, ADDR_MTVAL, ADDR_MIP,
+        ADDR_MCYCLE, ADDR_MINSTRET, ADDR_CYCLE, ADDR_INSTRET, ADDR_MVENDORID, ADDR_MARCHID,
+        ADDR_MIMPID, ADDR_MHARTID, ADDR_MCONFIGPTR:
         return 1'b1;
-        default: return 1'b0;
+        default: return is_hpm_csr(addr);
       endcase
     endfunction
 
+    // mhpmevent3-31, mhpmcounter3-31 and hpmcounter3-31, which read 0
+    function bit is_hpm_csr(bit [11:0] addr);
+      return (addr >= ADDR_MHPMEVENT3 && addr <= ADDR_MHPMEVENT31)
+          || (addr >= ADDR_MHPMCOUNTER3 && addr <= ADDR_MHPMCOUNTER31)
+          || (addr >= ADDR_HPMCOUNTER3 && addr <= ADDR_HPMCOUNTER31);
+    endfunction
+
+    // A U-mode counter read needs its mcounteren bit, and only CY and IR can
+    // be set, so hpmcounter3-31 are illegal in U mode
     function bit csr_allowed(int h, bit [11:0] addr, bit writes);
       if (!csr_exists(addr)) return 1'b0;
       if (!priv_m[h] && addr[9:8] != 2'b00) return 1'b0;
       if (writes && addr[11:10] == 2'b11) return 1'b0;
-      if (!priv_m[h] && addr == ADDR_CYCLE && !mcounteren[h][COUNTER_CY]) return 1'b0;
-      if (!priv_m[h] && addr == ADDR_INSTRET && !mcounteren[h][COUNTER_IR]) return 1'b0;
+      if (!priv_m[h] && addr >= ADDR_CYCLE && addr <= ADDR_HPMCOUNTER31
+          && !mcounteren[h][addr[4:0]])
+        return 1'b0;
       return 1'b1;
     endfunction
 
@@ -564,6 +587,7 @@ package bsm_ref_pkg;
         ADDR_MIE: return mie[h];
         ADDR_MTVEC: return mtvec[h];
         ADDR_MCOUNTEREN: return mcounteren[h];
+        ADDR_MENVCFG: return menvcfg[h];
         ADDR_MCOUNTINHIBIT: return mcountinhibit[h];
         ADDR_MSCRATCH: return mscratch[h];
         ADDR_MEPC: return mepc[h];
@@ -592,6 +616,7 @@ package bsm_ref_pkg;
         ADDR_MIE: mie[h] = value & MIE_WRITE_MASK;
         ADDR_MTVEC: mtvec[h] = {value[63:2], 1'b0, value[0]};
         ADDR_MCOUNTEREN: mcounteren[h] = value & COUNTER_MASK;
+        ADDR_MENVCFG: menvcfg[h] = value & MENVCFG_WRITE_MASK;
         ADDR_MCOUNTINHIBIT: mcountinhibit[h] = value & COUNTER_MASK;
         ADDR_MSCRATCH: mscratch[h] = value;
         ADDR_MEPC: mepc[h] = {value[63:2], 2'b00};
@@ -894,13 +919,14 @@ package bsm_ref_pkg;
                 else begin
                   next_pc = mepc[h];
                   priv_m[h] = (mstatus[h][MSTATUS_MPP_LO+:2] == 2'b11);
+                  if (!priv_m[h]) mstatus[h][MSTATUS_MPRV] = 1'b0;
                   mstatus[h][MSTATUS_MIE] = mstatus[h][MSTATUS_MPIE];
                   mstatus[h][MSTATUS_MPIE] = 1'b1;
                   mstatus[h][MSTATUS_MPP_LO+:2] = 2'b00;
                 end
               end
               INSTR_WFI: begin
-                if (!priv_m[h]) raise(r, EXC_ILLEGAL, 64'(instr));
+                if (!priv_m[h] && mstatus[h][MSTATUS_TW]) raise(r, EXC_ILLEGAL, 64'(instr));
                 else r.wfi = 1'b1;
               end
               default: raise(r, EXC_ILLEGAL, 64'(instr));

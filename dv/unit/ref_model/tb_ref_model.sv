@@ -389,7 +389,9 @@ module tb_ref_model;
     bit [31:0] word;
     bit unpredictable;
     bit [11:0] zero_csrs[4];
+    bit [11:0] hpm_csrs[4];
     zero_csrs = '{ADDR_MVENDORID, ADDR_MARCHID, ADDR_MIMPID, ADDR_MCONFIGPTR};
+    hpm_csrs = '{ADDR_MHPMCOUNTER3, ADDR_MHPMCOUNTER31, ADDR_MHPMEVENT3, ADDR_MHPMEVENT31};
     $display("csrs, traps and privilege");
     fresh();
     model.xreg[0][1] = 64'hffff_ffff_ffff_ffff;
@@ -402,7 +404,7 @@ module tb_ref_model;
     r = run(0, csr(ADDR_MSTATUS, 5'd1, 3'd1, 5'd10));
     check("mstatus reset value", r.rd_value, 64'h0000_0002_0000_0000);
     r = run(0, csr(ADDR_MSTATUS, 5'd0, 3'd2, 5'd10));
-    check("mstatus keeps MIE MPIE MPP", r.rd_value, 64'h0000_0002_0000_1888);
+    check("mstatus keeps MIE MPIE MPP MPRV TW", r.rd_value, 64'h0000_0002_0022_1888);
     model.xreg[0][2] = 64'h800;
     r = run(0, csr(ADDR_MSTATUS, 5'd2, 3'd1, 5'd0));
     check("mstatus MPP 2 becomes U", model.mstatus[0], 64'h0000_0002_0000_0000);
@@ -416,6 +418,37 @@ module tb_ref_model;
     check("mepc is word aligned", model.mepc[0], CODE);
     r = run(0, csr(ADDR_MCOUNTEREN, 5'd1, 3'd1, 5'd0));
     check("mcounteren has CY and IR", model.mcounteren[0], 64'd5);
+    r = run(0, csr(ADDR_MENVCFG, 5'd1, 3'd1, 5'd10));
+    check("menvcfg reset value", r.rd_value, 64'd0);
+    r = run(0, csr(ADDR_MENVCFG, 5'd0, 3'd2, 5'd10));
+    check("menvcfg keeps FIOM only", r.rd_value, 64'd1);
+    r = run(0, csr(ADDR_MENVCFG, 5'd1, 3'd3, 5'd10));
+    check("menvcfg FIOM clears", model.menvcfg[0], 64'd0);
+
+    // Performance counters
+    foreach (hpm_csrs[i]) begin
+      r = run(0, csr(hpm_csrs[i], 5'd1, 3'd1, 5'd10));
+      check($sformatf("csr %h write is legal", hpm_csrs[i]), 64'(r.exc), 64'd0);
+      r = run(0, csr(hpm_csrs[i], 5'd0, 3'd2, 5'd10));
+      check($sformatf("csr %h reads zero after a write", hpm_csrs[i]), r.rd_value, 64'd0);
+      check($sformatf("csr %h read is exact", hpm_csrs[i]), 64'(r.unpredictable), 64'd0);
+    end
+    r = run(0, csr(ADDR_HPMCOUNTER3, 5'd0, 3'd2, 5'd10));
+    check("hpmcounter3 reads zero in M", r.rd_value, 64'd0);
+    r = run(0, csr(ADDR_HPMCOUNTER31, 5'd0, 3'd2, 5'd10));
+    check("hpmcounter31 reads zero in M", r.rd_value, 64'd0);
+    word = csr(ADDR_HPMCOUNTER3, 5'd1, 3'd1, 5'd0);
+    r = run(0, word);
+    check_trap("write to hpmcounter3", r, EXC_ILLEGAL, 64'(word));
+    word = csr(12'h322, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("csr 322 below mhpmevent3", r, EXC_ILLEGAL, 64'(word));
+    word = csr(12'hb20, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("csr b20 above mhpmcounter31", r, EXC_ILLEGAL, 64'(word));
+    word = csr(12'hc20, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("csr c20 above hpmcounter31", r, EXC_ILLEGAL, 64'(word));
     r = run(0, csr(ADDR_MSCRATCH, 5'd31, 3'd5, 5'd10));
     r = run(0, csr(ADDR_MSCRATCH, 5'd2, 3'd7, 5'd10));
     check("csrrwi then csrrci", model.mscratch[0], 64'd29);
@@ -483,11 +516,24 @@ module tb_ref_model;
     check("fence.i retires", 64'(r.exc), 64'd0);
     r = run(0, INSTR_WFI);
     check("wfi in M retires", 64'(r.wfi), 64'd1);
+    model.mstatus[0][MSTATUS_TW] = 1'b1;
+    r = run(0, INSTR_WFI);
+    check("wfi in M with TW retires", 64'(r.wfi), 64'd1);
 
-    // Return to U mode
+    // mret to M keeps MPRV
+    model.mepc[0] = CODE + 64'h200;
+    model.mstatus[0][MSTATUS_MPP_LO+:2] = 2'b11;
+    model.mstatus[0][MSTATUS_MPRV] = 1'b1;
+    r = run(0, INSTR_MRET);
+    check("mret to M", 64'(model.priv_m[0]), 64'd1);
+    check("mret to M keeps MPRV", 64'(model.mstatus[0][MSTATUS_MPRV]), 64'd1);
+
+    // Return to U mode, which clears MPRV
     model.mepc[0] = CODE + 64'h300;
     model.mstatus[0][MSTATUS_MPP_LO+:2] = 2'b00;
     model.mstatus[0][MSTATUS_MPIE] = 1'b1;
+    model.mstatus[0][MSTATUS_MPRV] = 1'b1;
+    model.mstatus[0][MSTATUS_TW] = 1'b0;
     r = run(0, INSTR_MRET);
     check("mret target", model.pc[0], CODE + 64'h300);
     check("mret to U", 64'(model.priv_m[0]), 64'd0);
@@ -497,16 +543,37 @@ module tb_ref_model;
     r = run(0, INSTR_MRET);
     check_trap("mret in U", r, EXC_ILLEGAL, 64'(INSTR_MRET));
     r = run(0, INSTR_WFI);
-    check_trap("wfi in U", r, EXC_ILLEGAL, 64'(INSTR_WFI));
+    check("wfi in U with TW 0 retires", 64'(r.exc), 64'd0);
+    check("wfi in U with TW 0 waits", 64'(r.wfi), 64'd1);
+    model.mstatus[0][MSTATUS_TW] = 1'b1;
+    r = run(0, INSTR_WFI);
+    check_trap("wfi in U with TW 1", r, EXC_ILLEGAL, 64'(INSTR_WFI));
+    model.mstatus[0][MSTATUS_TW] = 1'b0;
     word = csr(ADDR_MSCRATCH, 5'd0, 3'd2, 5'd10);
     r = run(0, word);
     check_trap("mscratch in U", r, EXC_ILLEGAL, 64'(word));
+    word = csr(ADDR_MENVCFG, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("menvcfg in U", r, EXC_ILLEGAL, 64'(word));
+    word = csr(ADDR_MHPMCOUNTER3, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("mhpmcounter3 in U", r, EXC_ILLEGAL, 64'(word));
+    word = csr(ADDR_MHPMEVENT31, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("mhpmevent31 in U", r, EXC_ILLEGAL, 64'(word));
+    model.mcounteren[0] = 64'd5;
+    word = csr(ADDR_HPMCOUNTER3, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("hpmcounter3 in U", r, EXC_ILLEGAL, 64'(word));
+    word = csr(ADDR_HPMCOUNTER31, 5'd0, 3'd2, 5'd10);
+    r = run(0, word);
+    check_trap("hpmcounter31 in U", r, EXC_ILLEGAL, 64'(word));
     model.mcounteren[0] = 64'd4;
     word = csr(ADDR_CYCLE, 5'd0, 3'd2, 5'd10);
     r = run(0, word);
     check_trap("cycle in U without CY", r, EXC_ILLEGAL, 64'(word));
     r = run(0, csr(ADDR_INSTRET, 5'd0, 3'd2, 5'd10));
-    check("instret in U with IR", r.rd_value, 64'd3);
+    check("instret in U with IR", r.rd_value, 64'd6);
     word = csr(ADDR_INSTRET, 5'd1, 3'd1, 5'd0);
     r = run(0, word);
     check_trap("instret is read-only", r, EXC_ILLEGAL, 64'(word));
@@ -521,6 +588,17 @@ module tb_ref_model;
     check("interrupt mcause", model.mcause[0], 64'h8000_0000_0000_0007);
     model.take_trap(0, 1'b0, EXC_ILLEGAL, 64'd0);
     check("vectored mtvec sends exceptions to base", model.pc[0], VECTOR);
+
+    // Redundant mode copies hart 0 into hart 1, a restart resets hart 1
+    model.menvcfg[0] = 64'd1;
+    model.mstatus[0][MSTATUS_TW] = 1'b1;
+    model.mstatus[0][MSTATUS_MPRV] = 1'b1;
+    model.copy_hart(0, 1);
+    check("copy takes menvcfg", model.menvcfg[1], 64'd1);
+    check("copy takes mstatus", model.mstatus[1], model.mstatus[0]);
+    model.set_boot(1, CODE + 64'h800);
+    check("restart clears menvcfg", model.menvcfg[1], 64'd0);
+    check("restart clears mstatus", model.mstatus[1], 64'h0000_0002_0000_0000);
   endtask
 
   // Scoreboard checks against hand-written traces
