@@ -95,7 +95,7 @@ cat > "$work/$name.dts" <<EOF
       reg = <$hart>;
       status = "okay";
       compatible = "riscv";
-      riscv,isa = "rv64ima_zicsr_zifencei_zicntr";
+      riscv,isa = "rv64ima_zicsr_zifencei_zicntr_zihpm";
     };
   };
 
@@ -120,9 +120,10 @@ dtc -q -I dts -O dtb -o "$work/$name.dtb" "$work/$name.dts"
 # a quarter of the processor time of a log on stderr. The boot ROM below
 # 0x80000000 is dropped, and the counter reads and CSR write records are
 # masked because the boot ROM and Spike's own CSRs make them differ by design.
+# Zihpm is named so that hpmcounter3-31 read 0 in M mode, as in the core.
 echo "spike_check: running Spike"
 status=0
-timeout "$SPIKE_TIMEOUT" "$SPIKE" --isa=rv64ima_zicsr_zifencei_zicntr --priv=mu \
+timeout "$SPIKE_TIMEOUT" "$SPIKE" --isa=rv64ima_zicsr_zifencei_zicntr_zihpm --priv=mu \
   -m0x10000000:0x1000,0x80000000:0x1000000 --dtb="$work/$name.dtb" --pc="0x$entry" \
   --log="$work/$name.spike.raw" --log-commits "$run_elf" > "$work/$name.spike.out" 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then

@@ -14,6 +14,11 @@ _start:
   csrr  a0, mvendorid
   csrr  a0, mimpid
   csrr  a0, mie
+  csrr  a0, menvcfg
+  csrr  a0, mhpmcounter3
+  csrr  a0, mhpmevent3
+  csrr  a0, hpmcounter3
+  csrr  a0, hpmcounter31
 
   # Read-modify-write forms
   li    t1, 0x55aa
@@ -35,6 +40,24 @@ _start:
   csrw  mstatus, t1
   csrr  a1, mstatus
   csrw  mstatus, zero
+  li    t1, 0x7e0000
+  csrs  mstatus, t1
+  csrr  a1, mstatus
+  csrc  mstatus, t1
+  csrr  a1, mstatus
+
+  # menvcfg bits other than FIOM, and the performance counters
+  li    t1, -2
+  csrw  menvcfg, t1
+  csrr  a1, menvcfg
+  csrw  mhpmcounter3, t1
+  csrr  a1, mhpmcounter3
+  csrw  mhpmcounter31, t1
+  csrr  a1, mhpmcounter31
+  csrw  mhpmevent3, t1
+  csrr  a1, mhpmevent3
+  csrw  mhpmevent31, t1
+  csrr  a1, mhpmevent31
 
   # Counters
   csrr  a2, minstret
@@ -74,19 +97,28 @@ target:
   sret
   dret
 
-  # Drop to U mode
+  # Drop to U mode with MPRV and TW set
   csrwi mcounteren, 0
   la    t0, user
   csrw  mepc, t0
   li    t1, 0x1800
   csrc  mstatus, t1
+  li    t1, 0x220000
+  csrs  mstatus, t1
   mret
 user:
   csrr  a4, mstatus
   csrr  a4, cycle
   csrr  a4, instret
+  csrr  a4, hpmcounter3
+  csrr  a4, menvcfg
+  csrr  a4, mhpmcounter3
   mret
+  wfi
   ecall
+  csrr  a4, mstatus
+  li    t1, 0x200000
+  csrc  mstatus, t1
 
   # Back in M mode
   csrwi mcounteren, 5
@@ -97,6 +129,7 @@ user:
   mret
 user2:
   csrr  a4, instret
+  csrr  a4, hpmcounter31
   csrr  a4, mscratch
   lw    a4, 0(s0)
   ecall
