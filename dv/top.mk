@@ -26,7 +26,8 @@ TOP_STARTUP := $(TOP_CASES)/crt0.S $(TOP_CASES)/bsm_test.h dv/tests/link.ld
 
 # Programs
 TOP_KERNELS := sort crc matmul listwalk
-TOP_DIRECTED := isa exceptions interrupts csr atomics store_amo irq_amo device wide
+TOP_DIRECTED := isa exceptions interrupts csr privilege atomics store_amo irq_amo device wide \
+                store_error
 TOP_PAIRS := sort_crc matmul_listwalk
 TOP_RANDOM := $(addprefix random_,$(TOP_SEEDS))
 
@@ -48,7 +49,7 @@ TOP_PROGRAM_apb_isa := isa
 TOP_PROGRAM_initstate_isa := isa
 TOP_PROGRAM_initstate_sort := sort
 
-TOP_ARGS_exceptions := +EXPECT_STORE_ERROR
+TOP_ARGS_store_error := +EXPECT_STORE_ERROR
 TOP_ARGS_interrupts := +MAX_CYCLES=400000
 TOP_ARGS_interrupts_hart1 := +MAX_CYCLES=400000
 TOP_ARGS_irq_amo := +DMISS=1000
@@ -213,6 +214,15 @@ $(TOP_BUILD)/prog/lrsc_refetch_red.elf: $(TOP_CASES)/lrsc_refetch.S $(TOP_MODE_S
 TOP_ARGS_lrsc_refetch := +DMISS=200
 TOP_ARGS_lrsc_refetch_red := +DMISS=200 $(TOP_MODE_LIMIT)
 
+# U-mode wfi, menvcfg and the counters as pair operations in redundant mode
+TOP_TESTS += privilege_red
+
+$(TOP_BUILD)/prog/privilege_red.elf: $(TOP_CASES)/privilege.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DREDUNDANT $(TOP_CASES)/crt0.S $< -o $@
+
+TOP_ARGS_privilege_red := $(TOP_MODE_LIMIT)
+
 # An ordering violation in thread 0's copy only. Thread 0 misses on the
 # store's pointer and thread 1 on the load's, and nothing else misses.
 $(TOP_BUILD)/prog/red_order.elf: $(TOP_CASES)/red_order.S $(TOP_MODE_STARTUP)
@@ -222,7 +232,7 @@ $(TOP_BUILD)/prog/red_order.elf: $(TOP_CASES)/red_order.S $(TOP_MODE_STARTUP)
 TOP_ARGS_red_order := $(TOP_MODE_LIMIT) +DMISS=0 +MARKS_ONLY=0 \
                       +DSLOW=0:$(call top_symbol,red_order,store_pointer),1:$(call top_symbol,red_order,load_pointer)
 
-top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER)))
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER) privilege_red))
 
 # Recoveries raised in the cycle in which an AMO or an error device load is
 # accepted. The _held runs count the replay bound from the response, which a

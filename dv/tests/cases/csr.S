@@ -68,6 +68,43 @@ main0:
   andi a2, a2, 0x8
   EXPECT a2, 0x8, 13
 
+  # MPRV and TW are writable, SUM, MXR, TVM and TSR read 0
+  li a1, 0x7e0000
+  csrs mstatus, a1
+  csrr a2, mstatus
+  and a2, a2, a1
+  EXPECT a2, 0x220000, 18
+  csrc mstatus, a1
+  csrr a2, mstatus
+  and a2, a2, a1
+  EXPECT a2, 0, 19
+
+  # menvcfg bits other than FIOM read 0
+  li a1, -2
+  csrw menvcfg, a1
+  csrr a2, menvcfg
+  EXPECT a2, 0, 20
+
+  # Counters and events read 0 and ignore writes, hpmcounters read 0 in M mode
+  li a1, -1
+  csrw mhpmcounter3, a1
+  csrr a2, mhpmcounter3
+  EXPECT a2, 0, 21
+  csrw mhpmcounter31, a1
+  csrr a2, mhpmcounter31
+  EXPECT a2, 0, 22
+  csrw mhpmevent3, a1
+  csrr a2, mhpmevent3
+  EXPECT a2, 0, 23
+  csrrw a2, mhpmevent31, a1
+  EXPECT a2, 0, 24
+  csrr a2, mhpmevent31
+  EXPECT a2, 0, 25
+  csrr a2, hpmcounter3
+  EXPECT a2, 0, 26
+  csrr a2, hpmcounter31
+  EXPECT a2, 0, 27
+
   # minstret counts the instructions between two reads
   csrr a1, minstret
   addi a2, zero, 1

@@ -3,6 +3,8 @@
 #include "bsm_test.h"
 
   .equ ERROR_REGION, 0x20000000
+  .equ MSTATUS_MPRV, 0x20000
+  .equ MSTATUS_TW, 0x200000
 
   .option norelax
   .section .text, "ax"
@@ -69,23 +71,33 @@ main0:
   ecall
   EXPECT_CAUSE 8, 14
 
-  # Privileged instructions in U mode are illegal
+  # Privileged instructions and M-mode CSRs in U mode are illegal. wfi is
+  # illegal there only with TW set, and the mret into U mode clears MPRV.
   li a1, 0x1800
   csrc mstatus, a1
+  li a1, MSTATUS_MPRV | MSTATUS_TW
+  csrs mstatus, a1
   la a1, 3f
   csrw mepc, a1
+  csrr s3, mscratch
   mret
 3:
   wfi
+  ld a2, FRAME_TVAL(s3)
+  EXPECT a2, 0x10500073, 20
   csrr a2, mscratch
   mret
+  csrr a2, menvcfg
+  csrr a2, mhpmcounter3
+  csrw mhpmevent31, zero
+  csrr a2, hpmcounter3
+  csrr a2, hpmcounter31
   ecall
   csrr t5, mscratch
-  ld a1, (FRAME_LOG + 8 * 0)(t5)
   ld a2, FRAME_COUNT(t5)
-  EXPECT a2, 18, 15
+  EXPECT a2, 23, 15
 
-  # Check the last four causes in the log
+  # Check the last nine causes in the log
   ld a1, (FRAME_LOG + 8 * 14)(t5)
   EXPECT a1, 2, 16
   ld a1, (FRAME_LOG + 8 * 15)(t5)
@@ -93,12 +105,24 @@ main0:
   ld a1, (FRAME_LOG + 8 * 0)(t5)
   EXPECT a1, 2, 18
   ld a1, (FRAME_LOG + 8 * 1)(t5)
+  EXPECT a1, 2, 21
+  ld a1, (FRAME_LOG + 8 * 2)(t5)
+  EXPECT a1, 2, 22
+  ld a1, (FRAME_LOG + 8 * 3)(t5)
+  EXPECT a1, 2, 23
+  ld a1, (FRAME_LOG + 8 * 4)(t5)
+  EXPECT a1, 2, 24
+  ld a1, (FRAME_LOG + 8 * 5)(t5)
+  EXPECT a1, 2, 25
+  ld a1, (FRAME_LOG + 8 * 6)(t5)
   EXPECT a1, 8, 19
 
-  # A store to the error region fails after retirement, as a fault event
-  li a1, ERROR_REGION
-  sd a1, 16(a1)
-  fence
+  # MPRV reads 0 after the mret into U mode, TW keeps its value
+  csrr a2, mstatus
+  li a1, MSTATUS_MPRV | MSTATUS_TW
+  and a2, a2, a1
+  EXPECT a2, MSTATUS_TW, 26
+  csrc mstatus, a1
 
   mv ra, s11
   li a0, 0
