@@ -16,8 +16,9 @@ COV_TB := $(COV_BUILD)/top/bsm_tb
 COV_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 # Top-level runs, each a test of test-top with its own program and arguments
-COV_SPLIT := isa exceptions interrupts csr atomics store_amo irq_amo device wide smt_sort_crc \
-             smt_matmul_listwalk interrupts_hart1 store_amo_stall stall_isa stall_random
+COV_SPLIT := isa exceptions interrupts csr privilege atomics store_amo irq_amo device wide \
+             store_error smt_sort_crc smt_matmul_listwalk interrupts_hart1 store_amo_stall stall_isa \
+             stall_random
 COV_FLUSH := $(TOP_FLUSH)
 COV_SHARED := $(TOP_SHARED)
 COV_RESET := reset_random apb_isa

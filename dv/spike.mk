@@ -11,7 +11,7 @@ SPIKE_JOBS     ?= $(CORES)
 # their memory is disjoint. dv/README.rst gives the reason for each program that is
 # left out.
 SPIKE_OWN      := ref_alu ref_mem ref_trap
-SPIKE_DIRECTED := isa csr atomics store_amo wide flush_branches flush_trap flush_cross_amo \
+SPIKE_DIRECTED := isa csr exceptions atomics store_amo wide flush_branches flush_trap flush_cross_amo \
                   flush_rob_cap
 SPIKE_SINGLE   := $(filter-out flush_cross_amo flush_rob_cap,$(SPIKE_DIRECTED)) $(TOP_KERNELS)
 SPIKE_DUAL     := flush_cross_amo flush_rob_cap $(addprefix smt_,$(TOP_PAIRS)) $(TOP_RANDOM)
