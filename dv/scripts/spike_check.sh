@@ -48,13 +48,14 @@ fi
 riscv64-unknown-elf-objcopy -O verilog "$elf" "$work/$name.hex"
 echo "spike_check: $name, entry $entry, tohost $tohost, at most $steps steps"
 
-# Run the reference model
-printf '%s\n' rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_ref_run.sv > "$work/files.f"
+# Run the reference model. Each stream writes a file list of its own, because
+# the streams run in parallel in one folder.
+printf '%s\n' rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_ref_run.sv > "$work/$name.files.f"
 plusargs="+IMAGE=$work/$name.hex +HART=$hart +BOOT=$entry +STEPS=$steps +TOHOST=$tohost"
 plusargs="$plusargs +LOG=$work/$name.model.log"
 echo "spike_check: running the reference model"
 # shellcheck disable=SC2086
-$SIM -f "$work/files.f" $SIM_TOP bsm_ref_run $plusargs > "$work/$name.model.out" 2>&1 || {
+$SIM -f "$work/$name.files.f" $SIM_TOP bsm_ref_run $plusargs > "$work/$name.model.out" 2>&1 || {
   cat "$work/$name.model.out"
   echo "spike_check: the reference model run failed"
   echo "0 passed, 1 failed"
