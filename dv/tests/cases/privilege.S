@@ -1,11 +1,6 @@
 # U-mode wfi, menvcfg and counter enables
 
-# A wfi in U mode with TW clear waits for the timer, which is then taken with
-# mepc after the wfi. menvcfg.FIOM and the mcounteren HPM bits are checked
-# here, apart from the Spike comparison, because Spike keeps both choices
-# otherwise. With REDUNDANT defined, hart 0 runs the sequence as a redundant
-# pair.
-
+# With REDUNDANT defined, hart 0 runs the sequence as a redundant pair
 #ifdef REDUNDANT
 #include "bsm_mode.h"
 #else
@@ -54,9 +49,9 @@
   sd a1, DEVICE_IRQ(s1)
   li a1, MIE_MTIE
   csrw mie, a1
-  ld s4, FRAME_IRQ_COUNT(s6)
+  ld s4, FRAME_COUNT(s6)
   wfi
-  ld a2, FRAME_IRQ_COUNT(s6)
+  ld a2, FRAME_COUNT(s6)
   bne a2, s4, fail_count
   sd zero, DEVICE_IRQ(s1)
   csrw mie, zero
