@@ -48,13 +48,14 @@ fi
 riscv64-unknown-elf-objcopy -O verilog "$elf" "$work/$name.hex"
 echo "spike_check: $name, entry $entry, tohost $tohost, at most $steps steps"
 
-# Run the reference model
-printf '%s\n' rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_ref_run.sv > "$work/files.f"
+# Run the reference model. Each stream writes a file list of its own, because
+# the streams run in parallel in one folder.
+printf '%s\n' rtl/bsm_pkg.sv dv/tb/bsm_ref_pkg.sv dv/tb/bsm_ref_run.sv > "$work/$name.files.f"
 plusargs="+IMAGE=$work/$name.hex +HART=$hart +BOOT=$entry +STEPS=$steps +TOHOST=$tohost"
 plusargs="$plusargs +LOG=$work/$name.model.log"
 echo "spike_check: running the reference model"
 # shellcheck disable=SC2086
-$SIM -f "$work/files.f" $SIM_TOP bsm_ref_run $plusargs > "$work/$name.model.out" 2>&1 || {
+$SIM -f "$work/$name.files.f" $SIM_TOP bsm_ref_run $plusargs > "$work/$name.model.out" 2>&1 || {
   cat "$work/$name.model.out"
   echo "spike_check: the reference model run failed"
   echo "0 passed, 1 failed"
@@ -95,7 +96,7 @@ cat > "$work/$name.dts" <<EOF
       reg = <$hart>;
       status = "okay";
       compatible = "riscv";
-      riscv,isa = "rv64ima_zicsr_zifencei_zicntr";
+      riscv,isa = "rv64ima_zicsr_zifencei_zicntr_zihpm";
     };
   };
 
@@ -120,9 +121,10 @@ dtc -q -I dts -O dtb -o "$work/$name.dtb" "$work/$name.dts"
 # a quarter of the processor time of a log on stderr. The boot ROM below
 # 0x80000000 is dropped, and the counter reads and CSR write records are
 # masked because the boot ROM and Spike's own CSRs make them differ by design.
+# Zihpm is named so that hpmcounter3-31 read 0 in M mode, as in the core.
 echo "spike_check: running Spike"
 status=0
-timeout "$SPIKE_TIMEOUT" "$SPIKE" --isa=rv64ima_zicsr_zifencei_zicntr --priv=mu \
+timeout "$SPIKE_TIMEOUT" "$SPIKE" --isa=rv64ima_zicsr_zifencei_zicntr_zihpm --priv=mu \
   -m0x10000000:0x1000,0x80000000:0x1000000 --dtb="$work/$name.dtb" --pc="0x$entry" \
   --log="$work/$name.spike.raw" --log-commits "$run_elf" > "$work/$name.spike.out" 2>&1 || status=$?
 if [ "$status" -ne 0 ]; then
