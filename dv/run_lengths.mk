@@ -42,6 +42,7 @@ TOP_CYCLES_diverge_sweep_6 := 23000
 TOP_CYCLES_diverge_sweep_7 := 23000
 TOP_CYCLES_diverge_sweep_8 := 23000
 TOP_CYCLES_diverge_switch := 3000
+TOP_CYCLES_diverge_switch_escape := 10000
 TOP_CYCLES_diverge_switch_fatal := 10000
 TOP_CYCLES_diverge_switch_parked := 3000
 TOP_CYCLES_exceptions := 7000
