@@ -5,6 +5,7 @@ module bsm_replay_restart_checker
 #(
     parameter int unsigned FLUSH_BOUND   = 2,
     parameter int unsigned RESTART_BOUND = 12,
+    parameter int unsigned TRAP_DELAY    = 3,
     parameter int unsigned STALL_LIMIT   = 2,
     parameter int unsigned LATENCY_LIMIT = 46,
     parameter int unsigned RECOVERY_GAP  = 64
@@ -21,6 +22,7 @@ module bsm_replay_restart_checker
     input logic                                           rename_busy,
     input logic                                           rebuild_start,
     input flush_t      [NUM_THREADS-1:0]                  flush,
+    input trap_req_t   [NUM_THREADS-1:0]                  trap_req,
     input logic        [NUM_THREADS-1:0]                  fetch_stop,
     input br_resolve_t [            1:0]                  resolve,
     input retire_t     [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire,
@@ -62,6 +64,11 @@ module bsm_replay_restart_checker
   logic memory_slow_q;
   logic [COUNT_W-1:0] since_recovery_q;
   logic [NUM_THREADS-1:0] quiet_back;
+  logic [NUM_THREADS-1:0] kept_trap;
+  logic [NUM_THREADS-1:0] kept_trap_q;
+  logic [NUM_THREADS-1:0] trap_flush;
+  logic [NUM_THREADS-1:0] trap_met_q;
+  logic flush_quiet;
 
   // Find the reports that start a recovery
   always_comb begin
@@ -98,6 +105,42 @@ module bsm_replay_restart_checker
     end
   end
 
+  // Find the thread flush of a kept access that trapped on its error
+  // response. It arrives from the flush register a cycle after the trap, and
+  // it replaces the thread's restart.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kept_trap[t] = trap_req[t].valid && !trap_req[t].is_interrupt && rob_kept[t]
+                   && (trap_req[t].cause inside {EXC_LOAD_ACCESS, EXC_STORE_ACCESS});
+      trap_flush[t] = flush[t].valid && (flush[t].kind == FLUSH_THREAD) && flush[t].redirect
+                    && !flush[t].clear_predictor && kept_trap_q[t];
+    end
+    flush_quiet = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (flush[t].valid && !trap_flush[t]) flush_quiet = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kept_trap_q <= '0;
+    else kept_trap_q <= kept_trap;
+  end
+
+  // Note a trap flush of another thread while this thread's restart waits.
+  // Its trap vector request can go first, which costs up to TRAP_DELAY more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trap_met_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (recovery_flush[t]) trap_met_q[t] <= 1'b0;
+        else if (restart_armed_q[t] && ((trap_flush & ~(NUM_THREADS'(1) << t)) != '0)) begin
+          trap_met_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Arm each thread's restart at its recovery flush, so that a request
   // before the flush does not count
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,7 +151,7 @@ module bsm_replay_restart_checker
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (recovery_flush[t]) restart_target_q[t] <= flush[t].target;
         if (recovery_flush[t]) restart_armed_q[t] <= !restart_now[t];
-        else if (detect_start || restart_seen[t]) restart_armed_q[t] <= 1'b0;
+        else if (detect_start || restart_seen[t] || trap_flush[t]) restart_armed_q[t] <= 1'b0;
       end
     end
   end
@@ -163,19 +206,25 @@ module bsm_replay_restart_checker
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     // Recovery broadcast to restart request, with fetch running and no
-    // other flush meanwhile
+    // flush meanwhile but that of a kept access's trap, which replaces the
+    // restart of its own thread
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      recovery_flush[t] && !restart_now[t]
                      |-> ##[1:RESTART_BOUND]
-                         (restart_seen[t] || fault_fatal_o || flush[t].valid
+                         (restart_seen[t] || fault_fatal_o || trap_flush[t] || trap_met_q[t]
                           || memory_slow || memory_slow_q));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      recovery_flush[t] && !restart_now[t]
-                     |=> (!fetch_stop[t] && (flush == '0)) until
-                         (restart_seen[t] || fault_fatal_o));
+                     |-> ##[1:RESTART_BOUND + TRAP_DELAY]
+                         (restart_seen[t] || fault_fatal_o || trap_flush[t]
+                          || memory_slow || memory_slow_q));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      recovery_flush[t] && !restart_now[t]
-                     |=> quiet_back[t] until (restart_seen[t] || fault_fatal_o));
+                     |=> (!fetch_stop[t] && flush_quiet) until
+                         (restart_seen[t] || fault_fatal_o || trap_flush[t]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     recovery_flush[t] && !restart_now[t]
+                     |=> quiet_back[t] until (restart_seen[t] || fault_fatal_o || trap_flush[t]));
 
     // Detection to restart request
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -186,6 +235,10 @@ module bsm_replay_restart_checker
 
     cover property (@(posedge clk_i) disable iff (!rst_ni)
                     recovery_flush[t] ##[1:RESTART_BOUND] restart_seen[t]);
+
+    // Count trap flushes that meet a waiting restart
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+                    restart_armed_q[t] && !restart_seen[t] && (trap_flush != '0));
   end
 
   // Space recoveries as the restart proof assumes
@@ -217,6 +270,7 @@ bind bsm_core bsm_replay_restart_checker u_replay_restart_checker (
     .rename_busy,
     .rebuild_start     (u_redundancy.rebuild_start_o),
     .flush,
+    .trap_req,
     .fetch_stop,
     .resolve,
     .retire,

@@ -4,6 +4,7 @@ module bsm_replay_restart_formal
   import bsm_pkg::*;
 #(
     parameter int unsigned RESTART_BOUND = 12,
+    parameter int unsigned TRAP_DELAY    = 3,
     parameter int unsigned STALL_LIMIT   = 2,
     parameter int unsigned LATENCY_LIMIT = 46,
     parameter int unsigned RECOVERY_GAP  = 64
@@ -45,6 +46,7 @@ module bsm_replay_restart_formal
   logic [NUM_THREADS-1:0] restart_open_q;
   logic [NUM_THREADS-1:0][COUNT_W-1:0] restart_count_q;
   logic [NUM_THREADS-1:0][XLEN-1:0] restart_target_q;
+  logic [COUNT_W-1:0] restart_limit;
 
   bsm_fetch u_fetch (
       .clk_i,
@@ -101,8 +103,12 @@ module bsm_replay_restart_formal
   end
 
   // Send a recovery flush on the channel of every thread, with a redirect for
-  // each running one, and no flush after it until the restarts have left,
-  // because it removes every instruction of both threads
+  // each running one. Until the restarts have left, only the trap of an access
+  // that the recovery kept can flush a thread, once per thread, because the
+  // recovery removed every other instruction of both threads. The trap's
+  // flush replaces that thread's restart.
+  logic [NUM_THREADS-1:0] trapped_q;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (flush_i[t].valid && (flush_i[t].kind == FLUSH_RECOVERY)) begin
@@ -111,9 +117,51 @@ module bsm_replay_restart_formal
           assume (flush_i[u].redirect == thread_runs(cfg_i, u[0]));
         end
       end
-      if (restart_open_q != '0) assume (!flush_i[t].valid);
+      if ((restart_open_q != '0) && flush_i[t].valid) begin
+        assume ((flush_i[t].kind == FLUSH_THREAD) && flush_i[t].redirect
+                && !flush_i[t].clear_predictor);
+        assume (thread_runs(cfg_i, t[0]) && !trapped_q[t]);
+      end
       assume (flush_i[t].kind inside {FLUSH_BRANCH, FLUSH_THREAD, FLUSH_RECOVERY});
       assume (flush_i[t] == decode_flush(flush_i[t]));
+    end
+  end
+
+  // Allow TRAP_DELAY more cycles once another thread has trapped. Its first
+  // request from the trap vector can win the tie with a waiting restart, and
+  // the port can stall it for two cycles.
+  assign restart_limit = COUNT_W'(RESTART_BOUND) + ((trapped_q != '0) ? COUNT_W'(TRAP_DELAY) : '0);
+
+  // Note the threads that a kept access's trap flushed since the recovery
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) trapped_q <= '0;
+    else if (recovery_flush != '0) trapped_q <= '0;
+    else if (restart_open_q != '0) begin
+      for (int t = 0; t < NUM_THREADS; t++) if (flush_i[t].valid) trapped_q[t] <= 1'b1;
+    end
+  end
+
+  // Note the first live request of each thread that trapped, and the cycles
+  // since the port took it
+  logic [NUM_THREADS-1:0] live_q;
+  logic [NUM_THREADS-1:0][1:0] live_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      live_age_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (recovery_flush != '0) begin
+          live_q[t] <= 1'b0;
+        end else if (trapped_q[t] && !live_q[t] && u_fetch.accept_f1 && !u_fetch.kill_f1
+                     && (u_fetch.thread_f1 == t[0])) begin
+          live_q[t] <= 1'b1;
+          live_age_q[t] <= '0;
+        end else if (live_q[t] && (live_age_q[t] != '1)) begin
+          live_age_q[t] <= live_age_q[t] + 1'b1;
+        end
+      end
     end
   end
 
@@ -266,7 +314,7 @@ module bsm_replay_restart_formal
         if (outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]) begin
           assert (age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] < since_recovery_q);
           assert (since_recovery_q
-                  <= age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] + COUNT_W'(RESTART_BOUND + STALL_LIMIT));
+                  <= age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] + restart_limit + COUNT_W'(STALL_LIMIT));
         end
       end
 
@@ -275,7 +323,7 @@ module bsm_replay_restart_formal
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (u_fetch.recovery_q[t]) begin
           assert (!outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]);
-          assert (since_recovery_q <= COUNT_W'(RESTART_BOUND + STALL_LIMIT));
+          assert (since_recovery_q <= restart_limit + COUNT_W'(STALL_LIMIT));
           assert (u_fetch.pc_q[t] == restart_target_q[t]);
           assert (u_fetch.restart_q[t] && u_fetch.recover_q[t] && !u_fetch.idle_q[t]);
           assert ((u_fetch.ftq_count[t] == '0) && (u_fetch.fq_count[t] == '0));
@@ -303,18 +351,43 @@ module bsm_replay_restart_formal
         end
       end
 
+      // Close the restart of a thread that trapped, for good. Until the port
+      // takes its first live request from the trap vector, it has no live
+      // block, and the waiting restart goes within two cycles after it.
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (trapped_q[t]) assert (!restart_open_q[t] && !u_fetch.recovery_q[t]);
+        if (live_q[t]) assert (trapped_q[t]);
+        if ((restart_open_q != '0) && trapped_q[t]) begin
+          if (!live_q[t]) begin
+            assert (u_fetch.restart_q[t] && (u_fetch.u_slots.order_count_q[t] == '0));
+            assert (u_fetch.u_slots.done_q[t] == '0);
+            assert (!(u_fetch.valid_f2_q && (u_fetch.thread_f2_q == t[0])));
+            assert (!(u_fetch.valid_f3 && (u_fetch.thread_f3 == t[0])));
+            for (int s = 0; s < IFETCH_SLOTS; s++) begin
+              if (u_fetch.u_slots.busy_q[t][s]) assert (u_fetch.u_slots.dropped_q[t][s]);
+            end
+          end else begin
+            assert (!u_fetch.restart_q[t] && (live_age_q[t] <= 2'd1));
+            assert (u_fetch.u_btb.count <= 4'd1);
+          end
+        end
+      end
+
       // Keep the BTB queue inputs idle, and the other thread at its own
-      // restart, while a restart waits
+      // restart, while a restart waits. A thread that trapped fetches from
+      // its trap vector meanwhile.
       if (restart_open_q != '0) begin
         assert (!u_fetch.fix_q.valid);
         for (int k = 0; k < $size(resolve_i); k++) assert (!u_fetch.u_train.train_q[k].valid);
         for (int u = 0; u < NUM_THREADS; u++) begin
-          assert (u_fetch.u_slots.order_count_q[u] <= 1);
-          for (int s = 0; s < IFETCH_RESTART_SLOT; s++) begin
-            assert (!u_fetch.u_slots.done_q[u][s]);
-            if (u_fetch.u_slots.busy_q[u][s]) assert (u_fetch.u_slots.dropped_q[u][s]);
+          if (!trapped_q[u]) begin
+            assert (u_fetch.u_slots.order_count_q[u] <= 1);
+            for (int s = 0; s < IFETCH_RESTART_SLOT; s++) begin
+              assert (!u_fetch.u_slots.done_q[u][s]);
+              if (u_fetch.u_slots.busy_q[u][s]) assert (u_fetch.u_slots.dropped_q[u][s]);
+            end
           end
-          if (thread_runs(cfg_i, u[0]) && !restart_open_q[u]) begin
+          if (thread_runs(cfg_i, u[0]) && !restart_open_q[u] && !trapped_q[u]) begin
             assert (u_fetch.restart_q[u] == u_fetch.recovery_q[u]);
           end
         end
@@ -326,7 +399,7 @@ module bsm_replay_restart_formal
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rst_ni && restart_open_q[t] && !restart_seen[t]) begin
-        assert (restart_count_q[t] < COUNT_W'(RESTART_BOUND));
+        assert (restart_count_q[t] < restart_limit);
       end
     end
   end
