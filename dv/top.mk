@@ -855,3 +855,33 @@ TOP_ARGS_diverge_pair_lrsc += +EXPECT_COVER=c_lrsc_replay
 TOP_ARGS_switch_irq_redundant += +EXPECT_COVER=c_irq_pair
 TOP_ARGS_upset_map_both += +EXPECT_COVER=c_map_both_copies
 TOP_ARGS_upset_map_both_red += +EXPECT_COVER=c_map_both_copies
+
+# A kept AMO whose error response arrives in the cycle of the recovery's
+# detection, so that its trap flush comes while a restart request waits. The
+# fetch port stalls at random, which holds the restart requests back. Each run
+# needs at least one trap flush that meets a waiting restart
+# (+RECOVER_TRAP_WAITING).
+TOP_TRAP_RESTART := recover_trap_restart recover_trap_restart_red
+TOP_TESTS += $(TOP_TRAP_RESTART)
+
+$(TOP_BUILD)/prog/recover_trap_restart.elf: $(TOP_CASES)/recover_kept.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DACCESS_AMO_ERROR -DROUNDS=32 $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/recover_trap_restart_red.elf: $(TOP_CASES)/recover_kept.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DREDUNDANT -DACCESS_AMO_ERROR -DROUNDS=32 $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_TRAP_RESTART)))
+
+TOP_TRAP_RESTART_ARGS := $(call TOP_KEPT_ARGS,amo_error,) +RECOVER_DELAY=30 +IBACKPRESSURE=500 \
+                         +RECOVER_TRAP_WAITING
+TOP_ARGS_recover_trap_restart := $(TOP_TRAP_RESTART_ARGS)
+TOP_ARGS_recover_trap_restart_red := $(TOP_TRAP_RESTART_ARGS) $(TOP_MODE_LIMIT)
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TRAP_RESTART)))
+
+# In redundant mode every kept AMO that traps leaves one load-queue entry of
+# thread 1 allocated, so the pair stops dispatching after 12 rounds and ends
+# fatal on the watchdog (README, Known issues)
+TOP_KNOWN_ISSUES += recover_trap_restart_red

@@ -47,6 +47,7 @@ module bsm_recover_inject
   logic on_device_store;
   logic from_response;
   logic check_kept;
+  logic need_trap_waiting;
   logic from_rename;
   int unsigned delay;
   int unsigned chain;
@@ -83,6 +84,9 @@ module bsm_recover_inject
   longint unsigned done_cycle;
   logic [NUM_THREADS-1:0] restarted;
   logic [NUM_THREADS-1:0] replaced;
+  logic [NUM_THREADS-1:0] request_seen;
+  logic [NUM_THREADS-1:0][XLEN-1:0] flush_block;
+  logic trap_flush_seen;
   logic chain_armed;
   logic chain_ready;
   logic on_restart;
@@ -98,6 +102,7 @@ module bsm_recover_inject
   int unsigned rule_failures;
   int unsigned kept_retired;
   int unsigned kept_trapped;
+  int unsigned trap_waiting;
   longint unsigned worst;
   longint unsigned amo_requests;
   longint unsigned amo_retired;
@@ -132,6 +137,7 @@ module bsm_recover_inject
     on_device_store = listed(text, "device_store");
     from_response = $test$plusargs("RECOVER_BOUND_FROM_RESPONSE");
     check_kept = $test$plusargs("RECOVER_KEPT");
+    need_trap_waiting = $test$plusargs("RECOVER_TRAP_WAITING");
     text = "rob";
     void'($value$plusargs("RECOVER_SOURCE=%s", text));
     from_rename = text == "rename";
@@ -159,6 +165,7 @@ module bsm_recover_inject
     rule_failures = 0;
     kept_retired = 0;
     kept_trapped = 0;
+    trap_waiting = 0;
     worst = 0;
     amo_requests = 0;
     amo_retired = 0;
@@ -249,6 +256,8 @@ module bsm_recover_inject
     rebuild_seen = 1'b0;
     restarted = '0;
     replaced = '0;
+    request_seen = '0;
+    trap_flush_seen = 1'b0;
     access_id = id;
     access_thread = mode_redundant_i === 1'b1 ? 1'b0 : thread;
     access_pc = pc;
@@ -457,7 +466,29 @@ module bsm_recover_inject
                          flush_i[1].valid === 1'b1 && flush_i[1].kind == FLUSH_RECOVERY)) begin
           flushed = 1'b1;
           flush_cycle = cycle;
+          for (int t = 0; t < NUM_THREADS; t++) flush_block[t] = restart_block(t);
           $display("recover %0d: recovery flush", cycle);
+        end
+
+        // Note the restart requests on the port from the recovery flush on,
+        // and count a trap flush of the kept access that meets one still
+        // waiting. The request and the flush may share a cycle.
+        if (flushed && ifetch_req_valid_i === 1'b1) begin
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (ifetch_req_id_i[IFETCH_ID_W-1] == t[0] && ifetch_req_addr_i == flush_block[t]) begin
+              request_seen[t] = 1'b1;
+            end
+          end
+        end
+        if (flushed && check_kept && kept && access_trapped && left_after_flush &&
+            !trap_flush_seen && cycle > done_cycle &&
+            flush_i[access_thread].valid === 1'b1 && flush_i[access_thread].kind == FLUSH_THREAD) begin
+          trap_flush_seen = 1'b1;
+          if ((running & ~request_seen) != '0) begin
+            trap_waiting++;
+            $display("recover %0d: trap flush of thread %0d, restart still waiting in threads %b",
+                     cycle, access_thread, running & ~request_seen);
+          end
         end
         if (check_kept && kept) check_kept_access();
 
@@ -533,6 +564,7 @@ module bsm_recover_inject
     if (check_kept) begin
       $display("recover: %0d kept accesses retired, %0d trapped, %0d rule failures", kept_retired,
                kept_trapped, rule_failures);
+      $display("recover: %0d trap flushes met a waiting restart", trap_waiting);
     end
     if (injected == 0) begin
       $display("CHECK FAILED: recover: no access met a recovery");
@@ -540,6 +572,10 @@ module bsm_recover_inject
     end
     if (chain != 0 && injected < chain) begin
       $display("CHECK FAILED: recover: %0d of %0d recoveries in a row raised", injected, chain);
+      failed++;
+    end
+    if (need_trap_waiting && trap_waiting == 0) begin
+      $display("CHECK FAILED: recover: no trap flush of a kept access met a waiting restart");
       failed++;
     end
     if (check_kept && kept_retired + kept_trapped == 0) begin
