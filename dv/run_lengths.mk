@@ -115,6 +115,7 @@ TOP_CYCLES_recover_kept_sc_red := 4000
 TOP_CYCLES_recover_restart_busy := 48000
 TOP_CYCLES_recover_restart_ids := 123000
 TOP_CYCLES_recover_trap_restart := 32000
+TOP_CYCLES_recover_trap_restart_red := 59000
 TOP_CYCLES_red_crc := 141000
 TOP_CYCLES_red_listwalk := 46000
 TOP_CYCLES_red_matmul := 53000
