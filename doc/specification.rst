@@ -554,7 +554,9 @@ The response is accepted as at any other time. A good response writes the
 destination and completes the entry, and the access retires without the
 refetch with which an AMO, LR or SC otherwise retires, because the restart has
 already fetched its next PC. An error response makes the access trap at
-itself, and the trap's thread flush replaces the restart. Retirement of the
+itself, and the trap's thread flush replaces the restart. The replay bound
+then no longer applies to that thread, and the other thread's restart keeps
+the bound of 24 cycles from the detection. Retirement of the
 kept access does not free a fetch target queue entry, because the recovery
 has already cleared the queue.
 
