@@ -21,7 +21,9 @@ module bsm_store_release_checker
     input logic                                                dmem_req_device_o,
     input logic        [       XLEN-1:0]                       dmem_req_addr_o,
     input mem_size_e                                           dmem_req_size_o,
-    input logic        [       XLEN-1:0]                       dmem_req_wdata_o
+    input logic        [       XLEN-1:0]                       dmem_req_wdata_o,
+    input bsm_lsu_pkg::lq_entry_t [LQ_ENTRIES-1:0]             lq_entry,
+    input bsm_lsu_pkg::sq_entry_t [SQ_ENTRIES-1:0]             sq_entry
 );
 
   localparam int unsigned LANE_W = $clog2(DMEM_STRB_W);
@@ -206,9 +208,22 @@ module bsm_store_release_checker
                    exec_i.payload.lq_idx
                    == load_index_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
 
+  // Dispatch writes only free queue entries
+  for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_alloc
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid
+                     && (dispatch_i[k].is_load || dispatch_i[k].is_amo) |->
+                     !lq_entry[dispatch_i[k].lq_idx].valid);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid
+                     && dispatch_i[k].is_store && !dispatch_i[k].is_amo |->
+                     !sq_entry[dispatch_i[k].sq_idx].valid);
+  end
+
   // A store or AMO retires only as one dispatched to this unit, once the unit
-  // has completed it. Retirement clears the entry, so that a later micro-op
-  // of another unit in the same entry is not taken for it.
+  // has completed it, and a load or AMO with the load-queue index of its
+  // dispatch. Retirement clears the store and AMO kinds, so that a later
+  // micro-op of another unit in the same entry is not taken for one.
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_retire_thread
     for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_retire_slot
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -219,6 +234,11 @@ module bsm_store_release_checker
                        retire_i[t][k].valid && (retire_i[t][k].fu == FU_AMO) |->
                        amo_q[t][retire_i[t][k].rob_idx]
                        && completed_q[t][retire_i[t][k].rob_idx]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       retire_i[t][k].valid
+                       && (retire_i[t][k].is_load || (retire_i[t][k].fu == FU_AMO)) |->
+                       load_q[t][retire_i[t][k].rob_idx]
+                       && (retire_i[t][k].lq_idx == load_index_q[t][retire_i[t][k].rob_idx]));
     end
   end
 
@@ -282,5 +302,7 @@ bind bsm_lsu bsm_store_release_checker u_store_release_checker (
     .dmem_req_device_o,
     .dmem_req_addr_o,
     .dmem_req_size_o,
-    .dmem_req_wdata_o
+    .dmem_req_wdata_o,
+    .lq_entry,
+    .sq_entry
 );

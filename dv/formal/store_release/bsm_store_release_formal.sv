@@ -2,6 +2,7 @@
 
 module bsm_store_release_formal
   import bsm_pkg::*;
+  import bsm_lsu_pkg::*;
 (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -25,15 +26,16 @@ module bsm_store_release_formal
   localparam int unsigned AGREED_IDX_W = $clog2(AGREED_DEPTH);
   localparam int unsigned AGE_W = 3;
   localparam int unsigned FLUSH_GAP = 3;
-  localparam int unsigned ADDR_LIMIT = 64;
-  localparam int unsigned DATA_LIMIT = 256;
+  localparam int unsigned ADDR_W = 6;
+  localparam int unsigned DATA_W = 8;
+  localparam int unsigned PC_W = 8;
   localparam logic [XLEN-1:0] DEVICE_BASE = XLEN'(32);
   localparam logic [XLEN-1:0] DEVICE_MASK = ~XLEN'(31);
 
   typedef struct packed {
-    logic [XLEN-1:0] addr;
-    mem_size_e       size;
-    logic [XLEN-1:0] data;
+    logic [ADDR_W-1:0] addr;
+    mem_size_e         size;
+    logic [DATA_W-1:0] data;
   } agreed_t;
 
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][LQ_IDX_W-1:0] lq_alloc_idx;
@@ -52,25 +54,68 @@ module bsm_store_release_formal
   logic [XLEN-1:0] dmem_req_wdata;
   logic [DMEM_STRB_W-1:0] dmem_req_strb;
 
+  // Dispatch and retire one micro-op per group, and keep each thread's
+  // reorder-buffer indices in its half of the buffer, as the redundant
+  // configuration splits it. On the proof-size build the top index bit
+  // names the half.
+  lsu_dispatch_t [GROUP_WIDTH-1:0] dispatch;
+  retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
+  logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_head;
+
+  always_comb begin
+    dispatch = dispatch_i;
+    retire = retire_i;
+    rob_head = rob_head_i;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (k > 0) dispatch[k].valid = 1'b0;
+      dispatch[k].rob_idx[ROB_IDX_W-1] = dispatch_i[k].thread;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_head[t][ROB_IDX_W-1] = t[0];
+      for (int k = 0; k < GROUP_WIDTH; k++) begin
+        if (k > 0) retire[t][k].valid = 1'b0;
+        retire[t][k].rob_idx[ROB_IDX_W-1] = t[0];
+      end
+    end
+  end
+
+  // Drive the upper address, data and PC bits to zero. A constant reaches
+  // further into the unit than an assumption does, so the solver has fewer
+  // bits to follow.
+  exec_t exec;
+  logic [NUM_THREADS-1:0][XLEN-1:0] arch_pc;
+  logic [XLEN-1:0] rsp_rdata;
+
+  always_comb begin
+    exec = exec_i;
+    exec.src1 = XLEN'(exec_i.src1[ADDR_W-1:0]);
+    exec.src2 = XLEN'(exec_i.src2[DATA_W-1:0]);
+    exec.payload.imm = '0;
+    exec.payload.pc = XLEN'(exec_i.payload.pc[PC_W-1:0]);
+    exec.payload.rob_idx[ROB_IDX_W-1] = exec_i.payload.thread;
+    for (int t = 0; t < NUM_THREADS; t++) arch_pc[t] = XLEN'(arch_pc_i[t][PC_W-1:0]);
+    rsp_rdata = XLEN'(dmem_rsp_rdata_i[DATA_W-1:0]);
+  end
+
   bsm_lsu u_lsu (
       .clk_i,
       .rst_ni,
       .cfg_i                (CFG_REDUNDANT),
-      .dispatch_i,
+      .dispatch_i           (dispatch),
       .lq_alloc_idx_o       (lq_alloc_idx),
       .sq_alloc_idx_o       (sq_alloc_idx),
       .lq_free_o            (lq_free),
       .sq_free_o            (sq_free),
-      .exec_i,
+      .exec_i               (exec),
       .ready_o              (),
       .wakeup_o             (),
       .load_confirm_o       (),
       .wb_o                 (),
       .complete_o           (complete),
       .refetch_o            (),
-      .retire_i,
-      .rob_head_i,
-      .arch_pc_i,
+      .retire_i             (retire),
+      .rob_head_i           (rob_head),
+      .arch_pc_i            (arch_pc),
       .mark_pending_o       (),
       .flush_i,
       .br_clear_i,
@@ -97,9 +142,16 @@ module bsm_store_release_formal
       .dmem_req_strb_o      (dmem_req_strb),
       .dmem_rsp_valid_i,
       .dmem_rsp_id_i,
-      .dmem_rsp_rdata_i,
+      .dmem_rsp_rdata_i     (rsp_rdata),
       .dmem_rsp_error_i
   );
+
+  // Read the queue entries for the allocation rule
+  lq_entry_t [LQ_ENTRIES-1:0] lq_entry;
+  sq_entry_t [SQ_ENTRIES-1:0] sq_entry;
+
+  assign lq_entry = u_lsu.lq_entry;
+  assign sq_entry = u_lsu.sq_entry;
 
   // Take the stored bytes of a lane-aligned write, right-aligned
   function automatic logic [XLEN-1:0] stored_value(logic [XLEN-1:0] lane,
@@ -125,29 +177,34 @@ module bsm_store_release_formal
   end
 
   // Dispatch one thread per group into the indices the queues offered, and an
-  // AMO as a load, as bsm_thread_select does
+  // AMO as a load, as bsm_thread_select does. The queues offer only free
+  // entries, because a thread retires its loads and stores in the order of
+  // their dispatch, but the harness does not order retirement, so it states
+  // the rule on the entries (bsm_store_release_checker).
   always_comb begin
     int stores;
     int loads;
     logic thread;
     stores = 0;
     loads = 0;
-    thread = dispatch_i[0].thread;
+    thread = dispatch[0].thread;
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      if (dispatch_i[k].valid) begin
-        assume (dispatch_i[k].thread == thread);
-        assume (dispatch_i[k].is_load + dispatch_i[k].is_store <= 1);
-        if (dispatch_i[k].is_amo) assume (dispatch_i[k].is_load);
-        if (dispatch_i[k].is_store && !dispatch_i[k].is_amo) begin
-          assume (dispatch_i[k].sq_idx == sq_alloc_idx[thread][stores]);
+      if (dispatch[k].valid) begin
+        assume (dispatch[k].thread == thread);
+        assume (dispatch[k].is_load + dispatch[k].is_store <= 1);
+        if (dispatch[k].is_amo) assume (dispatch[k].is_load);
+        if (dispatch[k].is_store && !dispatch[k].is_amo) begin
+          assume (dispatch[k].sq_idx == sq_alloc_idx[thread][stores]);
+          if (!flush_i[thread].valid) assume (!sq_entry[dispatch[k].sq_idx].valid);
           stores++;
         end
-        if (dispatch_i[k].is_load || dispatch_i[k].is_amo) begin
-          assume (dispatch_i[k].lq_idx == lq_alloc_idx[thread][loads]);
+        if (dispatch[k].is_load || dispatch[k].is_amo) begin
+          assume (dispatch[k].lq_idx == lq_alloc_idx[thread][loads]);
+          if (!flush_i[thread].valid) assume (!lq_entry[dispatch[k].lq_idx].valid);
           loads++;
         end
         for (int j = 0; j < k; j++) begin
-          if (dispatch_i[j].valid) assume (dispatch_i[j].rob_idx != dispatch_i[k].rob_idx);
+          if (dispatch[j].valid) assume (dispatch[j].rob_idx != dispatch[k].rob_idx);
         end
       end
     end
@@ -186,26 +243,26 @@ module bsm_store_release_formal
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int k = 0; k < GROUP_WIDTH; k++) begin
-          if (retire_i[t][k].valid) live_q[t][retire_i[t][k].rob_idx] <= 1'b0;
+          if (retire[t][k].valid) live_q[t][retire[t][k].rob_idx] <= 1'b0;
         end
         if (flush_i[t].valid) live_q[t] <= '0;
       end
-      if (exec_i.valid) executed_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
+      if (exec.valid) executed_q[exec.payload.thread][exec.payload.rob_idx] <= 1'b1;
       for (int p = 0; p < 2; p++) begin
         if (complete[p].valid) completed_q[complete[p].thread][complete[p].rob_idx] <= 1'b1;
       end
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        if (dispatch_i[k].valid && !flush_i[dispatch_i[k].thread].valid) begin
-          live_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b1;
-          executed_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
-          completed_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
-          store_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].is_store;
-          amo_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].is_amo;
-          load_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].is_load;
-          plain_store_q[dispatch_i[k].thread][dispatch_i[k].rob_idx]
-              <= dispatch_i[k].is_store && !dispatch_i[k].is_amo;
-          store_index_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].sq_idx;
-          load_index_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= dispatch_i[k].lq_idx;
+        if (dispatch[k].valid && !flush_i[dispatch[k].thread].valid) begin
+          live_q[dispatch[k].thread][dispatch[k].rob_idx] <= 1'b1;
+          executed_q[dispatch[k].thread][dispatch[k].rob_idx] <= 1'b0;
+          completed_q[dispatch[k].thread][dispatch[k].rob_idx] <= 1'b0;
+          store_q[dispatch[k].thread][dispatch[k].rob_idx] <= dispatch[k].is_store;
+          amo_q[dispatch[k].thread][dispatch[k].rob_idx] <= dispatch[k].is_amo;
+          load_q[dispatch[k].thread][dispatch[k].rob_idx] <= dispatch[k].is_load;
+          plain_store_q[dispatch[k].thread][dispatch[k].rob_idx]
+              <= dispatch[k].is_store && !dispatch[k].is_amo;
+          store_index_q[dispatch[k].thread][dispatch[k].rob_idx] <= dispatch[k].sq_idx;
+          load_index_q[dispatch[k].thread][dispatch[k].rob_idx] <= dispatch[k].lq_idx;
         end
       end
     end
@@ -227,44 +284,42 @@ module bsm_store_release_formal
     end
     for (int b = 0; b < 2; b++) assume (br_clear_i[b] == decode_clear(br_clear_i[b]));
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      if (dispatch_i[k].valid) begin
-        assume (!live_q[dispatch_i[k].thread][dispatch_i[k].rob_idx]);
-        assume (flushed_q[dispatch_i[k].thread] == '0);
+      if (dispatch[k].valid) begin
+        assume (!live_q[dispatch[k].thread][dispatch[k].rob_idx]);
+        assume (flushed_q[dispatch[k].thread] == '0);
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (live_q[t][rob_head_i[t]] && plain_store_q[t][rob_head_i[t]]) begin
-        assume (store_view[t].valid && (store_view[t].rob_idx == rob_head_i[t]));
+      if (live_q[t][rob_head[t]] && plain_store_q[t][rob_head[t]]) begin
+        assume (store_view[t].valid && (store_view[t].rob_idx == rob_head[t]));
       end
     end
-    if (exec_i.valid) begin
-      assume (exec_i.src1 < XLEN'(ADDR_LIMIT));
-      assume ((exec_i.src1 & ((XLEN'(1) << exec_i.payload.mem_size) - 1'b1)) == '0);
-      assume (exec_i.payload.imm == '0);
-      assume (exec_i.src2 < XLEN'(DATA_LIMIT));
-      assume (live_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
-      assume (!executed_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
-      assume ((exec_i.payload.fu == FU_STORE)
-              == plain_store_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
-      assume ((exec_i.payload.fu == FU_AMO)
-              == amo_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
-      assume ((exec_i.payload.fu == FU_LOAD)
-              == (load_q[exec_i.payload.thread][exec_i.payload.rob_idx]
-                  && !amo_q[exec_i.payload.thread][exec_i.payload.rob_idx]));
-      if (exec_i.payload.fu == FU_STORE) begin
-        assume (exec_i.payload.sq_idx
-                == store_index_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+    if (exec.valid) begin
+      assume ((exec.src1 & ((XLEN'(1) << exec.payload.mem_size) - 1'b1)) == '0);
+      assume (live_q[exec.payload.thread][exec.payload.rob_idx]);
+      assume (!executed_q[exec.payload.thread][exec.payload.rob_idx]);
+      assume ((exec.payload.fu == FU_STORE)
+              == plain_store_q[exec.payload.thread][exec.payload.rob_idx]);
+      assume ((exec.payload.fu == FU_AMO)
+              == amo_q[exec.payload.thread][exec.payload.rob_idx]);
+      assume ((exec.payload.fu == FU_LOAD)
+              == (load_q[exec.payload.thread][exec.payload.rob_idx]
+                  && !amo_q[exec.payload.thread][exec.payload.rob_idx]));
+      if (exec.payload.fu == FU_STORE) begin
+        assume (exec.payload.sq_idx
+                == store_index_q[exec.payload.thread][exec.payload.rob_idx]);
       end
-      if (exec_i.payload.fu inside {FU_LOAD, FU_AMO}) begin
-        assume (exec_i.payload.lq_idx
-                == load_index_q[exec_i.payload.thread][exec_i.payload.rob_idx]);
+      if (exec.payload.fu inside {FU_LOAD, FU_AMO}) begin
+        assume (exec.payload.lq_idx
+                == load_index_q[exec.payload.thread][exec.payload.rob_idx]);
       end
     end
   end
 
   // Retire distinct entries from slot 0, as bsm_rob does (retire_order proof,
   // bsm_retire_order_checker). A live entry retires with the store and AMO kind
-  // of its dispatch, and a store or AMO only after this unit completed it,
+  // of its dispatch, a load or AMO with the load-queue index of its dispatch,
+  // and a store or AMO only after this unit completed it,
   // because the reorder buffer keeps both from dispatch and retires only
   // complete entries (bsm_store_release_checker). An entry this unit does not
   // hold retires as an operation of another unit. Retire both copies of each
@@ -276,36 +331,40 @@ module bsm_store_release_formal
     pair_store = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        if (retire_i[t][k].valid) begin
-          if (k > 0) assume (retire_i[t][k-1].valid);
-          for (int j = 0; j < k; j++) assume (retire_i[t][j].rob_idx != retire_i[t][k].rob_idx);
-          if (live_q[t][retire_i[t][k].rob_idx]) begin
-            assume (retire_i[t][k].is_store == store_q[t][retire_i[t][k].rob_idx]);
-            assume ((retire_i[t][k].fu == FU_AMO) == amo_q[t][retire_i[t][k].rob_idx]);
-            if (store_q[t][retire_i[t][k].rob_idx] || amo_q[t][retire_i[t][k].rob_idx]) begin
-              assume (completed_q[t][retire_i[t][k].rob_idx]);
+        if (retire[t][k].valid) begin
+          if (k > 0) assume (retire[t][k-1].valid);
+          for (int j = 0; j < k; j++) assume (retire[t][j].rob_idx != retire[t][k].rob_idx);
+          if (live_q[t][retire[t][k].rob_idx]) begin
+            assume (retire[t][k].is_store == store_q[t][retire[t][k].rob_idx]);
+            assume ((retire[t][k].fu == FU_AMO) == amo_q[t][retire[t][k].rob_idx]);
+            if (retire[t][k].is_load || (retire[t][k].fu == FU_AMO)) begin
+              assume (load_q[t][retire[t][k].rob_idx]);
+              assume (retire[t][k].lq_idx == load_index_q[t][retire[t][k].rob_idx]);
+            end
+            if (store_q[t][retire[t][k].rob_idx] || amo_q[t][retire[t][k].rob_idx]) begin
+              assume (completed_q[t][retire[t][k].rob_idx]);
             end
           end else begin
-            assume (!retire_i[t][k].is_store && !retire_i[t][k].is_load);
-            assume (!(retire_i[t][k].fu inside {FU_LOAD, FU_STORE, FU_AMO}));
+            assume (!retire[t][k].is_store && !retire[t][k].is_load);
+            assume (!(retire[t][k].fu inside {FU_LOAD, FU_STORE, FU_AMO}));
           end
         end
       end
     end
     for (int k = 0; k < GROUP_WIDTH; k++) begin
-      assume (retire_i[0][k].valid == retire_i[1][k].valid);
-      assume (retire_i[0][k].is_store == retire_i[1][k].is_store);
-      assume (retire_i[0][k].fu == retire_i[1][k].fu);
-      if (retire_i[0][k].valid && retire_i[0][k].is_store && (retire_i[0][k].fu != FU_AMO)) begin
+      assume (retire[0][k].valid == retire[1][k].valid);
+      assume (retire[0][k].is_store == retire[1][k].is_store);
+      assume (retire[0][k].fu == retire[1][k].fu);
+      if (retire[0][k].valid && retire[0][k].is_store && (retire[0][k].fu != FU_AMO)) begin
         pair_store = 1'b1;
         for (int j = 0; j < k; j++) begin
-          assume (!(retire_i[0][j].valid && retire_i[0][j].is_store));
+          assume (!(retire[0][j].valid && retire[0][j].is_store));
         end
         for (int t = 0; t < NUM_THREADS; t++) begin
           assume (store_view[t].valid && store_view[t].addr_valid);
-          assume (retire_i[t][k].rob_idx == store_view[t].rob_idx);
+          assume (retire[t][k].rob_idx == store_view[t].rob_idx);
           assume (live_q[t][store_view[t].rob_idx] && executed_q[t][store_view[t].rob_idx]);
-          assume (retire_i[t][k].sq_idx == store_index_q[t][store_view[t].rob_idx]);
+          assume (retire[t][k].sq_idx == store_index_q[t][store_view[t].rob_idx]);
           assume (!flush_i[t].valid);
         end
       end
@@ -389,9 +448,9 @@ module bsm_store_release_formal
       end
       if (pair_store && !device_retire && (count != (AGREED_IDX_W + 1)'(AGREED_DEPTH))) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          queue[t][count[AGREED_IDX_W-1:0]].addr = store_view[t].addr;
+          queue[t][count[AGREED_IDX_W-1:0]].addr = store_view[t].addr[ADDR_W-1:0];
           queue[t][count[AGREED_IDX_W-1:0]].size = store_view[t].size;
-          queue[t][count[AGREED_IDX_W-1:0]].data = store_view[t].data;
+          queue[t][count[AGREED_IDX_W-1:0]].data = store_view[t].data[DATA_W-1:0];
         end
         count = count + 1'b1;
       end
@@ -409,14 +468,24 @@ module bsm_store_release_formal
   // until the next dispatch to the entry. They are kept through a flush,
   // because a head operation counts as performed once it enters the port
   // register and is then sent even if a flush follows.
-  agreed_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_q;
+  // Keep the data in its byte lanes, shifted as the address stage shifts it.
+  // Comparing lanes under the byte mask states the same as comparing the
+  // stored bytes, and it saves the solver from undoing a shift.
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    mem_size_e         size;
+    logic [XLEN-1:0]   lane;
+  } kept_t;
+
+  kept_t [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_q;
   logic [NUM_THREADS-1:0][ROB_ENTRIES-1:0] operands_valid_q;
 
   always_ff @(posedge clk_i) begin
-    if (exec_i.valid) begin
-      operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].addr <= exec_i.src1;
-      operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].size <= exec_i.payload.mem_size;
-      operands_q[exec_i.payload.thread][exec_i.payload.rob_idx].data <= exec_i.src2;
+    if (exec.valid) begin
+      operands_q[exec.payload.thread][exec.payload.rob_idx].addr <= exec.src1[ADDR_W-1:0];
+      operands_q[exec.payload.thread][exec.payload.rob_idx].size <= exec.payload.mem_size;
+      operands_q[exec.payload.thread][exec.payload.rob_idx].lane
+          <= exec.src2 << {exec.src1[LANE_W-1:0], 3'b000};
     end
   end
 
@@ -425,9 +494,9 @@ module bsm_store_release_formal
       operands_valid_q <= '0;
     end else begin
       for (int k = 0; k < GROUP_WIDTH; k++) begin
-        if (dispatch_i[k].valid) operands_valid_q[dispatch_i[k].thread][dispatch_i[k].rob_idx] <= 1'b0;
+        if (dispatch[k].valid) operands_valid_q[dispatch[k].thread][dispatch[k].rob_idx] <= 1'b0;
       end
-      if (exec_i.valid) operands_valid_q[exec_i.payload.thread][exec_i.payload.rob_idx] <= 1'b1;
+      if (exec.valid) operands_valid_q[exec.payload.thread][exec.payload.rob_idx] <= 1'b1;
     end
   end
 
@@ -439,37 +508,61 @@ module bsm_store_release_formal
   assign pair_write = dmem_req_valid && ((dmem_req_op inside {DOP_AMO, DOP_SC})
                                          || ((dmem_req_op == DOP_STORE) && dmem_req_device));
 
+  function automatic logic operands_match(kept_t operands, logic valid, logic [XLEN-1:0] addr,
+                                          mem_size_e size, logic [XLEN-1:0] lane);
+    logic [XLEN-1:0] mask;
+    mask = strb_bits(strb_of(addr[LANE_W-1:0], size));
+    return valid && (XLEN'(operands.addr) == addr) && (operands.size == size)
+        && ((lane & mask) == (operands.lane & mask));
+  endfunction
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       copy_found[t] = 1'b0;
       for (int e = 0; e < ROB_ENTRIES; e++) begin
-        if (operands_valid_q[t][e] && (operands_q[t][e].addr == dmem_req_addr)
-            && (operands_q[t][e].size == dmem_req_size)
-            && (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
-                == stored_value(operands_q[t][e].data, '0, dmem_req_size))) begin
+        if (operands_match(operands_q[t][e], operands_valid_q[t][e], dmem_req_addr, dmem_req_size,
+                           dmem_req_wdata)) begin
           copy_found[t] = 1'b1;
         end
       end
     end
   end
 
+  // Check device stores and AMOs in one proof and SCs in another, each to the
+  // depth that first reaches it, and plain stores in a third
+`ifdef STORE_RELEASE_PAIR
   always_comb begin
-    if (rst_ni && pair_write) assert (copy_found == '1);
+    if (rst_ni && pair_write && (dmem_req_op != DOP_SC)) assert (copy_found == '1);
   end
+`elsif STORE_RELEASE_SC
+  always_comb begin
+    if (rst_ni && pair_write && (dmem_req_op == DOP_SC)) assert (copy_found == '1);
+  end
+`endif
 
+`ifndef STORE_RELEASE_PAIR
+`ifndef STORE_RELEASE_SC
   // A store leaves only as the oldest retired pair not yet sent, and only
   // when both copies of it agree
   always_comb begin
     if (rst_ni && dmem_req_valid && (dmem_req_op == DOP_STORE) && !dmem_req_device) begin
       assert (agreed_count_q != '0);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        assert (dmem_req_addr == oldest[t].addr);
+        assert (dmem_req_addr == XLEN'(oldest[t].addr));
         assert (dmem_req_size == oldest[t].size);
         assert (stored_value(dmem_req_wdata, dmem_req_addr[LANE_W-1:0], dmem_req_size)
-                == stored_value(oldest[t].data, '0, oldest[t].size));
+                == stored_value(XLEN'(oldest[t].data), '0, oldest[t].size));
       end
     end
   end
+
+  // Never overflow the agreed queue
+  always_comb begin
+    if (rst_ni) assert (!(pair_store && !device_retire && !store_sent
+                          && (agreed_count_q == (AGREED_IDX_W + 1)'(AGREED_DEPTH))));
+  end
+`endif
+`endif
 
   // Reach each kind of write, for a cover run
   always_comb begin
@@ -479,12 +572,6 @@ module bsm_store_release_formal
       cover (pair_write && dmem_req_ready_i && (dmem_req_op == DOP_AMO));
       cover (pair_write && dmem_req_ready_i && (dmem_req_op == DOP_SC));
     end
-  end
-
-  // Never overflow the agreed queue
-  always_comb begin
-    if (rst_ni) assert (!(pair_store && !device_retire && !store_sent
-                          && (agreed_count_q == (AGREED_IDX_W + 1)'(AGREED_DEPTH))));
   end
 
 endmodule

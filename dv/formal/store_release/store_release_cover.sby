@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 10
+depth 12
 vcd_sim on
 
 [engines]
