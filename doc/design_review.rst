@@ -222,9 +222,10 @@ too.
        fault.
      - ``dv/unit/lsu`` release-gate cases, top-level
        ``diverge_store_release``, ``release_protocol.m`` (``make model``),
-       and the ``store_release`` proof, bounded to 9 cycles, which reach
-       device stores and AMOs but no plain store or SC. Its concurrent twin
-       checks plain stores in every top-level run.
+       and the three bounded store release proofs, which reach the first
+       release of a plain store (10 cycles), of a device store or AMO
+       (9 cycles) and of an SC (12 cycles). Their concurrent twin checks
+       every release in every top-level run.
    * - R2-6
      - Another master wrote a reserved lock location, and SC still succeeded
        because only the core tracked the reservation.
