@@ -890,8 +890,3 @@ TOP_ARGS_recover_trap_restart := $(TOP_TRAP_RESTART_ARGS)
 TOP_ARGS_recover_trap_restart_red := $(TOP_TRAP_RESTART_ARGS) $(TOP_MODE_LIMIT)
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TRAP_RESTART)))
-
-# In redundant mode every kept AMO that traps leaves one load-queue entry of
-# thread 1 allocated, so the pair stops dispatching after 12 rounds and ends
-# fatal on the watchdog (README, Known issues)
-TOP_KNOWN_ISSUES += recover_trap_restart_red

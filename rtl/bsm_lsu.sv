@@ -93,6 +93,8 @@ module bsm_lsu
   lq_state_e lq_rsp_state;
   logic [XLEN-1:0] lq_rsp_data;
   logic lq_rsp_error;
+  logic lq_twin_rsp_valid;
+  logic [LQ_IDX_W-1:0] lq_twin_rsp_idx;
   logic sq_exec_valid;
   logic sq_release_accept;
   logic sq_release_thread;
@@ -229,6 +231,8 @@ module bsm_lsu
       .rsp_state_i        (lq_rsp_state),
       .rsp_data_i         (lq_rsp_data),
       .rsp_error_i        (lq_rsp_error),
+      .twin_rsp_valid_i   (lq_twin_rsp_valid),
+      .twin_rsp_idx_i     (lq_twin_rsp_idx),
       .retire_i,
       .flush_i,
       .br_clear_i,
@@ -565,6 +569,8 @@ module bsm_lsu
       .lq_rsp_state_o     (lq_rsp_state),
       .lq_rsp_data_o      (lq_rsp_data),
       .lq_rsp_error_o     (lq_rsp_error),
+      .lq_twin_rsp_valid_o(lq_twin_rsp_valid),
+      .lq_twin_rsp_idx_o  (lq_twin_rsp_idx),
       .busy_o             (wb_busy),
       .performed_pending_o,
       .performed_next_o,

@@ -39,6 +39,8 @@ module bsm_lsu_lq
     input  lq_state_e                                                      rsp_state_i,
     input  logic          [       XLEN-1:0]                                rsp_data_i,
     input  logic                                                           rsp_error_i,
+    input  logic                                                           twin_rsp_valid_i,
+    input  logic          [   LQ_IDX_W-1:0]                                twin_rsp_idx_i,
     input  retire_t       [NUM_THREADS-1:0][GROUP_WIDTH-1:0]               retire_i,
     input  flush_t        [NUM_THREADS-1:0]                                flush_i,
     input  br_clear_t     [            1:0]                                br_clear_i,
@@ -174,6 +176,10 @@ module bsm_lsu_lq
         end
       end
     end
+
+    // Take the response of a pair in thread 1's copy. This write comes first,
+    // which keeps it off the paths from the address stage.
+    if (twin_rsp_valid_i) entry_d[twin_rsp_idx_i].state = LQ_DONE;
 
     // Write the address stage result
     exec_old = lq_pick(entry_q, exec_idx_i);

@@ -34,6 +34,8 @@ module bsm_lsu_wb
     output lq_state_e                       lq_rsp_state_o,
     output logic          [       XLEN-1:0] lq_rsp_data_o,
     output logic                            lq_rsp_error_o,
+    output logic                            lq_twin_rsp_valid_o,
+    output logic          [   LQ_IDX_W-1:0] lq_twin_rsp_idx_o,
     output logic                            busy_o,
     output logic          [NUM_THREADS-1:0] performed_pending_o,
     output logic          [NUM_THREADS-1:0] performed_next_o,
@@ -279,6 +281,13 @@ module bsm_lsu_wb
       end
     end
   end
+
+  // Mark thread 1's copy of a pair answered together with thread 0's, or the
+  // trap flush of the pair would keep it as a performed access still waiting.
+  // A pair is always performed, so no flush can remove its response.
+  assign lq_twin_rsp_valid_o = late_valid_q && late_entry_q.kind == REQ_HEAD &&
+      late_entry_q.pair && !late_entry_q.from_sq;
+  assign lq_twin_rsp_idx_o = late_entry_q.pair_lq_idx;
 
   // Broadcast the result that enters writeback
   assign wakeup_valid_o = wb_slot_d.valid && wb_slot_d.rd_used && !wb_slot_d.exc_valid &&
