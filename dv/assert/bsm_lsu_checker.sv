@@ -50,7 +50,11 @@ module bsm_lsu_checker
     input logic          [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_ring_count,
     input logic          [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_ring_tail,
     input logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_ring_tail,
-    input logic          [NUM_THREADS-1:0]               order_searching
+    input logic          [NUM_THREADS-1:0]               order_searching,
+    input logic                                          port_held,
+    input id_entry_t                                     port_entry,
+    input logic                                          late_valid,
+    input id_entry_t                                     late_entry
 );
 
   localparam int MarkValid = LQ_IDX_W;
@@ -65,6 +69,8 @@ module bsm_lsu_checker
   store_view_t [NUM_THREADS-1:0] view_now;
   logic [NUM_THREADS-1:0] drained_now;
   logic [NUM_THREADS-1:0] idle_now;
+  logic [LQ_ENTRIES-1:0] lq_answered;
+  logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_valid_count;
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
@@ -201,6 +207,46 @@ module bsm_lsu_checker
   // Forward or hold a searched load, never both
   a_forward_or_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fwd_forward && fwd_partial));
+
+  // Find the load-queue entries that a head request still answers, from the
+  // port register, the id table or the staged response
+  function automatic logic answers(id_entry_t request, int entry);
+    return request.kind == REQ_HEAD && !request.from_sq &&
+        (int'(request.lq_idx) == entry || (request.pair && int'(request.pair_lq_idx) == entry));
+  endfunction
+
+  always_comb begin
+    lq_valid_count = '0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      lq_answered[e] = (port_held && answers(port_entry, e)) ||
+          (late_valid && answers(late_entry, e));
+      for (int i = 0; i < DMEM_IDS; i++) begin
+        if (id_entry[i].valid && answers(id_entry[i], e)) lq_answered[e] = 1'b1;
+      end
+      if (lq_entry[e].valid) begin
+        lq_valid_count[lq_entry[e].thread] = lq_valid_count[lq_entry[e].thread] + 1'b1;
+      end
+    end
+  end
+
+  // A flush keeps a performed entry only while its response is owed, so an
+  // entry that waits with no request to answer it would never leave its queue
+  for (genvar e = 0; e < LQ_ENTRIES; e++) begin : g_answered
+    a_performed_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lq_entry[e].valid && lq_entry[e].performed && lq_entry[e].state == LQ_MISS
+                     |-> lq_answered[e])
+    else $error("load-queue entry %0d waits for a response that no request owes", e);
+  end
+
+  // Both copies of redundant mode leave a flush of the pair with the same
+  // load-queue entries, at most the two copies of a kept access
+  a_pair_flush_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cfg_i == CFG_REDUNDANT && flush_i[0].kill_all && flush_i[1].kill_all
+                   |=> lq_valid_count[0] == lq_valid_count[1])
+  else
+    $error("pair flush left %0d and %0d load-queue entries", lq_valid_count[0], lq_valid_count[1]);
 
   // Keep an ordering mark visible until it is delivered or its load is gone
   // or killed
@@ -362,5 +408,9 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .lq_ring_head(u_lq.u_ring.head_q),
     .lq_ring_count(u_lq.u_ring.count_q),
     .lq_ring_tail({u_lq.u_ring.alloc_idx_q[1][0], u_lq.u_ring.alloc_idx_q[0][0]}),
-    .sq_ring_tail({u_sq.u_ring.alloc_idx_q[1][0], u_sq.u_ring.alloc_idx_q[0][0]})
+    .sq_ring_tail({u_sq.u_ring.alloc_idx_q[1][0], u_sq.u_ring.alloc_idx_q[0][0]}),
+    .port_held(u_port.req_q.valid),
+    .port_entry(id_alloc_entry),
+    .late_valid(u_wb.late_valid_q),
+    .late_entry(u_wb.late_entry_q)
 );
