@@ -1447,6 +1447,8 @@ module tb_lsu;
   int d_rsp_id[$];
   longint d_rsp_due[$];
   logic [XLEN-1:0] d_rsp_data[$];
+  logic d_rsp_fault[$];
+  logic d_fault_device;
   logic [XLEN-1:0] d_mem[logic [XLEN-4:0]];
   logic [XLEN-1:0] d_device[logic [XLEN-1:0]];
   logic [NUM_THREADS-1:0] d_resv_valid;
@@ -1467,6 +1469,7 @@ module tb_lsu;
     logic [XLEN-1:0] lane;
     logic [XLEN-1:0] data;
     logic [XLEN-1:0] mask;
+    logic fault;
     request.cycle = cycle;
     request.op = dmem_req_op_o;
     request.hart = dmem_req_hart_o;
@@ -1474,13 +1477,14 @@ module tb_lsu;
     request.addr = dmem_req_addr_o;
     request.wdata = dmem_req_wdata_o;
     d_requests.push_back(request);
-    lane = d_read(dmem_req_addr_o);
-    mask = strb_bits(dmem_req_strb_o);
-    data = lane;
-    if (dmem_req_device_o) begin
+    lane  = d_read(dmem_req_addr_o);
+    mask  = strb_bits(dmem_req_strb_o);
+    data  = lane;
+    fault = dmem_req_device_o ? d_fault_device : is_error(dmem_req_addr_o);
+    if (dmem_req_device_o && !fault) begin
       data = d_device.exists(dmem_req_addr_o) ? d_device[dmem_req_addr_o] : '0;
       if (dmem_req_op_o == DOP_LOAD) d_device[dmem_req_addr_o] = data + 1;
-    end else begin
+    end else if (!fault) begin
       case (dmem_req_op_o)
         DOP_STORE: d_mem[dmem_req_addr_o[XLEN-1:3]] = (lane & ~mask) | (dmem_req_wdata_o & mask);
         DOP_AMO: begin
@@ -1510,6 +1514,7 @@ module tb_lsu;
     d_rsp_id.push_back(int'(dmem_req_id_o));
     d_rsp_due.push_back(cycle + longint'(d_latency));
     d_rsp_data.push_back(data);
+    d_rsp_fault.push_back(fault);
   endtask
 
   // Clear the per-cycle inputs
@@ -1531,6 +1536,7 @@ module tb_lsu;
       dmem_rsp_valid_i = 1'b1;
       dmem_rsp_id_i = DMEM_ID_W'(d_rsp_id.pop_front());
       dmem_rsp_rdata_i = d_rsp_data.pop_front();
+      dmem_rsp_error_i = d_rsp_fault.pop_front();
       void'(d_rsp_due.pop_front());
     end
     #1;
@@ -1579,6 +1585,8 @@ module tb_lsu;
     d_rsp_id.delete();
     d_rsp_due.delete();
     d_rsp_data.delete();
+    d_rsp_fault.delete();
+    d_fault_device = 1'b0;
     d_resv_valid = '0;
     d_hold_responses = 1'b0;
     d_latency = DMEM_HIT_LATENCY;
@@ -2546,6 +2554,89 @@ module tb_lsu;
     d_finish();
   endtask
 
+  // An access that gets an error response traps at itself, and the thread
+  // flush of the trap frees its load-queue entries, both copies of a pair
+  // included. With recover set, a recovery flush keeps the access first.
+  task automatic d_trap_run(string name, config_e config_value, op_kind_e kind, amo_op_e amo,
+                            logic [XLEN-1:0] addr, logic recover);
+    int index[NUM_THREADS];
+    int copies;
+    logic [NUM_THREADS-1:0] copy_mask;
+    logic [NUM_THREADS-1:0] trapped;
+    copies = config_value == CFG_REDUNDANT ? NUM_THREADS : 1;
+    copy_mask = config_value == CFG_REDUNDANT ? '1 : NUM_THREADS'(1);
+    d_start(name, config_value);
+    d_fault_device   = is_device(addr);
+    d_hold_responses = recover;
+    for (int t = 0; t < copies; t++) d_dispatch(t, 0, kind, SIZE_D, '0, index[t]);
+    for (int t = 0; t < copies; t++) d_head(t, 0);
+
+    // Issue each copy, one cycle apart
+    for (int t = 0; t < copies; t++) begin
+      d_exec(t, 0, kind, amo, index[t], addr, 64'd3, SIZE_D, '0, 10 + t);
+      d_step();
+    end
+    d_steps(4);
+    check(d_requests.size() == 1, $sformatf("%s: %0d requests", d_name, d_requests.size()));
+
+    // Keep the access through a recovery flush while its response is held
+    if (recover) begin
+      for (int t = 0; t < copies; t++) begin
+        flush_i[t].valid = 1'b1;
+        flush_i[t].kind  = FLUSH_RECOVERY;
+      end
+      d_step();
+      d_steps(3);
+      check(performed_pending_o == copy_mask, $sformatf(
+            "%s: performed_pending %b after the recovery flush", d_name, performed_pending_o));
+      d_hold_responses = 1'b0;
+    end
+
+    // Wait until every copy completes with its access fault
+    trapped = '0;
+    for (int c = 0; c < 40 && trapped != copy_mask; c++) begin
+      foreach (d_completions[i]) begin
+        if (d_completions[i].exc_valid && d_completions[i].rob_idx == rob_idx_of(
+                int'(d_completions[i].thread), 0
+            )) begin
+          trapped[d_completions[i].thread] = 1'b1;
+        end
+      end
+      if (trapped != copy_mask) d_step();
+    end
+    check(trapped == copy_mask, $sformatf("%s: copies %b completed with a fault", d_name, trapped));
+    check(d_count_writes(10) == 0 && d_count_writes(11) == 0, $sformatf(
+          "%s: a faulting access wrote its register", d_name));
+
+    // Trap both copies in one cycle, as the pair does
+    for (int t = 0; t < copies; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(3);
+    check(performed_pending_o == '0, $sformatf(
+          "%s: performed_pending %b after the trap", d_name, performed_pending_o));
+    d_check_empty();
+    d_finish();
+  endtask
+
+  task automatic d_case_trap();
+    d_trap_run("pair amo trap", CFG_REDUNDANT, OP_AMO, AMO_ADD, REGION_BASE + ERROR_OFFSET, 1'b0);
+    d_trap_run("kept pair amo trap", CFG_REDUNDANT, OP_AMO, AMO_ADD,
+               REGION_BASE + ERROR_OFFSET + 64'h8, 1'b1);
+    d_trap_run("kept pair lr trap", CFG_REDUNDANT, OP_LR, AMO_LR,
+               REGION_BASE + ERROR_OFFSET + 64'h10, 1'b1);
+    d_trap_run("kept pair device load trap", CFG_REDUNDANT, OP_LOAD, AMO_ADD, DEVICE_BASE + 64'h30,
+               1'b1);
+    d_trap_run("kept pair device store trap", CFG_REDUNDANT, OP_STORE, AMO_ADD,
+               DEVICE_BASE + 64'h38, 1'b1);
+    d_trap_run("amo trap", CFG_SPLIT_BOTH, OP_AMO, AMO_ADD, REGION_BASE + ERROR_OFFSET + 64'h18,
+               1'b0);
+    d_trap_run("kept amo trap", CFG_SPLIT_BOTH, OP_AMO, AMO_SWAP,
+               REGION_BASE + ERROR_OFFSET + 64'h20, 1'b1);
+  endtask
+
   task automatic run_directed();
     d_case_release();
     d_case_pairs();
@@ -2559,6 +2650,7 @@ module tb_lsu;
     d_case_killed_at_send();
     d_case_send_timing();
     d_case_back_to_back();
+    d_case_trap();
   endtask
 
   initial begin
