@@ -508,8 +508,11 @@ on them.
   dropped by identifier. An AMO, SC, device
   access or pair operation is recorded as performed when it enters the port
   register, stays there until it is accepted, and is no longer killed.
-  A head operation is the oldest micro-op of its thread, so only a thread,
-  recovery or drain flush can reach it. A committed store waits in the
+  Its load-queue entry stays through every flush until the response arrives,
+  and then through every flush but the thread flush of a trap on the access.
+  The response of a pair marks the entries of both copies, so that the trap
+  frees both. A head operation is the oldest micro-op of its thread, so only
+  a thread, recovery or drain flush can reach it. A committed store waits in the
   register while ``store_release_allow`` of its thread is high and is dropped
   when it goes low, so a store already on the port can still leave in the
   cycle in which a fatal stop is decided. Committed stores of one thread can
