@@ -35,6 +35,14 @@ module bsm_loss_monitor
     input logic          [            2:0]                       btb_dropped_i,
     input logic          [            2:0]                       btb_push_thread_i,
     input logic          [NUM_RESOLVE-1:0]                       pht_dropped_i,
+    input logic          [NUM_RESOLVE-1:0]                       pht_push_i,
+    input logic          [NUM_RESOLVE-1:0][  PHT_ROW_W-1:0]      pht_push_row_i,
+    input logic          [NUM_RESOLVE-1:0][  PHT_COL_W-1:0]      pht_push_col_i,
+    input logic          [NUM_RESOLVE-1:0]                       pht_push_thread_i,
+    input logic                                                  btb_write_i,
+    input logic          [  BTB_SET_W-1:0]                       btb_write_set_i,
+    input logic          [  BTB_WAY_W-1:0]                       btb_write_way_i,
+    input logic          [BTB_ENTRY_W-1:0]                       btb_write_entry_i,
     input logic                                                  ifetch_req_valid_i,
     input logic                                                  ifetch_req_ready_i,
     input logic          [IFETCH_ID_W-1:0]                       ifetch_req_id_i,
@@ -83,6 +91,17 @@ module bsm_loss_monitor
   logic            data_hart[DMEM_IDS];
   longint unsigned cycle;
 
+  // Owners of the predictor entries, for the losses of one thread to the
+  // other. An entry is named by its thread, set, tag and slot.
+  localparam int unsigned NAME_W = 1 + BTB_SET_W + BTB_TAG_W + FETCH_SLOT_W;
+
+  logic                    btb_owner[BTB_SETS][BTB_WAYS];
+  logic                    btb_held[BTB_SETS][BTB_WAYS];
+  logic [NAME_W-1:0]       btb_name[BTB_SETS][BTB_WAYS];
+  bit                      btb_lost[logic [NAME_W-1:0]];
+  logic                    btb_queue[$];
+  logic                    pht_owner[PHT_ROWS][PHT_COUNTERS_PER_ROW];
+
   // Resolutions of the last cycle, which training reads now
   br_resolve_t [NUM_RESOLVE-1:0] resolve_q;
 
@@ -99,6 +118,16 @@ module bsm_loss_monitor
     for (int i = 0; i < NUM_FETCH_IDS; i++) begin
       fetch_age[i]  = 0;
       fetch_open[i] = 1'b0;
+    end
+    for (int s = 0; s < BTB_SETS; s++) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        btb_owner[s][w] = 1'b0;
+        btb_held[s][w]  = 1'b0;
+        btb_name[s][w]  = '0;
+      end
+    end
+    for (int r = 0; r < PHT_ROWS; r++) begin
+      for (int c = 0; c < PHT_COUNTERS_PER_ROW; c++) pht_owner[r][c] = 1'b0;
     end
     for (int i = 0; i < DMEM_IDS; i++) begin
       data_sent[i] = 0;
@@ -117,6 +146,32 @@ module bsm_loss_monitor
       if (entry.btb_usable[w] && (entry.btb_slot[w] == resolve.pc[BLOCK_W-1:2])) held = 1'b1;
     end
     return (resolve.taken && !held) ? CAUSE_TARGET : CAUSE_DIRECTION;
+  endfunction
+
+  // Name the BTB entry that would hold a transfer of a thread
+  function automatic logic [NAME_W-1:0] btb_entry_name(logic thread, logic [XLEN-1:0] pc);
+    return {thread, pc[BLOCK_W+:BTB_SET_W], btb_tag(pc), pc[BLOCK_W-1:2]};
+  endfunction
+
+  // Follow a BTB write. Its thread is that of the oldest queued update.
+  function automatic void btb_written(logic [BTB_SET_W-1:0] set, logic [BTB_WAY_W-1:0] way,
+                                      btb_entry_t entry);
+    logic writer;
+    logic [NAME_W-1:0] name;
+    if (btb_queue.size() == 0) begin
+      $error("loss monitor: a BTB write with no queued update");
+      return;
+    end
+    writer = btb_queue.pop_front();
+    if (btb_held[set][way]) begin
+      btb_lost[btb_name[set][way]] = (btb_owner[set][way] != writer);
+      if (btb_owner[set][way] != writer) counts[btb_owner[set][way]][EV_BASE+EV_BTB_EVICT_OTHER]++;
+    end
+    name = {writer, set, entry.tag, entry.slot};
+    if (entry.valid) btb_lost[name] = 1'b0;
+    btb_owner[set][way] = writer;
+    btb_held[set][way]  = entry.valid;
+    btb_name[set][way]  = name;
   endfunction
 
   function automatic ds_class_e refill_class(cause_e cause);
@@ -217,6 +272,17 @@ module bsm_loss_monitor
           cause_e kind;
           kind = mispredict_kind(resolve_q[k], train_entry_i[k]);
           last_mispredict[resolve_q[k].thread] = kind;
+          if (kind == CAUSE_DIRECTION && resolve_q[k].ctrl == CTRL_BRANCH
+              && pht_owner[train_entry_i[k].row_addr][pht_col(train_entry_i[k].ghist, resolve_q[k].pc)]
+                 != resolve_q[k].thread) begin
+            counts[resolve_q[k].thread][EV_BASE+EV_DIRECTION_OTHER]++;
+          end
+          if (kind == CAUSE_TARGET) begin
+            logic [NAME_W-1:0] name;
+            name = btb_entry_name(resolve_q[k].thread, resolve_q[k].pc);
+            if (btb_lost.exists(name) && btb_lost[name])
+              counts[resolve_q[k].thread][EV_BASE+EV_TARGET_OTHER]++;
+          end
           case (kind)
             CAUSE_RETURN: counts[resolve_q[k].thread][EV_BASE+EV_MISPREDICT_RETURN]++;
             CAUSE_TARGET: counts[resolve_q[k].thread][EV_BASE+EV_MISPREDICT_TARGET]++;
@@ -246,6 +312,14 @@ module bsm_loss_monitor
       end
       for (int k = 0; k < NUM_RESOLVE; k++) begin
         if (pht_dropped_i[k]) counts[resolve_q[k].thread][EV_BASE+EV_PHT_DROP]++;
+        if (pht_push_i[k] && !pht_dropped_i[k])
+          pht_owner[pht_push_row_i[k]][pht_push_col_i[k]] = pht_push_thread_i[k];
+      end
+
+      // BTB writes take the oldest queued update, pushes join behind them
+      if (btb_write_i) btb_written(btb_write_set_i, btb_write_way_i, btb_entry_t'(btb_write_entry_i));
+      for (int p = 0; p < 3; p++) begin
+        if (btb_push_i[p] && !btb_dropped_i[p]) btb_queue.push_back(btb_push_thread_i[p]);
       end
 
       // Fetch requests and their ages
