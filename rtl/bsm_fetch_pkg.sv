@@ -8,7 +8,7 @@ package bsm_fetch_pkg;
   localparam int unsigned PHT_COL_W = $clog2(PHT_COUNTERS_PER_ROW);
   localparam int unsigned BTB_WAY_W = $clog2(BTB_WAYS);
   localparam int unsigned BTB_ENTRY_W = 64;
-  localparam int unsigned BTB_TAG_W = 16;
+  localparam int unsigned BTB_TAG_W = 17;
   localparam int unsigned BTB_TARGET_W = BTB_ENTRY_W - 1 - $bits(
       ctrl_kind_e
   ) - FETCH_SLOT_W - BTB_TAG_W;
@@ -85,20 +85,39 @@ package bsm_fetch_pkg;
     btb_entry_t           entry;
   } btb_update_t;
 
+  // Thread that names a thread's BTB entries and gshare rows. Both harts'
+  // code usually lies at the same offsets of their own regions, so thread 1
+  // takes the other half of each table in split mode. The copies of redundant
+  // mode fetch the same path and share every entry, as thread 0.
+  function automatic logic predictor_thread(config_e cfg, logic thread);
+    return thread && (cfg == CFG_SPLIT_BOTH);
+  endfunction
+
   // Gshare row and counter of an instruction. The helpers below read a few
   // bits of wide arguments.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PHT_ROW_W-1:0] pht_row(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc);
-    return ghist[PHT_COL_W+:PHT_ROW_W] ^ pc[2+PHT_COL_W+:PHT_ROW_W];
+  function automatic logic [PHT_ROW_W-1:0] pht_row(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc,
+                                                   logic thread);
+    return ghist[PHT_COL_W+:PHT_ROW_W] ^ pc[2+PHT_COL_W+:PHT_ROW_W] ^ {thread, (PHT_ROW_W - 1)'(0)};
   endfunction
 
   function automatic logic [PHT_COL_W-1:0] pht_col(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc);
     return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
   endfunction
 
-  // BTB tag and target, the target's upper bits come from the block
-  function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc);
-    return pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W];
+  // BTB set, tag and target. The tag keeps the thread, so that an entry of
+  // one thread never hits for the other. The target's upper bits come from
+  // the block.
+  function automatic logic [BTB_SET_W-1:0] btb_set(logic [XLEN-1:0] pc, logic thread);
+    return pc[BLOCK_W+:BTB_SET_W] ^ {thread, (BTB_SET_W - 1)'(0)};
+  endfunction
+
+  function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc, logic thread);
+    return {thread, pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W-1]};
+  endfunction
+
+  function automatic logic btb_hit(btb_entry_t entry, logic [XLEN-1:0] pc, logic thread);
+    return entry.valid && (entry.tag == btb_tag(pc, thread));
   endfunction
 
   function automatic logic [XLEN-1:0] btb_target(logic [XLEN-1:0] pc, btb_entry_t entry);
