@@ -60,15 +60,16 @@ exit in the history.
 The BTB has two ways of ``BTB_SETS`` sets, and each entry predicts one
 transfer of a fetch block. The set is taken from the block address just above
 the block offset, and the tag holds the next 16 address bits and the thread.
-In split mode thread 1 inverts the top bit of its BTB set and of its counter
-row (``btb_set`` and ``pht_row`` in ``bsm_fetch_pkg``). The two harts'
-programs usually lie at the same offsets of their own code regions, and
-without the inversion their transfers would compete for the same sets and
-counters. The thread bit of the tag keeps an entry of one thread from hitting
-for the other. In redundant mode, and with thread 1 parked, both threads
-index the tables as thread 0, so the two copies of a redundant pair, which
-fetch the same path, read and train the same entries. The tag's thread bit is
-taken from the stored target, which keeps 41 bits, so neither table grows.
+In split mode thread 1 inverts the top bit of its set (``btb_set`` in
+``bsm_fetch_pkg``). The two harts' programs usually lie at the same offsets
+of their own code regions, and without the inversion their transfers would
+compete for the same sets. The thread bit of the tag keeps an entry of one
+thread from hitting for the other. In redundant mode, and with thread 1
+parked, both threads index the BTB as thread 0, so the two copies of a
+redundant pair, which fetch the same path, read and train the same entries.
+The tag's thread bit is taken from the stored target, which keeps 41 bits,
+so the entry stays at 64 bits. The counter table is indexed alike for both
+threads.
 
 A direct jump (``jal``) whose target was not predicted is redirected by fetch in
 ``_f3`` from predecode, so a ``jal`` never mispredicts later and needs no

@@ -305,7 +305,7 @@ module bsm_fetch
                  || flush_i[thread_f1].valid
                  || (redirect_f3 && (thread_f3 == thread_f1))
                  || (redirect_f2 && (thread_f2_q == thread_f1));
-  assign row_f1 = pht_row(ghist_q[thread_f1], pc_f1, predictor_thread(cfg_i, thread_f1));
+  assign row_f1 = pht_row(ghist_q[thread_f1], pc_f1);
 
   assign ifetch_req_valid_o = valid_f1;
   assign ifetch_req_addr_o = {pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)};
@@ -346,7 +346,7 @@ module bsm_fetch
       .busy_o          (btb_busy),
       .drain_o         (btb_drain),
       .read_i          (valid_f1),
-      .read_set_i      (btb_set(pc_f1, predictor_thread(cfg_i, thread_f1))),
+      .read_set_i      (btb_set(pc_f1, btb_thread(cfg_i, thread_f1))),
       .read_data_o     (btb_rdata),
       .update_i        (btb_push),
       .update_set_i    (btb_push_set),
@@ -403,7 +403,7 @@ module bsm_fetch
     for (int w = 0; w < BTB_WAYS; w++) begin
       btb_f2[w] = btb_entry_t'(btb_rdata[w]);
       way_valid_f2[w] = btb_f2[w].valid;
-      match_f2[w] = btb_hit(btb_f2[w], pc_f2_q, predictor_thread(cfg_i, thread_f2_q));
+      match_f2[w] = btb_hit(btb_f2[w], pc_f2_q, btb_thread(cfg_i, thread_f2_q));
       way_slot_f2[w] = btb_f2[w].slot;
       usable_f2[w] = match_f2[w] && (btb_f2[w].slot >= pc_f2_q[BLOCK_W-1:2]);
       way_pc = {pc_f2_q[XLEN-1:BLOCK_W], btb_f2[w].slot, 2'b00};

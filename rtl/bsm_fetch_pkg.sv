@@ -85,24 +85,23 @@ package bsm_fetch_pkg;
     btb_entry_t           entry;
   } btb_update_t;
 
-  // Thread that names a thread's BTB entries and gshare rows. Both harts'
-  // code usually lies at the same offsets of their own regions, so thread 1
-  // takes the other half of each table in split mode. The copies of redundant
-  // mode fetch the same path and share every entry, as thread 0.
-  function automatic logic predictor_thread(config_e cfg, logic thread);
-    return thread && (cfg == CFG_SPLIT_BOTH);
-  endfunction
-
   // Gshare row and counter of an instruction. The helpers below read a few
   // bits of wide arguments.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PHT_ROW_W-1:0] pht_row(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc,
-                                                   logic thread);
-    return ghist[PHT_COL_W+:PHT_ROW_W] ^ pc[2+PHT_COL_W+:PHT_ROW_W] ^ {thread, (PHT_ROW_W - 1)'(0)};
+  function automatic logic [PHT_ROW_W-1:0] pht_row(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc);
+    return ghist[PHT_COL_W+:PHT_ROW_W] ^ pc[2+PHT_COL_W+:PHT_ROW_W];
   endfunction
 
   function automatic logic [PHT_COL_W-1:0] pht_col(logic [GHIST_W-1:0] ghist, logic [XLEN-1:0] pc);
     return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
+  endfunction
+
+  // Thread that names a thread's BTB entries. Both harts' code usually lies
+  // at the same offsets of their own regions, so thread 1 takes the other
+  // half of the sets in split mode. The copies of redundant mode fetch the
+  // same path and share every entry, as thread 0.
+  function automatic logic btb_thread(config_e cfg, logic thread);
+    return thread && (cfg == CFG_SPLIT_BOTH);
   endfunction
 
   // BTB set, tag and target. The tag keeps the thread, so that an entry of
