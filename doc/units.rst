@@ -60,10 +60,12 @@ exit in the history.
 The BTB has two ways of ``BTB_SETS`` sets, and each entry predicts one
 transfer of a fetch block. The set is taken from the block address just above
 the block offset, and the tag holds the next 16 address bits and the thread.
-In split mode thread 1 inverts the top bit of its set (``btb_set`` in
-``bsm_fetch_pkg``). The two harts' programs usually lie at the same offsets
-of their own code regions, and without the inversion their transfers would
-compete for the same sets. The thread bit of the tag keeps an entry of one
+In split mode thread 1 inverts the second-highest bit of its set
+(``btb_set`` in ``bsm_fetch_pkg``). The two harts' programs usually lie at
+the same offsets of their own code regions, and their transfers then fall
+into different sets as long as each program's hot code spans at most a
+quarter of the sets (1 KB of code). Programs half the sets (2 KB) apart also
+keep to their own sets. The thread bit of the tag keeps an entry of one
 thread from hitting for the other. In redundant mode, and with thread 1
 parked, both threads index the BTB as thread 0, so the two copies of a
 redundant pair, which fetch the same path, read and train the same entries.

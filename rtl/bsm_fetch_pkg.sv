@@ -96,19 +96,19 @@ package bsm_fetch_pkg;
     return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
   endfunction
 
-  // Thread that names a thread's BTB entries. Both harts' code usually lies
-  // at the same offsets of their own regions, so thread 1 takes the other
-  // half of the sets in split mode. The copies of redundant mode fetch the
-  // same path and share every entry, as thread 0.
+  // Thread that names a thread's BTB entries. The copies of redundant mode
+  // fetch the same path and share every entry, as thread 0.
   function automatic logic btb_thread(config_e cfg, logic thread);
     return thread && (cfg == CFG_SPLIT_BOTH);
   endfunction
 
-  // BTB set, tag and target. The tag keeps the thread, so that an entry of
-  // one thread never hits for the other. The target's upper bits come from
-  // the block.
+  // BTB set, tag and target. Thread 1 inverts the second set bit from the
+  // top, so that code of both harts at the same offsets falls into different
+  // sets up to a quarter of the sets apart, and code half the sets apart
+  // still does. The tag keeps the thread, so that an entry of one thread
+  // never hits for the other. The target's upper bits come from the block.
   function automatic logic [BTB_SET_W-1:0] btb_set(logic [XLEN-1:0] pc, logic thread);
-    return pc[BLOCK_W+:BTB_SET_W] ^ {thread, (BTB_SET_W - 1)'(0)};
+    return pc[BLOCK_W+:BTB_SET_W] ^ {1'b0, thread, (BTB_SET_W - 2)'(0)};
   endfunction
 
   function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc, logic thread);
