@@ -59,19 +59,16 @@ exit in the history.
 
 The BTB has two ways of ``BTB_SETS`` sets, and each entry predicts one
 transfer of a fetch block. The set is taken from the block address just above
-the block offset, and the tag holds the next 16 address bits and the thread.
-In split mode thread 1 inverts the second-highest bit of its set
-(``btb_set`` in ``bsm_fetch_pkg``). The two harts' programs usually lie at
-the same offsets of their own code regions, and their transfers then fall
-into different sets as long as each program's hot code spans at most a
-quarter of the sets (1 KB of code). Programs half the sets (2 KB) apart also
-keep to their own sets. The thread bit of the tag keeps an entry of one
-thread from hitting for the other. In redundant mode, and with thread 1
-parked, both threads index the BTB as thread 0, so the two copies of a
-redundant pair, which fetch the same path, read and train the same entries.
-The tag's thread bit is taken from the stored target, which keeps 41 bits,
-so the entry stays at 64 bits. The counter table is indexed alike for both
-threads.
+the block offset, with the parity of the tag bits added to its top bit
+(``btb_set`` in ``bsm_fetch_pkg``), and the tag holds the next 16 address
+bits. The two harts' programs usually lie at the same offsets of code regions
+whose addresses differ in one tag bit (4 MB apart in the test programs).
+Their transfers then fall into different halves of the sets, so each thread
+keeps up to 2 KB of hot code without evicting the other's entries. Programs
+2 KB apart in regions of equal parity also keep to their own sets. The index
+depends on the address alone, so the two copies of a redundant pair, which
+fetch the same path, read and train the same entries. The counter table is
+indexed alike for both threads.
 
 A direct jump (``jal``) whose target was not predicted is redirected by fetch in
 ``_f3`` from predecode, so a ``jal`` never mispredicts later and needs no

@@ -346,7 +346,7 @@ module bsm_fetch
       .busy_o          (btb_busy),
       .drain_o         (btb_drain),
       .read_i          (valid_f1),
-      .read_set_i      (btb_set(pc_f1, btb_thread(cfg_i, thread_f1))),
+      .read_set_i      (btb_set(pc_f1)),
       .read_data_o     (btb_rdata),
       .update_i        (btb_push),
       .update_set_i    (btb_push_set),
@@ -403,7 +403,7 @@ module bsm_fetch
     for (int w = 0; w < BTB_WAYS; w++) begin
       btb_f2[w] = btb_entry_t'(btb_rdata[w]);
       way_valid_f2[w] = btb_f2[w].valid;
-      match_f2[w] = btb_hit(btb_f2[w], pc_f2_q, btb_thread(cfg_i, thread_f2_q));
+      match_f2[w] = btb_f2[w].valid && (btb_f2[w].tag == btb_tag(pc_f2_q));
       way_slot_f2[w] = btb_f2[w].slot;
       usable_f2[w] = match_f2[w] && (btb_f2[w].slot >= pc_f2_q[BLOCK_W-1:2]);
       way_pc = {pc_f2_q[XLEN-1:BLOCK_W], btb_f2[w].slot, 2'b00};
@@ -448,7 +448,6 @@ module bsm_fetch
 
   // Predecode the block and correct its prediction
   bsm_fetch_block u_block (
-      .cfg_i,
       .data_i       (data_f3),
       .error_i      (error_f3),
       .decode_i     (decode_f3),
@@ -814,7 +813,6 @@ module bsm_fetch
   bsm_fetch_train u_train (
       .clk_i,
       .rst_ni,
-      .cfg_i,
       .resolve_i,
       .flush_i,
       .read_thread_o(train_thread),

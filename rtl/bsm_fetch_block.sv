@@ -4,7 +4,6 @@ module bsm_fetch_block
   import bsm_pkg::*;
   import bsm_fetch_pkg::*;
 (
-    input  config_e                        cfg_i,
     input  logic        [FETCH_DATA_W-1:0] data_i,
     input  logic                           error_i,
     input  predecode_t  [FETCH_INSTRS-1:0] decode_i,
@@ -42,7 +41,6 @@ module bsm_fetch_block
   logic        [ BLOCK_CNT_W-1:0]           write_count;
   fq_entry_t   [FETCH_INSTRS-1:0]           write_entry;
   btb_update_t                              btb_update;
-  logic                                     entry_thread;
 
   assign start = request_i.pc[BLOCK_W-1:2];
 
@@ -129,12 +127,10 @@ module bsm_fetch_block
     end
   end
 
-  assign entry_thread = btb_thread(cfg_i, request_i.thread);
-
   // Teach the BTB a corrected jal, or forget an entry of the wrong kind
   always_comb begin
     btb_update = '0;
-    btb_update.set = btb_set(request_i.pc, entry_thread);
+    btb_update.set = btb_set(request_i.pc);
     btb_update.way =
         btb_way(request_i.btb_match, request_i.btb_valid, request_i.btb_slot, fix_slot, victim_i);
     if (fix_found) begin
@@ -142,7 +138,7 @@ module bsm_fetch_block
         btb_update.entry.valid = 1'b1;
         btb_update.entry.kind = ctrl[fix_slot];
         btb_update.entry.slot = fix_slot;
-        btb_update.entry.tag = btb_tag(request_i.pc, entry_thread);
+        btb_update.entry.tag = btb_tag(request_i.pc);
         btb_update.entry.target = jal_target[fix_slot][2+:BTB_TARGET_W];
       end else begin
         btb_update.way = request_i.pred_way;

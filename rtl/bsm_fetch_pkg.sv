@@ -8,7 +8,7 @@ package bsm_fetch_pkg;
   localparam int unsigned PHT_COL_W = $clog2(PHT_COUNTERS_PER_ROW);
   localparam int unsigned BTB_WAY_W = $clog2(BTB_WAYS);
   localparam int unsigned BTB_ENTRY_W = 64;
-  localparam int unsigned BTB_TAG_W = 17;
+  localparam int unsigned BTB_TAG_W = 16;
   localparam int unsigned BTB_TARGET_W = BTB_ENTRY_W - 1 - $bits(
       ctrl_kind_e
   ) - FETCH_SLOT_W - BTB_TAG_W;
@@ -96,27 +96,17 @@ package bsm_fetch_pkg;
     return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
   endfunction
 
-  // Thread that names a thread's BTB entries. The copies of redundant mode
-  // fetch the same path and share every entry, as thread 0.
-  function automatic logic btb_thread(config_e cfg, logic thread);
-    return thread && (cfg == CFG_SPLIT_BOTH);
+  // BTB set, tag and target. The top set bit takes the parity of the tag
+  // bits as well. Both harts' code usually lies at the same offsets of
+  // regions whose tags differ in one bit, and their loops then fall into
+  // different halves of the sets. The target's upper bits come from the
+  // block.
+  function automatic logic [BTB_SET_W-1:0] btb_set(logic [XLEN-1:0] pc);
+    return pc[BLOCK_W+:BTB_SET_W] ^ {^pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W], (BTB_SET_W - 1)'(0)};
   endfunction
 
-  // BTB set, tag and target. Thread 1 inverts the second set bit from the
-  // top, so that code of both harts at the same offsets falls into different
-  // sets up to a quarter of the sets apart, and code half the sets apart
-  // still does. The tag keeps the thread, so that an entry of one thread
-  // never hits for the other. The target's upper bits come from the block.
-  function automatic logic [BTB_SET_W-1:0] btb_set(logic [XLEN-1:0] pc, logic thread);
-    return pc[BLOCK_W+:BTB_SET_W] ^ {1'b0, thread, (BTB_SET_W - 2)'(0)};
-  endfunction
-
-  function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc, logic thread);
-    return {thread, pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W-1]};
-  endfunction
-
-  function automatic logic btb_hit(btb_entry_t entry, logic [XLEN-1:0] pc, logic thread);
-    return entry.valid && (entry.tag == btb_tag(pc, thread));
+  function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc);
+    return pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W];
   endfunction
 
   function automatic logic [XLEN-1:0] btb_target(logic [XLEN-1:0] pc, btb_entry_t entry);

@@ -6,7 +6,6 @@ module bsm_fetch_train
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    input  config_e                                      cfg_i,
     input  br_resolve_t [NUM_RESOLVE-1:0]                resolve_i,
     input  flush_t      [NUM_THREADS-1:0]                flush_i,
     output logic        [NUM_RESOLVE-1:0]                read_thread_o,
@@ -83,9 +82,7 @@ module bsm_fetch_train
     logic [1:0] counter;
     logic held;
     logic direction_only;
-    logic entry_thread;
     for (int k = 0; k < NUM_RESOLVE; k++) begin
-      entry_thread = btb_thread(cfg_i, train_q[k].thread);
       col = pht_col(read_entry_i[k].ghist, train_q[k].pc);
       counter = read_entry_i[k].row[2*col+:2];
       held = 1'b0;
@@ -105,7 +102,7 @@ module bsm_fetch_train
 
       btb_push_o[k] = train_live[k] && train_q[k].taken && train_q[k].mispredict
                    && (train_q[k].ctrl != CTRL_NONE) && !direction_only;
-      btb_update_o[k].set = btb_set(train_q[k].pc, entry_thread);
+      btb_update_o[k].set = btb_set(train_q[k].pc);
       btb_update_o[k].way = btb_way(
         read_entry_i[k].btb_usable,
         read_entry_i[k].btb_valid,
@@ -116,7 +113,7 @@ module bsm_fetch_train
       btb_update_o[k].entry.valid = 1'b1;
       btb_update_o[k].entry.kind = train_q[k].ctrl;
       btb_update_o[k].entry.slot = train_q[k].pc[BLOCK_W-1:2];
-      btb_update_o[k].entry.tag = btb_tag(train_q[k].pc, entry_thread);
+      btb_update_o[k].entry.tag = btb_tag(train_q[k].pc);
       btb_update_o[k].entry.target = train_q[k].target[2+:BTB_TARGET_W];
     end
   end

@@ -150,9 +150,7 @@ module bsm_loss_monitor
 
   // Name the BTB entry that would hold a transfer of a thread
   function automatic logic [NAME_W-1:0] btb_entry_name(logic thread, logic [XLEN-1:0] pc);
-    logic key;
-    key = btb_thread(cfg_i, thread);
-    return {thread, btb_set(pc, key), btb_tag(pc, key), pc[BLOCK_W-1:2]};
+    return {thread, btb_set(pc), btb_tag(pc), pc[BLOCK_W-1:2]};
   endfunction
 
   // Follow a BTB write. Its thread is that of the oldest queued update.
