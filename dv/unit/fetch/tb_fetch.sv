@@ -1632,6 +1632,46 @@ module tb_fetch;
 `endif
     end_phase("moving call target", ok);
 
+    // Both programs at the same offset of code regions 4 MB apart, as the
+    // harts' regions are placed
+    begin_phase("same offsets");
+    set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    program_base[1] = program_base[0] + 64'h40_0000;
+    swap_program[1] = 1;
+    drain[1] = 1;
+    wait_drained();
+    run_cycles(2500);
+    clear_stats();
+    run_cycles(2500);
+    ok = 1;
+`ifndef BSM_SMALL
+    $display("  resolved %0d branches, %0d returns, mispredicted %0d branches and %0d returns",
+             kind_count(count_resolved, CTRL_BRANCH), kind_count(count_resolved, CTRL_RETURN),
+             kind_count(count_mispredict, CTRL_BRANCH), kind_count(count_mispredict, CTRL_RETURN));
+    $display("  redirects from prediction %0d, from predecode %0d", redirects_f2, redirects_f3);
+    if (kind_count(count_mispredict, CTRL_RETURN) != 0) begin
+      report_error("returns mispredicted with both programs at one offset");
+      ok = 0;
+    end
+    if (kind_count(
+            count_mispredict, CTRL_BRANCH
+        ) * 4 > kind_count(
+            count_resolved, CTRL_BRANCH
+        )) begin
+      report_error("branch accuracy below 75% with both programs at one offset");
+      ok = 0;
+    end
+    if (redirects_f3 * 20 > redirects_f2) begin
+      report_error("BTB misses dominate with both programs at one offset");
+      ok = 0;
+    end
+`endif
+    program_base[1] = 64'h0000_0000_9000_0800;
+    swap_program[1] = 1;
+    drain[1] = 1;
+    wait_drained();
+    end_phase("same offsets", ok);
+
     // Reset in mid-traffic
     begin_phase("reset");
     set_knobs(80, 30, 70, 60, 60, 20, 5, 0, 0);
