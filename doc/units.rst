@@ -57,6 +57,19 @@ the mispredicted transfer, and then the branch's outcome. A loop whose branch
 shares a block with the branch that closes the outer loop then still sees its
 exit in the history.
 
+The BTB has two ways of ``BTB_SETS`` sets, and each entry predicts one
+transfer of a fetch block. The set is taken from the block address just above
+the block offset, with the parity of the tag bits added to its top bit
+(``btb_set`` in ``bsm_fetch_pkg``), and the tag holds the next 16 address
+bits. The two harts' programs usually lie at the same offsets of code regions
+whose addresses differ in one tag bit (4 MB apart in the test programs).
+Their transfers then fall into different halves of the sets, so each thread
+keeps up to 2 KB of hot code without evicting the other's entries. Programs
+2 KB apart in regions of equal parity also keep to their own sets. The index
+depends on the address alone, so the two copies of a redundant pair, which
+fetch the same path, read and train the same entries. The counter table is
+indexed alike for both threads.
+
 A direct jump (``jal``) whose target was not predicted is redirected by fetch in
 ``_f3`` from predecode, so a ``jal`` never mispredicts later and needs no
 checkpoint. Conditional branches and ``jalr`` take a checkpoint

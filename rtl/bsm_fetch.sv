@@ -346,7 +346,7 @@ module bsm_fetch
       .busy_o          (btb_busy),
       .drain_o         (btb_drain),
       .read_i          (valid_f1),
-      .read_set_i      (pc_f1[BLOCK_W+:BTB_SET_W]),
+      .read_set_i      (btb_set(pc_f1)),
       .read_data_o     (btb_rdata),
       .update_i        (btb_push),
       .update_set_i    (btb_push_set),

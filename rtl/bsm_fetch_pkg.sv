@@ -96,7 +96,15 @@ package bsm_fetch_pkg;
     return ghist[PHT_COL_W-1:0] ^ pc[2+:PHT_COL_W];
   endfunction
 
-  // BTB tag and target, the target's upper bits come from the block
+  // BTB set, tag and target. The top set bit takes the parity of the tag
+  // bits as well. Both harts' code usually lies at the same offsets of
+  // regions whose tags differ in one bit, and their loops then fall into
+  // different halves of the sets. The target's upper bits come from the
+  // block.
+  function automatic logic [BTB_SET_W-1:0] btb_set(logic [XLEN-1:0] pc);
+    return pc[BLOCK_W+:BTB_SET_W] ^ {^pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W], (BTB_SET_W - 1)'(0)};
+  endfunction
+
   function automatic logic [BTB_TAG_W-1:0] btb_tag(logic [XLEN-1:0] pc);
     return pc[BLOCK_W+BTB_SET_W+:BTB_TAG_W];
   endfunction
