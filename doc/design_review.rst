@@ -505,9 +505,10 @@ too.
        retirement slot reads one of three reorder-buffer banks, and the
        divider does one subtraction per cycle with registered results.
      - ``make synth``, which still misses the clock before repair (worst
-       slack -700.6 ps, reported for information) while its estimate of the
-       layout meets it by 82.6 ps, and ``make pnr-units``, whose 13 units
-       meet it at both corners. The rules are covered by ``dv/unit/rob`` and
+       slack -547.8 ps, reported for information) while its estimate of the
+       layout meets it by 44.1 ps, and ``make pnr-units``, in which 12 of the
+       13 units meet it at both corners and the reorder buffer misses it at
+       WC by 43.7 ps on a path between two ports. The rules are covered by ``dv/unit/rob`` and
        ``dv/unit/lsu`` (mark gate, RV-4), ``dv/unit/thread_select`` (caps
        from registered room), ``dv/unit/execute`` (divider) and the
        reorder-buffer checker's ``a_head_bank`` assertion. The review of

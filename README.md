@@ -88,8 +88,8 @@ says which tool runs each step.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on `rtl/bsm_core.f`, waivers in `rtl/bsm_lint.vlt` |
-| `make elab` | Checks the elaborated core for latches, loops and driver faults |
+| `make lint` | Verilator `-Wall` and slang on `rtl/bsm_core.f`, in the default build and in the build with the RAM macros (`BSM_ASAP7_MACROS`, with the port stubs of `syn/bsm_asap7_macros.sv`), and the stubs' pins against the macros' LEF and Liberty files, waivers in `rtl/bsm_lint.vlt` |
+| `make elab` | Checks the elaborated core for latches, loops and driver faults, in both builds |
 | `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the split-mode throughput report, a small upset sample and the mutants |
 | `make test-top` | Every top-level program, split and redundant (`dv/README.rst`) |
 | `make coverage` | Line, branch and cover-point coverage of the top-level runs and unit testbenches under Verilator, exclusions in `dv/coverage/exclusions.tsv` |
@@ -114,142 +114,190 @@ must fail. Rows whose line was removed leave the table, and
 ## Measured results
 
 Each figure was measured with the make target named beside it, on the
-full-size build. The suites of `make ci` were measured with `.ci/run` on a
-clean clone of this tree before its last three testbench changes (the
-scoreboard's unretired-store check at the end of a test, the upset
-injector's choice of map entries and the issue-queue testbench's release
-patterns). The two runs that failed there were run again alone on this tree,
-as the table says.
+full-size build of this tree, except where the row names an earlier tree.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
-| Reference model against Spike, one commit stream per program and hart | all match | 46 of 46 streams match: hart 0 of the model's 3 programs, 7 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs (run alone with `make spike-check`, not in `.ci/run`). `exceptions` is left out, its U-mode `wfi` differs (dv/README.rst, Reference model against Spike) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 110 of 116 passed in `.ci/run`. The 4 known-issue runs failed (`recover_access` and `recover_access_red` on the replay bound, `irq_refetch` and `irq_refetch_red` on the interrupt bound). `red_crc` and `upset_map_both_red` failed there and pass alone on this tree after the testbench fixes | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.573, sort+matmul 1.501, sort+listwalk 1.334 (missed), crc+matmul 1.698, crc+listwalk 1.572, matmul+listwalk 1.486 (missed) | `make throughput` |
-| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.828, 0.957, 0.911, 0.691 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.630 against 0.800 (78.8%), 0.823 against 1.166 (70.6%), 0.757 against 1.056 (71.7%), 0.563 against 0.691 (81.5%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, no repair) | 0 ps or better | -563 ps (missed), 5,811 failing endpoints, on the tree with the kept access | `make synth` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +42 ps (`u_fetch/g_thread[0].u_queue/count_q` to `ifetch_req_addr_o`), on the tree with the kept access | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 686,187 and 109,798 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13 passed, each on an earlier tree whose RTL has changed since. Fetch and the reorder buffer ran on the tree with the kept access, before the last prediction changes (`syn/README.rst` gives the tree of each unit) | `make pnr` (`make pnr-units`) |
-| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass, on the netlist of `make synth` on the tree with the kept access, before the last prediction changes | `make gate-sim` |
-| Mutants killed or proved equivalent | all but at most two waived | 29 of 30 (M03, M12 and M14 proved equivalent), M32 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines, 98.1% of branches | `make coverage` |
+| Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on this tree, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) | `make test-top` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing | `make upsets`, `make test-upsets` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
+| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived | `make test` (mutants) |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree. 65 of the 66 top-level coverage runs and the 12 unit testbenches pass, and `mispredict_diverge_t1` fails (see Known issues) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
-| Formal proofs: register ownership (7 steps, proof size), retirement order, store release (9 cycles, proof size), replay flush (unbounded) | all pass | 3 of 4 (retirement order fails its induction step on this tree) | `make formal` |
-| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request within 12 cycles of the recovery broadcast, 15 of the 24 from detection with `replay_flush`, in 80 s of processor time | `make formal` (`make formal-replay_restart`) |
-| `.ci/run` wall time on 8 cores | 30 minutes | 41 minutes (missed) before the simulator ran on one thread, with the IPC window runs, two at a time at the lowest priority, and one debug run beside it. About 31 minutes estimated since, from processor time | `.ci/run`, suite targets one by one |
+| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
+| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
+| Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 37.5 minutes on six cores of a shared machine, with layouts on the other two (not measured on eight). About 125 minutes on two cores (missed, see Known issues) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
-loop on fresh input (`dv/README.rst`, Throughput measurement). The protocol
-models (`make model`) find no error, each within five minutes on one core,
-and the checker finds an error in each faulted copy of the retire model.
-Their states, rules and run times are given in the specification (Protocol
-models).
+loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
+rules and run times of the protocol models are given in the specification
+(Protocol models).
 
 ## Known issues
 
-- Before repair, the core misses 425 MHz by 563 ps of setup slack
-  (`make synth` on the tree with the kept access, before the last prediction
-  changes, 686,187 cells, 5,811 failing endpoints). This
-  figure times ideal clocks and wires estimated from fan-out, before
-  placement and repair, and it moves by about 70 ps between runs of nearly
-  the same tree. The estimate of the layout, which adds the clock tree, the
-  port buffers and placed wires, meets the clock with 42 ps to spare on the
-  same run. The failing endpoints per unit and the 20 worst distinct paths
-  before repair are:
-
-  | Unit of the endpoint | Failing endpoints | Worst slack (ps) |
-  |---|---|---|
-  | u_muldiv | 322 | -563 |
-  | u_rob | 3609 | -504 |
-  | u_lsu | 541 | -335 |
-  | u_iq_b | 64 | -328 |
-  | u_iq_m | 66 | -306 |
-  | u_rename | 674 | -304 |
-  | u_redundancy | 266 | -300 |
-  | u_iq_a | 69 | -296 |
-  | u_alu0 | 128 | -281 |
-  | u_thread_select | 34 | -177 |
-  | u_fetch | 38 | -142 |
+- `.ci/run` does not fit CI's limit of 120 minutes on a two-core machine.
+  Run on two cores of a shared machine (`taskset -c 0,1 .ci/run`) on the
+  tree before the load-queue release fix and the BTB index change, it was
+  stopped after 108 minutes. Every suite but two had passed by then, and
+  123 of the 151 top-level runs and 16 of the 66 coverage runs (1.2 of
+  their 1.84 million cycles) had passed, with none failed. The rest needs
+  about 30 more minutes of one core, so the run needs about 125 minutes on
+  two cores. The largest share is now the coverage runs under Verilator,
+  which simulate about 380 cycles per second against about 1,800 in the
+  simulator, and then the Verilator builds (`dv/README.rst`, CI time).
+- Under Verilator, the coverage run of `mispredict_diverge_t1` fails the
+  reorder-buffer checker's `a_divergent_pair_held` assertion ("a divergent
+  pair retired") at cycle 1,838, seven cycles after its divergence was
+  reported together with a mispredict of thread 1. The same run passes in
+  the simulator, where its timing differs (the divergence comes at cycle
+  1,684), and so does every other divergence run. The cause was not found
+  in this work, so it is not known whether the comparator can let a
+  divergent pair retire. `make coverage` lists the run in
+  `COV_KNOWN_ISSUES`.
+- Split-mode throughput of sort with listwalk (1.362 IPC) and matmul with
+  listwalk (1.496 IPC) misses the target of 1.5 (`make throughput`). The BTB
+  set takes the parity of the tag bits in its top bit, so the harts' code,
+  which lies 4 MB apart, uses different halves of the sets, and listwalk
+  beside sort takes 13 target mispredicts per window instead of 304. The
+  cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the rest of
+  the losses on an empty fetch queue behind a fetch miss, during which a
+  thread can send no further request, on listwalk's load-queue and register
+  shares behind its dependent loads, on sort's data-dependent merge branch
+  and on matmul's 16-trip loop exits, which the 12-bit history cannot see.
+  A pair's figure moves by about 0.02 with the fetch model's random draws.
+  Single-thread listwalk runs at 0.670 IPC (`make ipc`), down from 0.785
+  before the clock work, because the load confirm and the wakeup of a
+  missing load each leave a flop one cycle later, which lengthens a pointer
+  chase, and every data request leaves the port register, so the load-to-use
+  latency of a hit is five cycles.
+- Before repair, the core misses 425 MHz by 547.8 ps of setup slack
+  (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
+  wires estimated from fan-out, before placement and repair, and it moves by
+  100 ps or more between runs of nearly the same tree. The estimate of the
+  layout, which adds the clock tree, the port buffers and placed wires, meets
+  the clock with 44.1 ps to spare. The worst pre-repair paths, one per pair
+  of register groups, are:
 
   | Worst slack (ps) | From | To |
   |---|---|---|
-  | -563 | u_muldiv/wb_tag_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -504 | u_redundancy/u_switch/cfg_q | u_rob/u_array/g_entry.entry_q |
-  | -493 | u_redundancy/u_switch/cfg_q | u_rob/next_group_q |
-  | -356 | u_rob/u_keep/code_q | u_rob/u_compare/pair_ok_o |
-  | -335 | u_muldiv/wb_tag_q | u_lsu/u_port/req_q |
-  | -330 | u_rob/u_keep/code_q | u_rob/u_compare/pair_diverge_o |
-  | -327 | u_iq_b/entry_payload_q | u_iq_b/src_q |
-  | -306 | u_iq_b/entry_payload_q | u_iq_m/src_q |
-  | -305 | u_muldiv/wb_tag_q | u_lsu/u_lq/entry_q |
-  | -305 | u_redundancy/u_switch/state_q | u_rename/u_maps/comm_a_q |
-  | -300 | u_muldiv/wb_tag_q | u_redundancy/u_replay/last_pc_q |
-  | -296 | u_iq_b/entry_payload_q | u_iq_a/src_q |
-  | -296 | u_muldiv/wb_tag_q | u_redundancy/u_replay/fatal_pc_q |
-  | -288 | u_redundancy/u_switch/cfg_q | u_lsu/u_sq/view_q |
-  | -287 | u_rob/u_keep/code_q | u_rob/u_compare/pair_diff_o |
-  | -281 | u_bypass/ex_q | u_alu0/resolve_q |
-  | -281 | u_rob/arch_pc_q | u_rename/u_maps/spec_a_q |
-  | -275 | u_redundancy/u_switch/state_q | u_rename/u_maps/comm_b_q |
-  | -274 | u_bypass/ex_q | u_alu0/complete_q |
-  | -267 | u_redundancy/u_switch/state_q | u_rename/u_maps/spec_b_q |
-
-- The register ownership proof is bounded to 7 steps and the store release
-  proof to 9 cycles, both on the proof-size build (`BSM_TINY`), because one
-  unbounded attempt at each was not decided within far more than the CI
-  budget. The eighth ownership step takes more than 5 minutes of processor
-  time, and the store release check takes about 7 minutes, over the budget,
-  because cycle 8 is the first in which a write can leave. Its 9 cycles
-  reach device stores and AMOs on the data port but no plain store (first in
-  cycle 9) and no SC. The ownership proof does not cover mode switches or
-  the parked configuration. The store release proof assumes rules of the
-  issue queue, reorder buffer and thread select that no proof covers, and
-  the store release checker asserts them in every top-level run, except the
-  queue indices that a dispatch takes and the flush kill fields
-  (`dv/formal/README.rst`, Store release).
-- The retirement order proof fails its induction step on this tree, on the
-  invariant that ties the head, tail and window pointers of the reorder
-  buffer to the harness model. Its base case passes. It passed before the
-  reorder buffer began to keep a performed head through a recovery, and the
-  cause has not been analysed yet. It is not listed in
-  `dv/formal/known_issues.tsv`, so `make formal` fails.
+  | -548 | u_alu0/wb_q | u_muldiv/u_multiplier/partial_ex2_q |
+  | -521 | u_alu0/wb_q | u_lsu/u_port/req_q |
+  | -483 | u_alu0/wb_q | u_redundancy/u_replay/last_pc_q |
+  | -481 | u_alu0/wb_q | u_redundancy/u_replay/fatal_pc_q |
+  | -472 | u_alu0/wb_q | u_lsu/u_lq/entry_q |
+  | -388 | u_alu0/wb_q | u_lsu/u_sq/entry_q |
+  | -365 | u_alu0/wb_q | u_lsu/u_wb/pending_preg_q |
+  | -364 | u_rename/ds_q | u_rename/u_ckpt/map_a_q |
+  | -358 | u_alu0/wb_q | u_redundancy/u_flush/flush_q |
+  | -295 | u_rename/ds_q | u_rename/u_ckpt/map_b_q |
+  | -239 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
+  | -219 | u_lsu/cfg_q | u_rob/parity_error_cm2_q |
+  | -217 | u_lsu/cfg_q | u_rob/u_compare/pair_ok_o |
+  | -215 | u_lsu/cfg_q | u_lsu/u_lq/entry_q |
+  | -214 | u_lsu/cfg_q | u_rob/arch_pc_q |
+  | -206 | u_lsu/cfg_q | u_redundancy/u_watchdog/count_next_q |
+  | -196 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.part_q |
+  | -194 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
+  | -193 | u_lsu/cfg_q | u_rename/g_freelist.u_freelist/entry_q |
+  | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
+- The reorder buffer's layout on this tree misses setup at WC by 43.7 ps
+  (`make pnr-units PNR_UNITS=rob`). The path runs from the load/store unit's
+  store view (`store_view_i`) through the pair's store comparison and the
+  retirement decision to the error report (`err_o`), so it crosses the unit
+  between two ports whose delays take 30% of the clock each. The same path
+  had 12.3 ps to spare in the layout of commit `14290b4`, before the CSR
+  change added a term to the retirement's illegal-instruction check. In the
+  whole core the estimate of the layout meets the clock with 44.1 ps to
+  spare. Hold slack and the BC corner pass, every net is routed, the router
+  reports no DRC violation and the routed netlist is equal to the RTL. This
+  was the one layout attempt on this tree.
+- The fetch request outputs are driven from the fetch 1 choice, so they do
+  not leave a flop (Interface, Ports). APB read data follows the address of
+  the access phase, as APB provides. Every other output leaves a flop. One
+  attempt moved the thread choice a cycle earlier and drove the request
+  port from a register. Every functional run and both restart proofs passed
+  with it, but the router left 291 violations on M4 in the fetch unit's
+  layout, and the choice then reads ICOUNT counts a cycle older, which cost
+  crc with listwalk 1.6% of its split-mode throughput. It was not merged.
+- The `replay_restart` proof assumes that no branch resolves while a
+  recovery's restart waits, and that the only flush in that time is the
+  thread flush of a kept access's trap, at most one per thread, which
+  replaces that thread's restart. The restart checker asserts both in every
+  top-level run, and `recover_trap_restart` meets such a trap in 12 of its 32
+  recoveries. Once such a trap has met the other thread's waiting restart,
+  that restart may come 15 cycles after the broadcast (18 after detection).
+  The `replay_flush` proof keeps fetch running for only the first 12 of those
+  cycles, so the last 3 are checked in simulation only. The proof also shows
+  that a full BTB update queue at a recovery can delay a restart request to
+  12 cycles after the broadcast. No top-level run has shown this: the queue
+  held at most 3 updates in any measured run, and at most 1 at a recovery.
+- The register ownership proof is bounded to 7 steps on the proof-size
+  build (`BSM_TINY`), because the one unbounded attempt was not decided
+  within far more than the CI budget, and it does not cover mode switches or
+  the parked configuration. The store release properties are checked by
+  three bounded proofs on the proof-size build, each to the first cycle in
+  which its kind of write can leave plus one: plain stores to 10 cycles,
+  device stores and AMOs to 9 cycles and SCs to 12 cycles. No unbounded
+  proof of that harness was decided, so later releases are checked only by
+  the concurrent twin in every top-level run. The harness dispatches and
+  retires one micro-op per group, keeps addresses below 64, data below 256
+  and PCs below 256, and assumes rules of the issue queue, reorder buffer and
+  thread select that no proof covers. The store release checker asserts
+  them in every top-level run (`dv/formal/README.rst`, Store release).
 - The retirement order proof runs the small build, whose reorder buffer has
   one bank, so the three-bank read of the full-size build is checked only by
   simulation and the `a_head_bank` assertion.
-- Every data request leaves the load/store unit's port register, so a load
-  or atomic is sent in the cycle after its address stage and the load-to-use
-  latency of a hit is five cycles. AMOs, SC, LR and device accesses wait one
-  cycle in the register, and redundant-mode store releases go every second
-  cycle. A store already on the port can still be accepted in the cycle in
-  which a fatal stop is decided. The synthesis, IPC and throughput figures
-  above were measured before this change and have not been taken again.
-- The fetch request outputs are driven from the fetch 1 choice, so they do
-  not leave a flop (Interface, Ports). APB read data follows the address of
-  the access phase, as APB provides.
+- The replay bound of 24 cycles assumes that the fetch memory accepts the
+  restart request. The interface gives the longest answer time (46 cycles)
+  but no limit on how long `ifetch_req_ready_i` may stay low, and the
+  specification's sizing of the restart identifiers covers a hold-off of up
+  to 72 cycles.
+- No test upsets the kept copy of a performed access itself, so its
+  correction of a single flipped bit and the fatal report of an
+  uncorrectable copy are not exercised. The runs upset the reorder-buffer
+  entry of the kept access instead (`upset_kept_amo`, `upset_kept_amo_red`).
+- The core keeps `menvcfg.FIOM` writable and makes `hpmcounter3` to `31`
+  illegal in U mode, where Spike keeps FIOM at 0 and lets `mcounteren`
+  enable those counters. The architecture leaves both open, so `privilege`,
+  which tests them, is left out of the Spike check, and so is `store_error`,
+  whose error response Spike does not model (`dv/README.rst`, Reference
+  model against Spike).
+- A store already on the data port can still be accepted in the cycle in
+  which a fatal stop is decided. AMOs, SC, LR and device accesses wait one
+  cycle in the port register, and redundant-mode store releases go every
+  second cycle.
 - CSR instructions complete one cycle after execute, which costs about 5% of
   the cycles of the `csr` program.
 - Thread select's pop of the fetch queue arrives late in the cycle, and the
   fetch queue's shift waits for it.
-- Rename's error reports now reach the controller two cycles after the
+- Rename's error reports reach the controller two cycles after the
   detection. The retirement hold then starts in the same cycle in which the
   first younger micro-op could retire, with no cycle to spare. The rename
   checker's `a_younger_held` assertion, which runs in every top-level run and
   in the rename unit testbench, follows the physical registers of the younger
   micro-ops, so it covers only those that write a register. It does not run
   in the reorder-buffer unit testbench, which has no rename unit.
-- Mutant M32 is waived (`dv/mutants/waivers.tsv` gives the reason) and has no
+- The reorder buffer's write cycle still folds two parities of the entry
+  (the next PC's and the payload's), which rename 2 could form a stage
+  earlier.
+- Mutants M32 and M40 are waived (`dv/mutants/waivers.tsv` gives the
+  reasons), the two waivers allowed. M40 (`rtl/bsm_rob_array.sv` line 291)
+  adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
+  `ROB_BANKS` equals that value, so it is equivalent by reasoning. An
+  equivalence proof of the array did not finish in 500 seconds. M32 has no
   equivalence proof.
-- Layout: `make pnr-units` passed on all 13 units, each with every net
-  routed, no router DRC violation, no negative setup or hold slack at WC and
-  BC, and its routed netlist proved equal to its RTL (`syn/README.rst`).
-  Each ran on an earlier tree, fetch and the reorder buffer on the tree with
-  the kept access, so every unit must be run again. The reorder buffer meets setup
-  at WC by 12.3 ps, on a path from one port to another through the unit.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
@@ -257,33 +305,6 @@ models).
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
 - Under Verilator the coverage run of `flush_branches` misses its timed race
-  of two mispredicts of one thread with the higher PC first, since this
-  build's pipeline changes. It passes in the simulator, and the cause was not
-  analysed. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not fail
-  on it.
-- Mutant M40 (`rtl/bsm_rob_array.sv` line 291, drawn to replace M02, whose
-  line the APB answer registers removed) survives the `rob` testbench. It
-  adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
-  `ROB_BANKS` equals that value, so the mutant is equivalent by reasoning.
-  An equivalence proof of the array did not finish in 500 seconds, so M40 is
-  waived in `dv/mutants/waivers.tsv` beside M32, the two waivers allowed.
-- Split-mode throughput of sort with listwalk (1.334 IPC) and matmul with
-  listwalk (1.486 IPC) misses the target of 1.5 (`make throughput`). The
-  cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the largest
-  losses on an empty fetch queue behind a fetch miss, during which a thread
-  can send no further request, on listwalk's load-queue and register shares
-  behind its dependent loads, on sort's data-dependent merge branch and on
-  matmul's 16-trip loop exits, which the 12-bit history cannot see. Beside
-  sort, listwalk takes 304 target mispredicts per window (taken branches that
-  the BTB did not hold). The two harts' code lies at the same offsets 4 MB
-  apart, so it shares every BTB set, which was not measured apart.
-  Single-thread listwalk dropped from 0.785 to 0.691 IPC (`make ipc`),
-  because the load confirm and the wakeup of a missing load each leave a flop
-  one cycle later than before, which lengthens a pointer chase.
-- `make ci` needs about 245 minutes of processor time, estimated from its
-  suites run one by one with the simulator on one thread (`dv/README.rst`,
-  Continuous integration). That is about 120 minutes on two cores, at CI's
-  limit of 120 minutes and far above the 90 minutes that would leave a
-  margin, so CI on a two-core machine is expected to be stopped. On eight
-  cores it is about 31 minutes. `.ci/run` itself was not run with
-  these changes. The last run, before them, took 41 minutes on 8 cores.
+  of two mispredicts of one thread with the higher PC first. It passes in the
+  simulator, and the cause was not analysed. `make coverage` lists it in
+  `COV_KNOWN_ISSUES` and does not fail on it.
