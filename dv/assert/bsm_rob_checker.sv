@@ -288,6 +288,9 @@ module bsm_rob_checker
 
 endmodule
 
+// Take the report from the reorder buffer's own sources, not from its port. Verilator merges
+// the port with the core's error net, so a testbench force on that net would show here as a
+// report that the comparator never raised, beside pairs that agreed and retire.
 bind bsm_rob bsm_rob_checker u_rob_checker (
     .clk_i,
     .rst_ni,
@@ -302,7 +305,10 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .retire_o,
     .trap_req_o,
     .tflush_req_o,
-    .err_o,
+    .err_o(
+        (keep_err.valid && keep_err.kind == ERR_MAP_COMMITTED) ? keep_err :
+            thread_err[0].valid ? thread_err[0] : thread_err[1].valid ? thread_err[1] : keep_err
+    ),
     .arch_pc_o,
     .arch_pc_known(arch_pc_known_q),
     .head_bank    (head_bank_q),
