@@ -124,7 +124,7 @@ coverage:
 # flush_branches misses its timed race of two mispredicts with the higher PC
 # first since this build's pipeline changes. It passes in the simulator, and
 # the cause was not analysed.
-COV_KNOWN_ISSUES := flush_branches mispredict_diverge_t1
+COV_KNOWN_ISSUES := flush_branches
 
 coverage-summary:
 	@passed=0; failed=0; known=0; \

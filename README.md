@@ -133,7 +133,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree. 65 of the 66 top-level coverage runs and the 12 unit testbenches pass, and `mispredict_diverge_t1` fails (see Known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree. 65 of the 66 top-level coverage runs and the 12 unit testbenches passed there. The other, `mispredict_diverge_t1`, failed on the reorder-buffer checker, which under Verilator read the divergence report that the testbench forces onto the core's error net. The checker now reads the unit's own report, and the run passes alone under Verilator, as it did in the simulator | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
@@ -157,15 +157,6 @@ rules and run times of the protocol models are given in the specification
   two cores. The largest share is now the coverage runs under Verilator,
   which simulate about 380 cycles per second against about 1,800 in the
   simulator, and then the Verilator builds (`dv/README.rst`, CI time).
-- Under Verilator, the coverage run of `mispredict_diverge_t1` fails the
-  reorder-buffer checker's `a_divergent_pair_held` assertion ("a divergent
-  pair retired") at cycle 1,838, seven cycles after its divergence was
-  reported together with a mispredict of thread 1. The same run passes in
-  the simulator, where its timing differs (the divergence comes at cycle
-  1,684), and so does every other divergence run. The cause was not found
-  in this work, so it is not known whether the comparator can let a
-  divergent pair retire. `make coverage` lists the run in
-  `COV_KNOWN_ISSUES`.
 - Split-mode throughput of sort with listwalk (1.362 IPC) and matmul with
   listwalk (1.496 IPC) misses the target of 1.5 (`make throughput`). The BTB
   set takes the parity of the tag bits in its top bit, so the harts' code,
