@@ -34,8 +34,16 @@ ci:
 	@$(MAKE) --no-print-directory -k -j$(CI_JOBS) CI_POOL=1 COV_BUILD_JOBS=$(CI_BUILD_JOBS) \
 	  MUTANT_JOBS=$(CI_MUTANT_JOBS) ci-suites
 
-ci-suites: ci-programs .WAIT coverage test-top throughput test-upsets formal mutants unit-tests \
-           spike-check lint elab
+CI_SUITES := coverage test-top throughput test-upsets formal mutants unit-tests spike-check lint elab
+
+.PHONY: $(addprefix ci-suite-,ci-programs $(CI_SUITES))
+
+ci-suites: ci-suite-ci-programs .WAIT $(addprefix ci-suite-,$(CI_SUITES))
+
+# One suite in a make of its own, timed. The sub-make draws its jobs from the
+# pool of this one.
+$(addprefix ci-suite-,ci-programs $(CI_SUITES)): ci-suite-%:
+	+@bash dv/scripts/suite_time.sh $* $(MAKE) --no-print-directory $*
 
 ci-programs: top-programs upset-programs top-compile
 
