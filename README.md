@@ -138,7 +138,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 27.0 minutes on eight cores, every suite passing (336 passed, 0 failed). About 125 minutes on two cores (missed, see Known issues) | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 22.5 minutes on eight cores and 95.6 minutes held to two cores (`taskset -c 0,1`), within CI's limit of 120 minutes, each run with every suite passing (336 passed, 0 failed), on commit `1a2c9c2`. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
@@ -147,16 +147,6 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
-- `.ci/run` takes 27.0 minutes on eight cores but does not fit CI's limit of
-  120 minutes on a two-core machine. Run on two cores of a shared machine (`taskset -c 0,1 .ci/run`) on the
-  tree before the load-queue release fix and the BTB index change, it was
-  stopped after 108 minutes. Every suite but two had passed by then, and
-  123 of the 151 top-level runs and 16 of the 66 coverage runs (1.2 of
-  their 1.84 million cycles) had passed, with none failed. The rest needs
-  about 30 more minutes of one core, so the run needs about 125 minutes on
-  two cores. The largest share is now the coverage runs under Verilator,
-  which simulate about 380 cycles per second against about 1,800 in the
-  simulator, and then the Verilator builds (`dv/README.rst`, CI time).
 - Split-mode throughput of sort with listwalk (1.362 IPC) and matmul with
   listwalk (1.496 IPC) misses the target of 1.5 (`make throughput`). The BTB
   set takes the parity of the tag bits in its top bit, so the harts' code,
