@@ -35,14 +35,15 @@ ci:
 	  MUTANT_JOBS=$(CI_MUTANT_JOBS) ci-suites
 
 CI_SUITES := coverage test-top throughput test-upsets formal mutants unit-tests spike-check lint elab
+CI_TIMED := $(addprefix ci-suite-,ci-programs $(CI_SUITES))
 
-.PHONY: $(addprefix ci-suite-,ci-programs $(CI_SUITES))
+.PHONY: $(CI_TIMED)
 
 ci-suites: ci-suite-ci-programs .WAIT $(addprefix ci-suite-,$(CI_SUITES))
 
 # One suite in a make of its own, timed. The sub-make draws its jobs from the
 # pool of this one.
-$(addprefix ci-suite-,ci-programs $(CI_SUITES)): ci-suite-%:
+$(CI_TIMED): ci-suite-%:
 	+@bash dv/scripts/suite_time.sh $* $(MAKE) --no-print-directory $*
 
 ci-programs: top-programs upset-programs top-compile
