@@ -32,9 +32,9 @@ Port                       Dir    Width  Description
 ``ifetch_req_valid_o``     out    1      Fetch request valid
 ``ifetch_req_ready_i``     in     1      Fetch request accepted
 ``ifetch_req_addr_o``      out    64     Fetch address, 16-byte aligned
-``ifetch_req_id_o``        out    3      Request identifier: thread, slot
+``ifetch_req_id_o``        out    4      Request identifier: thread, slot
 ``ifetch_rsp_valid_i``     in     1      Fetch response valid
-``ifetch_rsp_id_i``        in     3      Identifier of the answered request
+``ifetch_rsp_id_i``        in     4      Identifier of the answered request
 ``ifetch_rsp_data_i``      in     128    Four instructions, lowest address in bits
                                          31:0
 ``ifetch_rsp_error_i``     in     1      Fetch access error
@@ -81,10 +81,9 @@ Output                     From a flop  Source
 ``fault_event_valid_o``    Yes          Event register
 ``fault_event_class_o``    Yes          Event register
 ``mode_redundant_o``       Yes          Mode register of the switch sequencer
-``ifetch_req_valid_o``     No           Thread choice of ``_f1``, or the held request
-                                        of a stalled port
-``ifetch_req_addr_o``      No           PC select of ``_f1``, or the held request
-``ifetch_req_id_o``        No           Slot choice of ``_f1``, or the held request
+``ifetch_req_valid_o``     Yes          Fetch request register
+``ifetch_req_addr_o``      Yes          Fetch request register
+``ifetch_req_id_o``        Yes          Fetch request register
 ``pready_o``               Yes          APB answer register, set in the setup phase
 ``pslverr_o``              Yes          APB answer register, set in the setup phase
 ``prdata_o``               No           Register selected by ``paddr_i`` in the access
@@ -95,46 +94,51 @@ Instruction fetch
 -----------------
 
 A request is transferred in a cycle in which ``ifetch_req_valid_o`` and
-``ifetch_req_ready_i`` are both high. The core holds the request, its
-address and its identifier stable until it is accepted. Every accepted
-request gets exactly one response, marked by ``ifetch_rsp_valid_i`` for one
-cycle and carrying the request's identifier on ``ifetch_rsp_id_i``. A
-response may come one cycle after acceptance at the earliest and must come
-within 46 cycles of acceptance, the longest miss of the fetch memory. Responses
-may return in any order. The core accepts a response in every cycle.
+``ifetch_req_ready_i`` are both high. The three request outputs leave the
+fetch request register, and the core holds them stable until the request is
+accepted, also when a flush or redirect kills the request while it waits.
+Every accepted request gets exactly one response, marked by
+``ifetch_rsp_valid_i`` for one cycle and carrying the request's identifier on
+``ifetch_rsp_id_i``. A response may come one cycle after acceptance at the
+earliest and must come within 46 cycles of acceptance, the longest miss of
+the fetch memory. Responses may return in any order. The core accepts a
+response in every cycle.
 
-The identifier holds the thread in bit 2 and a slot in bits 1:0. Slots 0
-and 1 carry sequential fetch. Slots 2 and 3 are the thread's restart
-identifiers. Slot 2 is taken only by the first request of a thread after a
-thread flush or recovery flush of that thread, and slot 3 only by the first
-request after a recovery flush while slot 2 is still outstanding. The first
-request after a branch kill takes a sequential slot. The core sends an
-identifier again only after its response has arrived, so the limits below
-follow.
+The identifier (``IFETCH_ID_W`` = 4 bits) holds the thread in bit 3 and a
+slot in bits 2:0 (``IFETCH_SLOT_W`` = 3). Slots 0 to 3 carry sequential
+fetch. Slots 4 and 5 are the thread's restart identifiers. Slot 4 is taken
+only by the first request of a thread after a thread flush or recovery flush
+of that thread, and slot 5 only by the first request after a recovery flush
+while slot 4 is still outstanding. Slots 6 and 7 are never sent. The first
+request after a branch kill or a predecode redirect takes a sequential slot.
+The core sends an identifier again only after its response has arrived, so
+the limits below follow.
 
 =====================================  =====
 Requests outstanding                   Limit
 =====================================  =====
-Sequential fetch of one thread         2
-Restarts of one thread (slots 2, 3)    2
-One thread                             4
-Both threads                           8
+Sequential fetch of one thread         4
+Restarts of one thread (slots 4, 5)    2
+One thread                             6
+Both threads                           12
 =====================================  =====
 
 Because each thread has its own slots, a miss of one thread never stops
 the other thread's fetch, and a restart after a thread or recovery flush
 never waits for the response of a request that the flush killed. The restart
-request can be valid on the port in the cycle of the flush. It waits only behind a
-stalled request already on the port and, for one cycle, behind the restart
-of the other thread. When slot 2 still waits for the response of an earlier
-restart, a recovery's restart takes slot 3, and a thread flush's restart
-takes a free sequential slot. The specification (Restart identifiers) shows
-why slot 3 is always free at a recovery.
+request is loaded into the request register in the cycle of the flush
+broadcast and is valid on the port in the next cycle. It waits only behind a
+stalled request already in the register and, for one cycle, behind the
+restart of the other thread. When slot 4 still waits for the response of an
+earlier restart, a recovery's restart takes slot 5, and a thread flush's
+restart takes a free sequential slot. The specification (Restart
+identifiers) shows why slot 5 is always free at a recovery.
 
-A request can be killed after it is sent, by a flush or by a redirect of
-its own thread, including a redirect decided in the cycle the request is
-sent. The memory must still answer a killed request. The core discards that
-response by its identifier and writes nothing of it to the fetch queue.
+A request can be killed after it is loaded, by a flush or by a redirect of
+its own thread, and a guessed request (see the specification, Front end) is
+killed when the prediction of the block before it exits taken. The memory
+must still answer a killed request. The core discards that response by its
+identifier and writes nothing of it to the fetch queue.
 
 A response with ``ifetch_rsp_error_i`` set gives an instruction access
 fault on each instruction of the block that the core executes.

@@ -21,8 +21,9 @@ Unit                              Module                        Content
 Fetch                             ``bsm_fetch``                 Per-thread PC, ICOUNT fetch choice, 512-entry
                                                                 BTB, gshare with 12-bit history per thread
                                                                 over 4,096 counters, 8-entry return stack per
-                                                                thread, fetch target queue, fetch queue of 16
-                                                                instructions per thread with predecode
+                                                                thread, fetch target queue of 32 blocks and
+                                                                fetch queue of 32 instructions per thread,
+                                                                request register, predecode
 Decode                            ``bsm_decode``                Three instructions per cycle, illegal
                                                                 instruction detection
 Thread select and dispersal       ``bsm_thread_select``         Dispatch thread choice, resource checks
@@ -57,6 +58,132 @@ latency. A load sends its request from a register in the cycle after its
 address stage, searches the store queue in parallel and wakes its consumers
 speculatively so that they meet the data of a hit, which gives a load-to-use
 distance of five cycles between the two selects. Divides wake their consumers when the quotient is known.
+
+Front end
+---------
+
+The front end is decoupled. The predictor runs ahead of fetch and writes
+each fetch block that it predicts into its thread's fetch target queue. A
+request stage sends the blocks of that queue to the fetch port, and the
+responses enter the fetch queue in request order.
+
+=========  ========  ==============================================================
+Stage      Suffix    Work
+=========  ========  ==============================================================
+Predict 1  ``_f1``   Predictor thread choice, BTB and counter RAM read
+Predict 2  ``_f2``   Prediction, next predicted PC, target-queue write
+Request    ``_rq``   Request thread choice and slot choice, request register load
+Port       \-        Request on the port from the register, response
+Deliver    \-        Oldest arrived block of a thread chosen and predecoded
+Fetch 3    ``_f3``   Prediction check, fetch-queue write, predecode redirect
+=========  ========  ==============================================================
+
+Predictor
+~~~~~~~~~
+
+The predictor (BTB, gshare and the return stacks) serves one thread per
+cycle. It chooses among the threads that run, are not stopped and have a
+free target-queue entry, counting the block in ``_f2``. A thread whose
+redirect block still waits for its prediction goes first. Otherwise the
+thread that is not in ``_f2`` is preferred, then the smaller ICOUNT count,
+alternating on a tie. A read of the thread in ``_f2`` assumes the sequential
+block and is dropped when ``_f2`` predicts a taken transfer.
+
+The fetch target queue holds ``FTQ_DEPTH`` blocks per thread (32, or 8 in
+the small builds). An entry holds the block's start PC, its predicted exit
+slot, kind and target, the global history, the counter row read for the
+prediction, the return-stack pointer and top, and the BTB ways. An entry is
+written in ``_f2`` and freed when the last instruction of its block retires,
+so the predictor runs up to ``FTQ_DEPTH`` blocks ahead of retirement.
+
+In redundant mode the predictor trains from thread 0 alone. Thread 1's
+resolutions and predecode corrections write no counter and no BTB entry,
+because both copies resolve the same branch with the same history. Thread
+1's mispredicts still redirect its own fetch.
+
+Requests
+~~~~~~~~
+
+The request register drives the fetch port. When it is empty, or its
+request is accepted in the cycle, the request stage loads one request. A
+restart request, the first request after a thread flush or recovery flush,
+goes ahead of every other request of either thread. Among the remaining
+threads with a request to send, the smaller ICOUNT count wins, alternating
+on a tie. A thread's next request is, in this order:
+
+1. its redirect block, loaded from the redirect PC directly,
+2. the guessed block that follows the redirect block, in the cycle after it,
+3. its oldest target-queue block that has not been requested.
+
+A thread sends a request only if it has a free slot and the room rule
+holds. Each thread has four sequential slots (0 to 3) and two restart
+identifiers (4 and 5), as the interface chapter states. The room rule
+counts every block that can still write the thread's fetch queue: the
+request register, each outstanding request that is not killed, each slot
+that holds a response and the ``_f3`` register. A request is loaded only
+if the fetch queue's free entries, less four for each such block, leave at
+least four. Every response therefore has a place, and the core accepts
+every response.
+
+A response that arrives before an older request of its thread waits in its
+slot's data register. The slots of a thread deliver one block per cycle to
+``_f3`` in request order, alternating between the threads when both have a
+block ready, and a block is ready only when its response and its
+prediction have both arrived. ``FQ_DEPTH`` is 32 instructions per thread (8
+in the small builds), so a thread whose queue is full when a miss comes
+still has up to 28 instructions for the back end while the miss is served.
+
+Redirects
+~~~~~~~~~
+
+=====================  ==========================  ================================
+Redirect               Target queue                Fetch queue
+=====================  ==========================  ================================
+Branch kill            Blocks younger than the     Emptied
+                       branch's block removed
+Thread flush,          Emptied                     Emptied
+recovery flush
+Predecode redirect     Blocks younger than the     Kept, block written up to the
+                       redirecting block removed   corrected transfer
+=====================  ==========================  ================================
+
+Every redirect kills the thread's outstanding requests and the request in
+the register if it belongs to the thread. A killed request keeps its slot
+until its response arrives, and the response is discarded by its
+identifier. The predictor is steered to the redirect PC, and the history and
+return stack are restored as described in :doc:`units`.
+
+The first request after a redirect does not wait for its prediction. For a
+flush, the request stage loads it from the broadcast target in the cycle of
+the broadcast. For a predecode redirect, which is decided late in ``_f3``, it
+loads it from a register one cycle later. The predictor predicts that block
+in the cycle after the redirect, and the prediction joins the request's slot
+when it is made. In the cycle after the redirect request, the request stage
+sends the next sequential block on its own, as a guess. When the prediction
+of the redirect block exits taken, the guessed request is killed and the
+predicted target is fetched from the target queue. If the predictor writes
+the redirect block or the guessed block into the target queue before the
+request stage could load it, the stage takes that block from the queue
+instead.
+
+A predecode redirect acts only when its block is delivered to ``_f3``, so
+it never kills an older request that is still outstanding.
+
+Mispredict penalty
+~~~~~~~~~~~~~~~~~~
+
+A branch that mispredicts in ``_ex`` in cycle n is resolved in ``_wb`` in
+n+1, and its kill is broadcast in n+2. The redirect request is on the port in
+n+3. With a hit (one cycle), the block is delivered in n+4, written in ``_f3``
+in n+5, and its first instruction is in ``_de`` in n+6 and in ``_ex`` in
+n+12 at the earliest. The mispredict penalty is therefore 11 cycles between
+the branch's ``_ex`` and that of the first correct-path instruction. The
+guessed block follows one cycle behind the redirect block. When the redirect
+block exits taken, its target is predicted in ``_f1`` in n+5, written to the
+target queue in n+6, requested in n+7 and on the port in n+8, four cycles
+after the guess would have been. The request register adds no cycle to the
+penalty of the previous front end, in which the request left ``_f1``
+directly.
 
 Threads and their shares
 ------------------------
@@ -573,16 +700,16 @@ outstanding.
 Restart identifiers
 ~~~~~~~~~~~~~~~~~~~
 
-Each thread has two restart identifiers on the fetch port, slots 2 and 3 (see
+Each thread has two restart identifiers on the fetch port, slots 4 and 5 (see
 :doc:`interface`). The first request after a thread flush or a recovery flush
-takes slot 2 when it is free. The first request after a recovery takes slot 3
-when slot 2 is still outstanding, and only a recovery's request ever takes
-slot 3. A first request that finds neither free takes a sequential slot, as
-any request after a branch kill does.
+takes slot 4 when it is free. The first request after a recovery takes slot 5
+when slot 4 is still outstanding, and only a recovery's request ever takes
+slot 5. A first request that finds neither free takes a sequential slot, as
+the first request after a branch kill or a predecode redirect does.
 
 A thread flush can follow another within a few cycles, so thread flushes alone
-can keep slot 2 outstanding for as long as the fetch memory takes to answer.
-Slot 3 therefore has to serve only recoveries, and the pool is sized from
+can keep slot 4 outstanding for as long as the fetch memory takes to answer.
+Slot 5 therefore has to serve only recoveries, and the pool is sized from
 two times:
 
 - A restart identifier is outstanding for at most 24 + 46 = 70 cycles after
@@ -596,11 +723,20 @@ two times:
 
 Because 70 is less than 142, the identifier of one recovery has always been
 answered when the next recovery restarts, so one identifier reserved for
-recoveries is enough, and with slot 2 for thread flushes the pool is two.
-Every recovery's restart request then finds slot 2 or slot 3 free and is
-valid on the port within the replay bound, whatever the thread flushes
-before it. The difference of 72 cycles also covers a fetch memory that holds
+recoveries is enough, and with slot 4 for thread flushes the pool is two.
+Every recovery's restart request then finds slot 4 or slot 5 free. The
+difference of 72 cycles also covers a fetch memory that holds
 ``ifetch_req_ready_i`` low for that long before it accepts the restart.
+
+The request stage no longer waits for the predictor, so a full BTB update
+queue, which leaves the predictor idle for a cycle, does not delay a
+restart. The restart request is loaded in the cycle of the recovery
+broadcast and is valid on the port in the next cycle. It can wait behind a
+stalled request already in the register, and for one cycle behind the
+other thread's restart, because both threads restart from one broadcast and
+the register loads one request per cycle. Without a stall, both restart
+requests are therefore valid within 2 cycles of the broadcast, well inside
+the 21 cycles that the bound leaves after the broadcast.
 
 Error syndromes
 ---------------

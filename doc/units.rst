@@ -12,10 +12,10 @@ Pipeline
 ============  =======  ==========================================================
 Stage         Suffix   Work
 ============  =======  ==========================================================
-Fetch 1       ``_f1``  Fetch thread choice, PC select, BTB and counter RAM read,
-                       fetch request
-Fetch 2       ``_f2``  Prediction, next PC, redirect of the same thread
-Fetch 3       ``_f3``  Response, predecode, fetch-queue write
+Fetch 1       ``_f1``  Predictor thread choice, BTB and counter RAM read
+Fetch 2       ``_f2``  Prediction, next predicted PC, target-queue write
+Request       ``_rq``  Request thread and slot choice, request register load
+Fetch 3       ``_f3``  Prediction check, fetch-queue write, predecode redirect
 Decode        ``_de``  Dispatch thread choice, up to three instructions decoded
 Rename 1      ``_rn1`` Map reads of both copies, free-list pops, in-group
                        dependence
@@ -34,7 +34,12 @@ Retire        ``_cm2`` Retirement, architectural updates, store release
 Front end
 ---------
 
-``bsm_fetch`` keeps a fetch queue of ``FQ_DEPTH`` instructions per thread. Its
+``bsm_fetch`` keeps a fetch target queue of ``FTQ_DEPTH`` blocks and a fetch
+queue of ``FQ_DEPTH`` instructions per thread (32 and 32 at full size). The
+specification (Front end) gives its stages and rules. Its ports are those of
+the previous front end, apart from the identifiers of the fetch port, which
+grew to ``IFETCH_ID_W`` (4) bits for the four sequential slots per thread.
+Its
 outputs ``fq_head_o[t][k]`` are the ``k``-th oldest entries of thread ``t``, valid
 for ``k < fq_count_o[t]``, both driven from flops. ``bsm_thread_select`` chooses
 one thread in ``_de`` and pops up to ``GROUP_WIDTH`` entries with ``fq_pop_i``,
@@ -541,16 +546,20 @@ on them.
   of its initial sweep.
 - BTB updates (the predecode correction and both trainings of a cycle) wait
   in an eight-entry queue in front of the single-port BTB RAMs, and the
-  oldest is written in a cycle without a fetch request. Once the queue holds
+  oldest is written in a cycle without a predictor read. Once the queue holds
   two updates, so that it can still take two cycles of three pushes, or its
-  oldest has waited 31 cycles, fetch leaves the cycle without a new request,
-  so updates are written even when fetch never idles. A taken branch that
+  oldest has waited 31 cycles, the predictor leaves the cycle without a read,
+  so updates are written even when the predictor never idles. The request
+  stage does not wait for it. A taken branch that
   the BTB held at its slot and whose counter predicted it not taken
   mispredicted on direction alone, and training leaves its entry unchanged
-  rather than queueing a copy of it. A request that a stalled port holds still reads the
-  BTB. An update must never be dropped, and the fetch checker asserts it.
-  The queue grew from four to eight entries of 73 bits and takes a third
-  write, which adds about 300 flops.
+  rather than queueing a copy of it. An update must never be dropped, and the
+  fetch checker asserts it. In redundant mode only thread 0 pushes updates.
+- The request stage decides from registered state: the slot bits, the
+  fetch-queue count, the blocks in flight, the target-queue pointers and the
+  ICOUNT counts. A flush broadcast, which comes from a register, can load its
+  redirect request in its own cycle. The port's ready gates only the load
+  enable of the request register and of the slot that it takes.
 - The block for ``_f3`` is chosen and predecoded a cycle ahead and held in a
   register.
   The oldest block of a thread whose response has arrived, or arrives in that
@@ -559,20 +568,23 @@ on them.
   out of that choice. A block taken in a cycle in which predecode redirects
   its thread is dropped, and a ready block of the other thread then waits one
   cycle.
-- A predecode redirect moves the PC, the global history and the target queue
-  in its own cycle, but it restores the return stack and sends its BTB
-  update one cycle later. Its thread has no live block in ``_f2`` in that
-  cycle, and the restarted block reads the return stack in its ``_f2``, two
-  cycles after the redirect.
+- A predecode redirect moves the predicted PC, the global history and the
+  target queue in its own cycle, but it restores the return stack and sends
+  its BTB update one cycle later. Its thread has no live block in ``_f2`` in
+  that cycle, and the restarted block reads the return stack in its ``_f2``,
+  two cycles after the redirect. Its redirect request is loaded from a
+  register in the next cycle.
+- A block is delivered only when its prediction is in its slot. A request
+  loaded before its block was predicted (a redirect or guessed request) takes
+  the prediction when the predictor writes the block into the target queue.
 - Fetch frees target-queue entries one cycle after the retirement that
   releases them. A retirement in the cycle of a thread or recovery flush
   frees nothing, because the flush empties the queue.
 - The ICOUNT counts leave flops of thread select and show the stages and
   issue queues of the cycle before. Fetch uses them without a further
   register.
-- The address of the next sequential block is computed from the PC
-  registers, kept with each request, and used by ``_f3`` for the
-  fall-through targets.
+- The address of the next sequential block is computed when a request is
+  loaded, kept with it, and used by ``_f3`` for the fall-through targets.
 - The outputs of rename in ``_ds`` come from flops, so thread select applies
   a flush or checkpoint release of the ``_ds`` cycle itself. The ready bits
   include the wakeups and hit confirms of that cycle.
