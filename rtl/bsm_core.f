@@ -18,6 +18,7 @@ rtl/bsm_fetch_gshare.sv
 rtl/bsm_fetch_queue.sv
 rtl/bsm_fetch_ras.sv
 rtl/bsm_fetch_slots.sv
+rtl/bsm_fetch_request.sv
 rtl/bsm_fetch_train.sv
 rtl/bsm_fetch_update_queue.sv
 rtl/bsm_iq_age.sv

@@ -28,8 +28,6 @@ module bsm_fetch
 );
 
   // Sizes
-  localparam int unsigned SEQ_LIMIT = IFETCH_MAX_OUTSTANDING - NUM_THREADS * IFETCH_RESTART_IDS;
-  localparam int unsigned SEQ_CNT_W = $clog2(NUM_THREADS * SEQ_SLOTS + 1);
   localparam int unsigned ROOM_W = FQ_CNT_W + 2;
   localparam int unsigned FTQ_READS = NUM_RESOLVE + 1;
   localparam int unsigned FTQ_READ_FLUSH = NUM_RESOLVE;
@@ -62,53 +60,52 @@ module bsm_fetch
   // Per-thread state
   logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         pc_q;
   logic        [ NUM_THREADS-1:0][     GHIST_W-1:0]                         ghist_q;
-  logic        [ NUM_THREADS-1:0]                                           restart_q;
-  logic        [ NUM_THREADS-1:0]                                           recover_q;
-  logic        [ NUM_THREADS-1:0]                                           recovery_q;
-  logic        [ NUM_THREADS-1:0]                                           restart_slot_free;
-  logic        [ NUM_THREADS-1:0]                                           recovery_slot_free;
-  logic        [ NUM_THREADS-1:0]                                           idle_q;
   logic                                                                     boot_q;
   fix_t                                                                     fix_q;
   logic        [ NUM_THREADS-1:0]                                           retire_valid_q;
   logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         retire_idx_q;
-  logic        [ NUM_THREADS-1:0][        XLEN-1:0]                         seq_pc;
   logic                                                                     tie_q;
   logic                                                                     victim_q;
+  logic                                                                     redundant;
 
-  // Port slots
+  // Port slots and the request stage
   logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_taken;
-  logic        [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                         slot_dropped;
-  logic        [   SEQ_CNT_W-1:0]                                           seq_count;
-  logic        [ NUM_THREADS-1:0]                                           slot_found;
-  logic        [ NUM_THREADS-1:0][      SLOT_W-1:0]                         slot_pick;
   logic        [ NUM_THREADS-1:0][      ROOM_W-1:0]                         inflight;
-
-  // Request held on a stalled port
-  logic                                                                     hold_q;
-  logic                                                                     hold_thread_q;
-  logic        [      SLOT_W-1:0]                                           hold_slot_q;
-  logic        [        XLEN-1:0]                                           hold_pc_q;
-  logic        [        XLEN-1:0]                                           hold_next_q;
-  logic                                                                     hold_restart_q;
-  logic                                                                     hold_dropped_q;
+  logic                                                                     load_rq;
+  logic                                                                     load_thread_rq;
+  logic        [      SLOT_W-1:0]                                           load_slot_rq;
+  request_t                                                                 load_req_rq;
+  logic                                                                     load_predicted_rq;
+  logic        [        XLEN-1:0]                                           load_next_rq;
+  logic                                                                     load_dropped_rq;
+  logic                                                                     drop_rq;
+  logic                                                                     drop_thread_rq;
+  logic        [      SLOT_W-1:0]                                           drop_slot_rq;
+  logic        [ NUM_THREADS-1:0]                                           ftq_request;
+  logic        [ NUM_THREADS-1:0]                                           ftq_pending;
+  logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         ftq_request_idx;
+  ftq_entry_t  [ NUM_THREADS-1:0]                                           ftq_request_entry;
+  logic        [ NUM_THREADS-1:0]                                           alloc_f2;
+  logic        [ NUM_THREADS-1:0]                                           alloc_requested;
+  logic        [ NUM_THREADS-1:0][      SLOT_W-1:0]                         predict_slot;
+  logic        [ NUM_THREADS-1:0]                                           urgent;
+  logic        [ NUM_THREADS-1:0]                                           waiting;
+  logic        [ NUM_THREADS-1:0]                                           idle;
+  logic                                                                     predict_merge;
 
   // Stage _f1
   logic        [ NUM_THREADS-1:0]                                           eligible_f1;
+  logic        [ NUM_THREADS-1:0]                                           pool_f1;
   logic                                                                     active_f1;
   logic                                                                     valid_f1;
   logic                                                                     thread_f1;
-  logic        [      SLOT_W-1:0]                                           slot_f1;
   logic        [        XLEN-1:0]                                           pc_f1;
-  logic                                                                     restart_f1;
   logic                                                                     tie_f1;
-  logic                                                                     accept_f1;
   logic                                                                     kill_f1;
   logic        [   PHT_ROW_W-1:0]                                           row_f1;
 
   // Stage _f2
   logic                                                                     valid_f2_q;
-  logic        [      SLOT_W-1:0]                                           slot_f2_q;
   logic                                                                     thread_f2_q;
   logic        [        XLEN-1:0]                                           pc_f2_q;
   logic        [   PHT_ROW_W-1:0]                                           row_f2_q;
@@ -170,6 +167,7 @@ module bsm_fetch
   restore_t    [ NUM_THREADS-1:0]                                           restore_q;
 
   // Training
+  br_resolve_t [ NUM_RESOLVE-1:0]                                           resolve_train;
   logic        [ NUM_RESOLVE-1:0]                                           train_thread;
   logic        [ NUM_RESOLVE-1:0][   FTQ_IDX_W-1:0]                         train_idx;
   ftq_entry_t  [ NUM_RESOLVE-1:0]                                           train_entry;
@@ -189,6 +187,7 @@ module bsm_fetch
   // Events counted by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                     rsp_discard;
+  logic        [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                         slot_dropped;
   logic        [      SLOT_W-1:0]                                           slot_f3;
   logic        [ NUM_RESOLVE-1:0]                                           pht_dropped;
   logic        [    BTB_PUSH-1:0]                                           btb_dropped;
@@ -203,77 +202,33 @@ module bsm_fetch
   // ---------------------------------------------------------------------------
   // Fetch 1
 
-  // Count the sequential slots in use. Their limit keeps a restart slot of
-  // every thread within the port's outstanding limit.
-  always_comb begin
-    seq_count = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int s = 0; s < SEQ_SLOTS; s++) begin
-        seq_count = seq_count + SEQ_CNT_W'(slot_taken[t][s]);
-      end
-    end
-  end
-
-  // Find a slot: a restart identifier for the first request after a thread or
-  // recovery flush, else the lowest free sequential slot
-  //
-  // A branch kill never takes a restart identifier. Mispredicts come often
-  // enough that a killed restart request could still wait for a miss in that
-  // slot when a recovery follows, and the recovery's restart would then miss
-  // the replay bound. Slot 3 is left to recoveries for the same reason, because
-  // thread flushes can come faster than the fetch memory answers, while two
-  // recoveries are always further apart than a restart request's answer.
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      restart_slot_free[t] = recover_q[t] && !slot_taken[t][IFETCH_RESTART_SLOT];
-      recovery_slot_free[t] = recover_q[t] && recovery_q[t] && !slot_taken[t][IFETCH_RECOVERY_SLOT];
-      slot_found[t] = 1'b0;
-      slot_pick[t] = SLOT_W'(IFETCH_RESTART_SLOT);
-      if (!restart_slot_free[t] && !recovery_slot_free[t] &&
-          (seq_count < SEQ_CNT_W'(SEQ_LIMIT))) begin
-        for (int s = SEQ_SLOTS - 1; s >= 0; s--) begin
-          if (!slot_taken[t][s]) begin
-            slot_found[t] = 1'b1;
-            slot_pick[t]  = SLOT_W'(s);
-          end
-        end
-      end
-      if (restart_slot_free[t]) begin
-        slot_found[t] = 1'b1;
-      end else if (recovery_slot_free[t]) begin
-        slot_found[t] = 1'b1;
-        slot_pick[t]  = SLOT_W'(IFETCH_RECOVERY_SLOT);
-      end
-    end
-  end
+  assign redundant = (cfg_i == CFG_REDUNDANT);
 
   // Leave the BTB a cycle without a read while it holds an update, so its
-  // single-port RAMs are written even when fetch never idles
+  // single-port RAMs are written even when the predictor never idles
   assign active_f1 = !boot_q && !btb_busy && !btb_drain && !pht_busy;
 
-  // Find the threads that can fetch
+  // Find the threads that the predictor can serve. A thread whose redirect
+  // request has not been loaded waits, so its redirect block is always
+  // predicted after that request.
   always_comb begin
-    logic [ROOM_W-1:0] need;
     logic ftq_room;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      need = ROOM_W'(fq_count[t]) + inflight[t]
-           + ROOM_W'(FETCH_INSTRS - int'(pc_q[t][BLOCK_W-1:2]));
       ftq_room = ((FTQ_IDX_W + 1)'(ftq_count[t]) + (FTQ_IDX_W + 1)'(valid_f2_q && (thread_f2_q == t[0])))
                < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
-      eligible_f1[t] = active_f1 && thread_runs(cfg_i, t[0]) && !fetch_stop_i[t] && !idle_q[t] &&
-          (need <= ROOM_W'(FQ_DEPTH)) && ftq_room && slot_found[t];
+      eligible_f1[t] = active_f1 && thread_runs(cfg_i, t[0]) && !fetch_stop_i[t] && !idle[t] &&
+          !waiting[t] && ftq_room;
     end
   end
 
-  // Pick a thread: a restart first, then the thread not in fetch 2, then the
-  // smaller icount, alternating on a tie. A request of the thread in fetch 2
-  // would be killed by a predicted-taken transfer found there.
+  // Pick a thread: one whose request waits for its prediction first, then the
+  // thread not in fetch 2, then the smaller icount, alternating on a tie. A
+  // read of the thread in fetch 2 is dropped when fetch 2 predicts taken.
   always_comb begin
-    tie_f1 = 1'b0;
-    if (eligible_f1[0] && eligible_f1[1]) begin
-      if (restart_q[0] != restart_q[1]) begin
-        thread_f1 = restart_q[1];
-      end else if (valid_f2_q) begin
+    pool_f1 = (|(eligible_f1 & urgent)) ? (eligible_f1 & urgent) : eligible_f1;
+    tie_f1  = 1'b0;
+    if (&pool_f1) begin
+      if (valid_f2_q) begin
         thread_f1 = !thread_f2_q;
       end else if (icount_i[0] != icount_i[1]) begin
         thread_f1 = (icount_i[1] < icount_i[0]);
@@ -282,59 +237,16 @@ module bsm_fetch
         tie_f1 = 1'b1;
       end
     end else begin
-      thread_f1 = eligible_f1[1];
+      thread_f1 = pool_f1[1];
     end
-    valid_f1 = |eligible_f1;
-    slot_f1 = slot_pick[thread_f1];
+    valid_f1 = |pool_f1;
     pc_f1 = pc_q[thread_f1];
-    restart_f1 = restart_q[thread_f1];
-
-    // A stalled request stays on the port unchanged
-    if (hold_q) begin
-      valid_f1 = 1'b1;
-      thread_f1 = hold_thread_q;
-      slot_f1 = hold_slot_q;
-      pc_f1 = hold_pc_q;
-      restart_f1 = hold_restart_q;
-      tie_f1 = 1'b0;
-    end
   end
 
-  assign accept_f1 = valid_f1 && ifetch_req_ready_i;
-  assign kill_f1 = (hold_q && hold_dropped_q)
-                 || flush_i[thread_f1].valid
+  assign kill_f1 = flush_i[thread_f1].valid
                  || (redirect_f3 && (thread_f3 == thread_f1))
                  || (redirect_f2 && (thread_f2_q == thread_f1));
   assign row_f1 = pht_row(ghist_q[thread_f1], pc_f1);
-
-  assign ifetch_req_valid_o = valid_f1;
-  assign ifetch_req_addr_o = {pc_f1[XLEN-1:BLOCK_W], BLOCK_W'(0)};
-
-  assign ifetch_req_id_o = {thread_f1, slot_f1};
-
-  // Hold a request the port did not take
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_thread_q <= 1'b0;
-      hold_slot_q <= '0;
-      hold_pc_q <= '0;
-      hold_next_q <= '0;
-      hold_restart_q <= 1'b0;
-      hold_dropped_q <= 1'b0;
-    end else if (valid_f1 && !ifetch_req_ready_i) begin
-      hold_q <= 1'b1;
-      hold_thread_q <= thread_f1;
-      hold_slot_q <= slot_f1;
-      hold_pc_q <= pc_f1;
-      hold_next_q <= seq_pc[thread_f1];
-      hold_restart_q <= restart_f1;
-      hold_dropped_q <= kill_f1;
-    end else begin
-      hold_q <= 1'b0;
-      hold_dropped_q <= 1'b0;
-    end
-  end
 
   // Predictor RAMs
   bsm_fetch_btb #(
@@ -377,14 +289,12 @@ module bsm_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_f2_q <= 1'b0;
-      slot_f2_q <= '0;
       thread_f2_q <= 1'b0;
       pc_f2_q <= '0;
       row_f2_q <= '0;
     end else begin
-      valid_f2_q <= accept_f1 && !kill_f1;
-      if (accept_f1) begin
-        slot_f2_q <= slot_f1;
+      valid_f2_q <= valid_f1 && !kill_f1;
+      if (valid_f1) begin
         thread_f2_q <= thread_f1;
         pc_f2_q <= pc_f1;
         row_f2_q <= row_f1;
@@ -392,7 +302,7 @@ module bsm_fetch
     end
   end
 
-  assign live_f2 = valid_f2_q && !slot_dropped[thread_f2_q][slot_f2_q] && !flush_i[thread_f2_q].valid
+  assign live_f2 = valid_f2_q && !flush_i[thread_f2_q].valid
                  && !(redirect_f3 && (thread_f3 == thread_f2_q));
 
   // Match both ways, take the first entry at or after the fetch slot that is
@@ -485,7 +395,7 @@ module bsm_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // Port slots
+  // Requests and port slots
 
   always_comb begin
     predict_f2 = '0;
@@ -503,22 +413,75 @@ module bsm_fetch
     predict_f2.pred_way = way_f2;
   end
 
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) alloc_f2[t] = live_f2 && (thread_f2_q == t[0]);
+  end
+
+  assign predict_merge = live_f2 && alloc_requested[thread_f2_q];
+
+  bsm_fetch_request #(
+      .ROOM_W(ROOM_W)
+  ) u_request (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .boot_i           (boot_q),
+      .boot_addr_i,
+      .fetch_stop_i,
+      .icount_i,
+      .flush_i,
+      .redirect_i       (redirect_f3),
+      .redirect_thread_i(thread_f3),
+      .redirect_target_i(target_f3),
+      .alloc_i          (alloc_f2),
+      .alloc_taken_i    (taken_f2),
+      .ftq_valid_i      (ftq_pending),
+      .ftq_idx_i        (ftq_request_idx),
+      .ftq_entry_i      (ftq_request_entry),
+      .ftq_request_o    (ftq_request),
+      .alloc_requested_o(alloc_requested),
+      .predict_slot_o   (predict_slot),
+      .urgent_o         (urgent),
+      .waiting_o        (waiting),
+      .idle_o           (idle),
+      .slot_taken_i     (slot_taken),
+      .inflight_i       (inflight),
+      .fq_count_i       (fq_count),
+      .load_o           (load_rq),
+      .load_thread_o    (load_thread_rq),
+      .load_slot_o      (load_slot_rq),
+      .load_req_o       (load_req_rq),
+      .load_predicted_o (load_predicted_rq),
+      .load_next_o      (load_next_rq),
+      .load_dropped_o   (load_dropped_rq),
+      .drop_o           (drop_rq),
+      .drop_thread_o    (drop_thread_rq),
+      .drop_slot_o      (drop_slot_rq),
+      .ifetch_req_valid_o,
+      .ifetch_req_ready_i,
+      .ifetch_req_addr_o,
+      .ifetch_req_id_o
+  );
+
   bsm_fetch_slots #(
       .ROOM_W(ROOM_W)
   ) u_slots (
       .clk_i,
       .rst_ni,
-      .accept_i        (accept_f1),
-      .accept_thread_i (thread_f1),
-      .accept_slot_i   (slot_f1),
-      .accept_pc_i     (pc_f1),
-      .accept_next_i   (seq_pc[thread_f1]),
-      .accept_restart_i(restart_f1),
-      .accept_dropped_i(kill_f1),
-      .predict_i       (live_f2),
+      .load_i          (load_rq),
+      .load_thread_i   (load_thread_rq),
+      .load_slot_i     (load_slot_rq),
+      .load_req_i      (load_req_rq),
+      .load_predicted_i(load_predicted_rq),
+      .load_next_i     (load_next_rq),
+      .load_dropped_i  (load_dropped_rq),
+      .predict_i       (predict_merge),
       .predict_thread_i(thread_f2_q),
-      .predict_slot_i  (slot_f2_q),
+      .predict_slot_i  (predict_slot[thread_f2_q]),
       .predict_data_i  (predict_f2),
+      .drop_i          (drop_rq),
+      .drop_thread_i   (drop_thread_rq),
+      .drop_slot_i     (drop_slot_rq),
       .rsp_valid_i     (ifetch_rsp_valid_i),
       .rsp_id_i        (ifetch_rsp_id_i),
       .rsp_data_i      (ifetch_rsp_data_i),
@@ -574,20 +537,22 @@ module bsm_fetch
   // Per-thread state
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    logic                 own_f2;
-    logic                 own_f3;
-    logic                 own_fix;
-    logic                 retire_valid;
-    logic [FTQ_IDX_W-1:0] retire_idx;
-    logic                 ras_restore;
-    logic [RAS_PTR_W-1:0] ras_restore_ptr;
-    logic [     XLEN-1:0] ras_restore_top;
-    logic                 ras_push;
-    logic [     XLEN-1:0] ras_push_addr;
-    logic                 ras_pop;
-    logic                 ftq_cut;
-    logic [FTQ_IDX_W-1:0] ftq_cut_idx;
-    logic [  GHIST_W-1:0] restore_ghist;
+    logic                                own_f2;
+    logic                                own_f3;
+    logic                                own_fix;
+    logic                                retire_valid;
+    logic       [         FTQ_IDX_W-1:0] retire_idx;
+    logic                                ras_restore;
+    logic       [         RAS_PTR_W-1:0] ras_restore_ptr;
+    logic       [              XLEN-1:0] ras_restore_top;
+    logic                                ras_push;
+    logic       [              XLEN-1:0] ras_push_addr;
+    logic                                ras_pop;
+    logic                                ftq_cut;
+    logic       [         FTQ_IDX_W-1:0] ftq_cut_idx;
+    logic       [           GHIST_W-1:0] restore_ghist;
+    ftq_entry_t                          alloc_entry;
+    logic       [$bits(ftq_entry_t)-1:0] ftq_request_data;
 
     assign own_f2  = (thread_f2_q == t[0]);
     assign own_f3  = redirect_f3 && (thread_f3 == t[0]);
@@ -668,6 +633,28 @@ module bsm_fetch
       ftq_read_idx[t][FTQ_READ_FLUSH] = restore_q[t].ftq_idx;
     end
 
+    // Fill the block's entry
+    always_comb begin
+      alloc_entry = '0;
+      alloc_entry.pc = pc_f2_q;
+      alloc_entry.pred_taken = taken_f2;
+      alloc_entry.pred_slot = entry_f2.slot;
+      alloc_entry.pred_kind = entry_f2.kind;
+      alloc_entry.pred_target = target_f2;
+      alloc_entry.btb_match = match_f2;
+      alloc_entry.pred_way = way_f2;
+      alloc_entry.ghist = ghist_q[t];
+      alloc_entry.row_addr = row_f2_q;
+      alloc_entry.row = pht_f2;
+      alloc_entry.ras_ptr = ras_ptr[t];
+      alloc_entry.ras_top = ras_top[t];
+      alloc_entry.btb_usable = usable_f2;
+      alloc_entry.btb_valid = way_valid_f2;
+      alloc_entry.btb_slot = way_slot_f2;
+    end
+
+    assign ftq_request_entry[t] = ftq_entry_t'(ftq_request_data);
+
     bsm_fetch_ftq #(
         .WIDTH   ($bits(ftq_entry_t)),
         .NUM_READ(FTQ_READS)
@@ -678,10 +665,13 @@ module bsm_fetch
         .cut_valid_i(ftq_cut),
         .cut_idx_i(ftq_cut_idx),
         .alloc_valid_i(live_f2 && own_f2),
-        .alloc_data_i({
-          ghist_q[t], row_f2_q, pht_f2, ras_ptr[t], ras_top[t], usable_f2, way_valid_f2, way_slot_f2
-        }),
+        .alloc_requested_i(alloc_requested[t]),
+        .alloc_data_i(alloc_entry),
         .alloc_idx_o(ftq_tail[t]),
+        .request_i(ftq_request[t]),
+        .request_valid_o(ftq_pending[t]),
+        .request_idx_o(ftq_request_idx[t]),
+        .request_data_o(ftq_request_data),
         .retire_valid_i(retire_valid_q[t]),
         .retire_idx_i(retire_idx_q[t]),
         .count_o(ftq_count[t]),
@@ -755,41 +745,20 @@ module bsm_fetch
       end
     end
 
-    // Step the PC from its register alone, off the thread choice. A held
-    // request keeps its own next address.
-    assign seq_pc[t] = (hold_q && (hold_thread_q == t[0])) ? hold_next_q : prefix_add(
-        {pc_q[t][XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES)
-    );
-
-    // PC and restart state
+    // Predicted PC
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pc_q[t] <= '0;
-        restart_q[t] <= 1'b0;
-        recover_q[t] <= 1'b0;
-        recovery_q[t] <= 1'b0;
-        idle_q[t] <= 1'b0;
       end else if (boot_q) begin
         pc_q[t] <= boot_addr_i[t];
       end else if (flush_i[t].valid) begin
         if (flush_i[t].redirect) pc_q[t] <= flush_i[t].target;
-        restart_q[t] <= flush_i[t].redirect;
-        recover_q[t] <= flush_i[t].redirect && flush_i[t].kill_all;
-        recovery_q[t] <= flush_i[t].redirect && flush_i[t].kind == FLUSH_RECOVERY;
-        idle_q[t] <= !flush_i[t].redirect;
-      end else begin
-        if (own_f3) begin
-          pc_q[t] <= target_f3;
-        end else if (redirect_f2 && own_f2) begin
-          pc_q[t] <= target_f2;
-        end else if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
-          pc_q[t] <= seq_pc[t];
-        end
-        if (accept_f1 && !kill_f1 && (thread_f1 == t[0])) begin
-          restart_q[t]  <= 1'b0;
-          recover_q[t]  <= 1'b0;
-          recovery_q[t] <= 1'b0;
-        end
+      end else if (own_f3) begin
+        pc_q[t] <= target_f3;
+      end else if (redirect_f2 && own_f2) begin
+        pc_q[t] <= target_f2;
+      end else if (valid_f1 && !kill_f1 && (thread_f1 == t[0])) begin
+        pc_q[t] <= prefix_add({pc_q[t][XLEN-1:BLOCK_W], BLOCK_W'(0)}, XLEN'(FETCH_BYTES));
       end
     end
   end
@@ -803,17 +772,26 @@ module bsm_fetch
       tie_q  <= 1'b0;
     end else begin
       boot_q <= 1'b0;
-      if (accept_f1 && tie_f1) tie_q <= !tie_q;
+      if (valid_f1 && tie_f1) tie_q <= !tie_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Training
 
+  // Train from thread 0 alone in redundant mode, because both copies resolve
+  // every branch with the same history and would move each counter twice
+  always_comb begin
+    for (int k = 0; k < NUM_RESOLVE; k++) begin
+      resolve_train[k] = resolve_i[k];
+      resolve_train[k].valid = resolve_i[k].valid && !(redundant && resolve_i[k].thread);
+    end
+  end
+
   bsm_fetch_train u_train (
       .clk_i,
       .rst_ni,
-      .resolve_i,
+      .resolve_i    (resolve_train),
       .flush_i,
       .read_thread_o(train_thread),
       .read_idx_o   (train_idx),
@@ -833,7 +811,7 @@ module bsm_fetch
 
   // Send the predecode correction and both trainings to the BTB queue
   always_comb begin
-    btb_push[0] = fix_q.valid;
+    btb_push[0] = fix_q.valid && !(redundant && fix_q.thread);
     btb_push_update[0] = fix_q.btb_update;
     for (int k = 0; k < NUM_RESOLVE; k++) begin
       btb_push[k+1] = btb_train[k];

@@ -12,8 +12,13 @@ module bsm_fetch_ftq
     input  logic                                cut_valid_i,
     input  logic [FTQ_IDX_W-1:0]                cut_idx_i,
     input  logic                                alloc_valid_i,
+    input  logic                                alloc_requested_i,
     input  logic [    WIDTH-1:0]                alloc_data_i,
     output logic [FTQ_IDX_W-1:0]                alloc_idx_o,
+    input  logic                                request_i,
+    output logic                                request_valid_o,
+    output logic [FTQ_IDX_W-1:0]                request_idx_o,
+    output logic [    WIDTH-1:0]                request_data_o,
     input  logic                                retire_valid_i,
     input  logic [FTQ_IDX_W-1:0]                retire_idx_i,
     output logic [  FTQ_IDX_W:0]                count_o,
@@ -21,12 +26,17 @@ module bsm_fetch_ftq
     output logic [ NUM_READ-1:0][    WIDTH-1:0] read_data_o
 );
 
-  // Pointers carry one wrap bit above the index
+  // Pointers carry one wrap bit above the index. Blocks from the head up to
+  // the request pointer have been requested, the rest wait for the request
+  // stage.
   logic [FTQ_IDX_W:0] head_q;
+  logic [FTQ_IDX_W:0] request_q;
   logic [FTQ_IDX_W:0] tail_q;
   logic [FTQ_IDX_W:0] head_d;
+  logic [FTQ_IDX_W:0] request_d;
   logic [FTQ_IDX_W:0] tail_d;
   logic [FTQ_DEPTH-1:0][WIDTH-1:0] entry_q;
+  logic alloc;
 
   // Move the pointers by index distances from the head
   logic [FTQ_IDX_W-1:0] retire_distance;
@@ -34,30 +44,42 @@ module bsm_fetch_ftq
 
   assign retire_distance = retire_idx_i - head_q[FTQ_IDX_W-1:0];
   assign cut_distance = cut_idx_i - head_q[FTQ_IDX_W-1:0];
+  assign alloc = alloc_valid_i && !cut_valid_i && !clear_i;
 
+  // A redirect leaves only requested blocks, so the request pointer follows
+  // the tail of a cut
   always_comb begin
     head_d = head_q;
     tail_d = tail_q;
+    request_d = request_q;
     if (retire_valid_i) begin
       head_d = head_q + {1'b0, retire_distance};
     end
+    if (request_i) begin
+      request_d = request_q + 1'b1;
+    end
     if (cut_valid_i) begin
       tail_d = head_q + {1'b0, cut_distance} + 1'b1;
+      request_d = tail_d;
     end else if (alloc_valid_i) begin
       tail_d = tail_q + 1'b1;
+      if (alloc_requested_i) request_d = tail_d;
     end
     if (clear_i) begin
       head_d = '0;
       tail_d = '0;
+      request_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
+      request_q <= '0;
       tail_q <= '0;
     end else begin
       head_q <= head_d;
+      request_q <= request_d;
       tail_q <= tail_d;
     end
   end
@@ -67,8 +89,7 @@ module bsm_fetch_ftq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_q[i] <= '0;
-      end else if (alloc_valid_i && !cut_valid_i && !clear_i
-                   && (tail_q[FTQ_IDX_W-1:0] == FTQ_IDX_W'(i))) begin
+      end else if (alloc && (tail_q[FTQ_IDX_W-1:0] == FTQ_IDX_W'(i))) begin
         entry_q[i] <= alloc_data_i;
       end
     end
@@ -79,6 +100,9 @@ module bsm_fetch_ftq
     assign read_data_o[r] = entry_q[read_idx_i[r]];
   end
 
+  assign request_valid_o = (request_q != tail_q);
+  assign request_idx_o = request_q[FTQ_IDX_W-1:0];
+  assign request_data_o = entry_q[request_q[FTQ_IDX_W-1:0]];
   assign alloc_idx_o = tail_q[FTQ_IDX_W-1:0];
   assign count_o = tail_q - head_q;
 

@@ -66,8 +66,15 @@ package bsm_fetch_pkg;
     logic [XLEN-1:0] jal_target;
   } predecode_t;
 
-  // Prediction state of one fetch block
+  // Fetch block in the target queue, with its prediction state
   typedef struct packed {
+    logic [XLEN-1:0]                       pc;
+    logic                                  pred_taken;
+    logic [FETCH_SLOT_W-1:0]               pred_slot;
+    ctrl_kind_e                            pred_kind;
+    logic [XLEN-1:0]                       pred_target;
+    logic [BTB_WAYS-1:0]                   btb_match;
+    logic [BTB_WAY_W-1:0]                  pred_way;
     logic [GHIST_W-1:0]                    ghist;
     logic [PHT_ROW_W-1:0]                  row_addr;
     logic [PHT_ROW_BITS-1:0]               row;
@@ -77,6 +84,28 @@ package bsm_fetch_pkg;
     logic [BTB_WAYS-1:0]                   btb_valid;
     logic [BTB_WAYS-1:0][FETCH_SLOT_W-1:0] btb_slot;
   } ftq_entry_t;
+
+  // Request of a block taken from the target queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic request_t block_request(ftq_entry_t entry, logic [FTQ_IDX_W-1:0] idx);
+    request_t request;
+    request = '0;
+    request.pc = entry.pc;
+    request.pred_taken = entry.pred_taken;
+    request.pred_slot = entry.pred_slot;
+    request.pred_kind = entry.pred_kind;
+    request.pred_target = entry.pred_target;
+    request.ftq_idx = idx;
+    request.ghist = entry.ghist;
+    request.ras_ptr = entry.ras_ptr;
+    request.ras_top = entry.ras_top;
+    request.btb_match = entry.btb_match;
+    request.btb_valid = entry.btb_valid;
+    request.btb_slot = entry.btb_slot;
+    request.pred_way = entry.pred_way;
+    return request;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BTB write of one way
   typedef struct packed {

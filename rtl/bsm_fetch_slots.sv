@@ -8,17 +8,20 @@ module bsm_fetch_slots
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    input  logic                                            accept_i,
-    input  logic                                            accept_thread_i,
-    input  logic       [      SLOT_W-1:0]                   accept_slot_i,
-    input  logic       [        XLEN-1:0]                   accept_pc_i,
-    input  logic       [        XLEN-1:0]                   accept_next_i,
-    input  logic                                            accept_restart_i,
-    input  logic                                            accept_dropped_i,
+    input  logic                                            load_i,
+    input  logic                                            load_thread_i,
+    input  logic       [      SLOT_W-1:0]                   load_slot_i,
+    input  request_t                                        load_req_i,
+    input  logic                                            load_predicted_i,
+    input  logic       [        XLEN-1:0]                   load_next_i,
+    input  logic                                            load_dropped_i,
     input  logic                                            predict_i,
     input  logic                                            predict_thread_i,
     input  logic       [      SLOT_W-1:0]                   predict_slot_i,
     input  request_t                                        predict_data_i,
+    input  logic                                            drop_i,
+    input  logic                                            drop_thread_i,
+    input  logic       [      SLOT_W-1:0]                   drop_slot_i,
     input  logic                                            rsp_valid_i,
     input  logic       [ IFETCH_ID_W-1:0]                   rsp_id_i,
     input  logic       [FETCH_DATA_W-1:0]                   rsp_data_i,
@@ -40,11 +43,13 @@ module bsm_fetch_slots
 );
 
   localparam int unsigned ORDER_CNT_W = $clog2(IFETCH_SLOTS + 1);
+  localparam int unsigned BLOCKS_W = $clog2(IFETCH_SLOTS + 2);
 
   // Slot state: waiting on the port, or holding a response for fetch 3
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   busy_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   done_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   dropped_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   predicted_q;
   request_t   [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   req_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0][FETCH_DATA_W-1:0] data_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   error_q;
@@ -65,6 +70,7 @@ module bsm_fetch_slots
 
   logic       [ NUM_THREADS-1:0][      SLOT_W-1:0]                   head_slot;
   logic       [ NUM_THREADS-1:0]                                     head_arriving;
+  logic       [ NUM_THREADS-1:0]                                     head_predicted;
   logic       [ NUM_THREADS-1:0][        XLEN-1:0]                   head_pc;
   logic       [ NUM_THREADS-1:0][FETCH_DATA_W-1:0]                   head_data;
   logic       [ NUM_THREADS-1:0]                                     head_error;
@@ -115,8 +121,10 @@ module bsm_fetch_slots
       head_slot[t] = order_q[t][0];
       head_arriving[t] = (order_count_q[t] != '0) && rsp_valid_i && (rsp_thread == t[0])
                        && (rsp_slot == head_slot[t]);
+      head_predicted[t] = predicted_q[t][head_slot[t]]
+                        || (predict_i && (predict_thread_i == t[0]) && (predict_slot_i == head_slot[t]));
       ready[t] = (order_count_q[t] != '0) && (done_q[t][head_slot[t]] || head_arriving[t])
-               && !flush_i[t];
+               && head_predicted[t] && !flush_i[t];
     end
     pick_thread = (&ready) ? pick_q : ready[1];
     pick_valid  = |ready;
@@ -198,20 +206,19 @@ module bsm_fetch_slots
     end
   end
 
-  // Report slots that fetch 1 cannot take, and the room that requests and the
-  // block in fetch 3 still hold in the fetch queue
+  // Report the slots that the request stage cannot take, and the room that
+  // live requests and the block in fetch 3 still hold in the fetch queue. Each
+  // block is counted as a whole one.
   always_comb begin
+    logic [BLOCKS_W-1:0] blocks;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      inflight_o[t] = '0;
+      blocks = '0;
       for (int s = 0; s < IFETCH_SLOTS; s++) begin
         taken_o[t][s] = busy_q[t][s] || done_q[t][s];
-        if ((busy_q[t][s] || done_q[t][s]) && !dropped_q[t][s]) begin
-          inflight_o[t] = inflight_o[t] + ROOM_W'(FETCH_INSTRS - int'(req_q[t][s].pc[BLOCK_W-1:2]));
-        end
+        blocks = blocks + BLOCKS_W'((busy_q[t][s] && !dropped_q[t][s]) || done_q[t][s]);
       end
-      if (f3_valid_q && (f3_thread_q == t[0])) begin
-        inflight_o[t] = inflight_o[t] + ROOM_W'(FETCH_INSTRS - int'(f3_req_q.pc[BLOCK_W-1:2]));
-      end
+      blocks = blocks + BLOCKS_W'(f3_valid_q && (f3_thread_q == t[0]));
+      inflight_o[t] = ROOM_W'(blocks) * ROOM_W'(FETCH_INSTRS);
     end
   end
 
@@ -224,6 +231,7 @@ module bsm_fetch_slots
       busy_q <= '0;
       done_q <= '0;
       dropped_q <= '0;
+      predicted_q <= '0;
       req_q <= '0;
       next_block_q <= '0;
       data_q <= '0;
@@ -242,11 +250,18 @@ module bsm_fetch_slots
             done_q[t][s] <= 1'b0;
           end
 
+          // Kill a guessed request
+          if (drop_i && (drop_thread_i == t[0]) && (drop_slot_i == SLOT_W'(s))) begin
+            dropped_q[t][s] <= busy_q[t][s];
+            done_q[t][s] <= 1'b0;
+          end
+
           // Take the response, or discard it for a killed request
           if (rsp_valid_i && (rsp_thread == t[0]) && (rsp_slot == SLOT_W'(s))) begin
             busy_q[t][s] <= 1'b0;
             dropped_q[t][s] <= 1'b0;
-            done_q[t][s] <= !(dropped_q[t][s] || kill_now[t]);
+            done_q[t][s] <= !(dropped_q[t][s] || kill_now[t]
+                              || (drop_i && (drop_thread_i == t[0]) && (drop_slot_i == SLOT_W'(s))));
             data_q[t][s] <= rsp_data_i;
             error_q[t][s] <= rsp_error_i;
           end
@@ -254,40 +269,46 @@ module bsm_fetch_slots
           // Free the slot whose block moves to fetch 3
           if (take[t] && (pick_slot == SLOT_W'(s))) done_q[t][s] <= 1'b0;
 
-          // Record the prediction
+          // Record the prediction of a request sent ahead of it
           if (predict_i && (predict_thread_i == t[0]) && (predict_slot_i == SLOT_W'(s))) begin
             req_q[t][s] <= add_prediction(req_q[t][s], predict_data_i);
+            predicted_q[t][s] <= 1'b1;
           end
 
-          // Enter the accepted request
-          if (accept_i && (accept_thread_i == t[0]) && (accept_slot_i == SLOT_W'(s))) begin
+          // Enter the loaded request
+          if (load_i && (load_thread_i == t[0]) && (load_slot_i == SLOT_W'(s))) begin
             busy_q[t][s] <= 1'b1;
             done_q[t][s] <= 1'b0;
-            dropped_q[t][s] <= accept_dropped_i;
-            req_q[t][s] <= '0;
+            dropped_q[t][s] <= load_dropped_i;
+            predicted_q[t][s] <= load_predicted_i;
+            req_q[t][s] <= load_req_i;
             req_q[t][s].valid <= 1'b1;
-            req_q[t][s].thread <= accept_thread_i;
-            req_q[t][s].pc <= accept_pc_i;
-            next_block_q[t][s] <= accept_next_i;
-            req_q[t][s].dropped <= accept_dropped_i;
-            req_q[t][s].restart <= accept_restart_i;
+            req_q[t][s].thread <= load_thread_i;
+            req_q[t][s].dropped <= load_dropped_i;
+            next_block_q[t][s] <= load_next_i;
           end
         end
 
-        // Keep the request order of live slots
-        if (kill_now[t]) begin
-          order_count_q[t] <= '0;
-        end else begin
+        // Keep the request order of live slots. A dropped guess is always the
+        // youngest entry.
+        begin
           logic [IFETCH_SLOTS-1:0][SLOT_W-1:0] order;
           logic [ORDER_CNT_W-1:0] count;
           order = order_q[t];
           count = order_count_q[t];
-          if (take[t]) begin
-            for (int i = 0; i < IFETCH_SLOTS - 1; i++) order[i] = order[i+1];
-            count = count - 1'b1;
+          if (kill_now[t]) begin
+            count = '0;
+          end else begin
+            if (take[t]) begin
+              for (int i = 0; i < IFETCH_SLOTS - 1; i++) order[i] = order[i+1];
+              count = count - 1'b1;
+            end
+            if (drop_i && (drop_thread_i == t[0]) && (count != '0)) begin
+              count = count - 1'b1;
+            end
           end
-          if (accept_i && !accept_dropped_i && (accept_thread_i == t[0])) begin
-            order[count] = accept_slot_i;
+          if (load_i && !load_dropped_i && (load_thread_i == t[0])) begin
+            order[count] = load_slot_i;
             count = count + 1'b1;
           end
           order_q[t] <= order;

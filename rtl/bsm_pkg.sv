@@ -17,19 +17,20 @@ package bsm_pkg;
   localparam int unsigned FETCH_DATA_W = 8 * FETCH_BYTES;
   localparam int unsigned FETCH_INSTRS = FETCH_BYTES / 4;
   localparam int unsigned FETCH_SLOT_W = $clog2(FETCH_INSTRS);
-  localparam int unsigned IFETCH_MAX_OUTSTANDING = 8;
-  localparam int unsigned IFETCH_MAX_SEQUENTIAL = 3;
+  localparam int unsigned IFETCH_MAX_SEQUENTIAL = 4;
 
   // Fetch request identifier: thread in the top bit, then the slot. Slots 0
-  // and 1 carry sequential fetch. Slots 2 and 3 are the thread's restart
-  // identifiers: slot 2 takes the first request after a thread or recovery
-  // flush, and slot 3 a recovery's first request while slot 2 is outstanding.
-  localparam int unsigned IFETCH_SLOTS = 4;
-  localparam int unsigned IFETCH_SLOT_W = 2;
-  localparam int unsigned IFETCH_RESTART_SLOT = 2;
-  localparam int unsigned IFETCH_RECOVERY_SLOT = 3;
+  // to 3 carry sequential fetch. Slots 4 and 5 are the thread's restart
+  // identifiers: slot 4 takes the first request after a thread or recovery
+  // flush, and slot 5 a recovery's first request while slot 4 is outstanding.
+  // Slots 6 and 7 are never sent.
+  localparam int unsigned IFETCH_SLOT_W = 3;
+  localparam int unsigned IFETCH_RESTART_SLOT = IFETCH_MAX_SEQUENTIAL;
+  localparam int unsigned IFETCH_RECOVERY_SLOT = IFETCH_RESTART_SLOT + 1;
+  localparam int unsigned IFETCH_SLOTS = IFETCH_RECOVERY_SLOT + 1;
   localparam int unsigned IFETCH_RESTART_IDS = IFETCH_SLOTS - IFETCH_RESTART_SLOT;
   localparam int unsigned IFETCH_ID_W = THREAD_W + IFETCH_SLOT_W;
+  localparam int unsigned IFETCH_MAX_OUTSTANDING = NUM_THREADS * IFETCH_SLOTS;
 
   localparam int unsigned GROUP_WIDTH = 3;
   localparam int unsigned GROUP_CNT_W = 2;
@@ -89,7 +90,7 @@ package bsm_pkg;
   localparam int unsigned SQ_ENTRIES = 16;
   localparam int unsigned IQ_ENTRIES = 16;
   localparam int unsigned NUM_CKPTS = 6;
-  localparam int unsigned FQ_DEPTH = 16;
+  localparam int unsigned FQ_DEPTH = 32;
   localparam int unsigned FTQ_DEPTH = 32;
   localparam int unsigned BTB_SETS = 256;
   localparam int unsigned PHT_ROWS = 256;

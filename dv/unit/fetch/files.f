@@ -9,6 +9,7 @@ rtl/bsm_fetch_queue.sv
 rtl/bsm_fetch_ftq.sv
 rtl/bsm_fetch_ras.sv
 rtl/bsm_fetch_slots.sv
+rtl/bsm_fetch_request.sv
 rtl/bsm_fetch_update_queue.sv
 rtl/bsm_fetch_btb.sv
 rtl/bsm_fetch_gshare.sv
