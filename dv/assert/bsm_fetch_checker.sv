@@ -4,57 +4,75 @@ module bsm_fetch_checker
   import bsm_pkg::*;
   import bsm_fetch_pkg::*;
 #(
-    parameter int unsigned ROOM_W = FQ_CNT_W + 2,
-    parameter int unsigned SEQ_CNT_W = $clog2(NUM_THREADS * SEQ_SLOTS + 1)
+    parameter int unsigned ROOM_W = FQ_CNT_W + 2
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input config_e                                    cfg_i,
-    input logic    [NUM_THREADS-1:0]                  fetch_stop_i,
-    input logic    [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
-    input logic                                       ifetch_req_valid_o,
-    input logic                                       ifetch_req_ready_i,
-    input logic    [       XLEN-1:0]                  ifetch_req_addr_o,
-    input logic    [IFETCH_ID_W-1:0]                  ifetch_req_id_o,
-    input logic                                       ifetch_rsp_valid_i,
-    input logic    [IFETCH_ID_W-1:0]                  ifetch_rsp_id_i,
-    input logic    [NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop_i,
-    input logic    [NUM_THREADS-1:0][   FQ_CNT_W-1:0] fq_count,
-    input logic    [NUM_THREADS-1:0][    FTQ_IDX_W:0] ftq_count,
-    input logic    [NUM_THREADS-1:0][     ROOM_W-1:0] inflight,
-    input logic    [  SEQ_CNT_W-1:0]                  seq_count,
-    input logic                                       hold_q,
-    input logic                                       hold_restart_q,
-    input logic    [NUM_THREADS-1:0]                  eligible_f1,
-    input logic    [NUM_THREADS-1:0]                  restart_q,
-    input logic                                       thread_f1,
-    input logic                                       accept_f1,
-    input logic                                       kill_f1,
-    input logic                                       redirect_f2,
-    input logic                                       redirect_f3,
-    input logic                                       rsp_discard,
-    input logic    [NUM_RESOLVE-1:0]                  pht_dropped,
-    input logic    [            2:0]                  btb_dropped,
-    input flush_t  [NUM_THREADS-1:0]                  flush_i,
-    input logic    [NUM_THREADS-1:0]                  slot_found,
-    input logic    [NUM_THREADS-1:0]                  idle_q,
-    input logic    [NUM_THREADS-1:0][       XLEN-1:0] pc_q,
-    input logic                                       valid_f2_q,
-    input logic                                       thread_f2_q
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input config_e                                     cfg_i,
+    input logic     [NUM_THREADS-1:0]                  fetch_stop_i,
+    input logic     [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
+    input logic                                        ifetch_req_valid_o,
+    input logic                                        ifetch_req_ready_i,
+    input logic     [       XLEN-1:0]                  ifetch_req_addr_o,
+    input logic     [IFETCH_ID_W-1:0]                  ifetch_req_id_o,
+    input logic                                        ifetch_rsp_valid_i,
+    input logic     [IFETCH_ID_W-1:0]                  ifetch_rsp_id_i,
+    input logic     [NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop_i,
+    input logic     [NUM_THREADS-1:0][   FQ_CNT_W-1:0] fq_count,
+    input logic     [NUM_THREADS-1:0][    FTQ_IDX_W:0] ftq_count,
+    input logic     [NUM_THREADS-1:0][     ROOM_W-1:0] inflight,
+    input flush_t   [NUM_THREADS-1:0]                  flush_i,
+    input logic                                        load_rq,
+    input logic                                        load_thread_rq,
+    input logic     [     SLOT_W-1:0]                  load_slot_rq,
+    input request_t                                    load_req_rq,
+    input logic                                        load_dropped_rq,
+    input logic                                        drop_rq,
+    input logic                                        drop_thread_rq,
+    input logic     [     SLOT_W-1:0]                  drop_slot_rq,
+    input logic     [NUM_THREADS-1:0]                  idle,
+    input logic                                        valid_f1,
+    input logic                                        thread_f1,
+    input logic                                        kill_f1,
+    input logic                                        redirect_f2,
+    input logic                                        redirect_f3,
+    input logic                                        valid_f3,
+    input logic                                        thread_f3,
+    input logic     [     SLOT_W-1:0]                  slot_f3,
+    input request_t                                    req_f3,
+    input logic                                        rsp_discard,
+    input logic     [NUM_RESOLVE-1:0]                  pht_push,
+    input logic     [NUM_RESOLVE-1:0]                  btb_train,
+    input logic     [NUM_RESOLVE-1:0]                  train_thread,
+    input logic     [NUM_RESOLVE-1:0]                  pht_dropped,
+    input logic     [            2:0]                  btb_dropped,
+    input logic                                        fix_push,
+    input logic                                        fix_thread
 );
 
   localparam int unsigned IDS = 1 << IFETCH_ID_W;
   localparam int unsigned ID_CNT_W = $clog2(IDS + 1);
+  localparam int unsigned SLOT_IDS = 1 << IFETCH_SLOT_W;
 
-  logic [          IDS-1:0] outstanding_q;
-  logic [     ID_CNT_W-1:0] outstanding_count;
-  logic                     tie_pick_q;
-  logic                     tie_cycle;
-  logic [IFETCH_SLOT_W-1:0] req_slot;
-  logic                     req_thread;
+  // Request in flight of the order model
+  typedef struct {
+    logic [SLOT_W-1:0] slot;
+    logic [XLEN-1:0]   pc;
+  } order_t;
+
+  logic   [          IDS-1:0]               outstanding_q;
+  logic   [     ID_CNT_W-1:0]               outstanding_count;
+  logic   [  NUM_THREADS-1:0][ID_CNT_W-1:0] thread_count;
+  logic   [  NUM_THREADS-1:0][ID_CNT_W-1:0] sequential_count;
+  logic   [IFETCH_SLOT_W-1:0]               req_slot;
+  logic                                     req_thread;
+  logic                                     redundant;
+  order_t                                   order_q           [NUM_THREADS][$];
+  logic                                     order_error;
 
   assign req_slot   = ifetch_req_id_o[IFETCH_SLOT_W-1:0];
   assign req_thread = ifetch_req_id_o[IFETCH_SLOT_W];
+  assign redundant  = (cfg_i == CFG_REDUNDANT);
 
   // Track every identifier on the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -68,19 +86,52 @@ module bsm_fetch_checker
 
   always_comb begin
     outstanding_count = '0;
-    for (int i = 0; i < IDS; i++)
-    outstanding_count = outstanding_count + ID_CNT_W'(outstanding_q[i]);
+    thread_count = '0;
+    sequential_count = '0;
+    for (int i = 0; i < IDS; i++) begin
+      outstanding_count = outstanding_count + ID_CNT_W'(outstanding_q[i]);
+      thread_count[i/SLOT_IDS] = thread_count[i/SLOT_IDS] + ID_CNT_W'(outstanding_q[i]);
+      if ((i % SLOT_IDS) < SEQ_SLOTS) begin
+        sequential_count[i/SLOT_IDS] = sequential_count[i/SLOT_IDS] + ID_CNT_W'(outstanding_q[i]);
+      end
+    end
   end
 
-  // Alternate the winner of equal threads
-  assign tie_cycle = !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
-                && (icount_i[0] == icount_i[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Follow the live requests of each thread in load order, and check that
+  // fetch 3 takes them in that order. A kill empties the thread, and a
+  // dropped guess is the youngest request.
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tie_pick_q <= 1'b0;
-    end else if (tie_cycle && ifetch_req_valid_o && ifetch_req_ready_i) begin
-      tie_pick_q <= !tie_pick_q;
+      for (int t = 0; t < NUM_THREADS; t++) order_q[t].delete();
+      order_error <= 1'b0;
+    end else begin
+      order_error <= 1'b0;
+      if (valid_f3) begin
+        if (order_q[thread_f3].size() == 0) begin
+          order_error <= 1'b1;
+        end else begin
+          if ((order_q[thread_f3][0].slot != slot_f3) || (order_q[thread_f3][0].pc != req_f3.pc)) begin
+            order_error <= 1'b1;
+          end
+          void'(order_q[thread_f3].pop_front());
+        end
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_i[t].valid || (redirect_f3 && (thread_f3 == t[0]))) begin
+          order_q[t].delete();
+        end
+      end
+      if (drop_rq) begin
+        if ((order_q[drop_thread_rq].size() == 0)
+            || (order_q[drop_thread_rq][$].slot != drop_slot_rq)) begin
+          order_error <= 1'b1;
+        end else begin
+          void'(order_q[drop_thread_rq].pop_back());
+        end
+      end
+      if (load_rq && !load_dropped_rq) begin
+        order_q[load_thread_rq].push_back('{slot: load_slot_rq, pc: load_req_rq.pc});
+      end
     end
   end
 
@@ -104,13 +155,12 @@ module bsm_fetch_checker
 
   a_request_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ifetch_req_valid_o |-> !outstanding_q[ifetch_req_id_o] && (int'(req_slot) < IFETCH_SLOTS)
-                           && (req_thread == thread_f1));
+    ifetch_req_valid_o && ifetch_req_ready_i
+    |-> !outstanding_q[ifetch_req_id_o] && (int'(req_slot) < IFETCH_SLOTS));
 
   a_restart_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ifetch_req_valid_o && (req_slot >= IFETCH_SLOT_W'(IFETCH_RESTART_SLOT))
-    |-> (hold_q ? hold_restart_q : restart_q[thread_f1]));
+    load_rq && (load_slot_rq >= SLOT_W'(IFETCH_RESTART_SLOT)) |-> load_req_rq.restart);
 
   a_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -120,40 +170,46 @@ module bsm_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     outstanding_count <= ID_CNT_W'(IFETCH_MAX_OUTSTANDING));
 
-  a_sequential_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_count <= SEQ_CNT_W'(IFETCH_MAX_OUTSTANDING - NUM_THREADS * IFETCH_RESTART_IDS));
-
-  // Thread choice
+  // Request stage
   a_stopped_thread_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_rq |-> thread_runs(
+      cfg_i, load_thread_rq
+  ) && !fetch_stop_i[load_thread_rq]);
+
+  a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ifetch_req_valid_o && !hold_q |-> thread_runs(
+    load_rq |-> !ifetch_req_valid_o || ifetch_req_ready_i);
+
+  a_room_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_rq && !flush_i[load_thread_rq].valid
+    |-> (ROOM_W'(fq_count[load_thread_rq]) + inflight[load_thread_rq] + ROOM_W'(FETCH_INSTRS))
+        <= ROOM_W'(FQ_DEPTH));
+
+  a_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !order_error);
+
+  // Predictor
+  a_predict_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_f1 |-> thread_runs(
       cfg_i, thread_f1
-  ) && !fetch_stop_i[thread_f1]);
+  ) && !fetch_stop_i[thread_f1] && !idle[thread_f1]);
 
-  a_restart_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !hold_q && (&eligible_f1) && (restart_q[0] != restart_q[1]) |-> restart_q[thread_f1]);
+  // Training in redundant mode comes from thread 0 alone
+  for (genvar k = 0; k < NUM_RESOLVE; k++) begin : g_train
+    a_redundant_train_t0 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redundant && (pht_push[k] || btb_train[k]) |-> !train_thread[k]);
+  end
 
-  a_avoid_fetch2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && valid_f2_q
-    |-> (thread_f1 != thread_f2_q));
-
-  a_icount_choice :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !hold_q && (&eligible_f1) && (restart_q[0] == restart_q[1]) && !valid_f2_q
-    && (icount_i[0] != icount_i[1])
-    |-> (thread_f1 == (icount_i[1] < icount_i[0])));
-
-  a_tie_alternates :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tie_cycle |-> (thread_f1 == tie_pick_q));
+  a_redundant_fix_t0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redundant && fix_push |-> !fix_thread);
 
   // BTB updates are never lost
   a_btb_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) btb_dropped == '0);
 
-  // Queue invariants of each thread
+  // Queue invariants and outstanding limits of each thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_fq_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fq_count[t] <= FQ_CNT_W'(FQ_DEPTH));
@@ -168,6 +224,14 @@ module bsm_fetch_checker
     a_ftq_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ftq_count[t] <= (FTQ_IDX_W + 1)'(FTQ_DEPTH));
+
+    a_thread_outstanding :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      thread_count[t] <= ID_CNT_W'(IFETCH_SLOTS));
+
+    a_sequential_outstanding :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sequential_count[t] <= ID_CNT_W'(IFETCH_MAX_SEQUENTIAL));
   end
 
   // Count where fetch cycles go, for the end-of-run report
@@ -175,31 +239,17 @@ module bsm_fetch_checker
   longint unsigned fq_empty[NUM_THREADS];
   longint unsigned fq_empty_both;
   longint unsigned sent;
-  longint unsigned sent_killed;
+  longint unsigned loaded_killed;
   longint unsigned responses;
   longint unsigned discarded;
   longint unsigned idle_port;
+  longint unsigned predictions;
   longint unsigned redirects_f2;
   longint unsigned redirects_f3;
+  longint unsigned guesses_dropped;
   longint unsigned flushes;
   longint unsigned pht_drops;
   longint unsigned btb_drops;
-  longint unsigned wait_room[NUM_THREADS];
-  longint unsigned wait_slot[NUM_THREADS];
-  longint unsigned wait_ftq[NUM_THREADS];
-  logic [NUM_THREADS-1:0] running;
-  logic [NUM_THREADS-1:0] no_room;
-  logic [NUM_THREADS-1:0] no_ftq;
-
-  // Find why a running thread sends nothing
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      running[t] = thread_runs(cfg_i, t[0]) && !fetch_stop_i[t] && !idle_q[t];
-      no_room[t] = (ROOM_W'(fq_count[t]) + inflight[t]
-                    + ROOM_W'(FETCH_INSTRS - int'(pc_q[t][BLOCK_W-1:2]))) > ROOM_W'(FQ_DEPTH);
-      no_ftq[t] = ftq_count[t] >= (FTQ_IDX_W + 1)'(FTQ_DEPTH - 1);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,37 +257,33 @@ module bsm_fetch_checker
       fq_empty <= '{default: 0};
       fq_empty_both <= 0;
       sent <= 0;
-      sent_killed <= 0;
+      loaded_killed <= 0;
       responses <= 0;
       discarded <= 0;
       idle_port <= 0;
+      predictions <= 0;
       redirects_f2 <= 0;
       redirects_f3 <= 0;
+      guesses_dropped <= 0;
       flushes <= 0;
       pht_drops <= 0;
       btb_drops <= 0;
-      wait_room <= '{default: 0};
-      wait_slot <= '{default: 0};
-      wait_ftq <= '{default: 0};
     end else begin
       cycles <= cycles + 1;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (thread_runs(cfg_i, t[0]) && (fq_count[t] == '0)) fq_empty[t] <= fq_empty[t] + 1;
         if (flush_i[t].valid) flushes <= flushes + 1;
-        if (!ifetch_req_valid_o && running[t]) begin
-          if (no_room[t]) wait_room[t] <= wait_room[t] + 1;
-          else if (!slot_found[t]) wait_slot[t] <= wait_slot[t] + 1;
-          else if (no_ftq[t]) wait_ftq[t] <= wait_ftq[t] + 1;
-        end
       end
       if ((fq_count[0] == '0) && (fq_count[1] == '0)) fq_empty_both <= fq_empty_both + 1;
-      if (accept_f1) sent <= sent + 1;
-      if (accept_f1 && kill_f1) sent_killed <= sent_killed + 1;
+      if (ifetch_req_valid_o && ifetch_req_ready_i) sent <= sent + 1;
+      if (load_rq && load_dropped_rq) loaded_killed <= loaded_killed + 1;
       if (ifetch_rsp_valid_i) responses <= responses + 1;
       if (rsp_discard) discarded <= discarded + 1;
       if (!ifetch_req_valid_o) idle_port <= idle_port + 1;
+      if (valid_f1 && !kill_f1) predictions <= predictions + 1;
       if (redirect_f2) redirects_f2 <= redirects_f2 + 1;
       if (redirect_f3) redirects_f3 <= redirects_f3 + 1;
+      if (drop_rq) guesses_dropped <= guesses_dropped + 1;
       pht_drops <= pht_drops + longint'($countones(pht_dropped));
       btb_drops <= btb_drops + longint'($countones(btb_dropped));
     end
@@ -247,20 +293,20 @@ module bsm_fetch_checker
     if (cycles > 0) begin
       $display("fetch: %0d cycles, fetch queue empty %0d and %0d, both %0d", cycles, fq_empty[0],
                fq_empty[1], fq_empty_both);
-      $display("fetch: %0d requests, %0d killed when sent, %0d responses, %0d discarded", sent,
-               sent_killed, responses, discarded);
       $display(
-          "fetch: %0d cycles without a request, %0d redirects in fetch 2, %0d in fetch 3, %0d flushes",
-          idle_port, redirects_f2, redirects_f3, flushes);
+          "fetch: %0d requests, %0d killed when loaded, %0d guesses killed, %0d responses, %0d discarded",
+          sent, loaded_killed, guesses_dropped, responses, discarded);
+      $display("fetch: %0d predictions, %0d redirects in fetch 2, %0d in fetch 3, %0d flushes",
+               predictions, redirects_f2, redirects_f3, flushes);
+      $display("fetch: %0d cycles without a request", idle_port);
       $display("fetch: %0d counter updates and %0d BTB updates dropped", pht_drops, btb_drops);
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        $display(
-            "fetch: thread %0d sent nothing for want of queue room %0d, slot %0d, target queue %0d cycles",
-            t, wait_room[t], wait_slot[t], wait_ftq[t]);
-      end
     end
   end
 
 endmodule
 
-bind bsm_fetch bsm_fetch_checker u_checker (.*);
+bind bsm_fetch bsm_fetch_checker u_checker (
+    .fix_push  (btb_push[0]),
+    .fix_thread(fix_q.thread),
+    .*
+);
