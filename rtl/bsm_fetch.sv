@@ -70,6 +70,7 @@ module bsm_fetch
 
   // Port slots and the request stage
   logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_taken;
+  logic        [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0]                         slot_busy;
   logic        [ NUM_THREADS-1:0][      ROOM_W-1:0]                         inflight;
   logic                                                                     load_rq;
   logic                                                                     load_thread_rq;
@@ -224,9 +225,10 @@ module bsm_fetch
   // Pick a thread: one whose request waits for its prediction first, then the
   // thread not in fetch 2, then the smaller icount, alternating on a tie. A
   // read of the thread in fetch 2 is dropped when fetch 2 predicts taken.
+  assign pool_f1 = (|(eligible_f1 & urgent)) ? (eligible_f1 & urgent) : eligible_f1;
+
   always_comb begin
-    pool_f1 = (|(eligible_f1 & urgent)) ? (eligible_f1 & urgent) : eligible_f1;
-    tie_f1  = 1'b0;
+    tie_f1 = 1'b0;
     if (&pool_f1) begin
       if (valid_f2_q) begin
         thread_f1 = !thread_f2_q;
@@ -445,6 +447,7 @@ module bsm_fetch
       .waiting_o        (waiting),
       .idle_o           (idle),
       .slot_taken_i     (slot_taken),
+      .slot_busy_i      (slot_busy),
       .inflight_i       (inflight),
       .fq_count_i       (fq_count),
       .load_o           (load_rq),
@@ -489,6 +492,7 @@ module bsm_fetch
       .flush_i         ({flush_i[1].valid, flush_i[0].valid}),
       .redirect_f3_i   (redirect_f3),
       .taken_o         (slot_taken),
+      .busy_o          (slot_busy),
       .dropped_o       (slot_dropped),
       .inflight_o      (inflight),
       .valid_f3_o      (valid_f3),

@@ -85,6 +85,16 @@ package bsm_fetch_pkg;
     logic [BTB_WAYS-1:0][FETCH_SLOT_W-1:0] btb_slot;
   } ftq_entry_t;
 
+  // Instructions that a block can write into the fetch queue, up to its
+  // predicted exit once the prediction is known
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BLOCK_CNT_W-1:0] block_count(request_t request, logic predicted);
+    logic [FETCH_SLOT_W-1:0] last;
+    last = (predicted && request.pred_taken) ? request.pred_slot : FETCH_SLOT_W'(FETCH_INSTRS - 1);
+    return BLOCK_CNT_W'(last) - BLOCK_CNT_W'(request.pc[BLOCK_W-1:2]) + 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Request of a block taken from the target queue
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic request_t block_request(ftq_entry_t entry, logic [FTQ_IDX_W-1:0] idx);

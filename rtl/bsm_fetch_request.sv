@@ -29,6 +29,7 @@ module bsm_fetch_request
     output logic       [NUM_THREADS-1:0]                   waiting_o,
     output logic       [NUM_THREADS-1:0]                   idle_o,
     input  logic       [NUM_THREADS-1:0][IFETCH_SLOTS-1:0] slot_taken_i,
+    input  logic       [NUM_THREADS-1:0][IFETCH_SLOTS-1:0] slot_busy_i,
     input  logic       [NUM_THREADS-1:0][      ROOM_W-1:0] inflight_i,
     input  logic       [NUM_THREADS-1:0][    FQ_CNT_W-1:0] fq_count_i,
     output logic                                           load_o,
@@ -50,44 +51,45 @@ module bsm_fetch_request
   localparam int unsigned AHEAD_W = 2;
 
   // Per-thread redirect state
-  logic [NUM_THREADS-1:0]                          direct_q;
-  logic [NUM_THREADS-1:0][   XLEN-1:0]             direct_pc_q;
-  logic [NUM_THREADS-1:0]                          restart_q;
-  logic [NUM_THREADS-1:0]                          recovery_q;
-  logic [NUM_THREADS-1:0]                          guess_q;
-  logic [NUM_THREADS-1:0][   XLEN-1:0]             guess_pc_q;
-  logic [NUM_THREADS-1:0][AHEAD_W-1:0]             ahead_q;
-  logic [NUM_THREADS-1:0][        1:0][SLOT_W-1:0] await_q;
-  logic [NUM_THREADS-1:0]                          idle_q;
-  logic                                            tie_q;
+  logic [NUM_THREADS-1:0]                               direct_q;
+  logic [NUM_THREADS-1:0][        XLEN-1:0]             direct_pc_q;
+  logic [NUM_THREADS-1:0]                               restart_q;
+  logic [NUM_THREADS-1:0]                               recovery_q;
+  logic [NUM_THREADS-1:0]                               guess_q;
+  logic [NUM_THREADS-1:0][        XLEN-1:0]             guess_pc_q;
+  logic [NUM_THREADS-1:0][     AHEAD_W-1:0]             ahead_q;
+  logic [NUM_THREADS-1:0][             1:0][SLOT_W-1:0] await_q;
+  logic [NUM_THREADS-1:0]                               idle_q;
+  logic                                                 tie_q;
 
   // Request register
-  logic                                            req_valid_q;
-  logic [       XLEN-1:0]                          req_addr_q;
-  logic [IFETCH_ID_W-1:0]                          req_id_q;
+  logic                                                 req_valid_q;
+  logic [       XLEN-1:0]                               req_addr_q;
+  logic [IFETCH_ID_W-1:0]                               req_id_q;
 
   // Candidates of each thread
-  logic [NUM_THREADS-1:0]                          redirect_now;
-  logic [NUM_THREADS-1:0]                          predecode_now;
-  logic [NUM_THREADS-1:0]                          normal_alloc;
-  logic [NUM_THREADS-1:0]                          merge;
-  logic [NUM_THREADS-1:0]                          want_direct;
-  logic [NUM_THREADS-1:0]                          want_guess;
-  logic [NUM_THREADS-1:0]                          want_block;
-  logic [NUM_THREADS-1:0]                          restart;
-  logic [NUM_THREADS-1:0]                          recovery;
-  logic [NUM_THREADS-1:0]                          runs;
-  logic [NUM_THREADS-1:0]                          room;
-  logic [NUM_THREADS-1:0]                          slot_found;
-  logic [NUM_THREADS-1:0][ SLOT_W-1:0]             slot_pick;
-  logic [NUM_THREADS-1:0][   XLEN-1:0]             pc_pick;
-  logic [NUM_THREADS-1:0]                          eligible_rq;
-  logic [NUM_THREADS-1:0]                          pool_rq;
-  logic                                            free;
-  logic                                            thread_rq;
-  logic                                            tie_rq;
-  logic [       XLEN-1:0]                          load_pc;
-  logic [       XLEN-1:0]                          load_block;
+  logic [NUM_THREADS-1:0]                               redirect_now;
+  logic [NUM_THREADS-1:0]                               predecode_now;
+  logic [NUM_THREADS-1:0]                               normal_alloc;
+  logic [NUM_THREADS-1:0]                               merge;
+  logic [NUM_THREADS-1:0]                               want_direct;
+  logic [NUM_THREADS-1:0]                               want_guess;
+  logic [NUM_THREADS-1:0]                               want_block;
+  logic [NUM_THREADS-1:0]                               restart;
+  logic [NUM_THREADS-1:0]                               recovery;
+  logic [NUM_THREADS-1:0]                               runs;
+  logic [NUM_THREADS-1:0]                               room;
+  logic [NUM_THREADS-1:0][IFETCH_SLOTS-1:0]             slot_free;
+  logic [NUM_THREADS-1:0]                               slot_found;
+  logic [NUM_THREADS-1:0][      SLOT_W-1:0]             slot_pick;
+  logic [NUM_THREADS-1:0][        XLEN-1:0]             pc_pick;
+  logic [NUM_THREADS-1:0]                               eligible_rq;
+  logic [NUM_THREADS-1:0]                               pool_rq;
+  logic                                                 free;
+  logic                                                 thread_rq;
+  logic                                                 tie_rq;
+  logic [       XLEN-1:0]                               load_pc;
+  logic [       XLEN-1:0]                               load_block;
 
   // Find each thread's next request: its redirect block, the guessed block
   // behind it, or its oldest target-queue block not yet requested. The
@@ -115,19 +117,22 @@ module bsm_fetch_request
 
       // Pick a slot: a restart identifier for the first request after a
       // thread or recovery flush, else the lowest free sequential slot
+      // A flush empties every slot that holds a response, so its own
+      // redirect request can take one
+      slot_free[t]  = redirect_now[t] ? ~slot_busy_i[t] : ~slot_taken_i[t];
       slot_found[t] = 1'b0;
       slot_pick[t]  = '0;
       for (int s = SEQ_SLOTS - 1; s >= 0; s--) begin
-        if (!slot_taken_i[t][s]) begin
+        if (slot_free[t][s]) begin
           slot_found[t] = 1'b1;
           slot_pick[t]  = SLOT_W'(s);
         end
       end
-      if (restart[t] && recovery[t] && !slot_taken_i[t][IFETCH_RECOVERY_SLOT]) begin
+      if (restart[t] && recovery[t] && slot_free[t][IFETCH_RECOVERY_SLOT]) begin
         slot_found[t] = 1'b1;
         slot_pick[t]  = SLOT_W'(IFETCH_RECOVERY_SLOT);
       end
-      if (restart[t] && !slot_taken_i[t][IFETCH_RESTART_SLOT]) begin
+      if (restart[t] && slot_free[t][IFETCH_RESTART_SLOT]) begin
         slot_found[t] = 1'b1;
         slot_pick[t]  = SLOT_W'(IFETCH_RESTART_SLOT);
       end

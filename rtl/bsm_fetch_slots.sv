@@ -29,6 +29,7 @@ module bsm_fetch_slots
     input  logic       [ NUM_THREADS-1:0]                   flush_i,
     input  logic                                            redirect_f3_i,
     output logic       [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0] taken_o,
+    output logic       [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0] busy_o,
     output logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0] dropped_o,
     output logic       [ NUM_THREADS-1:0][      ROOM_W-1:0] inflight_o,
     output logic                                            valid_f3_o,
@@ -43,13 +44,14 @@ module bsm_fetch_slots
 );
 
   localparam int unsigned ORDER_CNT_W = $clog2(IFETCH_SLOTS + 1);
-  localparam int unsigned BLOCKS_W = $clog2(IFETCH_SLOTS + 2);
+  localparam int unsigned INSTRS_W = $clog2((IFETCH_SLOTS + 1) * FETCH_INSTRS + 1);
 
   // Slot state: waiting on the port, or holding a response for fetch 3
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   busy_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   done_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   dropped_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   predicted_q;
+  logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0][ BLOCK_CNT_W-1:0] count_q;
   request_t   [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   req_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0][FETCH_DATA_W-1:0] data_q;
   logic       [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                   error_q;
@@ -207,18 +209,21 @@ module bsm_fetch_slots
   end
 
   // Report the slots that the request stage cannot take, and the room that
-  // live requests and the block in fetch 3 still hold in the fetch queue. Each
-  // block is counted as a whole one.
+  // live requests and the block in fetch 3 still hold in the fetch queue
   always_comb begin
-    logic [BLOCKS_W-1:0] blocks;
+    logic [INSTRS_W-1:0] instrs;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      blocks = '0;
+      instrs = '0;
       for (int s = 0; s < IFETCH_SLOTS; s++) begin
         taken_o[t][s] = busy_q[t][s] || done_q[t][s];
-        blocks = blocks + BLOCKS_W'((busy_q[t][s] && !dropped_q[t][s]) || done_q[t][s]);
+        busy_o[t][s]  = busy_q[t][s];
+        if ((busy_q[t][s] && !dropped_q[t][s]) || done_q[t][s]) begin
+          instrs = instrs + INSTRS_W'(count_q[t][s]);
+        end
       end
-      blocks = blocks + BLOCKS_W'(f3_valid_q && (f3_thread_q == t[0]));
-      inflight_o[t] = ROOM_W'(blocks) * ROOM_W'(FETCH_INSTRS);
+      if (f3_valid_q && (f3_thread_q == t[0]))
+        instrs = instrs + INSTRS_W'(block_count(f3_req_q, 1'b1));
+      inflight_o[t] = ROOM_W'(instrs);
     end
   end
 
@@ -232,6 +237,7 @@ module bsm_fetch_slots
       done_q <= '0;
       dropped_q <= '0;
       predicted_q <= '0;
+      count_q <= '0;
       req_q <= '0;
       next_block_q <= '0;
       data_q <= '0;
@@ -273,6 +279,7 @@ module bsm_fetch_slots
           if (predict_i && (predict_thread_i == t[0]) && (predict_slot_i == SLOT_W'(s))) begin
             req_q[t][s] <= add_prediction(req_q[t][s], predict_data_i);
             predicted_q[t][s] <= 1'b1;
+            count_q[t][s] <= block_count(add_prediction(req_q[t][s], predict_data_i), 1'b1);
           end
 
           // Enter the loaded request
@@ -281,6 +288,7 @@ module bsm_fetch_slots
             done_q[t][s] <= 1'b0;
             dropped_q[t][s] <= load_dropped_i;
             predicted_q[t][s] <= load_predicted_i;
+            count_q[t][s] <= block_count(load_req_i, load_predicted_i);
             req_q[t][s] <= load_req_i;
             req_q[t][s].valid <= 1'b1;
             req_q[t][s].thread <= load_thread_i;
