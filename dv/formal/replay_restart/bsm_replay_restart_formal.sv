@@ -9,32 +9,27 @@ module bsm_replay_restart_formal
     parameter int unsigned LATENCY_LIMIT = 46,
     parameter int unsigned RECOVERY_GAP  = 64
 ) (
-    input logic                                               clk_i,
-    input logic                                               rst_ni,
-    input config_e                                            cfg_i,
-    input logic        [ NUM_THREADS-1:0][        XLEN-1:0]   boot_addr_i,
-    input logic        [ NUM_THREADS-1:0]                     fetch_stop_i,
-    input logic        [ NUM_THREADS-1:0][    ICOUNT_W-1:0]   icount_i,
-    input flush_t      [ NUM_THREADS-1:0]                     flush_i,
-    input br_resolve_t [             1:0]                     resolve_i,
-    input retire_t     [ NUM_THREADS-1:0][ GROUP_WIDTH-1:0]   retire_i,
-    input logic                                               ifetch_req_ready_i,
-    input logic                                               ifetch_rsp_valid_i,
-    input logic        [FETCH_DATA_W-1:0]                     ifetch_rsp_data_i,
-    input logic        [ IFETCH_ID_W-1:0]                     ifetch_rsp_id_i,
-    input logic                                               ifetch_rsp_error_i,
-    input logic        [ NUM_THREADS-1:0][ GROUP_CNT_W-1:0]   fq_pop_i
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input config_e                                         cfg_i,
+    input logic        [ NUM_THREADS-1:0][       XLEN-1:0] boot_addr_i,
+    input logic        [ NUM_THREADS-1:0]                  fetch_stop_i,
+    input logic        [ NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
+    input flush_t      [ NUM_THREADS-1:0]                  flush_i,
+    input br_resolve_t [             1:0]                  resolve_i,
+    input retire_t     [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
+    input logic                                            ifetch_req_ready_i,
+    input logic                                            ifetch_rsp_valid_i,
+    input logic        [FETCH_DATA_W-1:0]                  ifetch_rsp_data_i,
+    input logic        [ IFETCH_ID_W-1:0]                  ifetch_rsp_id_i,
+    input logic                                            ifetch_rsp_error_i,
+    input logic        [ NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop_i
 );
 
   localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
   localparam int unsigned COUNT_W = 7;
   localparam int unsigned SLOT_IDS = 1 << IFETCH_SLOT_W;
   localparam int unsigned BLOCK_OFS_W = $clog2(FETCH_BYTES);
-
-  // The BTB queue holds at most 8 updates after a recovery flush. A request
-  // that the port held across the flush reads the BTB in the cycle after it
-  // too, which delays the drain by one cycle.
-  localparam int unsigned DRAIN_BOUND = 10;
 
   logic ifetch_req_valid;
   logic [XLEN-1:0] ifetch_req_addr;
@@ -58,7 +53,7 @@ module bsm_replay_restart_formal
       .flush_i,
       .resolve_i,
       .retire_i,
-      .retire_kept_i('0),
+      .retire_kept_i     ('0),
       .ifetch_req_valid_o(ifetch_req_valid),
       .ifetch_req_ready_i,
       .ifetch_req_addr_o (ifetch_req_addr),
@@ -78,8 +73,9 @@ module bsm_replay_restart_formal
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (init_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
     assume (cfg_i inside {CFG_SPLIT_BOTH, CFG_SPLIT_PARKED, CFG_REDUNDANT});
   end
 
@@ -128,8 +124,8 @@ module bsm_replay_restart_formal
   end
 
   // Allow TRAP_DELAY more cycles once another thread has trapped. Its first
-  // request from the trap vector can win the tie with a waiting restart, and
-  // the port can stall it for two cycles.
+  // request from the trap vector is a restart too, can win the tie with a
+  // waiting restart, and the port can stall it for two cycles.
   assign restart_limit = COUNT_W'(RESTART_BOUND) + ((trapped_q != '0) ? COUNT_W'(TRAP_DELAY) : '0);
 
   // Note the threads that a kept access's trap flushed since the recovery
@@ -141,30 +137,6 @@ module bsm_replay_restart_formal
     end
   end
 
-  // Note the first live request of each thread that trapped, and the cycles
-  // since the port took it
-  logic [NUM_THREADS-1:0] live_q;
-  logic [NUM_THREADS-1:0][1:0] live_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-      live_age_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (recovery_flush != '0) begin
-          live_q[t] <= 1'b0;
-        end else if (trapped_q[t] && !live_q[t] && u_fetch.accept_f1 && !u_fetch.kill_f1
-                     && (u_fetch.thread_f1 == t[0])) begin
-          live_q[t] <= 1'b1;
-          live_age_q[t] <= '0;
-        end else if (live_q[t] && (live_age_q[t] != '1)) begin
-          live_age_q[t] <= live_age_q[t] + 1'b1;
-        end
-      end
-    end
-  end
-
   // Space recovery flushes RECOVERY_GAP cycles apart at least. The controller
   // drops every report until the rebuild that a recovery starts has ended,
   // which takes far longer (checked by bsm_replay_restart_checker).
@@ -173,7 +145,8 @@ module bsm_replay_restart_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) since_recovery_q <= COUNT_W'(RECOVERY_GAP);
     else if (recovery_flush != '0) since_recovery_q <= '0;
-    else if (since_recovery_q != COUNT_W'(RECOVERY_GAP)) since_recovery_q <= since_recovery_q + 1'b1;
+    else if (since_recovery_q != COUNT_W'(RECOVERY_GAP))
+      since_recovery_q <= since_recovery_q + 1'b1;
   end
 
   always_comb begin
@@ -249,14 +222,14 @@ module bsm_replay_restart_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_open_q <= '0;
-      restart_count_q <= '0;
+      restart_open_q   <= '0;
+      restart_count_q  <= '0;
       restart_target_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (recovery_flush[t]) begin
-          restart_open_q[t] <= 1'b1;
-          restart_count_q[t] <= COUNT_W'(1);
+          restart_open_q[t]   <= 1'b1;
+          restart_count_q[t]  <= COUNT_W'(1);
           restart_target_q[t] <= flush_i[t].target;
         end else if (flush_i[t].valid || restart_seen[t]) begin
           restart_open_q[t] <= 1'b0;
@@ -288,25 +261,26 @@ module bsm_replay_restart_formal
     end
   end
 
-  // Send each identifier again only after its response
-  always_comb begin
-    if (rst_ni && ifetch_req_valid) begin
-      assert (!outstanding_q[ifetch_req_id]);
-    end
-  end
-
   // Tie the harness to the fetch unit's state, so that induction starts
   // only from states that reset can reach
   always_comb begin
     if (rst_ni) begin
-      // Match the port and the memory model
-      assert (u_fetch.hold_q == (stall_q != '0));
+      // Match the port and the memory model. A slot is taken from the load of
+      // the request register until its response.
+      if (stall_q != '0) assert (u_fetch.u_request.req_valid_q);
       assert ((stall_q <= COUNT_W'(STALL_LIMIT)) && (since_recovery_q <= COUNT_W'(RECOVERY_GAP)));
-      if (fetched_q) assert (!u_fetch.boot_q && !u_fetch.btb_busy && !u_fetch.pht_busy);
-      assert (u_fetch.u_btb.count <= 4'd8);
+      if (fetched_q) assert (!u_fetch.boot_q);
+      if (held_q) assert (ifetch_req_valid);
+      if (held_q) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (restart_open_q[t]) assert (u_fetch.u_request.recovery_q[t]);
+        end
+      end
+      if (ifetch_req_valid) assert (!outstanding_q[ifetch_req_id]);
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int s = 0; s < IFETCH_SLOTS; s++) begin
-          assert (u_fetch.u_slots.busy_q[t][s] == outstanding_q[t*(1<<IFETCH_SLOT_W)+s]);
+          assert (u_fetch.u_slots.busy_q[t][s] == (outstanding_q[t*SLOT_IDS+s]
+                  || (ifetch_req_valid && (ifetch_req_id == IFETCH_ID_W'(t * SLOT_IDS + s)))));
         end
         for (int s = 0; s < SLOT_IDS; s++) begin
           if (outstanding_q[t*SLOT_IDS+s]) assert (age_q[t*SLOT_IDS+s] < COUNT_W'(LATENCY_LIMIT));
@@ -316,79 +290,63 @@ module bsm_replay_restart_formal
           assert (since_recovery_q
                   <= age_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT] + restart_limit + COUNT_W'(STALL_LIMIT));
         end
-      end
-
-      // Keep a thread empty until the port takes its recovery restart, which
-      // then stays held on the port once it has been valid
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (u_fetch.recovery_q[t]) begin
-          assert (!outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]);
+        if (ifetch_req_valid && (ifetch_req_id == IFETCH_ID_W'(t * SLOT_IDS + IFETCH_RECOVERY_SLOT)))
+        begin
           assert (since_recovery_q <= restart_limit + COUNT_W'(STALL_LIMIT));
-          assert (u_fetch.pc_q[t] == restart_target_q[t]);
-          assert (u_fetch.restart_q[t] && u_fetch.recover_q[t] && !u_fetch.idle_q[t]);
-          assert ((u_fetch.ftq_count[t] == '0) && (u_fetch.fq_count[t] == '0));
-          assert (u_fetch.inflight[t] == '0);
-          assert ((u_fetch.u_slots.order_count_q[t] == '0) && (u_fetch.u_slots.done_q[t] == '0));
-          assert (!u_fetch.valid_f2_q || (u_fetch.thread_f2_q != t[0]));
-          if (!restart_open_q[t]) begin
-            assert (u_fetch.hold_q && (u_fetch.hold_thread_q == t[0]) && !u_fetch.hold_dropped_q);
-            assert (u_fetch.hold_slot_q inside {IFETCH_RESTART_SLOT, IFETCH_RECOVERY_SLOT});
-          end
         end
       end
 
-      // Follow each waiting restart. Fetch is silent only while the BTB
-      // queue drains, and the queue takes nothing after the flush.
+      // Keep a thread empty until its recovery restart is loaded, which then
+      // stays in the request register until the port takes it
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (u_fetch.u_request.recovery_q[t]) begin
+          assert (u_fetch.u_request.direct_q[t] && u_fetch.u_request.restart_q[t]);
+          assert (!outstanding_q[t*SLOT_IDS+IFETCH_RECOVERY_SLOT]);
+          assert (!(ifetch_req_valid
+                    && (ifetch_req_id == IFETCH_ID_W'(t * SLOT_IDS + IFETCH_RECOVERY_SLOT))));
+          assert (since_recovery_q <= restart_limit + COUNT_W'(STALL_LIMIT));
+          assert (u_fetch.u_request.direct_pc_q[t] == restart_target_q[t]);
+          assert (!u_fetch.u_request.idle_q[t] && !u_fetch.u_request.guess_q[t]);
+          assert (u_fetch.u_request.ahead_q[t] == '0);
+          assert ((u_fetch.ftq_count[t] == '0) && !u_fetch.ftq_pending[t]);
+          assert ((u_fetch.fq_count[t] == '0) && (u_fetch.inflight[t] == '0));
+          assert (u_fetch.u_slots.order_count_q[t] == '0);
+          assert (u_fetch.u_slots.done_q[t][IFETCH_SLOTS-1:0] == '0);
+          assert (!u_fetch.valid_f2_q || (u_fetch.thread_f2_q != t[0]));
+          assert (!u_fetch.valid_f3 || (u_fetch.thread_f3 != t[0]));
+          for (int s = 0; s < IFETCH_SLOTS; s++) begin
+            if (u_fetch.u_slots.busy_q[t][s]) assert (u_fetch.u_slots.dropped_q[t][s]);
+          end
+          assert (restart_open_q[t]);
+        end
+      end
+
+      // Follow each waiting restart. Until the port shows it, the thread waits
+      // for its load, or the register holds it since the last cycle.
       for (int t = 0; t < NUM_THREADS; t++) begin
         if ((since_recovery_q == '0) && thread_runs(cfg_i, t[0])) assert (restart_open_q[t]);
         if (restart_open_q[t]) begin
-          assert (fetched_q && thread_runs(cfg_i, t[0]) && u_fetch.recovery_q[t]);
+          assert (fetched_q && thread_runs(cfg_i, t[0]) && !trapped_q[t]);
           assert (restart_count_q[t] == since_recovery_q + 1'b1);
-          if (u_fetch.hold_q && (u_fetch.hold_thread_q == t[0])) assert (u_fetch.hold_dropped_q);
-          if (u_fetch.u_btb.count >= 4'd2) begin
-            assert (COUNT_W'(u_fetch.u_btb.count) + restart_count_q[t] <= COUNT_W'(DRAIN_BOUND));
+          assert (u_fetch.u_request.recovery_q[t] || restart_seen[t]);
+          if (!u_fetch.u_request.recovery_q[t]) begin
+            assert (ifetch_req_valid && !held_q && (ifetch_req_id[IFETCH_ID_W-1] == t[0]));
           end
         end
+        if (trapped_q[t]) assert (!restart_open_q[t] && !u_fetch.u_request.recovery_q[t]);
       end
 
-      // Close the restart of a thread that trapped, for good. Until the port
-      // takes its first live request from the trap vector, it has no live
-      // block, and the waiting restart goes within two cycles after it.
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (trapped_q[t]) assert (!restart_open_q[t] && !u_fetch.recovery_q[t]);
-        if (live_q[t]) assert (trapped_q[t]);
-        if ((restart_open_q != '0) && trapped_q[t]) begin
-          if (!live_q[t]) begin
-            assert (u_fetch.restart_q[t] && (u_fetch.u_slots.order_count_q[t] == '0));
-            assert (u_fetch.u_slots.done_q[t] == '0);
-            assert (!(u_fetch.valid_f2_q && (u_fetch.thread_f2_q == t[0])));
-            assert (!(u_fetch.valid_f3 && (u_fetch.thread_f3 == t[0])));
-            for (int s = 0; s < IFETCH_SLOTS; s++) begin
-              if (u_fetch.u_slots.busy_q[t][s]) assert (u_fetch.u_slots.dropped_q[t][s]);
-            end
-          end else begin
-            assert (!u_fetch.restart_q[t] && (live_age_q[t] <= 2'd1));
-            assert (u_fetch.u_btb.count <= 4'd1);
-          end
-        end
-      end
-
-      // Keep the BTB queue inputs idle, and the other thread at its own
-      // restart, while a restart waits. A thread that trapped fetches from
-      // its trap vector meanwhile.
+      // Keep the other thread at its own restart while a restart waits, unless
+      // it trapped. A trapped thread's first request is a restart of its own,
+      // and the rest of its requests yield to a waiting restart.
       if (restart_open_q != '0) begin
-        assert (!u_fetch.fix_q.valid);
-        for (int k = 0; k < $size(resolve_i); k++) assert (!u_fetch.u_train.train_q[k].valid);
         for (int u = 0; u < NUM_THREADS; u++) begin
-          if (!trapped_q[u]) begin
-            assert (u_fetch.u_slots.order_count_q[u] <= 1);
-            for (int s = 0; s < IFETCH_RESTART_SLOT; s++) begin
-              assert (!u_fetch.u_slots.done_q[u][s]);
-              if (u_fetch.u_slots.busy_q[u][s]) assert (u_fetch.u_slots.dropped_q[u][s]);
-            end
-          end
           if (thread_runs(cfg_i, u[0]) && !restart_open_q[u] && !trapped_q[u]) begin
-            assert (u_fetch.restart_q[u] == u_fetch.recovery_q[u]);
+            assert (!u_fetch.u_request.direct_q[u] && !u_fetch.u_request.restart_q[u]);
+          end
+          if (!thread_runs(cfg_i, u[0])) assert (!u_fetch.u_request.direct_q[u]);
+          if (u_fetch.u_request.restart_q[u] && !u_fetch.u_request.recovery_q[u]) begin
+            assert (trapped_q[u] && !restart_open_q[u]);
           end
         end
       end
