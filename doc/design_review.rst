@@ -6,7 +6,8 @@ and the plan alone. Concrete cases were worked through it, and each fault
 below was reported with its failing case. A second reading of the plan added
 R2-1 to R2-6, and the review of the revisions after the first full-size build
 added RV-1 to RV-7. The revisions for timing closure added RI-1, and their
-review added CL-1 to CL-5. TS-1 is the clock miss that those revisions
+review added CL-1 to CL-5. The review of the revisions for release added
+FE-2 to FE-5 on the front end. TS-1 is the clock miss that those revisions
 address. The corner cases that the requirements name are listed as CC-1 to
 CC-6 with the runs that reach them, and IR-1 is the fault that the runs of
 CC-5 found in the built rule.
@@ -478,15 +479,16 @@ too.
        because its partner had restarted on a hit and diverged again, and
        found its only restart identifier outstanding.
      - High
-     - Each thread has two restart identifiers. Slot 2 takes the first
-       request after any thread or recovery flush, and slot 3 a recovery's
-       first request while slot 2 is outstanding. A recovery's identifier is
+     - Each thread has two restart identifiers. Slot 4 takes the first
+       request after any thread or recovery flush, and slot 5 a recovery's
+       first request while slot 4 is outstanding (slots 2 and 3 before the
+       fetch port grew to four sequential slots per thread). A recovery's identifier is
        answered within 70 cycles of its detection (24 to the request, 46 for
        the fetch memory's longest answer, stated in the interface
        specification), and two recoveries are more than 190 cycles apart
-       (142 in the small build), so slot 3 is always free at a recovery.
-     - ``dv/unit/fetch`` (a thread flush whose restart misses in slot 2, then
-       a recovery whose restart takes slot 3 within the bound, in both
+       (142 in the small build), so slot 5 is always free at a recovery.
+     - ``dv/unit/fetch`` (a thread flush whose restart misses in slot 4, then
+       a recovery whose restart takes slot 5 within the bound, in both
        threads), top-level ``recover_restart_ids`` and
        ``recover_restart_busy`` (recoveries in a row while thread 1's restart
        requests miss, and while a thread 1 restart after a refetch waits),
@@ -516,3 +518,46 @@ too.
        against the retirement gate, in stale dispersal counts at the caps,
        or in an interrupt pending at an AMO's retirement in redundant mode
        (``irq_refetch_amo_red``).
+   * - FE-2
+     - A refetch and an interrupt each missed, then a recovery came. If every
+       first request after a flush took from one pool sized from recoveries,
+       the recovery's restart would wait past 24 cycles.
+     - Medium
+     - Slot 4 takes the first request after any thread or recovery flush,
+       and slot 5 only a recovery's first request while slot 4 is
+       outstanding, so thread flushes never hold a recovery's restart back.
+       The request register loads a restart ahead of every other request.
+     - Top-level ``recover_restart_ids`` (recoveries in a row while thread
+       1's restart requests miss), the fetch checker's ``a_restart_slot``
+       assertion and the ``replay_restart`` proof (see the formal README for
+       its state).
+   * - FE-3
+     - In redundant mode both copies resolve every branch with the same
+       history, so each two-bit counter moved twice per outcome, and the BTB
+       update queue took double traffic.
+     - Medium
+     - In redundant mode the predictor trains from thread 0 alone, and
+       thread 1's predecode corrections write no BTB entry. Thread 1's
+       mispredicts still redirect its own fetch.
+     - The fetch checker's ``a_redundant_train_t0`` and
+       ``a_redundant_fix_t0`` assertions in every redundant top-level run,
+       and ``make red-ipc``. No unit case of it exists yet.
+   * - FE-4
+     - A miss with three hits waiting behind it would write 16 instructions
+       into the fetch queue in one cycle, with predecode and compaction on
+       a path from the port.
+     - Medium
+     - The slots deliver one block per cycle in request order, and a
+       predecode redirect acts when its block is delivered.
+     - The fetch checker's ``a_in_order`` assertion in every top-level run,
+       whose fetch model returns hits ahead of older misses. The unit case
+       and ``make pnr-units PNR_UNITS=fetch`` were not run on this design.
+   * - FE-5
+     - After the first request from a redirect PC, the second block waited
+       for its own prediction, about three cycles more than the previous
+       front end.
+     - Low
+     - The request stage sends the next sequential block as a guess in the
+       cycle after the redirect request, and kills it when the redirect
+       block's prediction exits taken. The specification states the penalty.
+     - ``make throughput-loss`` refill rows and ``make ipc``.

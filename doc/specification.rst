@@ -120,10 +120,12 @@ holds. Each thread has four sequential slots (0 to 3) and two restart
 identifiers (4 and 5), as the interface chapter states. The room rule
 counts every block that can still write the thread's fetch queue: the
 request register, each outstanding request that is not killed, each slot
-that holds a response and the ``_f3`` register. A request is loaded only
-if the fetch queue's free entries, less four for each such block, leave at
-least four. Every response therefore has a place, and the core accepts
-every response.
+that holds a response and the ``_f3`` register. Each such block counts the
+instructions from its start slot to its predicted exit, or to the end of
+the block while its prediction is not known. A request is loaded only if
+the fetch queue's free entries, less those counts, leave room for a whole
+block (four instructions). Predecode can only shorten a block, so every
+response has a place, and the core accepts every response.
 
 A response that arrives before an older request of its thread waits in its
 slot's data register. The slots of a thread deliver one block per cycle to
@@ -156,15 +158,15 @@ return stack are restored as described in :doc:`units`.
 The first request after a redirect does not wait for its prediction. For a
 flush, the request stage loads it from the broadcast target in the cycle of
 the broadcast. For a predecode redirect, which is decided late in ``_f3``, it
-loads it from a register one cycle later. The predictor predicts that block
-in the cycle after the redirect, and the prediction joins the request's slot
-when it is made. In the cycle after the redirect request, the request stage
+loads it from a register one cycle later. The predictor leaves the thread
+alone until that request is loaded and predicts the block from the next
+cycle on, and the prediction joins the request's slot when it is made. In the cycle after the redirect request, the request stage
 sends the next sequential block on its own, as a guess. When the prediction
 of the redirect block exits taken, the guessed request is killed and the
 predicted target is fetched from the target queue. If the predictor writes
-the redirect block or the guessed block into the target queue before the
-request stage could load it, the stage takes that block from the queue
-instead.
+the guessed block into the target queue before the request stage could
+load the guess, the guess is given up and the block is requested from the
+queue.
 
 A predecode redirect acts only when its block is delivered to ``_f3``, so
 it never kills an older request that is still outstanding.

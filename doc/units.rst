@@ -39,6 +39,10 @@ queue of ``FQ_DEPTH`` instructions per thread (32 and 32 at full size). The
 specification (Front end) gives its stages and rules. Its ports are those of
 the previous front end, apart from the identifiers of the fetch port, which
 grew to ``IFETCH_ID_W`` (4) bits for the four sequential slots per thread.
+The larger queues add about 16,000 flops, counted from the field widths
+and not yet from synthesis: the target queues of 264-bit entries hold
+16,896 bits (8,128 before), the fetch queues of 176-bit entries 11,264
+(5,632 before), and the two more slots per thread about 1,700.
 Its
 outputs ``fq_head_o[t][k]`` are the ``k``-th oldest entries of thread ``t``, valid
 for ``k < fq_count_o[t]``, both driven from flops. ``bsm_thread_select`` chooses
