@@ -3,7 +3,7 @@
 module bsm_replay_restart_formal
   import bsm_pkg::*;
 #(
-    parameter int unsigned RESTART_BOUND = 12,
+    parameter int unsigned RESTART_BOUND = 6,
     parameter int unsigned TRAP_DELAY    = 3,
     parameter int unsigned STALL_LIMIT   = 2,
     parameter int unsigned LATENCY_LIMIT = 46,
