@@ -116,9 +116,9 @@ module bsm_fetch_request
       else pc_pick[t] = ftq_entry_i[t].pc;
 
       // Pick a slot: a restart identifier for the first request after a
-      // thread or recovery flush, else the lowest free sequential slot
-      // A flush empties every slot that holds a response, so its own
-      // redirect request can take one
+      // thread or recovery flush, else the lowest free sequential slot. A
+      // flush empties every slot that holds a response, so its own redirect
+      // request can take one.
       slot_free[t]  = redirect_now[t] ? ~slot_busy_i[t] : ~slot_taken_i[t];
       slot_found[t] = 1'b0;
       slot_pick[t]  = '0;

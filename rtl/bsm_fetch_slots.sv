@@ -114,8 +114,8 @@ module bsm_fetch_slots
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pick the thread whose oldest live request has its response, or gets it
-  // now, alternating. The block moves into the fetch 3 register, so fetch 3
+  // Pick the thread whose oldest live request has its response and its
+  // prediction, or gets them now, alternating. The block moves into the fetch 3 register, so fetch 3
   // starts from flops. The flush broadcast comes from a register and keeps a
   // flushed thread out of the pick, but a predecode redirect comes too late.
   always_comb begin
