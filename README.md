@@ -45,9 +45,13 @@ reset.
   CSRs are copied to thread 1), redundant to split (thread 1 restarts at a
   programmed vector), parking and starting thread 1. No interrupt is lost and
   no store is sent twice, and `mode_redundant_o` changes in one cycle.
-- Two threads with per-thread PC, 512-entry BTB, gshare with a 12-bit history
-  per thread in a two-port counter table, 8-entry return stacks, ICOUNT fetch
-  choice and a fetch port with request identifiers and responses in any order.
+- A decoupled front end for two threads. The predictor (512-entry BTB,
+  gshare with a 12-bit history per thread in a two-port counter table,
+  8-entry return stacks) writes each predicted block into a 32-block fetch
+  target queue per thread. A registered request stage chosen by ICOUNT sends
+  the blocks to a fetch port with request identifiers and responses in any
+  order, up to four per thread, into a 32-instruction fetch queue per
+  thread.
 - Three-wide decode, rename and retirement, precise exceptions and
   interrupts.
 - Duplicated rename map tables with SECDED on every entry and copy comparison,
@@ -115,30 +119,33 @@ must fail. Rows whose line was removed leave the table, and
 
 Each figure was measured with the make target named beside it, on the
 full-size build of this tree, except where the row names an earlier tree.
+The decoupled front end replaced the fetch unit after most of these runs.
+Rows that name commit `dc124c9` were measured on the previous front end
+and have not been run again.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
-| Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
+| Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) (commit `dc124c9`) | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on this tree, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.627, sort+matmul 1.454 (missed), sort+listwalk 1.371 (missed), crc+matmul 1.702, crc+listwalk 1.646, matmul+listwalk 1.459 (missed), on commit `9c41dfa` less its change to the slots that a flush's redirect request may take | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing | `make upsets`, `make test-upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
-| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
-| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass | `make coverage` |
-| Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed (commit `dc124c9`) | `make upsets`, `make upsets UPSET_MODE=redundant` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing (commit `dc124c9`) | `make upsets`, `make test-upsets` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) (commit `dc124c9`) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) (commit `dc124c9`) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 (commit `dc124c9`) | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) (commit `dc124c9`) | `make pnr` (`make pnr-units`) |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on (commit `dc124c9`) | `make gate-sim` |
+| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`) | `make test` (mutants) |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass (commit `dc124c9`) | `make coverage` |
+| Corner cover points of the test plan | all hit | 18 of 18 (commit `dc124c9`) | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
-| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
+| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded, on the decoupled front end: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` (run alone with `dv/scripts/run_formal.sh`) |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 27.0 minutes on eight cores, every suite passing (336 passed, 0 failed). About 125 minutes on two cores (missed, see Known issues) | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 27.0 minutes on eight cores, every suite passing (336 passed, 0 failed). About 125 minutes on two cores (missed, see Known issues) (commit `dc124c9`) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
@@ -157,22 +164,37 @@ rules and run times of the protocol models are given in the specification
   two cores. The largest share is now the coverage runs under Verilator,
   which simulate about 380 cycles per second against about 1,800 in the
   simulator, and then the Verilator builds (`dv/README.rst`, CI time).
-- Split-mode throughput of sort with listwalk (1.362 IPC) and matmul with
-  listwalk (1.496 IPC) misses the target of 1.5 (`make throughput`). The BTB
-  set takes the parity of the tag bits in its top bit, so the harts' code,
-  which lies 4 MB apart, uses different halves of the sets, and listwalk
-  beside sort takes 13 target mispredicts per window instead of 304. The
-  cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the rest of
-  the losses on an empty fetch queue behind a fetch miss, during which a
-  thread can send no further request, on listwalk's load-queue and register
-  shares behind its dependent loads, on sort's data-dependent merge branch
-  and on matmul's 16-trip loop exits, which the 12-bit history cannot see.
-  A pair's figure moves by about 0.02 with the fetch model's random draws.
-  Single-thread listwalk runs at 0.670 IPC (`make ipc`), down from 0.785
-  before the clock work, because the load confirm and the wakeup of a
-  missing load each leave a flop one cycle later, which lengthens a pointer
-  chase, and every data request leaves the port register, so the load-to-use
-  latency of a hit is five cycles.
+- Split-mode throughput misses the target of 1.5 on three pairs with the
+  decoupled front end: sort with matmul (1.454 IPC), sort with listwalk
+  (1.371) and matmul with listwalk (1.459) (`make throughput`, second and
+  last run). Sort with matmul passed at 1.511 on the previous front end, so
+  that pair is a regression, beyond the 0.02 that a pair's figure moves with
+  the fetch model's random draws. The cycle accounting (`dv/README.rst`,
+  Throughput measurement) shows half the empty-queue cycles behind a fetch
+  miss gone for listwalk, but the sort and matmul threads still lose 16,000
+  to 19,000 cycles of each window there, because the front end predicts and
+  requests one block per cycle for both threads, and their fetch queues are
+  seldom full when a miss comes. Matmul beside listwalk took 43% more
+  direction mispredicts than before. Training steps a counter from the row
+  read at prediction, and the predictor now runs further ahead, which would
+  explain it, but this was not measured. A probe with 64-block target queues
+  (sort with listwalk 1.392, matmul with listwalk 1.477, one run each, not
+  committed) showed that the target queue depth is not the limit. Listwalk
+  waits at its load-queue and register shares behind its dependent loads,
+  sort refills after its data-dependent merge branch and matmul mispredicts
+  its 16-trip loop exits, which the 12-bit history cannot see.
+  Single-thread listwalk runs at 0.670 IPC (`make ipc`, previous front end),
+  because the load confirm and the wakeup of a missing load each leave a
+  flop one cycle later, which lengthens a pointer chase, and every data
+  request leaves the port register, so the load-to-use latency of a hit is
+  five cycles.
+- The fetch unit testbench (`dv/unit/fetch`) was written for the previous
+  front end. It still builds and passes against the decoupled one, but it
+  has no case for the guessed request, the room rule by predicted block
+  lengths, a miss with three hits waiting behind it (FE-4) or training in
+  redundant mode (FE-3). Those rules are checked only by the fetch checker's
+  assertions in the top-level runs. A guessed request is killed by its
+  identifier, and the front end keeps no epoch counter.
 - Before repair, the core misses 425 MHz by 547.8 ps of setup slack
   (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
   wires estimated from fan-out, before placement and repair, and it moves by
@@ -214,26 +236,23 @@ rules and run times of the protocol models are given in the specification
   spare. Hold slack and the BC corner pass, every net is routed, the router
   reports no DRC violation and the routed netlist is equal to the RTL. This
   was the one layout attempt on this tree.
-- The fetch request outputs are driven from the fetch 1 choice, so they do
-  not leave a flop (Interface, Ports). APB read data follows the address of
-  the access phase, as APB provides. Every other output leaves a flop. One
-  attempt moved the thread choice a cycle earlier and drove the request
-  port from a register. Every functional run and both restart proofs passed
-  with it, but the router left 291 violations on M4 in the fetch unit's
-  layout, and the choice then reads ICOUNT counts a cycle older, which cost
-  crc with listwalk 1.6% of its split-mode throughput. It was not merged.
+- APB read data follows the address of the access phase, as APB provides.
+  Every other output leaves a flop, the fetch request outputs included. The
+  fetch unit with its request register, four slots per thread, 32-block
+  target queues and 32-instruction fetch queues has not been synthesized or
+  laid out (`make synth`, `make pnr-units PNR_UNITS=fetch`), so its timing
+  and area are not known. An earlier attempt that drove the request port
+  from a register left 291 router violations on M4 in the fetch unit's
+  layout.
 - The `replay_restart` proof assumes that no branch resolves while a
   recovery's restart waits, and that the only flush in that time is the
   thread flush of a kept access's trap, at most one per thread, which
   replaces that thread's restart. The restart checker asserts both in every
   top-level run, and `recover_trap_restart` meets such a trap in 12 of its 32
   recoveries. Once such a trap has met the other thread's waiting restart,
-  that restart may come 15 cycles after the broadcast (18 after detection).
-  The `replay_flush` proof keeps fetch running for only the first 12 of those
-  cycles, so the last 3 are checked in simulation only. The proof also shows
-  that a full BTB update queue at a recovery can delay a restart request to
-  12 cycles after the broadcast. No top-level run has shown this: the queue
-  held at most 3 updates in any measured run, and at most 1 at a recovery.
+  that restart may come 9 cycles after the broadcast (12 after detection).
+  The `replay_flush` proof keeps fetch running for the first 12 cycles after
+  the broadcast, which covers the 9 that the restart may then take.
 - The register ownership proof is bounded to 7 steps on the proof-size
   build (`BSM_TINY`), because the one unbounded attempt was not decided
   within far more than the CI budget, and it does not cover mode switches or
