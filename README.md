@@ -126,11 +126,11 @@ and have not been run again.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
-| Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
+| Unit testbenches | all pass | 12 of 12 pass on commit `dc124c9`. On the decoupled front end the fetch testbench, written for the previous one, was run and passes (15 cases) | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) (commit `dc124c9`) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on this tree, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on commit `dc124c9`. On the decoupled front end 18 were run and pass: `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`, `switch_roundtrip`, `recover_access`, `recover_access_red`, `recover_restart_ids`, `flush_branches`, `upset_map_both`, `upset_map_both_red`, `exceptions`, `interrupts`, `atomics`, `csr` and `wide` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.627, sort+matmul 1.454 (missed), sort+listwalk 1.371 (missed), crc+matmul 1.702, crc+listwalk 1.646, matmul+listwalk 1.459 (missed), on commit `9c41dfa` less its change to the slots that a flush's redirect request may take | `make throughput` |
-| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.829, 1.105, 0.860, 0.689 (0.805, 1.053, 0.894 and 0.670 on the previous front end) | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed (commit `dc124c9`) | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing (commit `dc124c9`) | `make upsets`, `make test-upsets` |
@@ -142,7 +142,7 @@ and have not been run again.
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`) | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass (commit `dc124c9`) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 (commit `dc124c9`) | `make coverage` |
-| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
+| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6. `replay_flush` was run again on the decoupled front end and passes. The other five do not read the fetch unit and were last run on commit `dc124c9` | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded, on the decoupled front end: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` (run alone with `dv/scripts/run_formal.sh`) |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
 | `.ci/run` wall time | under 30 minutes on 8 cores | 27.0 minutes on eight cores, every suite passing (336 passed, 0 failed). About 125 minutes on two cores (missed, see Known issues) (commit `dc124c9`) | `.ci/run` |
@@ -177,14 +177,15 @@ rules and run times of the protocol models are given in the specification
   seldom full when a miss comes. Matmul beside listwalk took 43% more
   direction mispredicts than before. Training steps a counter from the row
   read at prediction, and the predictor now runs further ahead, which would
-  explain it, but this was not measured. A probe with 64-block target queues
+  explain it, but this was not measured. Single-thread matmul fell from
+  0.894 to 0.860 IPC (`make ipc`) with it, while sort, crc and listwalk
+  gained 3 to 5%. A probe with 64-block target queues
   (sort with listwalk 1.392, matmul with listwalk 1.477, one run each, not
   committed) showed that the target queue depth is not the limit. Listwalk
   waits at its load-queue and register shares behind its dependent loads,
   sort refills after its data-dependent merge branch and matmul mispredicts
   its 16-trip loop exits, which the 12-bit history cannot see.
-  Single-thread listwalk runs at 0.670 IPC (`make ipc`, previous front end),
-  because the load confirm and the wakeup of a missing load each leave a
+  Single-thread listwalk runs at 0.689 IPC (`make ipc`), because the load confirm and the wakeup of a missing load each leave a
   flop one cycle later, which lengthens a pointer chase, and every data
   request leaves the port register, so the load-to-use latency of a hit is
   five cycles.
