@@ -4,7 +4,7 @@ module bsm_replay_restart_checker
   import bsm_pkg::*;
 #(
     parameter int unsigned FLUSH_BOUND   = 2,
-    parameter int unsigned RESTART_BOUND = 12,
+    parameter int unsigned RESTART_BOUND = 6,
     parameter int unsigned TRAP_DELAY    = 3,
     parameter int unsigned STALL_LIMIT   = 2,
     parameter int unsigned LATENCY_LIMIT = 46,
