@@ -56,7 +56,7 @@ fetch target queue (``ftq_idx``). The queue entry holds the block's prediction
 state: the global history and the return-stack pointer and top at prediction,
 and the counter row read for the prediction. These are the fetch-side part of
 the branch checkpoint. Fetch frees queue entries when the last instruction of
-a block retires, and stops fetching a thread whose queue is full.
+a block retires, and the predictor skips a thread whose target queue is full.
 
 The global history takes one bit for every predicted branch of a block up to
 its predicted-taken transfer, a zero for each branch ahead of the last one and
