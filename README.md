@@ -139,7 +139,7 @@ and have not been run again.
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 (commit `dc124c9`) | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) (commit `dc124c9`) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on (commit `dc124c9`) | `make gate-sim` |
-| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`) | `make test` (mutants) |
+| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`). On the decoupled front end the six fetch mutants were run again: M15, M16 and M17 killed, M12 and M14 proved equivalent, M10 survives (see Known issues) | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass (commit `dc124c9`) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 (commit `dc124c9`) | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6. `replay_flush` was run again on the decoupled front end and passes. The other five do not read the fetch unit and were last run on commit `dc124c9` | `make formal` |
@@ -196,6 +196,12 @@ rules and run times of the protocol models are given in the specification
   redundant mode (FE-3). Those rules are checked only by the fetch checker's
   assertions in the top-level runs. A guessed request is killed by its
   identifier, and the front end keeps no epoch counter.
+- Mutant M10 (`tie_f1` of the predictor's thread choice stuck at 1)
+  survives the fetch testbench on the decoupled front end
+  (`dv/scripts/run_mutants.sh` with the fetch unit alone). The testbench
+  checked the tie alternation of the previous front end's request choice,
+  which the request stage now makes, and has no case for the predictor's own
+  tie. The mutant needs a new case in the fetch testbench.
 - Before repair, the core misses 425 MHz by 547.8 ps of setup slack
   (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
   wires estimated from fan-out, before placement and repair, and it moves by
