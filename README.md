@@ -185,10 +185,10 @@ rules and run times of the protocol models are given in the specification
   waits at its load-queue and register shares behind its dependent loads,
   sort refills after its data-dependent merge branch and matmul mispredicts
   its 16-trip loop exits, which the 12-bit history cannot see.
-  Single-thread listwalk runs at 0.689 IPC (`make ipc`), because the load confirm and the wakeup of a missing load each leave a
-  flop one cycle later, which lengthens a pointer chase, and every data
-  request leaves the port register, so the load-to-use latency of a hit is
-  five cycles.
+  Single-thread listwalk runs at 0.689 IPC (`make ipc`), because the load
+  confirm and the wakeup of a missing load each leave a flop one cycle
+  later, which lengthens a pointer chase, and every data request leaves the
+  port register, so the load-to-use latency of a hit is five cycles.
 - The fetch unit testbench (`dv/unit/fetch`) was written for the previous
   front end. It still builds and passes against the decoupled one, but it
   has no case for the guessed request, the room rule by predicted block
@@ -201,7 +201,8 @@ rules and run times of the protocol models are given in the specification
   (`dv/scripts/run_mutants.sh` with the fetch unit alone). The testbench
   checked the tie alternation of the previous front end's request choice,
   which the request stage now makes, and has no case for the predictor's own
-  tie. The mutant needs a new case in the fetch testbench.
+  tie. The mutant needs a new case in the fetch testbench, and until then
+  `make mutants` fails on it, because the two waivers are taken.
 - Before repair, the core misses 425 MHz by 547.8 ps of setup slack
   (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
   wires estimated from fan-out, before placement and repair, and it moves by
