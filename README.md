@@ -137,7 +137,7 @@ and have not been run again.
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) (commit `dc124c9`) | `make synth` |
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) (commit `dc124c9`) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 (commit `dc124c9`) | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) (commit `dc124c9`) | `make pnr` (`make pnr-units`) |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) (commit `dc124c9`). The decoupled fetch unit, laid out alone on commit `4944172`, passes every check: setup slack 138.5 ps at WC, hold slack 14.0 ps at BC, 214,745 cells | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on (commit `dc124c9`) | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`). On the decoupled front end the six fetch mutants were run again: M15, M16 and M17 killed, M12 and M14 proved equivalent, M10 survives (see Known issues) | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass (commit `dc124c9`) | `make coverage` |
@@ -246,12 +246,10 @@ rules and run times of the protocol models are given in the specification
   was the one layout attempt on this tree.
 - APB read data follows the address of the access phase, as APB provides.
   Every other output leaves a flop, the fetch request outputs included. The
-  fetch unit with its request register, four slots per thread, 32-block
-  target queues and 32-instruction fetch queues has not been synthesized or
-  laid out (`make synth`, `make pnr-units PNR_UNITS=fetch`), so its timing
-  and area are not known. An earlier attempt that drove the request port
-  from a register left 291 router violations on M4 in the fetch unit's
-  layout.
+  decoupled fetch unit was laid out alone and passes every check
+  (`make pnr-units PNR_UNITS=fetch`, `syn/README.rst`), with 214,745 cells
+  against 122,935 before, but the whole core has not been synthesized again
+  (`make synth`), so the core's figures are those of commit `dc124c9`.
 - The `replay_restart` proof assumes that no branch resolves while a
   recovery's restart waits, and that the only flush in that time is the
   thread flush of a kept access's trap, at most one per thread, which
