@@ -550,8 +550,9 @@ too.
      - The slots deliver one block per cycle in request order, and a
        predecode redirect acts when its block is delivered.
      - The fetch checker's ``a_in_order`` assertion in every top-level run,
-       whose fetch model returns hits ahead of older misses. The unit case
-       and ``make pnr-units PNR_UNITS=fetch`` were not run on this design.
+       whose fetch model returns hits ahead of older misses, and
+       ``make pnr-units PNR_UNITS=fetch``, which passes. The unit case has
+       not been written.
    * - FE-5
      - After the first request from a redirect PC, the second block waited
        for its own prediction, about three cycles more than the previous
