@@ -161,15 +161,15 @@ too.
      - With four sequential fetch requests outstanding and a 30-cycle miss,
        a restart request could not leave within the replay bound.
      - Medium
-     - At most two sequential requests of a thread are outstanding, and its
-       restart requests have identifiers of their own (RV-2, RI-1), so a
-       redirect always has a slot. The bound counts the restart request
-       being valid on the port.
+     - A thread's restart requests have identifiers of their own (RV-2,
+       RI-1), so a restart never waits for a sequential request, of which
+       up to four per thread are now outstanding. The bound counts the
+       restart request being valid on the port.
      - ``dv/unit/fetch`` outstanding limits and restart slot, recovery bound
        in ``make test-upsets`` with every fetch missing, the fetch model's
        identifier checks in every top-level run, the ``replay_flush`` proof,
-       and the ``replay_restart`` proof, whose induction step fails (a known
-       issue, see RI-1)
+       and the ``replay_restart`` proof, which passes on the decoupled front
+       end with a share of 6 cycles
    * - BU-5
      - Two thousand separate upset runs would take most of an hour.
      - Medium
