@@ -256,8 +256,8 @@ too.
        count.
      - ``dv/unit/fetch`` (recoveries while both of a thread's requests miss,
        restart request within the bound), ``make test-upsets`` recovery bound
-       with every fetch missing, and the ``replay_restart`` proof, whose
-       induction step fails (a known issue, see RI-1)
+       with every fetch missing, and the ``replay_restart`` proof, which
+       passes on the decoupled front end
    * - RV-3
      - An AMO accepted in the cycle of a recovery was kept, but the rebuild
        read committed maps without its destination and freed its register.
@@ -494,7 +494,7 @@ too.
        requests miss, and while a thread 1 restart after a refetch waits),
        the fetch model's identifier checks in every top-level run.
        The ``replay_restart`` proof models the pool and proves each
-       restart request valid within 12 cycles of the recovery broadcast.
+       restart request valid within 6 cycles of the recovery broadcast.
    * - TS-1
      - The second full-size build, with every feature, missed the 425 MHz
        clock by about 0.7 ns before layout.
@@ -529,8 +529,8 @@ too.
        The request register loads a restart ahead of every other request.
      - Top-level ``recover_restart_ids`` (recoveries in a row while thread
        1's restart requests miss), the fetch checker's ``a_restart_slot``
-       assertion and the ``replay_restart`` proof (see the formal README for
-       its state).
+       assertion and the ``replay_restart`` proof (every restart within 6
+       cycles of the broadcast, 9 after a trap of the other thread).
    * - FE-3
      - In redundant mode both copies resolve every branch with the same
        history, so each two-bit counter moved twice per outcome, and the BTB
