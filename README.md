@@ -196,6 +196,14 @@ rules and run times of the protocol models are given in the specification
   redundant mode (FE-3). Those rules are checked only by the fetch checker's
   assertions in the top-level runs. A guessed request is killed by its
   identifier, and the front end keeps no epoch counter.
+- `irq_refetch` fails on the decoupled front end, where it passed before.
+  The reference model agrees with every retirement, but its interrupts never
+  arrived while an SC waited at the head, so the head monitor's cover check
+  for SC fails (`build/top/run/irq_refetch.log`). The five other kinds were
+  met, and `irq_refetch_sc`, `irq_refetch_sc_red` and `irq_refetch_red`
+  pass, with an interrupt taken in place of an SC's refetch. The front end
+  changed the program's timing, and the test's interrupt times were not
+  tuned for it. The run is in the known-issue list of `dv/top.mk`.
 - Mutant M10 (`tie_f1` of the predictor's thread choice stuck at 1)
   survives the fetch testbench on the decoupled front end
   (`dv/scripts/run_mutants.sh` with the fetch unit alone). The testbench
