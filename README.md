@@ -128,7 +128,7 @@ and have not been run again.
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 pass on commit `dc124c9`. On the decoupled front end the fetch testbench, written for the previous one, was run and passes (15 cases) | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) (commit `dc124c9`) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on commit `dc124c9`. On the decoupled front end 22 were run and pass: `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`, `switch_roundtrip`, `recover_access`, `recover_access_red`, `recover_restart_ids`, `recover_trap_restart`, `recover_trap_restart_red`, `diverge_persistent`, `diverge_alu0`, `flush_branches`, `upset_map_both`, `upset_map_both_red`, `exceptions`, `interrupts`, `atomics`, `csr` and `wide`, besides the window runs of `make throughput`, `make ipc` and `make red-ipc`. The other 131 were not run on it | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on commit `dc124c9`. On the decoupled front end 53 were run, besides the window runs of `make throughput`, `make ipc` and `make red-ipc`, and 52 pass: `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `red_random_1`, `random_1` to `random_3`, `wide`, `exceptions`, `interrupts`, `interrupts_hart1`, `atomics`, `csr`, `privilege`, `store_amo`, `irq_amo`, `device`, `lrsc_refetch`, `sort_stall`, `reset_sort`, `reset_random`, `initstate_isa`, `initstate_sort`, `flush_branches`, `flush_trap`, `flush_cross_amo`, `flush_rob_cap`, `rob_cap_parked`, `switch_roundtrip`, `switch_wfi`, `switch_back_to_back`, `diverge_alu0`, `diverge_branch`, `diverge_persistent`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `recover_access`, `recover_access_red`, `recover_restart_ids`, `recover_restart_busy`, `recover_trap_restart`, `recover_trap_restart_red`, `recover_kept_chain`, `recover_kept_chain_red`, `upset_map_both`, `upset_map_both_red`, `irq_refetch_red`, `irq_refetch_lr`, `irq_refetch_sc` and `irq_refetch_sc_red`. `irq_refetch` fails (see Known issues). The other 100 were not run on it | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.627, sort+matmul 1.454 (missed), sort+listwalk 1.371 (missed), crc+matmul 1.702, crc+listwalk 1.646, matmul+listwalk 1.459 (missed), on commit `9c41dfa` less its change to the slots that a flush's redirect request may take | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.829, 1.105, 0.860, 0.689 (0.805, 1.053, 0.894 and 0.670 on the previous front end) | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.628 against 0.806 (77.9%), 0.871 against 1.235 (70.5%), 0.738 against 1.064 (69.4%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
