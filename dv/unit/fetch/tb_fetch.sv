@@ -2,6 +2,7 @@
 
 module tb_fetch;
   import bsm_pkg::*;
+  import tb_fetch_model_pkg::*;
 
   localparam int unsigned ROB_MODEL_DEPTH = 48;
   localparam int unsigned MISS_LATENCY = 30;
@@ -14,8 +15,15 @@ module tb_fetch;
     BEH_LOOP6,
     BEH_LOOP3,
     BEH_ALT,
-    BEH_HASH
+    BEH_HASH,
+    BEH_TAKEN,
+    BEH_NEVER
   } behaviour_e;
+
+  typedef enum int {
+    LATENCY_HIT_MISS,
+    LATENCY_SPREAD
+  } latency_e;
 
   typedef struct {
     fq_entry_t entry;
@@ -148,6 +156,54 @@ module tb_fetch;
   port_req_t port_queue[$];
   longint cycle;
   longint quiet_until;
+  front_end_model model;
+
+  // Fetch memory latency: a fixed plan per block address, a fixed value per
+  // thread, or the mode's random draw
+  latency_e latency_mode;
+  int thread_latency[NUM_THREADS];
+  int block_latency[logic [XLEN-1:0]];
+  int accepted_since_reset;
+  longint reset_end_cycle;
+  longint first_request_after_reset;
+
+  // Branch outcomes set per thread, and forced taken resolutions
+  behaviour_e thread_behaviour[NUM_THREADS][logic [XLEN-1:0]];
+  int force_taken[NUM_THREADS];
+  bit force_now;
+  bit delayed_forced[NUM_THREADS];
+  bit flush_forced[NUM_THREADS];
+  longint forced_kill_cycle[NUM_THREADS];
+  int next_latency[NUM_THREADS][$];
+  int pending_latency[NUM_THREADS][$];
+  bit expect_progress[NUM_THREADS];
+  bit hold_ready;
+  bit fixed_icount;
+  logic [NUM_THREADS-1:0] stop_request;
+  logic [NUM_THREADS-1:0][ICOUNT_W-1:0] icount_fixed;
+  typedef struct {
+    bit                     valid;
+    bit                     ready;
+    logic [IFETCH_ID_W-1:0] id;
+    logic [XLEN-1:0]        addr;
+  } port_view_t;
+  port_view_t port_log[longint];
+  logic [XLEN-1:0] pending_base[NUM_THREADS];
+  bit pending_base_valid[NUM_THREADS];
+
+  // Queue counts of the previous cycle, for the blocks each edge wrote
+  int previous_count[NUM_THREADS];
+  int previous_pop[NUM_THREADS];
+  bit previous_flush[NUM_THREADS];
+  bit previous_running;
+  int max_count_seen[NUM_THREADS];
+
+  // Per-address figures of the directed cases
+  int resolved_at[NUM_THREADS][logic [XLEN-1:0]];
+  int mispredicted_at[NUM_THREADS][logic [XLEN-1:0]];
+  int taken_predicted_at[NUM_THREADS][logic [XLEN-1:0]];
+  longint last_flush_cycle[NUM_THREADS];
+  logic [XLEN-1:0] last_kill_target[NUM_THREADS];
   flush_t delayed_flush[NUM_THREADS];
   int unsigned ckpt_counter;
 
@@ -195,8 +251,6 @@ module tb_fetch;
   int count_resolved[ctrl_kind_e];
   int alt_resolved;
   int alt_mispredict;
-  int redirects_f2;
-  int redirects_f3;
   int max_fq_count;
   int thread_flushes;
   int branch_flushes;
@@ -464,14 +518,19 @@ module tb_fetch;
       7'h63: begin
         n = exec_count[t].exists(pc) ? exec_count[t][pc] : 0;
         exec_count[t][pc] = n + 1;
-        case (behaviour.exists(
+        case (thread_behaviour[t].exists(
+            pc
+        ) ? thread_behaviour[t][pc] : behaviour.exists(
             pc
         ) ? behaviour[pc] : BEH_HASH)
           BEH_LOOP6: taken = (n % 6) != 5;
           BEH_LOOP3: taken = (n % 3) != 2;
           BEH_ALT:   taken = (n % 2) == 0;
+          BEH_TAKEN: taken = 1;
+          BEH_NEVER: taken = 0;
           default:   taken = (((n * 37) ^ (n >> 2)) % 5) < 2;
         endcase
+        if (force_now) taken = 1;
         if (taken) next = pc + imm_b(instr);
       end
       default: ;
@@ -481,7 +540,7 @@ module tb_fetch;
   function automatic void report_error(string message);
     errors++;
     phase_errors++;
-    if (errors <= 30) $display("[%0d] ERROR %s", cycle, message);
+    if (errors <= 200) $display("[%0d] ERROR %s", cycle, message);
   endfunction
 
   // Reset every model to the boot state
@@ -505,6 +564,16 @@ module tb_fetch;
     force_thread_flush = 0;
     port_queue.delete();
     stall_left = 0;
+    model.reset();
+    block_latency.delete();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      force_taken[t] = 0;
+      pending_base_valid[t] = 0;
+      previous_count[t] = 0;
+      previous_pop[t] = 0;
+      previous_flush[t] = 0;
+    end
+    previous_running = 0;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -586,6 +655,8 @@ module tb_fetch;
           entry.ftq_idx
       );
     expect_pc[t] = entry.pred_taken ? entry.pred_target : fall;
+    if (entry.pred_taken) taken_predicted_at[t][entry.pc]++;
+    model.pop(t, entry);
     rob[t].push_back('{entry: entry, executed: 0, trap: 0});
   endfunction
 
@@ -596,8 +667,8 @@ module tb_fetch;
     logic [IFETCH_ID_W-1:0] second;
     bit first_busy;
     bit second_busy;
-    first = {t[0], IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)};
-    second = {t[0], IFETCH_SLOT_W'(IFETCH_RECOVERY_SLOT)};
+    first = {t[0], IFETCH_SLOT_W'(RESTART_SLOT)};
+    second = {t[0], IFETCH_SLOT_W'(RECOVERY_SLOT)};
     first_busy = 0;
     second_busy = kind != FLUSH_RECOVERY;
     foreach (port_queue[i]) begin
@@ -623,6 +694,8 @@ module tb_fetch;
     if (kind != FLUSH_BRANCH) quiet_until = cycle + QUIET_CYCLES;
     expect_pc[t] = target;
     delayed_flush[t] = '0;
+    delayed_forced[t] = 0;
+    flush_forced[t] = 0;
     if (redirect && kind != FLUSH_BRANCH && !restart_busy(t, kind)) begin
       restart_pending[t] = 1;
       restart_cycle[t] = cycle;
@@ -676,6 +749,17 @@ module tb_fetch;
     for (int i = 0; i < NUM_THREADS; i++) begin
       if (!drain_recovery && drain[i] && (rob[i].size() == 0 || !rob[i][0].executed)) begin
         while (pending_error[i].size() > 0) error_block[pending_error[i].pop_front()] = 1;
+        if (pending_latency[i].size() > 0) begin
+          next_latency[i] = pending_latency[i];
+          pending_latency[i].delete();
+        end
+        if (pending_base_valid[i]) begin
+          program_base[i] = pending_base[i];
+          arch_pc[i] = pending_base[i];
+          call_stack[i].delete();
+          exec_count[i].delete();
+          pending_base_valid[i] = 0;
+        end
         if (swap_program[i]) begin
           build_program(i, program_base[i]);
           arch_pc[i] = program_base[i];
@@ -755,6 +839,8 @@ module tb_fetch;
         blocked[t] = 1;
         continue;
       end
+      force_now = force_taken[t] > 0 && entry.instr[6:0] == 7'h63 && !entry.pred_taken;
+      if (force_now) force_taken[t]--;
       arch_step(t, entry.pc, taken, next);
       arch_pc[t] = next;
       predicted  = entry.pred_taken ? entry.pred_target : entry.pc + 4;
@@ -769,6 +855,8 @@ module tb_fetch;
         alt_mispredict += int'(mispredict);
       end
       if (mispredict) count_mispredict[entry.ctrl]++;
+      resolved_at[t][entry.pc]++;
+      if (mispredict) mispredicted_at[t][entry.pc]++;
       if (mispredict && $test$plusargs("DEBUG"))
         $display(
             "[%0d] t%0d mispredict %s pc %h pred %0b %h actual %h ftq %0d",
@@ -808,8 +896,13 @@ module tb_fetch;
         kill.taken = taken;
 
         // The flush register sends the kill in the next cycle
-        if (flush_delay) delayed_flush[t] = kill;
-        else flush[t] = kill;
+        if (flush_delay) begin
+          delayed_flush[t]  = kill;
+          delayed_forced[t] = force_now;
+        end else begin
+          flush[t] = kill;
+          flush_forced[t] = force_now;
+        end
         expect_pc[t] = next;
         expect_ftq_valid[t] = 1;
         expect_ftq[t] = entry.ftq_idx + 1'b1;
@@ -841,18 +934,26 @@ module tb_fetch;
     foreach (port_queue[i]) if (port_queue[i].due <= cycle) ready_list.push_back(i);
     if (ready_list.size() > 0) begin
       pick = ready_list[$urandom_range(0, ready_list.size()-1)];
+
+      // Answer a request at its last allowed cycle first
+      foreach (ready_list[i]) begin
+        if (port_queue[ready_list[i]].sent + LONGEST_ANSWER <= cycle) pick = ready_list[i];
+      end
       if (pick != 0) out_of_order++;
       addr   = port_queue[pick].addr;
       rsp_id = port_queue[pick].id;
       port_queue.delete(pick);
       rsp_valid = 1'b1;
       rsp_error = error_block.exists(addr);
+      model.answer(cycle, rsp_id, rsp_error);
       if ($test$plusargs("DEBUG")) $display("[%0d] respond %h id %0d", cycle, addr, rsp_id);
       for (int j = 0; j < FETCH_INSTRS; j++) begin
         rsp_data[j*ILEN+:ILEN] = read_mem(addr + 64'(4 * j));
       end
     end
-    if (stall_left > 0) begin
+    if (hold_ready) begin
+      req_ready = 1'b0;
+    end else if (stall_left > 0) begin
       stall_left--;
       req_ready = 1'b0;
     end else if ($urandom_range(0, 999) < long_stall_percent) begin
@@ -861,14 +962,15 @@ module tb_fetch;
     end else begin
       req_ready = ($urandom_range(0, 99) < ready_percent);
     end
+
+    // Accept a request in the first cycle after reset
+    if (cycle == reset_end_cycle) req_ready = 1'b1;
   endfunction
 
   // Accept a request once the inputs of the cycle have settled
   function automatic void sample_port();
     longint due;
     int t;
-    int per_thread;
-    bit miss;
     if (!req_valid) begin
       port_stalled = 0;
       return;
@@ -886,30 +988,34 @@ module tb_fetch;
     if (parked_check && t == 1 && !port_stalled) parked_requests++;
     port_stalled = !req_ready;
     if (!req_ready) return;
-    if (req_addr[3:0] != 0) report_error($sformatf("unaligned fetch address %h", req_addr));
-    per_thread = 0;
-    foreach (port_queue[i]) begin
-      if (port_queue[i].id == req_id) begin
-        report_error($sformatf("identifier %0d sent while outstanding", req_id));
-      end
-      if (port_queue[i].id[IFETCH_SLOT_W] == req_id[IFETCH_SLOT_W]) per_thread++;
-    end
-    if (req_id[IFETCH_SLOT_W-1:0] >= IFETCH_SLOTS) begin
-      report_error($sformatf("identifier %0d names no slot", req_id));
-    end
-    miss = ($urandom_range(0, 99) < miss_percent) ||
-        ($urandom_range(0, 99) < miss_thread_percent[t]);
-    due = cycle + (miss ? MISS_LATENCY : $urandom_range(1, 3));
+    if (accepted_since_reset == 0) first_request_after_reset = cycle - reset_end_cycle;
+    accepted_since_reset++;
+    due = cycle + answer_latency(t, req_addr, int'(req_id[IFETCH_SLOT_W-1:0]));
     port_queue.push_back('{addr: req_addr, id: req_id, due: due, sent: cycle});
     if ($test$plusargs("DEBUG"))
       $display("[%0d] accept %h id %0d due %0d", cycle, req_addr, req_id, due);
     if (port_queue.size() > max_outstanding) max_outstanding = port_queue.size();
-    if (port_queue.size() > IFETCH_MAX_OUTSTANDING) begin
-      report_error($sformatf("%0d fetch requests outstanding", port_queue.size()));
+  endfunction
+
+  // Latency of a new request: planned for its block, fixed for its thread, or drawn
+  function automatic int answer_latency(int t, logic [XLEN-1:0] addr, int slot);
+    int latency;
+    bit miss;
+    if (slot < RESTART_SLOT && next_latency[t].size() > 0) return next_latency[t].pop_front();
+    if (block_latency.exists(addr)) begin
+      latency = block_latency[addr];
+      block_latency.delete(addr);
+      return latency;
     end
-    if (per_thread + 1 > IFETCH_SLOTS) begin
-      report_error($sformatf("%0d fetch requests of thread %0d outstanding", per_thread + 1, t));
+    if (thread_latency[t] > 0) return thread_latency[t];
+    if (latency_mode == LATENCY_SPREAD) begin
+      if ($urandom_range(0, 99) < miss_percent + miss_thread_percent[t])
+        return $urandom_range(20, LONGEST_ANSWER);
+      return $urandom_range(3, 19);
     end
+    miss = ($urandom_range(0, 99) < miss_percent) ||
+        ($urandom_range(0, 99) < miss_thread_percent[t]);
+    return miss ? MISS_LATENCY : $urandom_range(1, 3);
   endfunction
 
   // Start drains and stops at random. A drain waits until the restart of the
@@ -920,8 +1026,8 @@ module tb_fetch;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!quiet && !drain[t] && !drain_recovery && $urandom_range(0, 9999) < drain_percent)
         drain[t] = 1;
-      if ($urandom_range(0, 999) < stop_percent) fetch_stop[t] = !fetch_stop[t];
-      icount[t] = ICOUNT_W'($urandom_range(0, 40));
+      if ($urandom_range(0, 999) < stop_percent) stop_request[t] = !stop_request[t];
+      icount[t] = fixed_icount ? icount_fixed[t] : ICOUNT_W'($urandom_range(0, 40));
     end
     if (!quiet && !drain_recovery && $urandom_range(0, 9999) < recovery_percent) begin
       drain_recovery = 1;
@@ -934,16 +1040,40 @@ module tb_fetch;
 
   task automatic step_cycle();
     bit flushed[NUM_THREADS];
+    int delivered[NUM_THREADS];
+    int counts[NUM_THREADS];
+    int pops[NUM_THREADS];
     @(negedge clk);
     cycle++;
 
+    // Take the blocks that the last edge wrote into each queue
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      counts[t] = rst_n ? int'(fq_count[t]) : 0;
+      delivered[t] = 0;
+      if (rst_n && previous_running) begin
+        if (previous_flush[t]) begin
+          if (counts[t] != 0)
+            report_error($sformatf("thread %0d queue holds %0d after a flush", t, counts[t]));
+        end else begin
+          delivered[t] = counts[t] - previous_count[t] + previous_pop[t];
+          model.queue(cycle, t, delivered[t]);
+        end
+        if (counts[t] > max_count_seen[t]) max_count_seen[t] = counts[t];
+      end
+    end
+    if (delivered[0] > 0 && delivered[1] > 0)
+      report_error("both threads took a block in one cycle");
+
     // Change inputs only here, before the port is sampled
     cfg = cfg_next;
-    if (release_stops) fetch_stop = '0;
+    if (release_stops) stop_request = '0;
     release_stops = 0;
+    fetch_stop = stop_request;
     for (int t = 0; t < NUM_THREADS; t++) begin
       flush[t] = delayed_flush[t];
+      flush_forced[t] = delayed_forced[t];
       delayed_flush[t] = '0;
+      delayed_forced[t] = 0;
     end
     resolve = '0;
     retire = '0;
@@ -963,13 +1093,34 @@ module tb_fetch;
       drive_execute(flushed);
       drive_pop(flushed);
       drive_port();
-      if (u_dut.redirect_f2) redirects_f2++;
-      if (u_dut.redirect_f3) redirects_f3++;
+
+      // Tell the model of this cycle's flushes before it sees the port
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush[t].valid) begin
+          model.flush(cycle, t, flush[t].kind, flush[t].redirect, flush[t].target);
+          last_flush_cycle[t] = cycle;
+          last_kill_target[t] = flush[t].target;
+          if (flush_forced[t]) forced_kill_cycle[t] = cycle;
+        end
+        if (fetch_stop[t]) model.stop(t);
+        pops[t] = int'(fq_pop[t]);
+      end
       #1;
+      model.port(cycle, req_valid, req_ready, req_id, req_addr, counts, pops);
+      port_log[cycle] = '{valid: req_valid, ready: req_ready, id: req_id, addr: req_addr};
       sample_port();
-    end else if (req_valid) begin
-      report_error("request valid in reset");
+      model.check_rooms(0);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        previous_count[t] = counts[t];
+        previous_pop[t] = pops[t];
+        previous_flush[t] = flush[t].valid;
+      end
+      previous_running = 1;
+    end else begin
+      if (req_valid) report_error("request valid in reset");
+      previous_running = 0;
     end
+    while (model.messages.size() > 0) report_error(model.messages.pop_front());
   endtask
 
   bit ram_done;
@@ -981,7 +1132,7 @@ module tb_fetch;
     n = 0;
     foreach (port_queue[i]) begin
       if (port_queue[i].id[IFETCH_SLOT_W] == t[0]
-          && port_queue[i].id[IFETCH_SLOT_W-1:0] < IFETCH_RESTART_SLOT
+          && port_queue[i].id[IFETCH_SLOT_W-1:0] < RESTART_SLOT
           && port_queue[i].due > cycle + 5)
         n++;
     end
@@ -1020,8 +1171,6 @@ module tb_fetch;
     count_resolved.delete();
     alt_resolved = 0;
     alt_mispredict = 0;
-    redirects_f2 = 0;
-    redirects_f3 = 0;
     max_fq_count = 0;
     executed[0] = 0;
     executed[1] = 0;
@@ -1034,16 +1183,20 @@ module tb_fetch;
     out_of_order = 0;
     max_outstanding = 0;
     forced_recoveries = 0;
+    model.clear_figures();
+    max_count_seen = '{default: 0};
   endtask
 
   task automatic begin_phase(string name);
     phase_errors = 0;
+    expect_progress = '{default: 1};
     clear_stats();
     $display("[%0d] phase %s", cycle, name);
   endtask
 
   task automatic end_phase(string name, bit ok);
-    if (executed[0] < 50 || (cfg != CFG_SPLIT_PARKED && executed[1] < 50)) begin
+    if ((expect_progress[0] && executed[0] < 50)
+        || (expect_progress[1] && cfg != CFG_SPLIT_PARKED && executed[1] < 50)) begin
       report_error($sformatf(
                    "too little progress: %0d and %0d instructions", executed[0], executed[1]));
     end
@@ -1078,8 +1231,11 @@ module tb_fetch;
   task automatic apply_reset(int cycles);
     rst_n = 1'b0;
     reset_models();
+    req_ready = 1'b1;
     repeat (cycles) step_cycle();
     rst_n = 1'b1;
+    reset_end_cycle = cycle + 1;
+    accepted_since_reset = 0;
   endtask
 
   // -------------------------------------------------------------------------
@@ -1299,6 +1455,742 @@ module tb_fetch;
   endtask
 
   // -------------------------------------------------------------------------
+  // Directed programs of the front-end cases
+
+  function automatic void clear_region(logic [XLEN-1:0] base, int bytes);
+    for (logic [XLEN-1:0] a = base; a < base + 64'(bytes); a += 4) begin
+      mem.delete(a);
+      behaviour.delete(a);
+      indirect_target.delete(a);
+      other_target.delete(a);
+      for (int t = 0; t < NUM_THREADS; t++) thread_behaviour[t].delete(a);
+    end
+  endfunction
+
+  // Straight blocks of three fillers and a branch that is taken only when
+  // forced, then a jump back to the start
+  function automatic void build_straight(logic [XLEN-1:0] base, int blocks,
+                                         logic [XLEN-1:0] branch_target);
+    clear_region(base, 16 * blocks + 16);
+    emit_at = base;
+    for (int b = 0; b < blocks; b++) begin
+      emit_fill(3);
+      behaviour[emit_at] = BEH_NEVER;
+      emit_branch(1, branch_target, BEH_NEVER);
+    end
+    emit(enc_jal(0, longint'(base - emit_at)));
+  endfunction
+
+  // Twelve taken branches, one a block, then the branch under test, so that
+  // both threads reach it with the same history
+  function automatic void build_history_loop(logic [XLEN-1:0] base, output logic [XLEN-1:0] test);
+    clear_region(base, 16 * 16);
+    emit_at = base;
+    for (int b = 0; b < GHIST_W; b++) begin
+      emit_fill(2);
+      emit_branch(0, emit_at + 8, BEH_TAKEN);
+      emit_fill(1);
+    end
+    emit_fill(2);
+    test = emit_at;
+    emit_branch(0, emit_at + 8, BEH_TAKEN);
+    emit_fill(1);
+    emit_fill(1);
+    emit(enc_jal(0, longint'(base - emit_at)));
+  endfunction
+
+  // Move a thread to new code with a drained thread flush
+  task automatic move_thread(int t, logic [XLEN-1:0] base);
+    pending_base[t] = base;
+    pending_base_valid[t] = 1;
+    drain[t] = 1;
+    wait_drained();
+  endtask
+
+  task automatic wait_outstanding(int t, int count, int limit, output bit reached);
+    int guard;
+    guard = 0;
+    while (model.thread_outstanding(t, 1) < count && guard < limit) begin
+      step_cycle();
+      guard++;
+    end
+    reached = model.thread_outstanding(t, 1) >= count;
+  endtask
+
+  task automatic wait_port_idle(int limit);
+    int guard;
+    guard = 0;
+    while (port_queue.size() > 0 && guard < limit) begin
+      step_cycle();
+      guard++;
+    end
+  endtask
+
+  // Requests of a thread sent from a cycle on, as the model logged them
+  function automatic void requests_since(int t, longint from, ref request_t found[$]);
+    found.delete();
+    foreach (model.requests[serial]) begin
+      if (model.requests[serial].thread == t && model.requests[serial].sent >= from)
+        found.push_back(model.requests[serial]);
+    end
+  endfunction
+
+  function automatic void clear_address_figures();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      resolved_at[t].delete();
+      mispredicted_at[t].delete();
+      taken_predicted_at[t].delete();
+    end
+  endfunction
+
+  function automatic int count_at(ref int table_in[logic [XLEN-1:0]], input logic [XLEN-1:0] pc);
+    return table_in.exists(pc) ? table_in[pc] : 0;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Front-end cases
+
+  // A miss with three hits behind it: the hits wait in their slots and follow
+  // the miss into the queue one block a cycle
+  task automatic case_miss_three_hits();
+    logic [XLEN-1:0] base;
+    request_t found[$];
+    request_t miss;
+    request_t hits[$];
+    longint start;
+    bit ok;
+    begin_phase("miss with three hits behind");
+    set_knobs(100, 0, 70, 100, 60, 0, 0, 0, 0);
+    stop_request[1] = 1;
+    expect_progress[1] = 0;
+    ok = 1;
+    for (int round = 0; round < 4; round++) begin
+      base = 64'h8010_0000 + 64'(round) * 'h1000;
+      build_straight(base, 48, base + 'h800);
+      build_straight(base + 'h800, 4, base + 'h800);
+      pop_percent = 0;
+      pending_latency[0] = '{40, 3, 3, 3};
+      start = cycle;
+      move_thread(0, base);
+      run_cycles(80);
+      pop_percent = 70;
+      run_cycles(60);
+
+      // Find the miss and the three requests after it
+      requests_since(0, start, found);
+      hits.delete();
+      miss.serial = 0;
+      miss.answered = -1;
+      foreach (found[i]) begin
+        if (found[i].restart) continue;
+        if (miss.answered < 0) miss = found[i];
+        else if (hits.size() < 3) hits.push_back(found[i]);
+      end
+      if (miss.answered < 0 || hits.size() < 3) begin
+        report_error($sformatf("round %0d: miss and three hits not found", round));
+        ok = 0;
+        continue;
+      end
+      $display("  round %0d: miss %h answered %0d delivered %0d, hits delivered %0d %0d %0d",
+               round, miss.addr, miss.answered, model.requests[miss.serial].delivered,
+               model.requests[hits[0].serial].delivered, model.requests[hits[1].serial].delivered,
+               model.requests[hits[2].serial].delivered);
+      if (model.requests[miss.serial].delivered != miss.answered + 2) begin
+        report_error($sformatf("miss answered in %0d reached the queue in %0d, expected %0d",
+                               miss.answered, model.requests[miss.serial].delivered,
+                               miss.answered + 2));
+        ok = 0;
+      end
+      foreach (hits[i]) begin
+        if (hits[i].answered >= miss.answered) begin
+          report_error($sformatf("hit %h answered in %0d, not before the miss", hits[i].addr,
+                                 hits[i].answered));
+          ok = 0;
+        end
+        if (model.requests[hits[i].serial].delivered
+            != model.requests[miss.serial].delivered + i + 1) begin
+          report_error($sformatf("hit %0d behind the miss reached the queue in %0d, expected %0d",
+                                 i + 1, model.requests[hits[i].serial].delivered,
+                                 model.requests[miss.serial].delivered + i + 1));
+          ok = 0;
+        end
+      end
+    end
+    if (model.max_sequential[0] != SEQUENTIAL_SLOTS) begin
+      report_error($sformatf("at most %0d sequential requests outstanding, expected %0d",
+                             model.max_sequential[0], SEQUENTIAL_SLOTS));
+      ok = 0;
+    end
+    stop_request[1] = 0;
+    end_phase("miss with three hits behind", ok);
+  endtask
+
+  // Full queue with every sequential request outstanding: nothing is sent
+  // without room for a whole block, and every response finds a place
+  task automatic case_room_rule();
+    logic [XLEN-1:0] base;
+    int sent_full;
+    bit ok;
+    begin_phase("room rule");
+    set_knobs(100, 0, 0, 100, 60, 0, 0, 0, 0);
+    stop_request[1] = 1;
+    expect_progress[1] = 0;
+    base = 64'h8014_0000;
+    build_straight(base, 48, base + 'h800);
+    build_straight(base + 'h800, 4, base + 'h800);
+    thread_latency[0] = 40;
+    move_thread(0, base);
+    run_cycles(250);
+    $display("  queue filled to %0d with pops stopped, %0d sequential requests outstanding at most",
+             max_count_seen[0], model.max_sequential[0]);
+    ok = max_count_seen[0] >= FQ_DEPTH - FETCH_INSTRS && max_count_seen[0] <= FQ_DEPTH
+        && model.max_sequential[0] == SEQUENTIAL_SLOTS;
+
+    // Hold the full queue and check that nothing more is sent
+    sent_full = model.sent[0];
+    run_cycles(60);
+    if (model.sent[0] != sent_full) begin
+      report_error($sformatf("%0d requests sent to a full queue", model.sent[0] - sent_full));
+      ok = 0;
+    end
+
+    // Drain slowly, then fast, with misses and hits mixed
+    pop_percent = 10;
+    run_cycles(300);
+    thread_latency[0] = 0;
+    miss_percent = 50;
+    pop_percent = 30;
+    run_cycles(600);
+    model.check_rooms(1);
+    $display("  %0d requests checked against the room rule", model.room_checked);
+    if (model.room_checked < 50) ok = 0;
+    stop_request[1] = 0;
+    end_phase("room rule", ok);
+  endtask
+
+  // Branch kill, thread flush and recovery with four requests outstanding
+  task automatic case_flush_outstanding();
+    logic [XLEN-1:0] base;
+    request_t found[$];
+    flush_kind_e kinds[3];
+    bit reached;
+    bit ok;
+    int late_answers;
+    longint flush_cycle;
+    kinds = '{FLUSH_BRANCH, FLUSH_THREAD, FLUSH_RECOVERY};
+    begin_phase("flushes with four requests outstanding");
+    set_knobs(100, 0, 70, 100, 60, 0, 0, 0, 0);
+    model.check_restart_time = 1;
+    ok = 1;
+    for (int round = 0; round < 6; round++) begin
+      flush_kind_e kind;
+      kind = kinds[round % 3];
+      base = 64'h8018_0000 + 64'(round) * 'h1000;
+      build_straight(base, 48, base + 'h800);
+      build_straight(base + 'h800, 16, base + 'h800);
+      exec_percent = 0;
+      pending_latency[0] = '{46, 14, 14, 14};
+      move_thread(0, base);
+      wait_outstanding(0, SEQUENTIAL_SLOTS, 100, reached);
+      if (!reached) begin
+        report_error($sformatf("round %0d: four requests never outstanding", round));
+        ok = 0;
+        continue;
+      end
+
+      // Kill them: a forced branch, or a flush at the head
+      flush_cycle = cycle;
+      exec_percent = 100;
+      case (kind)
+        FLUSH_BRANCH: force_taken[0] = 1;
+        FLUSH_THREAD: begin
+          force_thread = 0;
+          force_thread_flush = 1;
+        end
+        default: force_recovery = 1;
+      endcase
+      run_cycles(8);
+      force_taken[0] = 0;
+      if (last_flush_cycle[0] < flush_cycle) begin
+        report_error($sformatf("round %0d: no %s", round, kind.name()));
+        ok = 0;
+      end
+      run_cycles(100);
+
+      // The killed hits answered after the kill and nothing of them was queued
+      requests_since(0, flush_cycle - 20, found);
+      late_answers = 0;
+      foreach (found[i]) begin
+        if (found[i].sent <= last_flush_cycle[0] && found[i].answered > last_flush_cycle[0]) begin
+          late_answers++;
+          if (!found[i].dead) begin
+            report_error($sformatf("request %h killed by the %s is live", found[i].addr,
+                                   kind.name()));
+            ok = 0;
+          end
+        end
+      end
+      $display("  %s in cycle %0d: %0d killed requests answered after it", kind.name(),
+               last_flush_cycle[0], late_answers);
+      if (late_answers < SEQUENTIAL_SLOTS) ok = 0;
+    end
+    $display("  restarts: %0d and %0d, worst %0d cycles, slot %0d taken %0d times, slot %0d %0d",
+             model.restarts[0], model.restarts[1], model.restart_worst, RESTART_SLOT,
+             model.restart_slot_uses[RESTART_SLOT], RECOVERY_SLOT,
+             model.restart_slot_uses[RECOVERY_SLOT]);
+    model.check_restart_time = 0;
+    end_phase("flushes with four requests outstanding", ok);
+  endtask
+
+  // A stalled port holds its request through a flush, and the restart
+  // follows once the killed request is taken
+  task automatic case_held_request();
+    logic [XLEN-1:0] base;
+    bit ok;
+    int guard;
+    longint taken_cycle;
+    begin_phase("held request");
+    set_knobs(100, 0, 70, 100, 60, 0, 0, 0, 0);
+    model.check_restart_time = 1;
+    ok = 1;
+    stop_request[1] = 1;
+    expect_progress[1] = 0;
+    base = 64'h8020_0000;
+    build_straight(base, 48, base + 'h800);
+    build_straight(base + 'h800, 16, base + 'h800);
+    move_thread(0, base);
+    for (int round = 0; round < 6; round++) begin
+      run_cycles(20 + round);
+
+      // Stall the port with a request of thread 0 in the register
+      hold_ready = 1;
+      guard = 0;
+      do begin
+        step_cycle();
+        guard++;
+      end while (!(port_log[cycle].valid && int'(port_log[cycle].id[IFETCH_SLOT_W]) == 0)
+                 && guard < 50);
+      run_cycles(3);
+      if (round % 2 == 0) begin
+        force_thread = 0;
+        force_thread_flush = 1;
+      end else begin
+        force_recovery = 1;
+      end
+      run_cycles(10);
+      hold_ready = 0;
+
+      // The held request leaves first, the restart in the next cycle
+      taken_cycle = -1;
+      for (int i = 0; i < 4; i++) begin
+        step_cycle();
+        if (port_log[cycle].valid && port_log[cycle].ready && taken_cycle < 0) taken_cycle = cycle;
+      end
+      if (taken_cycle < 0 || !port_log[taken_cycle+1].valid
+          || (port_log[taken_cycle+1].addr != (last_kill_target[0] & BLOCK_MASK))) begin
+        report_error($sformatf("round %0d: restart not on the port in the cycle after the held request",
+                               round));
+        ok = 0;
+      end else if (int'(port_log[taken_cycle+1].id[IFETCH_SLOT_W-1:0]) != RESTART_SLOT) begin
+        report_error($sformatf("round %0d: restart took slot %0d", round,
+                               port_log[taken_cycle+1].id[IFETCH_SLOT_W-1:0]));
+        ok = 0;
+      end
+      run_cycles(60);
+    end
+    $display("  %0d cycles held, %0d killed requests sent from the held register", model.held_cycles,
+             model.held_killed_sent);
+    if (model.held_killed_sent < 6) ok = 0;
+    stop_request[1] = 0;
+    model.check_restart_time = 0;
+    end_phase("held request", ok);
+  endtask
+
+  // ICOUNT choice of the request stage with a slow port
+  task automatic case_icount();
+    int shares[3];
+    int low[3][NUM_THREADS];
+    bit ok;
+    begin_phase("icount choice");
+    set_knobs(35, 5, 100, 100, 80, 0, 0, 0, 0);
+    fixed_icount = 1;
+    low = '{'{2, 30}, '{30, 2}, '{10, 10}};
+    ok = 1;
+    for (int round = 0; round < 3; round++) begin
+      icount_fixed[0] = ICOUNT_W'(low[round][0]);
+      icount_fixed[1] = ICOUNT_W'(low[round][1]);
+      run_cycles(50);
+      model.sent[0] = 0;
+      model.sent[1] = 0;
+      run_cycles(1200);
+      shares[round] = (100 * model.sent[0]) / (model.sent[0] + model.sent[1] + 1);
+      $display("  counts %0d and %0d: thread 0 sent %0d, thread 1 sent %0d (%0d%% thread 0)",
+               low[round][0], low[round][1], model.sent[0], model.sent[1], shares[round]);
+    end
+    if (shares[0] < 67) begin
+      report_error("thread 0 with the smaller count sent less than two thirds of the requests");
+      ok = 0;
+    end
+    if (shares[1] > 33) begin
+      report_error("thread 1 with the smaller count sent less than two thirds of the requests");
+      ok = 0;
+    end
+    if (shares[2] < 35 || shares[2] > 65) begin
+      report_error("equal counts did not share the port");
+      ok = 0;
+    end
+    fixed_icount = 0;
+    end_phase("icount choice", ok);
+  endtask
+
+  // A jal that the BTB does not know, in a hit behind an outstanding miss:
+  // its predecode redirect waits for the delivery of its block
+  task automatic case_predecode_behind_miss();
+    logic [XLEN-1:0] base;
+    logic [XLEN-1:0] jump_pc;
+    logic [XLEN-1:0] target;
+    request_t found[$];
+    request_t miss;
+    request_t redirect;
+    longint start;
+    bit ok;
+    begin_phase("predecode redirect behind a miss");
+    set_knobs(100, 0, 70, 100, 60, 0, 0, 0, 0);
+    stop_request[1] = 1;
+    expect_progress[1] = 0;
+    ok = 1;
+    for (int round = 0; round < 4; round++) begin
+      base = 64'h8028_0000 + 64'(round) * 'h1000;
+      target = base + 'h600;
+      build_straight(base, 48, base + 'h800);
+      build_straight(target, 16, base + 'h800);
+      build_straight(base + 'h800, 4, base + 'h800);
+
+      // Put the jal in the second block behind the restart block
+      jump_pc = base + 'h24;
+      behaviour.delete(jump_pc);
+      mem[jump_pc] = enc_jal(0, longint'(target - jump_pc));
+      pending_latency[0] = '{40, 3, 3, 3};
+      start = cycle;
+      move_thread(0, base);
+      run_cycles(120);
+
+      requests_since(0, start, found);
+      miss.answered = -1;
+      redirect.sent = -1;
+      foreach (found[i]) begin
+        if (found[i].addr == base + 'h10 && miss.answered < 0) miss = found[i];
+        if (found[i].addr == target && redirect.sent < 0) redirect = found[i];
+      end
+      if (miss.answered < 0 || redirect.sent < 0) begin
+        report_error($sformatf("round %0d: miss or redirect request not found", round));
+        ok = 0;
+        continue;
+      end
+      $display("  round %0d: miss answered in %0d, redirect request to %h sent in %0d with slot %0d",
+               round, miss.answered, target, redirect.sent, id_slot(redirect.id));
+      if (redirect.sent <= miss.answered) begin
+        report_error("predecode redirect acted before the older miss was delivered");
+        ok = 0;
+      end
+      if (id_slot(redirect.id) >= RESTART_SLOT) begin
+        report_error("predecode redirect took a restart slot");
+        ok = 0;
+      end
+      if (count_at(taken_predicted_at[0], jump_pc) == 0) begin
+        report_error("the jal never reached the queue as a taken transfer");
+        ok = 0;
+      end
+    end
+    stop_request[1] = 0;
+    end_phase("predecode redirect behind a miss", ok);
+  endtask
+
+  // Refill after a branch kill: the redirect block at once, the guessed block
+  // a cycle later, and the guess killed when the redirect block exits taken
+  task automatic case_refill();
+    logic [XLEN-1:0] base;
+    logic [XLEN-1:0] target;
+    logic [XLEN-1:0] jump_target;
+    request_t found[$];
+    longint kill;
+    int measured[2];
+    bit ok;
+    begin_phase("refill after a redirect");
+    set_knobs(100, 0, 100, 100, 80, 0, 0, 0, 0);
+    stop_request[1] = 1;
+    expect_progress[1] = 0;
+    thread_latency[0] = 1;
+    ok = 1;
+    measured = '{0, 0};
+    for (int round = 0; round < 12; round++) begin
+      bit exits;
+      exits = round >= 6;
+      base = 64'h8030_0000 + 64'(exits) * 'h1000;
+      target = base + 'h800;
+      jump_target = base + 'h900;
+      if (round % 6 == 0) begin
+        build_straight(base, 48, target);
+        build_straight(target, 8, target);
+        build_straight(jump_target, 8, target);
+        mem[target+'h70] = enc_jal(0, longint'(base - (target + 'h70)));
+        mem[jump_target+'h70] = enc_jal(0, longint'(base - (jump_target + 'h70)));
+        if (exits) mem[target+4] = enc_jal(0, longint'(jump_target - (target + 4)));
+        move_thread(0, base);
+      end
+      run_cycles(30);
+      force_taken[0] = 1;
+      forced_kill_cycle[0] = -1;
+      for (int i = 0; i < 40 && forced_kill_cycle[0] < 0; i++) step_cycle();
+      force_taken[0] = 0;
+      kill = forced_kill_cycle[0];
+      run_cycles(40);
+      if (kill < 0) begin
+        report_error($sformatf("round %0d: the forced branch gave no kill", round));
+        ok = 0;
+        continue;
+      end
+
+      // The first round of each program teaches the BTB the jal
+      if (round % 6 == 0) continue;
+      if (!port_log[kill+1].valid || port_log[kill+1].addr != target
+          || id_slot(port_log[kill+1].id) >= RESTART_SLOT) begin
+        report_error($sformatf("round %0d: redirect request not on the port in the cycle after the kill",
+                               round));
+        ok = 0;
+      end
+      if (!port_log[kill+2].valid || port_log[kill+2].addr != target + 'h10) begin
+        report_error($sformatf("round %0d: guessed block not on the port two cycles after the kill",
+                               round));
+        ok = 0;
+      end
+      requests_since(0, kill + 1, found);
+      foreach (found[i]) begin
+        if (found[i].addr == target && found[i].sent == kill + 1) begin
+          if (found[i].delivered != kill + 4) begin
+            report_error($sformatf("round %0d: redirect block queued %0d cycles after the kill, expected 4",
+                                   round, found[i].delivered - kill));
+            ok = 0;
+          end else measured[exits]++;
+        end
+        if (found[i].addr == target + 'h10 && found[i].sent == kill + 2
+            && found[i].dead != exits) begin
+          report_error($sformatf("round %0d: guessed block %s", round,
+                                 exits ? "live behind a taken exit" : "killed without a taken exit"));
+          ok = 0;
+        end
+      end
+      if (exits && !(port_log[kill+6].valid && port_log[kill+6].addr == jump_target)) begin
+        report_error($sformatf("round %0d: jal target not on the port six cycles after the kill",
+                               round));
+        ok = 0;
+      end
+    end
+    $display("  redirect block in the queue 4 cycles after the kill in %0d rounds falling through and %0d exiting taken",
+             measured[0], measured[1]);
+    if (measured[0] < 4 || measured[1] < 4) ok = 0;
+    thread_latency[0] = 0;
+    stop_request[1] = 0;
+    end_phase("refill after a redirect", ok);
+  endtask
+
+  // Switch both threads to a configuration between drains
+  task automatic switch_config(config_e next);
+    drain[0] = 1;
+    drain[1] = 1;
+    wait_drained();
+    cfg_next = next;
+    run_cycles(2);
+  endtask
+
+  // Redundant mode trains from thread 0 alone
+  task automatic case_redundant_training();
+    logic [XLEN-1:0] first_base;
+    logic [XLEN-1:0] second_base;
+    logic [XLEN-1:0] test_first;
+    logic [XLEN-1:0] test_second;
+    logic [XLEN-1:0] park_base;
+    int resolved;
+    int mispredicted;
+    bit ok;
+    begin_phase("redundant training");
+    set_knobs(100, 0, 80, 100, 80, 0, 0, 0, 0);
+    ok = 1;
+    first_base = 64'h8038_0000;
+    second_base = 64'h8039_0000;
+    park_base = 64'h803a_0000;
+    build_history_loop(first_base, test_first);
+    build_history_loop(second_base, test_second);
+    build_straight(park_base, 16, park_base);
+    switch_config(CFG_REDUNDANT);
+
+    // Thread 1 alone: its taken branches never enter the BTB
+    stop_request[0] = 1;
+    move_thread(1, first_base);
+    clear_address_figures();
+    run_cycles(1200);
+    resolved = count_at(resolved_at[1], test_first);
+    $display("  thread 1 alone: %0d resolutions of the test branch, %0d predicted taken",
+             resolved, count_at(taken_predicted_at[1], test_first));
+    if (resolved < 10 || count_at(taken_predicted_at[1], test_first) != 0
+        || count_at(taken_predicted_at[1], first_base + 8) != 0) begin
+      report_error("thread 1's resolutions in redundant mode wrote the BTB");
+      ok = 0;
+    end
+
+    // Thread 0 alone on the same code: it trains
+    stop_request[1] = 1;
+    move_thread(1, park_base);
+    stop_request[0] = 0;
+    move_thread(0, first_base);
+    clear_address_figures();
+    run_cycles(1200);
+    $display("  thread 0 alone: %0d resolutions, %0d predicted taken",
+             count_at(resolved_at[0], test_first), count_at(taken_predicted_at[0], test_first));
+    if (count_at(taken_predicted_at[0], test_first) == 0) begin
+      report_error("thread 0's resolutions in redundant mode did not train the BTB");
+      ok = 0;
+    end
+
+    // Thread 1 meets the trained counter with the opposite outcome, and never moves it
+    stop_request[0] = 1;
+    move_thread(0, park_base);
+    thread_behaviour[1][test_first] = BEH_NEVER;
+    stop_request[1] = 0;
+    move_thread(1, first_base);
+    clear_address_figures();
+    run_cycles(1200);
+    resolved = count_at(resolved_at[1], test_first);
+    mispredicted = count_at(mispredicted_at[1], test_first);
+    $display("  thread 1 against the trained counter: %0d resolutions, %0d mispredicted", resolved,
+             mispredicted);
+    if (resolved < 8 || mispredicted != resolved) begin
+      report_error("thread 1's resolutions in redundant mode moved a counter");
+      ok = 0;
+    end
+
+    // Thread 0 with the same outcome moves it within a few resolutions
+    stop_request[1] = 1;
+    move_thread(1, park_base);
+    thread_behaviour[0][test_first] = BEH_NEVER;
+    stop_request[0] = 0;
+    move_thread(0, first_base);
+    clear_address_figures();
+    run_cycles(1200);
+    resolved = count_at(resolved_at[0], test_first);
+    mispredicted = count_at(mispredicted_at[0], test_first);
+    $display("  thread 0 against the trained counter: %0d resolutions, %0d mispredicted", resolved,
+             mispredicted);
+    if (resolved < 8 || mispredicted > 3) begin
+      report_error("thread 0's resolutions in redundant mode did not move the counter");
+      ok = 0;
+    end
+
+    thread_behaviour[0].delete();
+    thread_behaviour[1].delete();
+    stop_request = '0;
+    switch_config(CFG_SPLIT_BOTH);
+    pending_base[0] = 64'h0000_0000_8000_0000;
+    pending_base[1] = 64'h0000_0000_9000_0800;
+    program_base[0] = pending_base[0];
+    program_base[1] = pending_base[1];
+    build_program(0, program_base[0]);
+    build_program(1, program_base[1]);
+    move_thread(0, pending_base[0]);
+    move_thread(1, pending_base[1]);
+    end_phase("redundant training", ok);
+  endtask
+
+  // Refetch and interrupt restarts of a thread still missing when a recovery
+  // comes: the recovery's restart leaves at once with its own identifier
+  task automatic case_restart_identifiers();
+    request_t found[$];
+    longint recovery;
+    int recovery_slot_uses;
+    bit ok;
+    begin_phase("recovery behind refetch and interrupt restarts");
+    set_knobs(100, 5, 70, 60, 60, 0, 0, 0, 0);
+    model.check_restart_time = 1;
+    ok = 1;
+    for (int round = 0; round < 8; round++) begin
+      int t;
+      t = round % 2;
+      if (round == 4) switch_config(CFG_REDUNDANT);
+      wait_port_idle(200);
+      run_cycles(30);
+      thread_latency[t] = LONGEST_ANSWER;
+      force_thread = t;
+      force_thread_flush = 1;
+      run_cycles(4);
+      force_thread = t;
+      force_thread_flush = 1;
+      run_cycles(4);
+      recovery_slot_uses = model.restart_slot_uses[RECOVERY_SLOT];
+      force_recovery = 1;
+      step_cycle();
+      recovery = cycle;
+      thread_latency[t] = 0;
+      run_cycles(RESTART_CYCLES + 2);
+      if (!model.slot_busy(t, RESTART_SLOT) || model.restart_slot_uses[RECOVERY_SLOT]
+          != recovery_slot_uses + 1) begin
+        report_error($sformatf("round %0d: thread %0d recovery restart did not take slot %0d",
+                               round, t, RECOVERY_SLOT));
+        ok = 0;
+      end
+      requests_since(t, recovery - 8, found);
+      foreach (found[i]) begin
+        if (found[i].sent > recovery && id_slot(found[i].id) == RECOVERY_SLOT
+            && found[i].sent > recovery + RESTART_CYCLES) begin
+          report_error($sformatf("round %0d: recovery restart sent %0d cycles after the broadcast",
+                                 round, found[i].sent - recovery));
+          ok = 0;
+        end
+      end
+      run_cycles(120);
+    end
+    switch_config(CFG_SPLIT_BOTH);
+    $display("  slot %0d taken %0d times, worst restart %0d cycles", RECOVERY_SLOT,
+             model.restart_slot_uses[RECOVERY_SLOT], model.restart_worst);
+    model.check_restart_time = 0;
+    end_phase("recovery behind refetch and interrupt restarts", ok);
+  endtask
+
+  // Random traffic with a slow and reordering memory, and resets in it
+  task automatic case_random();
+    bit ok;
+    begin_phase("random traffic");
+    latency_mode = LATENCY_SPREAD;
+    model.check_restart_time = 1;
+    ok = 1;
+    for (int round = 0; round < 4; round++) begin
+      set_knobs(70, 30, 70, 60, 60, 30, 8, 3, 10);
+      run_cycles(1500);
+      set_knobs(70, 30, 70, 60, 60, 0, 0, 0, 0);
+      release_stops = 1;
+      if (round == 3) begin
+        wait_drained();
+        break;
+      end
+      $display("  reset with %0d requests outstanding", port_queue.size());
+      apply_reset(2 + round);
+      run_cycles(10);
+      if (accepted_since_reset == 0) begin
+        report_error("no request accepted in the first ten cycles after reset");
+        ok = 0;
+      end else begin
+        $display("  first request after reset accepted in cycle %0d after it",
+                 first_request_after_reset);
+      end
+    end
+    model.check_rooms(1);
+    $display("  %0d responses out of order, %0d killed answers, %0d rooms checked",
+             model.answered_out_of_order, model.answered_dead, model.room_checked);
+    latency_mode = LATENCY_HIT_MISS;
+    model.check_restart_time = 0;
+    end_phase("random traffic", ok && model.answered_out_of_order > 20);
+  endtask
+
+  // -------------------------------------------------------------------------
   // Phases
 
   initial begin
@@ -1309,6 +2201,15 @@ module tb_fetch;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_fetch: seed %0d", seed);
+    model = new();
+    latency_mode = LATENCY_HIT_MISS;
+    thread_latency = '{default: 0};
+    fixed_icount = 0;
+    hold_ready = 0;
+    force_now = 0;
+    reset_end_cycle = -1;
+    forced_kill_cycle = '{default: -1};
+    last_flush_cycle = '{default: -1};
     cycle = 0;
     quiet_until = 0;
     errors = 0;
@@ -1319,6 +2220,7 @@ module tb_fetch;
     cfg_next = CFG_SPLIT_BOTH;
     release_stops = 0;
     fetch_stop = '0;
+    stop_request = '0;
     icount = '0;
     flush = '0;
     resolve = '0;
@@ -1371,7 +2273,6 @@ module tb_fetch;
     $display("  mispredicted %0d branches (alternating %0d of %0d), %0d returns, %0d calls",
              kind_count(count_mispredict, CTRL_BRANCH), alt_mispredict, alt_resolved, kind_count(
              count_mispredict, CTRL_RETURN), kind_count(count_mispredict, CTRL_CALL));
-    $display("  redirects from prediction %0d, from predecode %0d", redirects_f2, redirects_f3);
     if (kind_count(count_mispredict, CTRL_RETURN) != 0) begin
       report_error("returns mispredicted after training");
       ok = 0;
@@ -1395,10 +2296,6 @@ module tb_fetch;
             count_resolved, CTRL_BRANCH
         )) begin
       report_error("branch accuracy below 75% after training");
-      ok = 0;
-    end
-    if (redirects_f3 * 20 > redirects_f2) begin
-      report_error("BTB misses dominate after training");
       ok = 0;
     end
 `endif
@@ -1484,11 +2381,11 @@ module tb_fetch;
       force_thread = t;
       force_thread_flush = 1;
       guard = 0;
-      while (!slot_missing(t, IFETCH_RESTART_SLOT) && guard < 40) begin
+      while (!slot_missing(t, RESTART_SLOT) && guard < 40) begin
         step_cycle();
         guard++;
       end
-      if (!slot_missing(t, IFETCH_RESTART_SLOT)) begin
+      if (!slot_missing(t, RESTART_SLOT)) begin
         report_error($sformatf("thread %0d thread-flush restart not missing in slot 2", t));
         ok = 0;
       end
@@ -1648,7 +2545,6 @@ module tb_fetch;
     $display("  resolved %0d branches, %0d returns, mispredicted %0d branches and %0d returns",
              kind_count(count_resolved, CTRL_BRANCH), kind_count(count_resolved, CTRL_RETURN),
              kind_count(count_mispredict, CTRL_BRANCH), kind_count(count_mispredict, CTRL_RETURN));
-    $display("  redirects from prediction %0d, from predecode %0d", redirects_f2, redirects_f3);
     if (kind_count(count_mispredict, CTRL_RETURN) != 0) begin
       report_error("returns mispredicted with both programs at one offset");
       ok = 0;
@@ -1661,16 +2557,24 @@ module tb_fetch;
       report_error("branch accuracy below 75% with both programs at one offset");
       ok = 0;
     end
-    if (redirects_f3 * 20 > redirects_f2) begin
-      report_error("BTB misses dominate with both programs at one offset");
-      ok = 0;
-    end
 `endif
     program_base[1] = 64'h0000_0000_9000_0800;
     swap_program[1] = 1;
     drain[1] = 1;
     wait_drained();
     end_phase("same offsets", ok);
+
+    // Decoupled front end
+    case_miss_three_hits();
+    case_room_rule();
+    case_flush_outstanding();
+    case_held_request();
+    case_icount();
+    case_predecode_behind_miss();
+    case_refill();
+    case_redundant_training();
+    case_restart_identifiers();
+    case_random();
 
     // Reset in mid-traffic
     begin_phase("reset");
