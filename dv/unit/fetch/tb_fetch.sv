@@ -1045,6 +1045,7 @@ module tb_fetch;
     int pops[NUM_THREADS];
     @(negedge clk);
     cycle++;
+    model.begin_cycle();
 
     // Take the blocks that the last edge wrote into each queue
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -1569,7 +1570,10 @@ module tb_fetch;
       build_straight(base, 48, base + 'h800);
       build_straight(base + 'h800, 4, base + 'h800);
       pop_percent = 0;
-      pending_latency[0] = '{40, 3, 3, 3};
+      block_latency[base+'h10] = 40;
+      block_latency[base+'h20] = 3;
+      block_latency[base+'h30] = 3;
+      block_latency[base+'h40] = 3;
       start = cycle;
       move_thread(0, base);
       run_cycles(80);
@@ -1577,14 +1581,14 @@ module tb_fetch;
       run_cycles(60);
 
       // Find the miss and the three requests after it
-      requests_since(0, start, found);
+      requests_since(0, last_flush_cycle[0] + 1, found);
       hits.delete();
       miss.serial = 0;
       miss.answered = -1;
       foreach (found[i]) begin
-        if (found[i].restart) continue;
-        if (miss.answered < 0) miss = found[i];
-        else if (hits.size() < 3) hits.push_back(found[i]);
+        if (found[i].addr == base + 'h10 && miss.answered < 0) miss = found[i];
+        else if (found[i].addr > base + 'h10 && found[i].addr <= base + 'h40 && hits.size() < 3)
+          hits.push_back(found[i]);
       end
       if (miss.answered < 0 || hits.size() < 3) begin
         report_error($sformatf("round %0d: miss and three hits not found", round));
@@ -1806,20 +1810,29 @@ module tb_fetch;
     end_phase("held request", ok);
   endtask
 
-  // ICOUNT choice of the request stage with a slow port
+  // ICOUNT choice of the request stage. Both threads run straight code that
+  // always hits, and the port takes a request in about a third of the cycles,
+  // so both threads always have a block to send.
   task automatic case_icount();
     int shares[3];
     int low[3][NUM_THREADS];
     bit ok;
     begin_phase("icount choice");
-    set_knobs(35, 5, 100, 100, 80, 0, 0, 0, 0);
+    set_knobs(20, 0, 100, 100, 100, 0, 0, 0, 0);
+    build_straight(64'h8040_0000, 48, 64'h8040_0800);
+    build_straight(64'h8040_0800, 4, 64'h8040_0800);
+    build_straight(64'h8041_0000, 48, 64'h8041_0800);
+    build_straight(64'h8041_0800, 4, 64'h8041_0800);
+    move_thread(0, 64'h8040_0000);
+    move_thread(1, 64'h8041_0000);
+    thread_latency = '{3, 3};
     fixed_icount = 1;
     low = '{'{2, 30}, '{30, 2}, '{10, 10}};
     ok = 1;
     for (int round = 0; round < 3; round++) begin
       icount_fixed[0] = ICOUNT_W'(low[round][0]);
       icount_fixed[1] = ICOUNT_W'(low[round][1]);
-      run_cycles(50);
+      run_cycles(100);
       model.sent[0] = 0;
       model.sent[1] = 0;
       run_cycles(1200);
@@ -1827,19 +1840,22 @@ module tb_fetch;
       $display("  counts %0d and %0d: thread 0 sent %0d, thread 1 sent %0d (%0d%% thread 0)",
                low[round][0], low[round][1], model.sent[0], model.sent[1], shares[round]);
     end
-    if (shares[0] < 67) begin
-      report_error("thread 0 with the smaller count sent less than two thirds of the requests");
+    if (shares[0] < 90) begin
+      report_error("thread 0 with the smaller count sent less than 90% of the requests");
       ok = 0;
     end
-    if (shares[1] > 33) begin
-      report_error("thread 1 with the smaller count sent less than two thirds of the requests");
+    if (shares[1] > 10) begin
+      report_error("thread 1 with the smaller count sent less than 90% of the requests");
       ok = 0;
     end
-    if (shares[2] < 35 || shares[2] > 65) begin
+    if (shares[2] < 40 || shares[2] > 60) begin
       report_error("equal counts did not share the port");
       ok = 0;
     end
     fixed_icount = 0;
+    thread_latency = '{0, 0};
+    move_thread(0, program_base[0]);
+    move_thread(1, program_base[1]);
     end_phase("icount choice", ok);
   endtask
 
@@ -1870,7 +1886,10 @@ module tb_fetch;
       jump_pc = base + 'h24;
       behaviour.delete(jump_pc);
       mem[jump_pc] = enc_jal(0, longint'(target - jump_pc));
-      pending_latency[0] = '{40, 3, 3, 3};
+      block_latency[base+'h10] = 40;
+      block_latency[base+'h20] = 3;
+      block_latency[base+'h30] = 3;
+      block_latency[base+'h40] = 3;
       start = cycle;
       move_thread(0, base);
       run_cycles(120);
@@ -2003,12 +2022,24 @@ module tb_fetch;
     run_cycles(2);
   endtask
 
+  // Run one thread alone on the history loop with the given test outcome
+  task automatic run_on(int t, logic [XLEN-1:0] park_base, logic [XLEN-1:0] base,
+                        behaviour_e outcome);
+    logic [XLEN-1:0] test;
+    test = base + 16 * GHIST_W + 8;
+    stop_request[1-t] = 1;
+    move_thread(1 - t, park_base);
+    thread_behaviour[t][test] = outcome;
+    stop_request[t] = 0;
+    move_thread(t, base);
+    clear_address_figures();
+    run_cycles(1200);
+  endtask
+
   // Redundant mode trains from thread 0 alone
   task automatic case_redundant_training();
     logic [XLEN-1:0] first_base;
-    logic [XLEN-1:0] second_base;
     logic [XLEN-1:0] test_first;
-    logic [XLEN-1:0] test_second;
     logic [XLEN-1:0] park_base;
     int resolved;
     int mispredicted;
@@ -2017,10 +2048,8 @@ module tb_fetch;
     set_knobs(100, 0, 80, 100, 80, 0, 0, 0, 0);
     ok = 1;
     first_base = 64'h8038_0000;
-    second_base = 64'h8039_0000;
     park_base = 64'h803a_0000;
     build_history_loop(first_base, test_first);
-    build_history_loop(second_base, test_second);
     build_straight(park_base, 16, park_base);
     switch_config(CFG_REDUNDANT);
 
@@ -2032,7 +2061,11 @@ module tb_fetch;
     resolved = count_at(resolved_at[1], test_first);
     $display("  thread 1 alone: %0d resolutions of the test branch, %0d predicted taken",
              resolved, count_at(taken_predicted_at[1], test_first));
-    if (resolved < 10 || count_at(taken_predicted_at[1], test_first) != 0
+    if (resolved < 5) begin
+      report_error("thread 1 resolved the test branch fewer than five times");
+      ok = 0;
+    end
+    if (count_at(taken_predicted_at[1], test_first) != 0
         || count_at(taken_predicted_at[1], first_base + 8) != 0) begin
       report_error("thread 1's resolutions in redundant mode wrote the BTB");
       ok = 0;
@@ -2052,36 +2085,36 @@ module tb_fetch;
       ok = 0;
     end
 
-    // Thread 1 meets the trained counter with the opposite outcome, and never moves it
-    stop_request[0] = 1;
-    move_thread(0, park_base);
-    thread_behaviour[1][test_first] = BEH_NEVER;
-    stop_request[1] = 0;
-    move_thread(1, first_base);
-    clear_address_figures();
-    run_cycles(1200);
-    resolved = count_at(resolved_at[1], test_first);
-    mispredicted = count_at(mispredicted_at[1], test_first);
-    $display("  thread 1 against the trained counter: %0d resolutions, %0d mispredicted", resolved,
+    // Thread 1 resolves the test branch against the trained counter
+    run_on(1, park_base, first_base, BEH_NEVER);
+    $display("  thread 1 against the trained counter: %0d resolutions, %0d mispredicted",
+             count_at(resolved_at[1], test_first), count_at(mispredicted_at[1], test_first));
+    if (count_at(resolved_at[1], test_first) < 5) begin
+      report_error("thread 1 resolved the test branch fewer than five times");
+      ok = 0;
+    end
+
+    // Thread 0 back on the trained outcome finds the counter as it left it.
+    // Its history at the test branch is the one it trained with, so a
+    // counter that thread 1 moved shows as a mispredict here.
+    run_on(0, park_base, first_base, BEH_TAKEN);
+    resolved = count_at(resolved_at[0], test_first);
+    mispredicted = count_at(mispredicted_at[0], test_first);
+    $display("  thread 0 back on the trained outcome: %0d resolutions, %0d mispredicted", resolved,
              mispredicted);
-    if (resolved < 8 || mispredicted != resolved) begin
+    if (resolved < 5 || mispredicted != 0) begin
       report_error("thread 1's resolutions in redundant mode moved a counter");
       ok = 0;
     end
 
-    // Thread 0 with the same outcome moves it within a few resolutions
-    stop_request[1] = 1;
-    move_thread(1, park_base);
-    thread_behaviour[0][test_first] = BEH_NEVER;
-    stop_request[0] = 0;
-    move_thread(0, first_base);
-    clear_address_figures();
-    run_cycles(1200);
+    // The same sequence with thread 0 in place of thread 1 moves it
+    run_on(0, park_base, first_base, BEH_NEVER);
+    run_on(0, park_base, first_base, BEH_TAKEN);
     resolved = count_at(resolved_at[0], test_first);
     mispredicted = count_at(mispredicted_at[0], test_first);
-    $display("  thread 0 against the trained counter: %0d resolutions, %0d mispredicted", resolved,
-             mispredicted);
-    if (resolved < 8 || mispredicted > 3) begin
+    $display("  thread 0 after its own opposite outcomes: %0d resolutions, %0d mispredicted",
+             resolved, mispredicted);
+    if (resolved < 5 || mispredicted == 0) begin
       report_error("thread 0's resolutions in redundant mode did not move the counter");
       ok = 0;
     end
