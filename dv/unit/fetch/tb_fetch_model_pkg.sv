@@ -79,8 +79,6 @@ package tb_fetch_model_pkg;
 
     // Pop matching of each thread
     bit skip_allowed[NUM_THREADS];
-    bit ambiguous[NUM_THREADS];
-    logic [XLEN-1:0] ambiguous_block[NUM_THREADS];
     bit idle[NUM_THREADS];
     int unsigned last_matched[NUM_THREADS];
     bit head_started[NUM_THREADS];
@@ -149,7 +147,6 @@ package tb_fetch_model_pkg;
         order[t].delete();
         arrivals[t].delete();
         skip_allowed[t] = 1;
-        ambiguous[t] = 0;
         head_started[t] = 0;
         last_delivery[t] = -1;
         awaiting_first[t] = 0;
@@ -185,6 +182,19 @@ package tb_fetch_model_pkg;
       for (int id = 0; id < IDS; id++) begin
         if (outstanding[id] && id_thread(IFETCH_ID_W'(id)) == t
             && (!sequential_only || id_slot(IFETCH_ID_W'(id)) < RESTART_SLOT))
+          n++;
+      end
+      return n;
+    endfunction
+
+    // Sequential requests of a thread outstanding that were sent after a cycle
+    function int sequential_since(int t, longint from);
+      int n;
+      n = 0;
+      for (int id = 0; id < IDS; id++) begin
+        if (outstanding[id] && id_thread(IFETCH_ID_W'(id)) == t
+            && id_slot(IFETCH_ID_W'(id)) < RESTART_SLOT
+            && requests[outstanding_serial[id]].sent > from)
           n++;
       end
       return n;
@@ -232,7 +242,6 @@ package tb_fetch_model_pkg;
       order[t].delete();
       arrivals[t].delete();
       skip_allowed[t] = 0;
-      ambiguous[t] = 0;
       head_started[t] = 0;
       last_delivery[t] = -1;
       awaiting_first[t] = redirect;
@@ -480,8 +489,7 @@ package tb_fetch_model_pkg;
       // so every skip is allowed here, and the path check of the testbench
       // catches a block that was lost.
       while (order[t].size() > 0 && requests[order[t][0]].addr != block) begin
-        if (!skip_allowed[t] && !(ambiguous[t] && requests[order[t][0]].addr == ambiguous_block[t]))
-          silent_kills[t]++;
+        if (!skip_allowed[t]) silent_kills[t]++;
         kill_head(t);
       end
       if (order[t].size() == 0) begin
@@ -489,19 +497,19 @@ package tb_fetch_model_pkg;
         return;
       end
 
-      // A guess and the target of a predicted exit can name one block. Take
-      // the one answered in time, and the older when both were.
-      if (!head_started[t] && skip_allowed[t] && order[t].size() > 1
-          && requests[order[t][1]].addr == block) begin
-        if (requests[order[t][0]].answered < 0 || requests[order[t][0]].answered >= arrival.cycle)
-          kill_head(t);
-        else begin
-          ambiguous[t] = 1;
-          ambiguous_block[t] = block;
+      // A killed request and the one that replaced it can name one block.
+      // Take the oldest of them that was answered before the block arrived.
+      if (!head_started[t]) begin
+        int pick;
+        pick = -1;
+        for (int i = 0; i < order[t].size() && pick < 0; i++) begin
+          if (requests[order[t][i]].addr == block && requests[order[t][i]].answered >= 0
+              && requests[order[t][i]].answered < arrival.cycle)
+            pick = i;
         end
-      end else if (!head_started[t] && !skip_allowed[t]) begin
-        ambiguous[t] = 0;
+        for (int i = 0; i < pick; i++) kill_head(t);
       end
+
       serial = order[t][0];
 
       // Check the delivery of a block
