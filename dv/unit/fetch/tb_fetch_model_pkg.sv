@@ -93,6 +93,7 @@ package tb_fetch_model_pkg;
     bit restart_timed[NUM_THREADS];
     int restart_free[NUM_THREADS];
     bit check_restart_time;
+    int restart_thread;
 
     // Held request of a stalled port
     bit held_valid;
@@ -274,6 +275,9 @@ package tb_fetch_model_pkg;
     function void time_restarts(longint cycle, bit register_free);
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!awaiting_first[t] || !restart_timed[t]) continue;
+
+        // Give back the chance that a restart of the other thread took
+        if (restart_thread >= 0 && restart_thread != t && restart_free[t] > 0) restart_free[t]--;
         if (restart_free[t] >= RESTART_CYCLES) begin
           if (check_restart_time)
             fail($sformatf("thread %0d restart request not on the port after %0d free cycles of the register since the %s",
@@ -313,6 +317,7 @@ package tb_fetch_model_pkg;
     function void port(longint cycle, bit valid, bit ready, logic [IFETCH_ID_W-1:0] id,
                        logic [XLEN-1:0] addr, int held_instrs[NUM_THREADS],
                        int pops[NUM_THREADS]);
+      restart_thread = -1;
       port_body(cycle, valid, ready, id, addr, held_instrs, pops);
       time_restarts(cycle, !(valid && !ready));
     endfunction
@@ -340,6 +345,8 @@ package tb_fetch_model_pkg;
         for (int i = 0; i < NUM_THREADS; i++) held_flushed[i] = 0;
         return;
       end
+      if (!same_held && (slot >= RESTART_SLOT || (awaiting_first[t] && first_kind[t] != FLUSH_BRANCH)))
+        restart_thread = t;
 
       // A request on the port in the cycle of a flush of its thread is dead,
       // because the register loads the redirect in that cycle
