@@ -1112,7 +1112,7 @@ module tb_fetch;
       model.check_rooms(0);
       for (int t = 0; t < NUM_THREADS; t++) begin
         previous_count[t] = counts[t];
-        previous_pop[t] = pops[t];
+        previous_pop[t]   = pops[t];
         previous_flush[t] = flush[t].valid;
       end
       previous_running = 1;
@@ -1415,15 +1415,23 @@ module tb_fetch;
       @(negedge clk);
       if (pht_read_data[2*col[0]+:2] !== old_counter) begin
         bad++;
-        report_error($sformatf("counter row %0d read beside its write gave %0d, expected %0d", row,
-                               pht_read_data[2*col[0]+:2], old_counter));
+        report_error($sformatf(
+                     "counter row %0d read beside its write gave %0d, expected %0d",
+                     row,
+                     pht_read_data[2*col[0]+:2],
+                     old_counter
+                     ));
       end
       @(negedge clk);
       pht_read = 0;
       if (pht_read_data[2*col[0]+:2] !== ~old_counter) begin
         bad++;
-        report_error($sformatf("counter row %0d read after its write gave %0d, expected %0d", row,
-                               pht_read_data[2*col[0]+:2], ~old_counter));
+        report_error($sformatf(
+                     "counter row %0d read after its write gave %0d, expected %0d",
+                     row,
+                     pht_read_data[2*col[0]+:2],
+                     ~old_counter
+                     ));
       end
       repeat (3) @(negedge clk);
     end
@@ -1511,7 +1519,9 @@ module tb_fetch;
   task automatic wait_outstanding(int t, int count, int limit, output bit reached);
     int guard;
     guard = 0;
-    while (model.sequential_since(t, last_flush_cycle[t]) < count && guard < limit) begin
+    while (model.sequential_since(
+        t, last_flush_cycle[t]
+    ) < count && guard < limit) begin
       step_cycle();
       guard++;
     end
@@ -1522,7 +1532,9 @@ module tb_fetch;
   task automatic wait_thread_idle(int t, int limit);
     int guard;
     guard = 0;
-    while (model.thread_outstanding(t, 0) > 0 && guard < limit) begin
+    while (model.thread_outstanding(
+        t, 0
+    ) > 0 && guard < limit) begin
       step_cycle();
       guard++;
     end
@@ -1593,7 +1605,7 @@ module tb_fetch;
       // Find the miss and the three requests after it
       requests_since(0, last_flush_cycle[0] + 1, found);
       hits.delete();
-      miss.serial = 0;
+      miss.serial   = 0;
       miss.answered = -1;
       foreach (found[i]) begin
         if (found[i].addr == base + 'h10 && miss.answered < 0) miss = found[i];
@@ -1610,29 +1622,39 @@ module tb_fetch;
                model.requests[hits[0].serial].delivered, model.requests[hits[1].serial].delivered,
                model.requests[hits[2].serial].delivered);
       if (model.requests[miss.serial].delivered != miss.answered + 2) begin
-        report_error($sformatf("miss answered in %0d reached the queue in %0d, expected %0d",
-                               miss.answered, model.requests[miss.serial].delivered,
-                               miss.answered + 2));
+        report_error($sformatf(
+                     "miss answered in %0d reached the queue in %0d, expected %0d",
+                     miss.answered,
+                     model.requests[miss.serial].delivered,
+                     miss.answered + 2
+                     ));
         ok = 0;
       end
       foreach (hits[i]) begin
         if (hits[i].answered >= miss.answered) begin
-          report_error($sformatf("hit %h answered in %0d, not before the miss", hits[i].addr,
-                                 hits[i].answered));
+          report_error($sformatf(
+                       "hit %h answered in %0d, not before the miss", hits[i].addr, hits[i].answered
+                       ));
           ok = 0;
         end
         if (model.requests[hits[i].serial].delivered
             != model.requests[miss.serial].delivered + i + 1) begin
-          report_error($sformatf("hit %0d behind the miss reached the queue in %0d, expected %0d",
-                                 i + 1, model.requests[hits[i].serial].delivered,
-                                 model.requests[miss.serial].delivered + i + 1));
+          report_error($sformatf(
+                       "hit %0d behind the miss reached the queue in %0d, expected %0d",
+                       i + 1,
+                       model.requests[hits[i].serial].delivered,
+                       model.requests[miss.serial].delivered + i + 1
+                       ));
           ok = 0;
         end
       end
     end
     if (model.max_sequential[0] != SEQUENTIAL_SLOTS) begin
-      report_error($sformatf("at most %0d sequential requests outstanding, expected %0d",
-                             model.max_sequential[0], SEQUENTIAL_SLOTS));
+      report_error($sformatf(
+                   "at most %0d sequential requests outstanding, expected %0d",
+                   model.max_sequential[0],
+                   SEQUENTIAL_SLOTS
+                   ));
       ok = 0;
     end
     stop_request[1] = 0;
@@ -1659,8 +1681,12 @@ module tb_fetch;
              max_count_seen[0], model.max_sequential[0]);
     ok = 1;
     if (max_count_seen[0] < FQ_DEPTH - FETCH_INSTRS || max_count_seen[0] > FQ_DEPTH) begin
-      report_error($sformatf("queue filled to %0d, expected %0d to %0d", max_count_seen[0],
-                             FQ_DEPTH - FETCH_INSTRS, FQ_DEPTH));
+      report_error($sformatf(
+                   "queue filled to %0d, expected %0d to %0d",
+                   max_count_seen[0],
+                   FQ_DEPTH - FETCH_INSTRS,
+                   FQ_DEPTH
+                   ));
       ok = 0;
     end
     if (model.max_sequential[0] != SEQUENTIAL_SLOTS) begin
@@ -1709,7 +1735,7 @@ module tb_fetch;
     ok = 1;
     for (int round = 0; round < 6; round++) begin
       flush_kind_e kind;
-      kind = kinds[round % 3];
+      kind = kinds[round%3];
       base = 64'h8018_0000 + 64'(round) * 'h1000;
       build_straight(base, 48, base + 'h800);
       build_straight(base + 'h800, 16, base + 'h800);
@@ -1727,7 +1753,7 @@ module tb_fetch;
       end
 
       // Kill them: a forced branch, or a flush at the head
-      flush_cycle = cycle;
+      flush_cycle  = cycle;
       exec_percent = 100;
       case (kind)
         FLUSH_BRANCH: force_taken[0] = 1;
@@ -1752,8 +1778,8 @@ module tb_fetch;
         if (found[i].sent <= last_flush_cycle[0] && found[i].answered > last_flush_cycle[0]) begin
           late_answers++;
           if (!found[i].dead) begin
-            report_error($sformatf("request %h killed by the %s is live", found[i].addr,
-                                   kind.name()));
+            report_error($sformatf("request %h killed by the %s is live", found[i].addr, kind.name()
+                         ));
             ok = 0;
           end
         end
@@ -1761,8 +1787,12 @@ module tb_fetch;
       $display("  %s in cycle %0d: %0d killed requests answered after it", kind.name(),
                last_flush_cycle[0], late_answers);
       if (late_answers < SEQUENTIAL_SLOTS) begin
-        report_error($sformatf("round %0d: only %0d killed requests answered after the %s", round,
-                               late_answers, kind.name()));
+        report_error($sformatf(
+                     "round %0d: only %0d killed requests answered after the %s",
+                     round,
+                     late_answers,
+                     kind.name()
+                     ));
         ok = 0;
       end
     end
@@ -1800,8 +1830,8 @@ module tb_fetch;
       do begin
         step_cycle();
         guard++;
-      end while (!(port_log[cycle].valid && int'(port_log[cycle].id[IFETCH_SLOT_W]) == 0)
-                 && guard < 50);
+      end while (!(port_log[cycle].valid && int'(port_log[cycle].id[IFETCH_SLOT_W]) == 0) &&
+                 guard < 50);
       run_cycles(3);
       if (round % 2 == 0) begin
         force_thread = 0;
@@ -1810,7 +1840,7 @@ module tb_fetch;
         force_recovery = 1;
       end
       run_cycles(10);
-      hold_ready = 0;
+      hold_ready  = 0;
 
       // The held request leaves first, the restart in the next cycle
       taken_cycle = -1;
@@ -1820,18 +1850,21 @@ module tb_fetch;
       end
       if (taken_cycle < 0 || !port_log[taken_cycle+1].valid
           || (port_log[taken_cycle+1].addr != (last_kill_target[0] & BLOCK_MASK))) begin
-        report_error($sformatf("round %0d: restart not on the port in the cycle after the held request",
-                               round));
+        report_error($sformatf(
+                     "round %0d: restart not on the port in the cycle after the held request", round
+                     ));
         ok = 0;
       end else if (int'(port_log[taken_cycle+1].id[IFETCH_SLOT_W-1:0]) != RESTART_SLOT) begin
-        report_error($sformatf("round %0d: restart took slot %0d", round,
-                               port_log[taken_cycle+1].id[IFETCH_SLOT_W-1:0]));
+        report_error(
+            $sformatf(
+            "round %0d: restart took slot %0d", round, port_log[taken_cycle+1].id[IFETCH_SLOT_W-1:0]
+            ));
         ok = 0;
       end
       run_cycles(60);
     end
-    $display("  %0d cycles held, %0d killed requests sent from the held register", model.held_cycles,
-             model.held_killed_sent);
+    $display("  %0d cycles held, %0d killed requests sent from the held register",
+             model.held_cycles, model.held_killed_sent);
     if (model.held_killed_sent < 6) begin
       report_error("fewer than six killed requests left the held register");
       ok = 0;
@@ -1883,7 +1916,7 @@ module tb_fetch;
       report_error("equal counts did not share the port");
       ok = 0;
     end
-    fixed_icount = 0;
+    fixed_icount   = 0;
     thread_latency = '{0, 0};
     move_thread(0, program_base[0]);
     move_thread(1, program_base[1]);
@@ -1907,7 +1940,7 @@ module tb_fetch;
     expect_progress[1] = 0;
     ok = 1;
     for (int round = 0; round < 4; round++) begin
-      base = 64'h8028_0000 + 64'(round) * 'h1000;
+      base   = 64'h8028_0000 + 64'(round) * 'h1000;
       target = base + 'h600;
       build_straight(base, 48, base + 'h800);
       build_straight(target, 16, base + 'h800);
@@ -1937,8 +1970,9 @@ module tb_fetch;
         ok = 0;
         continue;
       end
-      $display("  round %0d: miss answered in %0d, redirect request to %h sent in %0d with slot %0d",
-               round, miss.answered, target, redirect.sent, id_slot(redirect.id));
+      $display(
+          "  round %0d: miss answered in %0d, redirect request to %h sent in %0d with slot %0d",
+          round, miss.answered, target, redirect.sent, id_slot(redirect.id));
       if (redirect.sent <= miss.answered) begin
         report_error("predecode redirect acted before the older miss was delivered");
         ok = 0;
@@ -2007,15 +2041,17 @@ module tb_fetch;
 
       // The first round of each program teaches the BTB the jal
       if (round % 6 == 0) continue;
-      if (!port_log[kill+1].valid || port_log[kill+1].addr != target
-          || id_slot(port_log[kill+1].id) >= RESTART_SLOT) begin
-        report_error($sformatf("round %0d: redirect request not on the port in the cycle after the kill",
-                               round));
+      if (!port_log[kill+1].valid || port_log[kill+1].addr != target || id_slot(
+              port_log[kill+1].id
+          ) >= RESTART_SLOT) begin
+        report_error(
+            $sformatf(
+            "round %0d: redirect request not on the port in the cycle after the kill", round));
         ok = 0;
       end
       if (!port_log[kill+2].valid || port_log[kill+2].addr != target + 'h10) begin
-        report_error($sformatf("round %0d: guessed block not on the port two cycles after the kill",
-                               round));
+        report_error($sformatf(
+                     "round %0d: guessed block not on the port two cycles after the kill", round));
         ok = 0;
       end
       requests_since(0, kill + 1, found);
@@ -2024,8 +2060,11 @@ module tb_fetch;
           // Four cycles is the earliest. A predictor cycle taken by a queued
           // update can add one, so a late round is counted, not failed.
           if (found[i].delivered < kill + 4) begin
-            report_error($sformatf("round %0d: redirect block queued %0d cycles after the kill, before the earliest 4",
-                                   round, found[i].delivered - kill));
+            report_error($sformatf(
+                         "round %0d: redirect block queued %0d cycles after the kill, before the earliest 4",
+                         round,
+                         found[i].delivered - kill
+                         ));
             ok = 0;
           end else if (found[i].delivered == kill + 4) begin
             measured[exits]++;
@@ -2037,31 +2076,38 @@ module tb_fetch;
         end
         if (found[i].addr == target + 'h10 && found[i].sent == kill + 2
             && found[i].dead != exits) begin
-          report_error($sformatf("round %0d: guessed block %s", round,
-                                 exits ? "live behind a taken exit" : "killed without a taken exit"));
+          report_error($sformatf(
+                       "round %0d: guessed block %s",
+                       round,
+                       exits ? "live behind a taken exit" : "killed without a taken exit"
+                       ));
           ok = 0;
         end
       end
       if (exits) begin
         for (int c = 1; c < 6; c++) begin
           if (port_log[kill+c].valid && port_log[kill+c].addr == jump_target) begin
-            report_error($sformatf("round %0d: jal target on the port %0d cycles after the kill, before its prediction",
-                                   round, c));
+            report_error($sformatf(
+                         "round %0d: jal target on the port %0d cycles after the kill, before its prediction",
+                         round,
+                         c
+                         ));
             ok = 0;
           end
         end
         if (port_log[kill+6].valid && port_log[kill+6].addr == jump_target) target_on_time++;
       end
     end
-    $display("  redirect block in the queue 4 cycles after the kill in %0d and %0d rounds, later in %0d and %0d (falling through, exiting taken)",
-             measured[0], measured[1], late[0], late[1]);
+    $display(
+        "  redirect block in the queue 4 cycles after the kill in %0d and %0d rounds, later in %0d and %0d (falling through, exiting taken)",
+        measured[0], measured[1], late[0], late[1]);
     $display("  jal target on the port 6 cycles after the kill in %0d of 5 rounds", target_on_time);
     if (measured[0] < 3 || measured[1] < 3 || target_on_time < 3) begin
       report_error("the refill missed the stated timing in most rounds");
       ok = 0;
     end
     thread_latency[0] = 0;
-    stop_request[1] = 0;
+    stop_request[1]   = 0;
     end_phase("refill after a redirect", ok);
   endtask
 
@@ -2120,14 +2166,17 @@ module tb_fetch;
     clear_address_figures();
     run_cycles(1200);
     resolved = count_at(resolved_at[1], test_first);
-    $display("  thread 1 alone: %0d resolutions of the test branch, %0d predicted taken",
-             resolved, count_at(taken_predicted_at[1], test_first));
+    $display("  thread 1 alone: %0d resolutions of the test branch, %0d predicted taken", resolved,
+             count_at(taken_predicted_at[1], test_first));
     if (resolved < 5) begin
       report_error("thread 1 resolved the test branch fewer than five times");
       ok = 0;
     end
-    if (count_at(taken_predicted_at[1], test_first) != 0
-        || count_at(taken_predicted_at[1], first_base + 8) != 0) begin
+    if (count_at(
+            taken_predicted_at[1], test_first
+        ) != 0 || count_at(
+            taken_predicted_at[1], first_base + 8
+        ) != 0) begin
       report_error("thread 1's resolutions in redundant mode wrote the BTB");
       ok = 0;
     end
@@ -2139,8 +2188,8 @@ module tb_fetch;
     move_thread(0, first_base);
     clear_address_figures();
     run_cycles(1200);
-    $display("  thread 0 alone: %0d resolutions, %0d predicted taken",
-             count_at(resolved_at[0], test_first), count_at(taken_predicted_at[0], test_first));
+    $display("  thread 0 alone: %0d resolutions, %0d predicted taken", count_at(
+             resolved_at[0], test_first), count_at(taken_predicted_at[0], test_first));
     if (count_at(taken_predicted_at[0], test_first) == 0) begin
       report_error("thread 0's resolutions in redundant mode did not train the BTB");
       ok = 0;
@@ -2148,8 +2197,8 @@ module tb_fetch;
 
     // Thread 1 resolves the test branch against the trained counter
     run_on(1, park_base, first_base, BEH_NEVER);
-    $display("  thread 1 against the trained counter: %0d resolutions, %0d mispredicted",
-             count_at(resolved_at[1], test_first), count_at(mispredicted_at[1], test_first));
+    $display("  thread 1 against the trained counter: %0d resolutions, %0d mispredicted", count_at(
+             resolved_at[1], test_first), count_at(mispredicted_at[1], test_first));
     if (count_at(resolved_at[1], test_first) < 5) begin
       report_error("thread 1 resolved the test branch fewer than five times");
       ok = 0;
@@ -2225,18 +2274,25 @@ module tb_fetch;
       recovery = cycle;
       thread_latency[t] = 0;
       run_cycles(RESTART_CYCLES + 2);
-      if (!model.slot_busy(t, RESTART_SLOT) || model.restart_slot_uses[RECOVERY_SLOT]
-          != recovery_slot_uses + 1) begin
-        report_error($sformatf("round %0d: thread %0d recovery restart did not take slot %0d",
-                               round, t, RECOVERY_SLOT));
+      if (!model.slot_busy(
+              t, RESTART_SLOT
+          ) || model.restart_slot_uses[RECOVERY_SLOT] != recovery_slot_uses + 1) begin
+        report_error(
+            $sformatf(
+            "round %0d: thread %0d recovery restart did not take slot %0d", round, t, RECOVERY_SLOT
+            ));
         ok = 0;
       end
       requests_since(t, recovery - 8, found);
       foreach (found[i]) begin
-        if (found[i].sent > recovery && id_slot(found[i].id) == RECOVERY_SLOT
-            && found[i].sent > recovery + RESTART_CYCLES) begin
-          report_error($sformatf("round %0d: recovery restart sent %0d cycles after the broadcast",
-                                 round, found[i].sent - recovery));
+        if (found[i].sent > recovery && id_slot(
+                found[i].id
+            ) == RECOVERY_SLOT && found[i].sent > recovery + RESTART_CYCLES) begin
+          report_error($sformatf(
+                       "round %0d: recovery restart sent %0d cycles after the broadcast",
+                       round,
+                       found[i].sent - recovery
+                       ));
           ok = 0;
         end
       end
@@ -2478,14 +2534,18 @@ module tb_fetch;
       miss_thread_percent[t] = 100;
       run_cycles(40);
       guard = 0;
-      while (!two_missing(t) && guard < 200) begin
+      while (!two_missing(
+          t
+      ) && guard < 200) begin
         step_cycle();
         guard++;
       end
       force_thread = t;
       force_thread_flush = 1;
       guard = 0;
-      while (!slot_missing(t, RESTART_SLOT) && guard < 40) begin
+      while (!slot_missing(
+          t, RESTART_SLOT
+      ) && guard < 40) begin
         step_cycle();
         guard++;
       end

@@ -181,8 +181,11 @@ package tb_fetch_model_pkg;
       int n;
       n = 0;
       for (int id = 0; id < IDS; id++) begin
-        if (outstanding[id] && id_thread(IFETCH_ID_W'(id)) == t
-            && (!sequential_only || id_slot(IFETCH_ID_W'(id)) < RESTART_SLOT))
+        if (outstanding[id] && id_thread(
+                IFETCH_ID_W'(id)
+            ) == t && (!sequential_only || id_slot(
+                IFETCH_ID_W'(id)
+            ) < RESTART_SLOT))
           n++;
       end
       return n;
@@ -193,9 +196,11 @@ package tb_fetch_model_pkg;
       int n;
       n = 0;
       for (int id = 0; id < IDS; id++) begin
-        if (outstanding[id] && id_thread(IFETCH_ID_W'(id)) == t
-            && id_slot(IFETCH_ID_W'(id)) < RESTART_SLOT
-            && requests[outstanding_serial[id]].sent > from)
+        if (outstanding[id] && id_thread(
+                IFETCH_ID_W'(id)
+            ) == t && id_slot(
+                IFETCH_ID_W'(id)
+            ) < RESTART_SLOT && requests[outstanding_serial[id]].sent > from)
           n++;
       end
       return n;
@@ -235,7 +240,7 @@ package tb_fetch_model_pkg;
     function void flush(longint cycle, int t, flush_kind_e kind, bit redirect,
                         logic [XLEN-1:0] target);
       for (int i = 0; i < order[t].size(); i++) begin
-        requests[order[t][i]].dead = 1;
+        requests[order[t][i]].dead   = 1;
         requests[order[t][i]].killed = cycle;
         if (requests[order[t][i]].answered >= 0 && requests[order[t][i]].delivered < 0)
           requests[order[t][i]].instrs = 0;
@@ -254,12 +259,15 @@ package tb_fetch_model_pkg;
       restart_free[t] = 0;
       restart_timed[t] = 0;
       if (redirect && kind == FLUSH_RECOVERY)
-        restart_timed[t] = slot_free_at(t, RESTART_SLOT, cycle)
-            || slot_free_at(t, RECOVERY_SLOT, cycle);
+        restart_timed[t] = slot_free_at(
+            t, RESTART_SLOT, cycle
+        ) || slot_free_at(
+            t, RECOVERY_SLOT, cycle
+        );
       if (redirect && kind == FLUSH_THREAD) begin
         restart_timed[t] = slot_free_at(t, RESTART_SLOT, cycle);
         for (int slot = 0; slot < SEQUENTIAL_SLOTS; slot++)
-          if (slot_free_at(t, slot, cycle)) restart_timed[t] = 1;
+        if (slot_free_at(t, slot, cycle)) restart_timed[t] = 1;
       end
       if (held_valid && id_thread(held_id) == t) held_flushed[t] = 1;
     endfunction
@@ -280,8 +288,12 @@ package tb_fetch_model_pkg;
         if (restart_thread >= 0 && restart_thread != t && restart_free[t] > 0) restart_free[t]--;
         if (restart_free[t] >= RESTART_CYCLES) begin
           if (check_restart_time)
-            fail($sformatf("thread %0d restart request not on the port after %0d free cycles of the register since the %s",
-                           t, restart_free[t], first_kind[t].name()));
+            fail($sformatf(
+                 "thread %0d restart request not on the port after %0d free cycles of the register since the %s",
+                 t,
+                 restart_free[t],
+                 first_kind[t].name()
+                 ));
           restart_timed[t] = 0;
         end else if (register_free) begin
           restart_free[t]++;
@@ -297,34 +309,41 @@ package tb_fetch_model_pkg;
       recovery = RECOVERY_SLOT;
       if (first_kind[t] == FLUSH_BRANCH) begin
         if (slot >= RESTART_SLOT)
-          fail($sformatf("thread %0d first request after a branch kill took restart slot %0d",
-                         t, slot));
+          fail($sformatf(
+               "thread %0d first request after a branch kill took restart slot %0d", t, slot));
         return;
       end
       if (slot_free_at(t, restart_first, cycle_now - 1) && slot != restart_first)
-        fail($sformatf("thread %0d first request after a %s took slot %0d with slot %0d free",
-                       t, first_kind[t].name(), slot, restart_first));
-      if (first_kind[t] == FLUSH_RECOVERY && slot_busy(t, restart_first)
-          && slot_free_at(t, recovery, cycle_now - 1) && slot != recovery)
-        fail($sformatf("thread %0d recovery restart took slot %0d with slot %0d free", t, slot,
-                       recovery));
+        fail($sformatf(
+             "thread %0d first request after a %s took slot %0d with slot %0d free",
+             t,
+             first_kind[t].name(),
+             slot,
+             restart_first
+             ));
+      if (first_kind[t] == FLUSH_RECOVERY && slot_busy(
+              t, restart_first
+          ) && slot_free_at(
+              t, recovery, cycle_now - 1
+          ) && slot != recovery)
+        fail($sformatf(
+             "thread %0d recovery restart took slot %0d with slot %0d free", t, slot, recovery));
       if (first_kind[t] != FLUSH_RECOVERY && slot == recovery)
-        fail($sformatf("thread %0d restart of a %s took the recovery slot", t,
-                       first_kind[t].name()));
+        fail($sformatf("thread %0d restart of a %s took the recovery slot", t, first_kind[t].name()
+             ));
     endfunction
 
     // Port outputs of one cycle, after every input has settled
     function void port(longint cycle, bit valid, bit ready, logic [IFETCH_ID_W-1:0] id,
-                       logic [XLEN-1:0] addr, int held_instrs[NUM_THREADS],
-                       int pops[NUM_THREADS]);
+                       logic [XLEN-1:0] addr, int held_instrs[NUM_THREADS], int pops[NUM_THREADS]);
       restart_thread = -1;
       port_body(cycle, valid, ready, id, addr, held_instrs, pops);
       time_restarts(cycle, !(valid && !ready));
     endfunction
 
     function void port_body(longint cycle, bit valid, bit ready, logic [IFETCH_ID_W-1:0] id,
-                       logic [XLEN-1:0] addr, int held_instrs[NUM_THREADS],
-                       int pops[NUM_THREADS]);
+                            logic [XLEN-1:0] addr, int held_instrs[NUM_THREADS],
+                            int pops[NUM_THREADS]);
       int t;
       int slot;
       bit same_held;
@@ -337,8 +356,14 @@ package tb_fetch_model_pkg;
       same_held = held_valid && valid && id == held_id && addr == held_addr;
       stale = same_held && held_flushed[t];
       if (held_valid && !same_held)
-        fail($sformatf("held request %h id %0d changed to valid %0b %h id %0d", held_addr,
-                       held_id, valid, addr, id));
+        fail($sformatf(
+             "held request %h id %0d changed to valid %0b %h id %0d",
+             held_addr,
+             held_id,
+             valid,
+             addr,
+             id
+             ));
       if (stale && ready) held_killed_sent++;
       held_valid = 0;
       if (!valid) begin
@@ -360,8 +385,13 @@ package tb_fetch_model_pkg;
       // Check the first request after a flush
       if (awaiting_first[t] && !stale) begin
         if ((addr & BLOCK_MASK) != first_block[t]) begin
-          fail($sformatf("thread %0d first request after a %s is %h, expected %h", t,
-                         first_kind[t].name(), addr, first_block[t]));
+          fail($sformatf(
+               "thread %0d first request after a %s is %h, expected %h",
+               t,
+               first_kind[t].name(),
+               addr,
+               first_block[t]
+               ));
           stale = 1;
         end else if (!same_held || !held_flushed[t]) begin
           check_first(t, slot);
@@ -399,9 +429,20 @@ package tb_fetch_model_pkg;
       if (slot >= SENT_SLOTS) fail($sformatf("identifier %0d names no slot", id));
       if (outstanding[id]) fail($sformatf("identifier %0d sent while outstanding", id));
 
-      request = '{serial: next_serial, thread: t, id: id, addr: addr, sent: cycle, answered: -1,
-                  error: 0, dead: stale, killed: stale ? cycle : -1,
-                  restart: slot >= RESTART_SLOT, delivered: -1, instrs: stale ? 0 : -1};
+      request = '{
+          serial: next_serial,
+          thread: t,
+          id: id,
+          addr: addr,
+          sent: cycle,
+          answered: -1,
+          error: 0,
+          dead: stale,
+          killed: stale ? cycle : -1,
+          restart: slot >= RESTART_SLOT,
+          delivered: -1,
+          instrs: stale ? 0 : -1
+      };
       last_user[id] = next_serial;
       requests[next_serial] = request;
       outstanding[id] = 1;
@@ -413,8 +454,8 @@ package tb_fetch_model_pkg;
         // Keep the room snapshot for the check once its requests are known
         room.serial = next_serial;
         room.thread = t;
-        room.cycle = cycle;
-        room.held = held_instrs[t] - pops[t];
+        room.cycle  = cycle;
+        room.held   = held_instrs[t] - pops[t];
         for (int i = 0; i < order[t].size(); i++) room.ahead.push_back(order[t][i]);
         rooms.push_back(room);
         order[t].push_back(next_serial);
@@ -426,8 +467,8 @@ package tb_fetch_model_pkg;
       if (thread_outstanding(t, 1) > max_sequential[t])
         max_sequential[t] = thread_outstanding(t, 1);
       if (thread_outstanding(t, 1) > SEQUENTIAL_SLOTS)
-        fail($sformatf("%0d sequential requests of thread %0d outstanding",
-                       thread_outstanding(t, 1), t));
+        fail($sformatf(
+             "%0d sequential requests of thread %0d outstanding", thread_outstanding(t, 1), t));
     endfunction
 
     // Response driven by the fetch memory model
@@ -446,8 +487,10 @@ package tb_fetch_model_pkg;
         requests[serial].instrs = 0;
       end
       for (int i = 0; i < IDS; i++) begin
-        if (outstanding[i] && id_thread(IFETCH_ID_W'(i)) == requests[serial].thread
-            && requests[outstanding_serial[i]].sent < requests[serial].sent) begin
+        if (outstanding[i] && id_thread(
+                IFETCH_ID_W'(i)
+            ) == requests[serial].thread &&
+                requests[outstanding_serial[i]].sent < requests[serial].sent) begin
           answered_out_of_order++;
           break;
         end
@@ -522,11 +565,20 @@ package tb_fetch_model_pkg;
       // Check the delivery of a block
       if (!head_started[t]) begin
         if (requests[serial].answered < 0 || requests[serial].answered >= arrival.cycle)
-          fail($sformatf("thread %0d block %h delivered in cycle %0d, answered in %0d", t,
-                         block, arrival.cycle, requests[serial].answered));
+          fail($sformatf(
+               "thread %0d block %h delivered in cycle %0d, answered in %0d",
+               t,
+               block,
+               arrival.cycle,
+               requests[serial].answered
+               ));
         if (arrival.cycle <= last_delivery[t])
-          fail($sformatf("thread %0d block %h delivered in cycle %0d with the block before it",
-                         t, block, arrival.cycle));
+          fail($sformatf(
+               "thread %0d block %h delivered in cycle %0d with the block before it",
+               t,
+               block,
+               arrival.cycle
+               ));
         requests[serial].delivered = arrival.cycle;
         requests[serial].instrs = 0;
         last_delivery[t] = arrival.cycle;
@@ -534,8 +586,13 @@ package tb_fetch_model_pkg;
         delivered_blocks[t]++;
       end
       if (entry.fetch_error !== requests[serial].error)
-        fail($sformatf("thread %0d pc %h error %0b, response error %0b", t, entry.pc,
-                       entry.fetch_error, requests[serial].error));
+        fail($sformatf(
+             "thread %0d pc %h error %0b, response error %0b",
+             t,
+             entry.pc,
+             entry.fetch_error,
+             requests[serial].error
+             ));
       requests[serial].instrs++;
 
       // Close the block at its last slot or its predicted exit
@@ -553,7 +610,7 @@ package tb_fetch_model_pkg;
     endfunction
 
     function void kill_head(int t);
-      requests[order[t][0]].dead = 1;
+      requests[order[t][0]].dead   = 1;
       requests[order[t][0]].killed = cycle_now;
       if (requests[order[t][0]].answered >= 0) requests[order[t][0]].instrs = 0;
       void'(order[t].pop_front());
@@ -574,7 +631,7 @@ package tb_fetch_model_pkg;
         int ahead;
         bit known;
         room_t room;
-        room = rooms[0];
+        room  = rooms[0];
         known = 1;
         ahead = 0;
         foreach (room.ahead[i]) begin
@@ -589,7 +646,12 @@ package tb_fetch_model_pkg;
         if (known && room.held + ahead > FQ_DEPTH - FETCH_INSTRS) begin
           fail($sformatf(
                "thread %0d request %h sent in cycle %0d with %0d queued and %0d on the way",
-               room.thread, requests[room.serial].addr, room.cycle, room.held, ahead));
+               room.thread,
+               requests[room.serial].addr,
+               room.cycle,
+               room.held,
+               ahead
+               ));
         end
         if (known) room_checked++;
         void'(rooms.pop_front());
