@@ -1035,12 +1035,27 @@ module tb_fetch;
     if (restart_pending[1] && fetch_stop[1]) restart_pending[1] = 0;
   endfunction
 
+  // Run every cycle from one process. The phases only wait for it, so that
+  // the body is not copied into each of their loops.
+  event cycle_done;
+  bit engine_on;
+
+  always @(negedge clk) begin
+    if (engine_on) begin
+      run_cycle();
+      ->cycle_done;
+    end
+  end
+
   task automatic step_cycle();
+    @(cycle_done);
+  endtask
+
+  task automatic run_cycle();
     bit flushed[NUM_THREADS];
     int delivered[NUM_THREADS];
     int counts[NUM_THREADS];
     int pops[NUM_THREADS];
-    @(negedge clk);
     cycle++;
     model.begin_cycle();
 
@@ -2356,6 +2371,7 @@ module tb_fetch;
     void'($urandom(seed));
     $display("tb_fetch: seed %0d", seed);
     model = new();
+    engine_on = 0;
     latency_mode = LATENCY_HIT_MISS;
     thread_latency = '{default: 0};
     fixed_icount = 0;
@@ -2401,6 +2417,7 @@ module tb_fetch;
     build_program(0, program_base[0]);
     build_program(1, program_base[1]);
     set_knobs(85, 5, 70, 60, 60, 0, 0, 0, 0);
+    engine_on = 1;
     apply_reset(4);
     fork
       begin
