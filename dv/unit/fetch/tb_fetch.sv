@@ -7,6 +7,10 @@ module tb_fetch;
   localparam int unsigned ROB_MODEL_DEPTH = 48;
   localparam int unsigned MISS_LATENCY = 30;
   localparam int unsigned QUIET_CYCLES = 2 * MISS_LATENCY;
+
+  // Cycles that the restart phases wait before they look for a restart
+  // request, which covers a few cycles of a stalled port
+  localparam int unsigned RESTART_WINDOW = 8;
   localparam logic [XLEN-1:0] NOP = 64'h0000_0013;
   localparam logic [XLEN-1:0] BLOCK_MASK = ~64'(FETCH_BYTES - 1);
 
@@ -2517,7 +2521,7 @@ module tb_fetch;
       end
       force_recovery = 1;
       miss_thread_percent[t] = 0;
-      run_cycles(RESTART_CYCLES + 4);
+      run_cycles(RESTART_WINDOW);
       for (int u = 0; u < NUM_THREADS; u++) begin
         if (restart_pending[u]) begin
           report_error($sformatf("thread %0d restart request not sent", u));
@@ -2572,7 +2576,7 @@ module tb_fetch;
       end
       force_recovery = 1;
       miss_thread_percent[t] = 0;
-      run_cycles(RESTART_CYCLES + 4);
+      run_cycles(RESTART_WINDOW);
       for (int u = 0; u < NUM_THREADS; u++) begin
         if (restart_pending[u]) begin
           report_error($sformatf("thread %0d recovery restart request not sent", u));
