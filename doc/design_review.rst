@@ -529,8 +529,12 @@ too.
        The request register loads a restart ahead of every other request.
      - Top-level ``recover_restart_ids`` (recoveries in a row while thread
        1's restart requests miss), the fetch checker's ``a_restart_slot``
-       assertion and the ``replay_restart`` proof (see the formal README for
-       its state).
+       assertion, the ``replay_restart`` proof (see the formal README for
+       its state), and the ``dv/unit/fetch`` case ``recovery behind refetch
+       and interrupt restarts`` (a refetch restart missing in slot 4 and an
+       interrupt restart missing in a sequential slot, then a recovery whose
+       restart takes slot 5 within the restart time, in both threads and
+       both modes).
    * - FE-3
      - In redundant mode both copies resolve every branch with the same
        history, so each two-bit counter moved twice per outcome, and the BTB
@@ -541,7 +545,10 @@ too.
        mispredicts still redirect its own fetch.
      - The fetch checker's ``a_redundant_train_t0`` and
        ``a_redundant_fix_t0`` assertions in every redundant top-level run,
-       and ``make red-ipc``. No unit case of it exists yet.
+       ``make red-ipc``, and the ``dv/unit/fetch`` case ``redundant
+       training`` (thread 1's taken branches never enter the BTB, and a
+       counter that thread 0 trained is unchanged after thread 1 resolved
+       its branch the other way).
    * - FE-4
      - A miss with three hits waiting behind it would write 16 instructions
        into the fetch queue in one cycle, with predecode and compaction on
@@ -550,8 +557,11 @@ too.
      - The slots deliver one block per cycle in request order, and a
        predecode redirect acts when its block is delivered.
      - The fetch checker's ``a_in_order`` assertion in every top-level run,
-       whose fetch model returns hits ahead of older misses. The unit case
-       and ``make pnr-units PNR_UNITS=fetch`` were not run on this design.
+       whose fetch model returns hits ahead of older misses, and the
+       ``dv/unit/fetch`` cases ``miss with three hits behind`` (the hits
+       follow the miss into the queue one block a cycle) and ``predecode
+       redirect behind a miss``. ``make pnr-units PNR_UNITS=fetch`` was not
+       run on this design.
    * - FE-5
      - After the first request from a redirect PC, the second block waited
        for its own prediction, about three cycles more than the previous
@@ -560,4 +570,9 @@ too.
      - The request stage sends the next sequential block as a guess in the
        cycle after the redirect request, and kills it when the redirect
        block's prediction exits taken. The specification states the penalty.
-     - ``make throughput-loss`` refill rows and ``make ipc``.
+     - ``make throughput-loss`` refill rows, ``make ipc``, and the
+       ``dv/unit/fetch`` case ``refill after a redirect`` (the redirect
+       block on the port in the cycle after the kill, the guess in the next,
+       the redirect block queued 4 cycles after the kill, and a guess killed
+       with its target on the port 6 cycles after the kill when the redirect
+       block exits taken).

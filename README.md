@@ -189,13 +189,8 @@ rules and run times of the protocol models are given in the specification
   flop one cycle later, which lengthens a pointer chase, and every data
   request leaves the port register, so the load-to-use latency of a hit is
   five cycles.
-- The fetch unit testbench (`dv/unit/fetch`) was written for the previous
-  front end. It still builds and passes against the decoupled one, but it
-  has no case for the guessed request, the room rule by predicted block
-  lengths, a miss with three hits waiting behind it (FE-4) or training in
-  redundant mode (FE-3). Those rules are checked only by the fetch checker's
-  assertions in the top-level runs. A guessed request is killed by its
-  identifier, and the front end keeps no epoch counter.
+- A guessed request is killed by its identifier, and the front end keeps no
+  epoch counter.
 - Before repair, the core misses 425 MHz by 547.8 ps of setup slack
   (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
   wires estimated from fan-out, before placement and repair, and it moves by
