@@ -1042,7 +1042,7 @@ module tb_fetch;
   // Run every cycle from one process. The phases only wait for it, so that
   // the body is not copied into each of their loops.
   event cycle_done;
-  bit engine_on;
+  bit   engine_on;
 
   always @(negedge clk) begin
     if (engine_on) begin

@@ -191,6 +191,10 @@ rules and run times of the protocol models are given in the specification
   five cycles.
 - A guessed request is killed by its identifier, and the front end keeps no
   epoch counter.
+- After a reset the fetch unit writes its first blocks into the fetch queue
+  about 260 cycles late, although their requests are answered within 30
+  cycles, which the specification does not state (`dv/README.rst`, Fetch
+  unit testbench).
 - Before repair, the core misses 425 MHz by 547.8 ps of setup slack
   (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
   wires estimated from fan-out, before placement and repair, and it moves by
