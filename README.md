@@ -191,6 +191,11 @@ rules and run times of the protocol models are given in the specification
   five cycles.
 - A guessed request is killed by its identifier, and the front end keeps no
   epoch counter.
+- Mutant M10 (`tie_f1` forced high in the predictor's thread choice) survives
+  the fetch unit testbench on the decoupled front end, run alone with
+  `dv/scripts/run_mutants.sh` on a table of that row. The predictor's choice
+  shows at the unit's ports only through the timing of later requests, which
+  no case checks.
 - After a reset the fetch unit writes its first blocks into the fetch queue
   about 260 cycles late, although their requests are answered within 30
   cycles, which the specification does not state (`dv/README.rst`, Fetch
