@@ -546,9 +546,9 @@ too.
      - The fetch checker's ``a_redundant_train_t0`` and
        ``a_redundant_fix_t0`` assertions in every redundant top-level run,
        ``make red-ipc``, and the ``dv/unit/fetch`` case ``redundant
-       training`` (thread 1's taken branches never enter the BTB, and a
-       counter that thread 0 trained is unchanged after thread 1 resolved
-       its branch the other way).
+       training`` (thread 1's taken branches and its predecode-corrected
+       ``jal`` never enter the BTB, and a counter that thread 0 trained is
+       unchanged after thread 1 resolved its branch the other way).
    * - FE-4
      - A miss with three hits waiting behind it would write 16 instructions
        into the fetch queue in one cycle, with predecode and compaction on

@@ -1577,6 +1577,17 @@ module tb_fetch;
     end
   endfunction
 
+  function automatic int count_requests(int t, logic [XLEN-1:0] addr, longint from);
+    int n;
+    n = 0;
+    foreach (model.requests[serial]) begin
+      if (model.requests[serial].thread == t && model.requests[serial].addr == addr
+          && model.requests[serial].sent >= from)
+        n++;
+    end
+    return n;
+  endfunction
+
   function automatic void clear_address_figures();
     for (int t = 0; t < NUM_THREADS; t++) begin
       resolved_at[t].delete();
@@ -2169,6 +2180,9 @@ module tb_fetch;
     logic [XLEN-1:0] park_base;
     int resolved;
     int mispredicted;
+    int behind_jal;
+    longint start;
+    logic [XLEN-1:0] after_jal;
     bit ok;
     begin_phase("redundant training");
     set_knobs(100, 0, 80, 100, 80, 0, 0, 0, 0);
@@ -2176,17 +2190,27 @@ module tb_fetch;
     first_base = 64'h8038_0000;
     park_base = 64'h803a_0000;
     build_history_loop(first_base, test_first);
+    after_jal = first_base + 16 * (GHIST_W + 2);
     build_straight(park_base, 16, park_base);
     switch_config(CFG_REDUNDANT);
 
-    // Thread 1 alone: its taken branches never enter the BTB
+    // Thread 1 alone: its taken branches never enter the BTB, and neither
+    // does its loop's jal, so the block behind the jal is requested on every
+    // pass and killed by the predecode redirect
     stop_request[0] = 1;
     move_thread(1, first_base);
     clear_address_figures();
+    start = cycle;
     run_cycles(1200);
-    resolved = count_at(resolved_at[1], test_first);
-    $display("  thread 1 alone: %0d resolutions of the test branch, %0d predicted taken", resolved,
-             count_at(taken_predicted_at[1], test_first));
+    resolved   = count_at(resolved_at[1], test_first);
+    behind_jal = count_requests(1, after_jal, start);
+    $display(
+        "  thread 1 alone: %0d resolutions of the test branch, %0d predicted taken, %0d requests behind the jal",
+        resolved, count_at(taken_predicted_at[1], test_first), behind_jal);
+    if (2 * behind_jal < resolved) begin
+      report_error("thread 1's predecode correction of its jal wrote the BTB");
+      ok = 0;
+    end
     if (resolved < 5) begin
       report_error("thread 1 resolved the test branch fewer than five times");
       ok = 0;
@@ -2206,11 +2230,18 @@ module tb_fetch;
     stop_request[0] = 0;
     move_thread(0, first_base);
     clear_address_figures();
+    start = cycle;
     run_cycles(1200);
-    $display("  thread 0 alone: %0d resolutions, %0d predicted taken", count_at(
-             resolved_at[0], test_first), count_at(taken_predicted_at[0], test_first));
+    behind_jal = count_requests(0, after_jal, start);
+    $display("  thread 0 alone: %0d resolutions, %0d predicted taken, %0d requests behind the jal",
+             count_at(resolved_at[0], test_first), count_at(taken_predicted_at[0], test_first),
+             behind_jal);
     if (count_at(taken_predicted_at[0], test_first) == 0) begin
       report_error("thread 0's resolutions in redundant mode did not train the BTB");
+      ok = 0;
+    end
+    if (2 * behind_jal >= count_at(resolved_at[0], test_first)) begin
+      report_error("thread 0's predecode correction of its jal did not write the BTB");
       ok = 0;
     end
 
