@@ -2181,6 +2181,8 @@ module tb_fetch;
     int resolved;
     int mispredicted;
     int behind_jal;
+    int behind_jal_t1;
+    int resolved_t1;
     longint start;
     logic [XLEN-1:0] after_jal;
     bit ok;
@@ -2211,6 +2213,8 @@ module tb_fetch;
       report_error("thread 1's predecode correction of its jal wrote the BTB");
       ok = 0;
     end
+    behind_jal_t1 = behind_jal;
+    resolved_t1   = resolved;
     if (resolved < 5) begin
       report_error("thread 1 resolved the test branch fewer than five times");
       ok = 0;
@@ -2240,7 +2244,9 @@ module tb_fetch;
       report_error("thread 0's resolutions in redundant mode did not train the BTB");
       ok = 0;
     end
-    if (2 * behind_jal >= count_at(resolved_at[0], test_first)) begin
+    // Guesses after thread 0's early mispredicts still fetch that block, so
+    // compare its rate per pass with thread 1's
+    if (2 * behind_jal * resolved_t1 >= behind_jal_t1 * count_at(resolved_at[0], test_first)) begin
       report_error("thread 0's predecode correction of its jal did not write the BTB");
       ok = 0;
     end
