@@ -131,7 +131,7 @@ and have not been run again.
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on commit `dc124c9`. On the decoupled front end 18 were run and pass: `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`, `switch_roundtrip`, `recover_access`, `recover_access_red`, `recover_restart_ids`, `flush_branches`, `upset_map_both`, `upset_map_both_red`, `exceptions`, `interrupts`, `atomics`, `csr` and `wide` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.627, sort+matmul 1.454 (missed), sort+listwalk 1.371 (missed), crc+matmul 1.702, crc+listwalk 1.646, matmul+listwalk 1.459 (missed), on commit `9c41dfa` less its change to the slots that a flush's redirect request may take | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.829, 1.105, 0.860, 0.689 (0.805, 1.053, 0.894 and 0.670 on the previous front end) | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.628 against 0.806 (77.9%), 0.871 against 1.235 (70.5%), 0.738 against 1.064 (69.4%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed (commit `dc124c9`) | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing (commit `dc124c9`) | `make upsets`, `make test-upsets` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) (commit `dc124c9`) | `make synth` |
@@ -139,7 +139,7 @@ and have not been run again.
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 (commit `dc124c9`) | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) (commit `dc124c9`) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on (commit `dc124c9`) | `make gate-sim` |
-| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`) | `make test` (mutants) |
+| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived (commit `dc124c9`). On the decoupled front end the six fetch mutants were run again: M15, M16 and M17 killed, M12 and M14 proved equivalent, M10 survives (see Known issues) | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass (commit `dc124c9`) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 (commit `dc124c9`) | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6. `replay_flush` was run again on the decoupled front end and passes. The other five do not read the fetch unit and were last run on commit `dc124c9` | `make formal` |
@@ -185,17 +185,20 @@ rules and run times of the protocol models are given in the specification
   waits at its load-queue and register shares behind its dependent loads,
   sort refills after its data-dependent merge branch and matmul mispredicts
   its 16-trip loop exits, which the 12-bit history cannot see.
-  Single-thread listwalk runs at 0.689 IPC (`make ipc`), because the load confirm and the wakeup of a missing load each leave a
-  flop one cycle later, which lengthens a pointer chase, and every data
-  request leaves the port register, so the load-to-use latency of a hit is
-  five cycles.
+  Single-thread listwalk runs at 0.689 IPC (`make ipc`), because the load
+  confirm and the wakeup of a missing load each leave a flop one cycle
+  later, which lengthens a pointer chase, and every data request leaves the
+  port register, so the load-to-use latency of a hit is five cycles.
 - A guessed request is killed by its identifier, and the front end keeps no
   epoch counter.
-- Mutant M10 (`tie_f1` forced high in the predictor's thread choice) survives
-  the fetch unit testbench on the decoupled front end, run alone with
-  `dv/scripts/run_mutants.sh` on a table of that row. The predictor's choice
-  shows at the unit's ports only through the timing of later requests, which
-  no case checks.
+- Mutant M10 (`tie_f1` of the predictor's thread choice stuck at 1)
+  survives the fetch testbench on the decoupled front end
+  (`dv/scripts/run_mutants.sh` with the fetch unit alone). The testbench
+  checks the ICOUNT choice of the request stage, but the predictor's own
+  tie shows at the unit's ports only through the timing of later requests,
+  which no case checks. The mutant needs a new case in the fetch testbench,
+  and until then `make mutants` fails on it, because the two waivers are
+  taken.
 - After a reset the fetch unit writes its first blocks into the fetch queue
   about 260 cycles late, although their requests are answered within 30
   cycles, which the specification does not state (`dv/README.rst`, Fetch
