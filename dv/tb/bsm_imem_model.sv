@@ -3,7 +3,9 @@
 module bsm_imem_model
   import bsm_pkg::*;
   import bsm_tb_mem_pkg::*;
-(
+#(
+    parameter int unsigned LONGEST_ANSWER = 46
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    req_valid_i,
@@ -16,16 +18,18 @@ module bsm_imem_model
     output logic                    rsp_error_o
 );
 
-  // Requests a thread may have outstanding in the identifier protocol
-  localparam int unsigned THREAD_MAX_OUTSTANDING = IFETCH_SLOTS;
+  localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
+  localparam int unsigned SEQUENTIAL_SLOTS = IFETCH_RESTART_SLOT;
+  localparam int unsigned OFFSET_W = $clog2(FETCH_BYTES);
 
   typedef struct {
     logic [XLEN-1:0] addr;
     logic [IFETCH_ID_W-1:0] id;
-    longint unsigned due;
+    longint unsigned accepted;
     int thread;
   } fetch_t;
 
+  // Settings
   int unsigned miss_permille;
   int unsigned thread_miss_permille[NUM_THREADS];
   int unsigned backpressure_permille;
@@ -35,22 +39,35 @@ module bsm_imem_model
   logic out_of_order;
   logic trace;
 
+  // Outstanding requests, each held under the cycle of its response
   longint unsigned cycle;
   int unsigned seed;
   logic seeded;
+  fetch_t scheduled[longint unsigned];
+  longint unsigned last_scheduled;
+  logic [FETCH_IDS-1:0] id_busy;
   int unsigned outstanding;
   int unsigned thread_outstanding[NUM_THREADS];
-  logic [(1<<IFETCH_ID_W)-1:0] id_busy;
-  fetch_t pending[$];
+  int unsigned thread_sequential[NUM_THREADS];
   int response_thread;
+  logic held;
+  logic [XLEN-1:0] held_addr;
+  logic [IFETCH_ID_W-1:0] held_id;
 
+  // Counts
   longint unsigned requests;
   longint unsigned misses;
   longint unsigned thread_requests[NUM_THREADS];
   longint unsigned thread_responses[NUM_THREADS];
   longint unsigned restart_requests[NUM_THREADS];
+  longint unsigned recovery_requests[NUM_THREADS];
   longint unsigned overtakes;
+  int unsigned peak_outstanding[NUM_THREADS];
+  int unsigned peak_sequential[NUM_THREADS];
+  longint unsigned sequential_full[NUM_THREADS];
+  longint unsigned longest;
   int unsigned protocol_errors;
+  int unsigned model_errors;
 
   // Read knobs
   initial begin
@@ -71,7 +88,7 @@ module bsm_imem_model
     void'($value$plusargs("IHIT_LATENCY=%d", hit_latency));
     void'($value$plusargs("IMISS_LATENCY=%d", miss_latency));
     out_of_order = $test$plusargs("IFETCH_OOO") && !$test$plusargs("IFETCH_IN_ORDER");
-    if (out_of_order) miss_spread = 16;
+    if (out_of_order) miss_spread = LONGEST_ANSWER - miss_latency;
     void'($value$plusargs("IMISS_SPREAD=%d", miss_spread));
     trace = $test$plusargs("IFETCH_TRACE");
     if (hit_latency < 1) hit_latency = 1;
@@ -80,18 +97,34 @@ module bsm_imem_model
     void'($value$plusargs("SEED=%d", seed));
     seeded = 1'b0;
     cycle = 0;
+    last_scheduled = 0;
     requests = 0;
     misses = 0;
     overtakes = 0;
+    longest = 0;
     protocol_errors = 0;
+    model_errors = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      thread_requests[t]  = 0;
-      thread_responses[t] = 0;
-      restart_requests[t] = 0;
+      thread_requests[t]   = 0;
+      thread_responses[t]  = 0;
+      restart_requests[t]  = 0;
+      recovery_requests[t] = 0;
+      peak_outstanding[t]  = 0;
+      peak_sequential[t]   = 0;
+      sequential_full[t]   = 0;
     end
-    $display("imem: %s responses, miss %0d and %0d permille, hit %0d, miss %0d to %0d cycles",
-             out_of_order ? "out-of-order" : "in-order", thread_miss_permille[0],
-             thread_miss_permille[1], hit_latency, miss_latency, miss_latency + miss_spread);
+
+    // Refuse settings that break the port's latency limit
+    if (miss_latency + miss_spread > LONGEST_ANSWER) begin
+      model_errors++;
+      $error("imem: miss latency %0d to %0d cycles exceeds the port limit of %0d", miss_latency,
+             miss_latency + miss_spread, LONGEST_ANSWER);
+    end
+    $display(
+        "imem: %s responses, miss %0d and %0d permille, hit %0d, miss %0d to %0d cycles, %0d identifiers, %0d sequential slots per thread",
+        out_of_order ? "out-of-order" : "in-order", thread_miss_permille[0],
+        thread_miss_permille[1], hit_latency, miss_latency, miss_latency + miss_spread, FETCH_IDS,
+        SEQUENTIAL_SLOTS);
   end
 
   function automatic logic fetch_error(logic [XLEN-1:0] addr);
@@ -102,11 +135,12 @@ module bsm_imem_model
     return int'(id[IFETCH_ID_W-1]);
   endfunction
 
-  // Thread of a request for the counters. The in-order core drives a constant
-  // identifier, so there the thread is taken from the hart code region.
-  function automatic int request_thread(logic [XLEN-1:0] addr, logic [IFETCH_ID_W-1:0] id);
-    if (out_of_order && !$isunknown(id)) return id_thread(id);
-    return int'(addr[22]);
+  function automatic int unsigned id_slot(logic [IFETCH_ID_W-1:0] id);
+    return int'(id[IFETCH_SLOT_W-1:0]);
+  endfunction
+
+  function automatic logic [IFETCH_ID_W-1:0] make_id(int thread, int unsigned slot);
+    return {thread[0], IFETCH_SLOT_W'(slot)};
   endfunction
 
   function automatic void protocol_error(string message);
@@ -114,50 +148,110 @@ module bsm_imem_model
     $error("imem: %s at cycle %0d", message, cycle);
   endfunction
 
-  // Check one request against the port rules. The identifier rules apply
-  // only to the out-of-order protocol, because the in-order core drives a
-  // constant identifier.
-  function automatic void check_request();
-    int thread;
-    int unsigned slot;
+  // Check a request in the first cycle it is offered. The recovery slot is
+  // checked against the slots as the core saw them in that cycle, so a
+  // response of the restart slot in the same cycle still counts as
+  // outstanding.
+  function automatic void check_offer();
     if ($isunknown(req_addr_i)) protocol_error("request address unknown");
-    if (req_addr_i[$clog2(FETCH_BYTES)-1:0] != '0) begin
+    if (req_addr_i[OFFSET_W-1:0] != '0) begin
       protocol_error($sformatf("request address %h not %0d-byte aligned", req_addr_i, FETCH_BYTES));
     end
-    if (!out_of_order) begin
-      if (outstanding >= IFETCH_MAX_OUTSTANDING) begin
-        protocol_error($sformatf("more than %0d requests outstanding", IFETCH_MAX_OUTSTANDING));
-      end
-      return;
-    end
-
     if ($isunknown(req_id_i)) begin
       protocol_error("request identifier unknown");
       return;
     end
-    thread = id_thread(req_id_i);
-    slot = int'(req_id_i[IFETCH_SLOT_W-1:0]);
-    if (slot >= IFETCH_SLOTS) protocol_error($sformatf("request slot %0d does not exist", slot));
-    if (id_busy[req_id_i]) begin
-      protocol_error($sformatf("identifier %b (thread %0d slot %0d) reused while outstanding",
-                               req_id_i, thread, slot));
+    if (id_slot(req_id_i) >= IFETCH_SLOTS) begin
+      protocol_error($sformatf("request slot %0d does not exist", id_slot(req_id_i)));
     end
-    if (thread_outstanding[thread] >= THREAD_MAX_OUTSTANDING) begin
-      protocol_error($sformatf("thread %0d has more than %0d requests outstanding", thread,
-                               THREAD_MAX_OUTSTANDING));
+    if (id_slot(
+            req_id_i
+        ) == IFETCH_RECOVERY_SLOT && !id_busy[make_id(
+            id_thread(req_id_i), IFETCH_RESTART_SLOT
+        )]) begin
+      protocol_error($sformatf(
+                     "thread %0d takes recovery slot %0d while restart slot %0d is free",
+                     id_thread(
+                         req_id_i
+                     ),
+                     IFETCH_RECOVERY_SLOT,
+                     IFETCH_RESTART_SLOT
+                     ));
     end
   endfunction
 
-  // Pick the response for the next cycle. In order, only the oldest request
-  // may return. Out of order, the oldest request that is due returns, so a hit
-  // overtakes an older miss.
-  function automatic int choose_response();
-    if (pending.size() == 0) return -1;
-    if (!out_of_order) return (pending[0].due <= cycle + 1) ? 0 : -1;
-    for (int i = 0; i < pending.size(); i++) begin
-      if (pending[i].due <= cycle + 1) return i;
+  // Check a request held on a stalled port
+  function automatic void check_held();
+    if (req_valid_i !== 1'b1) begin
+      protocol_error($sformatf(
+                     "request id %b addr %h withdrawn before acceptance", held_id, held_addr));
+    end else if (req_addr_i !== held_addr || req_id_i !== held_id) begin
+      protocol_error($sformatf(
+                     "request id %b addr %h changed to id %b addr %h before acceptance",
+                     held_id,
+                     held_addr,
+                     req_id_i,
+                     req_addr_i
+                     ));
     end
-    return -1;
+  endfunction
+
+  // Check an accepted request against the limits
+  function automatic void check_accept();
+    int thread;
+    if ($isunknown(req_id_i)) return;
+    thread = id_thread(req_id_i);
+    if (id_busy[req_id_i]) begin
+      protocol_error($sformatf(
+                     "identifier %b (thread %0d slot %0d) reused while outstanding",
+                     req_id_i,
+                     thread,
+                     id_slot(
+                         req_id_i
+                     )
+                     ));
+    end
+    if (outstanding >= IFETCH_MAX_OUTSTANDING) begin
+      protocol_error($sformatf("more than %0d requests outstanding", IFETCH_MAX_OUTSTANDING));
+    end
+    if (thread_outstanding[thread] >= IFETCH_SLOTS) begin
+      protocol_error($sformatf(
+                     "thread %0d has more than %0d requests outstanding", thread, IFETCH_SLOTS));
+    end
+    if (id_slot(req_id_i) < SEQUENTIAL_SLOTS && thread_sequential[thread] >= SEQUENTIAL_SLOTS) begin
+      protocol_error(
+          $sformatf(
+          "thread %0d has more than %0d sequential requests outstanding", thread, SEQUENTIAL_SLOTS
+          ));
+    end
+  endfunction
+
+  // Book the response cycle of a request. Out of order, a response takes the
+  // first free cycle from its latency on, or the last free one before it, so
+  // it never comes later than the limit and a hit overtakes older misses. In
+  // order, it comes after the last booked response.
+  function automatic longint unsigned book(int unsigned latency);
+    longint unsigned at;
+    if (!out_of_order) begin
+      at = cycle + 64'(latency);
+      if (at <= last_scheduled) at = last_scheduled + 1;
+      if (at > cycle + 64'(LONGEST_ANSWER)) begin
+        model_errors++;
+        $error("imem: in-order response %0d cycles after acceptance, over the limit of %0d",
+               at - cycle, LONGEST_ANSWER);
+      end
+      last_scheduled = at;
+      return at;
+    end
+    for (longint unsigned l = 64'(latency); l <= 64'(LONGEST_ANSWER); l++) begin
+      if (!scheduled.exists(cycle + l)) return cycle + l;
+    end
+    for (longint unsigned l = 64'(latency) - 1; l >= 1; l--) begin
+      if (!scheduled.exists(cycle + l)) return cycle + l;
+    end
+    model_errors++;
+    $error("imem: no free response cycle within %0d cycles", LONGEST_ANSWER);
+    return cycle + 64'(LONGEST_ANSWER) + 64'(scheduled.size());
   endfunction
 
   // Accept requests and return responses. Ready is held high in reset, so a
@@ -170,64 +264,91 @@ module bsm_imem_model
     end
 
     if (!rst_ni) begin
-      pending.delete();
+      scheduled.delete();
+      last_scheduled = cycle;
       outstanding = 0;
       id_busy = '0;
-      for (int t = 0; t < NUM_THREADS; t++) thread_outstanding[t] = 0;
+      held = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        thread_outstanding[t] = 0;
+        thread_sequential[t]  = 0;
+      end
       req_ready_o <= 1'b1;
       rsp_valid_o <= 1'b0;
       rsp_id_o    <= '0;
       rsp_data_o  <= '0;
       rsp_error_o <= 1'b0;
     end else begin
-      int chosen;
       cycle++;
+
+      // Check the offer of the cycle that ended
+      if (held) check_held();
+      else if (req_valid_i === 1'b1) check_offer();
+      held = req_valid_i === 1'b1 && req_ready_o !== 1'b1;
+      held_addr = req_addr_i;
+      held_id = req_id_i;
 
       // Retire the response of the cycle that ended
       if (rsp_valid_o) begin
+        int thread;
+        thread = id_thread(rsp_id_o);
         outstanding--;
-        if (out_of_order) begin
-          id_busy[rsp_id_o] = 1'b0;
-          thread_outstanding[id_thread(rsp_id_o)]--;
-        end
+        id_busy[rsp_id_o] = 1'b0;
+        thread_outstanding[thread]--;
+        if (id_slot(rsp_id_o) < SEQUENTIAL_SLOTS) thread_sequential[thread]--;
         thread_responses[response_thread]++;
       end
 
       // Take a request
-      if (req_valid_i && req_ready_o) begin
+      if (req_valid_i === 1'b1 && req_ready_o) begin
         logic miss;
+        int thread;
         int unsigned latency;
-        check_request();
-        miss = $urandom_range(999) < thread_miss_permille[request_thread(req_addr_i, req_id_i)];
+        longint unsigned at;
+        check_accept();
+        thread = $isunknown(req_id_i) ? 0 : id_thread(req_id_i);
+        miss = $urandom_range(999) < thread_miss_permille[thread];
         latency = miss ? miss_latency + $urandom_range(miss_spread) : hit_latency;
+        at = book(latency);
+        scheduled[at] = '{addr: req_addr_i, id: req_id_i, accepted: cycle, thread: thread};
         requests++;
         if (miss) misses++;
-        thread_requests[request_thread(req_addr_i, req_id_i)]++;
+        thread_requests[thread]++;
         if (!$isunknown(req_id_i)) begin
-          if (req_id_i[IFETCH_SLOT_W-1:0] >= IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
-            restart_requests[id_thread(req_id_i)]++;
-          end
-          if (out_of_order) begin
-            id_busy[req_id_i] = 1'b1;
-            thread_outstanding[id_thread(req_id_i)]++;
-          end
+          if (id_slot(req_id_i) >= IFETCH_RESTART_SLOT) restart_requests[thread]++;
+          if (id_slot(req_id_i) == IFETCH_RECOVERY_SLOT) recovery_requests[thread]++;
+          id_busy[req_id_i] = 1'b1;
+          if (id_slot(req_id_i) < SEQUENTIAL_SLOTS) thread_sequential[thread]++;
         end
-        pending.push_back('{addr: req_addr_i, id: req_id_i, due: cycle + 64'(latency),
-                            thread: request_thread(req_addr_i, req_id_i)});
         outstanding++;
+        thread_outstanding[thread]++;
+
+        // Count the requests that fill a thread's slots
+        if (thread_outstanding[thread] > peak_outstanding[thread]) begin
+          peak_outstanding[thread] = thread_outstanding[thread];
+        end
+        if (thread_sequential[thread] > peak_sequential[thread]) begin
+          peak_sequential[thread] = thread_sequential[thread];
+        end
+        if (thread_sequential[thread] == SEQUENTIAL_SLOTS) sequential_full[thread]++;
         if (trace) begin
           $display("imem %0d: accept id %b addr %h %s due %0d", cycle, req_id_i, req_addr_i,
-                   miss ? "miss" : "hit", cycle + 64'(latency));
+                   miss ? "miss" : "hit", at);
         end
       end
 
-      // Drive the next response
-      chosen = choose_response();
-      if (chosen >= 0) begin
+      // Drive the response booked for the next cycle
+      if (scheduled.exists(cycle + 1)) begin
         fetch_t head;
-        head = pending[chosen];
-        if (chosen > 0) overtakes++;
-        pending.delete(chosen);
+        head = scheduled[cycle+1];
+        scheduled.delete(cycle + 1);
+        foreach (scheduled[at]) begin
+          if (scheduled[at].accepted < head.accepted) begin
+            overtakes++;
+            break;
+          end
+        end
+        if (cycle + 1 - head.accepted > longest) longest = cycle + 1 - head.accepted;
         response_thread = head.thread;
         rsp_valid_o <= 1'b1;
         rsp_id_o    <= head.id;
@@ -238,8 +359,8 @@ module bsm_imem_model
           rsp_data_o <= {read_dword(head.addr + 8), read_dword(head.addr)};
         end
         if (trace) begin
-          $display("imem %0d: respond id %b addr %h%s", cycle, head.id, head.addr,
-                   chosen > 0 ? " ahead of an older request" : "");
+          $display("imem %0d: respond id %b addr %h after %0d cycles", cycle, head.id, head.addr,
+                   cycle + 1 - head.accepted);
         end
       end else begin
         rsp_valid_o <= 1'b0;
@@ -250,5 +371,18 @@ module bsm_imem_model
       req_ready_o <= $urandom_range(999) >= backpressure_permille;
     end
   end
+
+  // Print the figures and return the number of failed checks
+  function automatic int unsigned report();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      $display(
+          "imem thread %0d: at most %0d requests and %0d sequential outstanding, all %0d sequential slots filled %0d times, %0d restart and %0d recovery-slot requests",
+          t, peak_outstanding[t], peak_sequential[t], SEQUENTIAL_SLOTS, sequential_full[t],
+          restart_requests[t], recovery_requests[t]);
+    end
+    $display("imem: longest answer %0d cycles, limit %0d, %0d protocol errors", longest,
+             LONGEST_ANSWER, protocol_errors);
+    return protocol_errors + model_errors;
+  endfunction
 
 endmodule

@@ -24,5 +24,6 @@ bind bsm_core bsm_restart_monitor u_restart_monitor (
     .ifetch_req_addr_i (ifetch_req_addr_o),
     .ifetch_req_id_i   (ifetch_req_id_o),
     .ifetch_rsp_valid_i(ifetch_rsp_valid_i),
-    .ifetch_rsp_id_i   (ifetch_rsp_id_i)
+    .ifetch_rsp_id_i   (ifetch_rsp_id_i),
+    .trap_trace_i      (trap_trace)
 );

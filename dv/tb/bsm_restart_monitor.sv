@@ -26,11 +26,24 @@ module bsm_restart_monitor
     input logic     [       XLEN-1:0] ifetch_req_addr_i,
     input logic     [IFETCH_ID_W-1:0] ifetch_req_id_i,
     input logic                       ifetch_rsp_valid_i,
-    input logic     [IFETCH_ID_W-1:0] ifetch_rsp_id_i
+    input logic     [IFETCH_ID_W-1:0] ifetch_rsp_id_i,
+    input trap_trace_t [NUM_THREADS-1:0] trap_trace_i
 );
 
   localparam longint unsigned RESTART_WAIT = 1000;
   localparam int unsigned FETCH_IDS = 1 << IFETCH_ID_W;
+  localparam int unsigned THREAD_IDS = 1 << IFETCH_SLOT_W;
+  localparam int unsigned SEQUENTIAL_SLOTS = IFETCH_RESTART_SLOT;
+  localparam longint unsigned TRAP_TO_FLUSH = 4;
+
+  typedef enum logic [2:0] {
+    CAUSE_RESET,
+    CAUSE_REFETCH,
+    CAUSE_INTERRUPT,
+    CAUSE_TRAP,
+    CAUSE_RECOVERY,
+    CAUSE_COUNT
+  } restart_cause_e;
 
   logic enabled;
 
@@ -51,6 +64,18 @@ module bsm_restart_monitor
   logic [NUM_THREADS-1:0] accept_pending;
   logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] pending_id;
 
+  // Every identifier outstanding on the port, and the flush that sent each
+  // restart identifier
+  logic [FETCH_IDS-1:0] id_outstanding;
+  restart_cause_e id_cause[FETCH_IDS];
+  restart_cause_e flush_cause[NUM_THREADS];
+  longint unsigned trap_cycle[NUM_THREADS];
+  logic [NUM_THREADS-1:0] trap_interrupt;
+  logic offer_held;
+  logic [IFETCH_ID_W-1:0] offer_id;
+  logic [NUM_THREADS-1:0] stale_valid;
+  logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] stale_id;
+
   // Last performed access of each hart, until the model's pc leaves it
   logic [NUM_THREADS-1:0] performed;
   logic [NUM_THREADS-1:0][XLEN-1:0] performed_pc;
@@ -63,6 +88,11 @@ module bsm_restart_monitor
   int unsigned replaced;
   int unsigned superseded;
   int unsigned met_outstanding;
+  int unsigned met_full;
+  int unsigned met_cause[CAUSE_COUNT];
+  int unsigned worst_outstanding;
+  int unsigned wrong_slot;
+  string required;
 
   initial begin
     enabled = $test$plusargs("RESTART_BOUND");
@@ -81,6 +111,20 @@ module bsm_restart_monitor
     replaced = 0;
     superseded = 0;
     met_outstanding = 0;
+    met_full = 0;
+    for (int c = 0; c < CAUSE_COUNT; c++) met_cause[c] = 0;
+    worst_outstanding = 0;
+    wrong_slot = 0;
+    id_outstanding = '0;
+    offer_held = 1'b0;
+    stale_valid = '0;
+    trap_interrupt = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_cause[t] = CAUSE_RESET;
+      trap_cycle[t]  = 0;
+    end
+    required = "";
+    void'($value$plusargs("RESTART_MET=%s", required));
     for (int t = 0; t < NUM_THREADS; t++) begin
       checked[t] = 0;
       worst[t]   = 0;
@@ -90,6 +134,19 @@ module bsm_restart_monitor
                REPLAY_BOUND);
     end
   end
+
+  // Look for a word in a comma-separated list
+  function automatic logic listed(string text, string word);
+    int position;
+    position = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        if (text.substr(position, i - 1) == word) return 1'b1;
+        position = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic logic starts_recovery(err_t report);
     return report.valid === 1'b1 && report.kind inside {ERR_MAP_SPECULATIVE, ERR_FREELIST,
@@ -110,18 +167,70 @@ module bsm_restart_monitor
     return {pc[XLEN-1:$clog2(FETCH_BYTES)], {$clog2(FETCH_BYTES) {1'b0}}};
   endfunction
 
+  function automatic int unsigned sequential_count(int unsigned thread);
+    int unsigned count;
+    count = 0;
+    for (int unsigned s = 0; s < SEQUENTIAL_SLOTS; s++) begin
+      if (id_outstanding[thread*THREAD_IDS+s]) count++;
+    end
+    return count;
+  endfunction
+
   function automatic string outstanding_text();
     string text;
     text = "";
     for (int t = 0; t < NUM_THREADS; t++) begin
       int unsigned count;
-      count = 0;
-      for (int i = 0; i < FETCH_IDS; i++) begin
-        if (restart_outstanding[i] && i / (FETCH_IDS / NUM_THREADS) == t) count++;
+      string causes;
+      count  = 0;
+      causes = "";
+      for (int unsigned s = IFETCH_RESTART_SLOT; s < THREAD_IDS; s++) begin
+        if (id_outstanding[t*THREAD_IDS+s]) begin
+          count++;
+          causes = {causes, " ", id_cause[t*THREAD_IDS+s].name()};
+        end
       end
-      text = {text, $sformatf(" thread %0d %0d", t, count)};
+      text = {
+        text,
+        $sformatf(
+            " thread %0d %0d of %0d sequential, %0d restart%s",
+            t,
+            sequential_count(t),
+            SEQUENTIAL_SLOTS,
+            count,
+            causes
+        )
+      };
     end
     return text;
+  endfunction
+
+  // Note what the requests outstanding at a detection show
+  function automatic void count_meetings();
+    int unsigned total;
+    logic [CAUSE_COUNT-1:0] causes;
+    total  = 0;
+    causes = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int unsigned thread_total;
+      if (!thread_runs(cfg_i, t[0])) continue;
+      thread_total = 0;
+      for (int unsigned s = 0; s < THREAD_IDS; s++) begin
+        if (id_outstanding[t*THREAD_IDS+s]) begin
+          thread_total++;
+          if (s >= IFETCH_RESTART_SLOT) causes[id_cause[t*THREAD_IDS+s]] = 1'b1;
+        end
+      end
+      if (thread_total > total) total = thread_total;
+    end
+    if (total > worst_outstanding) worst_outstanding = total;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_runs(cfg_i, t[0]) && sequential_count(t) == SEQUENTIAL_SLOTS) begin
+        met_full++;
+        break;
+      end
+    end
+    for (int c = 0; c < CAUSE_COUNT; c++) if (causes[c]) met_cause[c]++;
   endfunction
 
   always @(posedge clk_i) begin
@@ -132,17 +241,47 @@ module bsm_restart_monitor
       restart_outstanding = '0;
       accept_pending = '0;
       performed = '0;
+      id_outstanding = '0;
+      offer_held = 1'b0;
+      stale_valid = '0;
+      for (int t = 0; t < NUM_THREADS; t++) flush_cause[t] = CAUSE_RESET;
     end else if (enabled) begin
       logic reported;
       logic recovery_flush;
       cycle++;
 
-      // Track restart requests until their responses, those in the restart
-      // slot and those measured after a recovery in another slot
-      if (ifetch_rsp_valid_i === 1'b1) restart_outstanding[ifetch_rsp_id_i] = 1'b0;
-      if (ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1 &&
-          ifetch_req_id_i[IFETCH_SLOT_W-1:0] == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
-        restart_outstanding[ifetch_req_id_i] = 1'b1;
+      // Note the flush that each thread's next restart request follows. A
+      // thread flush within a few cycles of a trap of the thread belongs to
+      // that trap, and any other one to a refetch.
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (trap_trace_i[t].valid === 1'b1) begin
+          trap_cycle[t] = cycle;
+          trap_interrupt[t] = trap_trace_i[t].is_interrupt;
+        end
+        if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_RECOVERY) begin
+          flush_cause[t] = CAUSE_RECOVERY;
+        end else if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_THREAD) begin
+          if (trap_cycle[t] != 0 && cycle - trap_cycle[t] <= TRAP_TO_FLUSH) begin
+            flush_cause[t] = trap_interrupt[t] ? CAUSE_INTERRUPT : CAUSE_TRAP;
+          end else begin
+            flush_cause[t] = CAUSE_REFETCH;
+          end
+        end
+      end
+
+      // Track every identifier until its response, and restart requests,
+      // those in a restart slot and those measured after a recovery in
+      // another slot
+      if (ifetch_rsp_valid_i === 1'b1) begin
+        restart_outstanding[ifetch_rsp_id_i] = 1'b0;
+        id_outstanding[ifetch_rsp_id_i] = 1'b0;
+      end
+      if (ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1) begin
+        id_outstanding[ifetch_req_id_i] = 1'b1;
+        id_cause[ifetch_req_id_i] = flush_cause[ifetch_req_id_i[IFETCH_ID_W-1]];
+        if (ifetch_req_id_i[IFETCH_SLOT_W-1:0] >= IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
+          restart_outstanding[ifetch_req_id_i] = 1'b1;
+        end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (accept_pending[t] && ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1 &&
@@ -171,6 +310,7 @@ module bsm_restart_monitor
         detect_open  = 1'b1;
         detect_cycle = cycle;
         if (restart_outstanding != '0) met_outstanding++;
+        count_meetings();
         $display("restart bound %0d: detection, restart requests outstanding:%s", cycle,
                  outstanding_text());
       end
@@ -192,6 +332,8 @@ module bsm_restart_monitor
           if (awaiting[t] && !late[t]) superseded++;
           awaiting[t] = 1'b1;
           late[t] = 1'b0;
+          stale_valid[t] = offer_held && offer_id[IFETCH_ID_W-1] == t[0];
+          stale_id[t] = offer_id;
           thread_detect[t] = detect_cycle;
           expected_block[t] = restart_block(t);
         end
@@ -207,14 +349,25 @@ module bsm_restart_monitor
       end
 
       // Restart request of each awaited thread
+      // A request held on the stalled port since before the flush is not the
+      // restart, which waits behind it
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!awaiting[t]) continue;
-        if (ifetch_req_valid_i === 1'b1 && ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
+        if (stale_valid[t] && ifetch_req_valid_i === 1'b1 && ifetch_req_id_i == stale_id[t]) begin
+          if (ifetch_req_ready_i === 1'b1) stale_valid[t] = 1'b0;
+        end else if (ifetch_req_valid_i === 1'b1 && ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
             ifetch_req_addr_i == expected_block[t]) begin
           longint unsigned latency;
           latency = cycle - thread_detect[t];
           awaiting[t] = 1'b0;
+          stale_valid[t] = 1'b0;
           checked[t]++;
+          if (ifetch_req_id_i[IFETCH_SLOT_W-1:0] < IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
+            wrong_slot++;
+            $display(
+                "CHECK FAILED: restart bound %0d: restart request of thread %0d at %h takes sequential slot %0d",
+                cycle, t, ifetch_req_addr_i, ifetch_req_id_i[IFETCH_SLOT_W-1:0]);
+          end
           if (latency > worst[t]) worst[t] = latency;
           if (ifetch_req_ready_i === 1'b1) restart_outstanding[ifetch_req_id_i] = 1'b1;
           else begin
@@ -247,6 +400,10 @@ module bsm_restart_monitor
           awaiting[t] = 1'b0;
         end
       end
+
+      // Remember a request that the port leaves waiting
+      offer_held = ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i !== 1'b1;
+      offer_id   = ifetch_req_id_i;
     end
   end
 
@@ -254,13 +411,32 @@ module bsm_restart_monitor
   function automatic int unsigned report();
     int unsigned failed;
     if (!enabled) return 0;
-    failed = over_bound;
+    failed = over_bound + wrong_slot;
     $display(
         "restart bound: %0d recoveries, %0d and %0d restart requests checked, worst %0d and %0d cycles, bound %0d, %0d over",
         recoveries, checked[0], checked[1], worst[0], worst[1], REPLAY_BOUND, over_bound);
     $display(
         "restart bound: %0d replaced by a thread flush, %0d superseded by a recovery, %0d detections with a restart request outstanding",
         replaced, superseded, met_outstanding);
+    $display(
+        "restart bound: detections with a thread's %0d sequential slots outstanding %0d, at most %0d requests of one thread outstanding",
+        SEQUENTIAL_SLOTS, met_full, worst_outstanding);
+    $display(
+        "restart bound: detections with a restart request outstanding after a refetch %0d, an interrupt %0d, a trap %0d, a recovery %0d",
+        met_cause[CAUSE_REFETCH], met_cause[CAUSE_INTERRUPT], met_cause[CAUSE_TRAP],
+        met_cause[CAUSE_RECOVERY]);
+    if (listed(required, "full") && met_full == 0) begin
+      $display("CHECK FAILED: restart bound: no detection met a thread with every sequential slot outstanding");
+      failed++;
+    end
+    if (listed(required, "refetch") && met_cause[CAUSE_REFETCH] == 0) begin
+      $display("CHECK FAILED: restart bound: no detection met a restart request after a refetch");
+      failed++;
+    end
+    if (listed(required, "interrupt") && met_cause[CAUSE_INTERRUPT] == 0) begin
+      $display("CHECK FAILED: restart bound: no detection met a restart request after an interrupt");
+      failed++;
+    end
     if (recoveries == 0) begin
       $display("CHECK FAILED: restart bound: no recovery to measure");
       failed++;

@@ -939,6 +939,7 @@ module bsm_tb_top;
                u_imem.restart_requests[h], u_dmem.hart_accesses[h]);
     end
     $display("fetch: %0d responses ahead of an older request", u_imem.overtakes);
+    failures += u_imem.report();
     $display("fault events: corrected %0d, recovery %0d, replay %0d, store error %0d",
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
