@@ -37,6 +37,7 @@ module bsm_restart_monitor
   localparam longint unsigned TRAP_TO_FLUSH = 4;
 
   typedef enum logic [2:0] {
+    CAUSE_NONE,
     CAUSE_RESET,
     CAUSE_REFETCH,
     CAUSE_INTERRUPT,
@@ -71,6 +72,12 @@ module bsm_restart_monitor
   restart_cause_e flush_cause[NUM_THREADS];
   longint unsigned trap_cycle[NUM_THREADS];
   logic [NUM_THREADS-1:0] trap_interrupt;
+  longint unsigned thread_flush_cycle[NUM_THREADS];
+  logic [NUM_THREADS-1:0] first_pending;
+  logic [NUM_THREADS-1:0] first_sent;
+  logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] first_id;
+  logic [NUM_THREADS-1:0] first_skip;
+  logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] first_skip_id;
   logic offer_held;
   logic [IFETCH_ID_W-1:0] offer_id;
   logic [NUM_THREADS-1:0] stale_valid;
@@ -90,6 +97,7 @@ module bsm_restart_monitor
   int unsigned met_outstanding;
   int unsigned met_full;
   int unsigned met_cause[CAUSE_COUNT];
+  int unsigned met_both;
   int unsigned worst_outstanding;
   int unsigned wrong_slot;
   string required;
@@ -113,15 +121,20 @@ module bsm_restart_monitor
     met_outstanding = 0;
     met_full = 0;
     for (int c = 0; c < CAUSE_COUNT; c++) met_cause[c] = 0;
+    met_both = 0;
     worst_outstanding = 0;
     wrong_slot = 0;
     id_outstanding = '0;
     offer_held = 1'b0;
     stale_valid = '0;
     trap_interrupt = '0;
+    first_pending = '1;
+    first_sent = '0;
+    first_skip = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       flush_cause[t] = CAUSE_RESET;
-      trap_cycle[t]  = 0;
+      trap_cycle[t] = 0;
+      thread_flush_cycle[t] = 0;
     end
     required = "";
     void'($value$plusargs("RESTART_MET=%s", required));
@@ -184,10 +197,10 @@ module bsm_restart_monitor
       string causes;
       count  = 0;
       causes = "";
-      for (int unsigned s = IFETCH_RESTART_SLOT; s < THREAD_IDS; s++) begin
-        if (id_outstanding[t*THREAD_IDS+s]) begin
-          count++;
-          causes = {causes, " ", id_cause[t*THREAD_IDS+s].name()};
+      for (int unsigned s = 0; s < THREAD_IDS; s++) begin
+        if (id_outstanding[t*THREAD_IDS+s] && s >= IFETCH_RESTART_SLOT) count++;
+        if (id_outstanding[t*THREAD_IDS+s] && id_cause[t*THREAD_IDS+s] != CAUSE_NONE) begin
+          causes = {causes, $sformatf(" slot %0d after %s", s, id_cause[t*THREAD_IDS+s].name())};
         end
       end
       text = {
@@ -218,7 +231,7 @@ module bsm_restart_monitor
       for (int unsigned s = 0; s < THREAD_IDS; s++) begin
         if (id_outstanding[t*THREAD_IDS+s]) begin
           thread_total++;
-          if (s >= IFETCH_RESTART_SLOT) causes[id_cause[t*THREAD_IDS+s]] = 1'b1;
+          causes[id_cause[t*THREAD_IDS+s]] = 1'b1;
         end
       end
       if (thread_total > total) total = thread_total;
@@ -231,6 +244,7 @@ module bsm_restart_monitor
       end
     end
     for (int c = 0; c < CAUSE_COUNT; c++) if (causes[c]) met_cause[c]++;
+    if (causes[CAUSE_REFETCH] && causes[CAUSE_INTERRUPT]) met_both++;
   endfunction
 
   always @(posedge clk_i) begin
@@ -245,26 +259,43 @@ module bsm_restart_monitor
       offer_held = 1'b0;
       stale_valid = '0;
       for (int t = 0; t < NUM_THREADS; t++) flush_cause[t] = CAUSE_RESET;
+      first_pending = '1;
+      first_sent = '0;
+      first_skip = '0;
     end else if (enabled) begin
       logic reported;
       logic recovery_flush;
       cycle++;
 
-      // Note the flush that each thread's next restart request follows. A
+      // Note the flush that each thread's first request after it follows. A
       // thread flush within a few cycles of a trap of the thread belongs to
-      // that trap, and any other one to a refetch.
+      // that trap, and any other one to a refetch. The first request is the
+      // first one accepted after the flush that was not already waiting on
+      // the port.
       for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_i[t].valid === 1'b1 &&
+            (flush_i[t].kind == FLUSH_RECOVERY || flush_i[t].kind == FLUSH_THREAD)) begin
+          first_pending[t] = 1'b1;
+          first_sent[t] = 1'b0;
+          first_skip[t] = offer_held && offer_id[IFETCH_ID_W-1] == t[0];
+          first_skip_id[t] = offer_id;
+          if (flush_i[t].kind == FLUSH_RECOVERY) begin
+            flush_cause[t] = CAUSE_RECOVERY;
+          end else begin
+            thread_flush_cycle[t] = cycle;
+            if (trap_cycle[t] != 0 && cycle - trap_cycle[t] <= TRAP_TO_FLUSH) begin
+              flush_cause[t] = trap_interrupt[t] ? CAUSE_INTERRUPT : CAUSE_TRAP;
+            end else begin
+              flush_cause[t] = CAUSE_REFETCH;
+            end
+          end
+        end
         if (trap_trace_i[t].valid === 1'b1) begin
           trap_cycle[t] = cycle;
           trap_interrupt[t] = trap_trace_i[t].is_interrupt;
-        end
-        if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_RECOVERY) begin
-          flush_cause[t] = CAUSE_RECOVERY;
-        end else if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_THREAD) begin
-          if (trap_cycle[t] != 0 && cycle - trap_cycle[t] <= TRAP_TO_FLUSH) begin
+          if (flush_cause[t] == CAUSE_REFETCH && cycle - thread_flush_cycle[t] <= TRAP_TO_FLUSH) begin
             flush_cause[t] = trap_interrupt[t] ? CAUSE_INTERRUPT : CAUSE_TRAP;
-          end else begin
-            flush_cause[t] = CAUSE_REFETCH;
+            if (first_sent[t]) id_cause[first_id[t]] = flush_cause[t];
           end
         end
       end
@@ -277,8 +308,18 @@ module bsm_restart_monitor
         id_outstanding[ifetch_rsp_id_i] = 1'b0;
       end
       if (ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1) begin
+        int thread;
+        thread = int'(ifetch_req_id_i[IFETCH_ID_W-1]);
         id_outstanding[ifetch_req_id_i] = 1'b1;
-        id_cause[ifetch_req_id_i] = flush_cause[ifetch_req_id_i[IFETCH_ID_W-1]];
+        id_cause[ifetch_req_id_i] = CAUSE_NONE;
+        if (first_skip[thread] && ifetch_req_id_i == first_skip_id[thread]) begin
+          first_skip[thread] = 1'b0;
+        end else if (first_pending[thread]) begin
+          first_pending[thread] = 1'b0;
+          first_sent[thread] = 1'b1;
+          first_id[thread] = ifetch_req_id_i;
+          id_cause[ifetch_req_id_i] = flush_cause[thread];
+        end
         if (ifetch_req_id_i[IFETCH_SLOT_W-1:0] >= IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
           restart_outstanding[ifetch_req_id_i] = 1'b1;
         end
@@ -422,19 +463,25 @@ module bsm_restart_monitor
         "restart bound: detections with a thread's %0d sequential slots outstanding %0d, at most %0d requests of one thread outstanding",
         SEQUENTIAL_SLOTS, met_full, worst_outstanding);
     $display(
-        "restart bound: detections with a restart request outstanding after a refetch %0d, an interrupt %0d, a trap %0d, a recovery %0d",
+        "restart bound: detections with the first request after a flush outstanding, a refetch %0d, an interrupt %0d, a trap %0d, a recovery %0d",
         met_cause[CAUSE_REFETCH], met_cause[CAUSE_INTERRUPT], met_cause[CAUSE_TRAP],
         met_cause[CAUSE_RECOVERY]);
+    $display("restart bound: detections with the requests of a refetch and an interrupt outstanding %0d",
+             met_both);
     if (listed(required, "full") && met_full == 0) begin
       $display("CHECK FAILED: restart bound: no detection met a thread with every sequential slot outstanding");
       failed++;
     end
     if (listed(required, "refetch") && met_cause[CAUSE_REFETCH] == 0) begin
-      $display("CHECK FAILED: restart bound: no detection met a restart request after a refetch");
+      $display("CHECK FAILED: restart bound: no detection met the missing request of a refetch");
       failed++;
     end
     if (listed(required, "interrupt") && met_cause[CAUSE_INTERRUPT] == 0) begin
-      $display("CHECK FAILED: restart bound: no detection met a restart request after an interrupt");
+      $display("CHECK FAILED: restart bound: no detection met the missing request of an interrupt");
+      failed++;
+    end
+    if (listed(required, "both") && met_both == 0) begin
+      $display("CHECK FAILED: restart bound: no detection met the missing requests of a refetch and an interrupt at once");
       failed++;
     end
     if (recoveries == 0) begin

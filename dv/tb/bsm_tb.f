@@ -14,6 +14,8 @@ dv/tb/bsm_recover_inject.sv
 dv/tb/bsm_recover_bind.sv
 dv/tb/bsm_restart_monitor.sv
 dv/tb/bsm_restart_bind.sv
+dv/tb/bsm_fetch_stream_monitor.sv
+dv/tb/bsm_fetch_stream_bind.sv
 dv/tb/bsm_irq_head_monitor.sv
 dv/tb/bsm_irq_head_bind.sv
 dv/tb/bsm_upset_inject.sv

@@ -949,6 +949,7 @@ module bsm_tb_top;
     failures += dut.u_rob.u_rob_monitor.report();
     failures += dut.u_recover_inject.report();
     failures += dut.u_restart_monitor.report();
+    failures += dut.u_fetch_stream_monitor.report();
     failures += dut.u_irq_head_monitor.report();
     failures += dut.u_upset_inject.kept_report();
     failures += dut.u_diverge_inject.report();
