@@ -890,3 +890,77 @@ TOP_ARGS_recover_trap_restart := $(TOP_TRAP_RESTART_ARGS)
 TOP_ARGS_recover_trap_restart_red := $(TOP_TRAP_RESTART_ARGS) $(TOP_MODE_LIMIT)
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TRAP_RESTART)))
+
+# Fetch port under load. A fifth of all fetches miss on a kernel pair and on
+# a redundant kernel, and every redundant-mode retirement of each copy must
+# come from a block that its own thread fetched (+FETCH_STREAM).
+TOP_FETCH_LOAD := imiss_sort_crc imiss_matmul_listwalk imiss_red_sort imiss_red_random
+TOP_TESTS += $(TOP_FETCH_LOAD)
+TOP_PROGRAM_imiss_sort_crc := smt_sort_crc
+TOP_PROGRAM_imiss_matmul_listwalk := smt_matmul_listwalk
+TOP_PROGRAM_imiss_red_sort := red_sort
+TOP_PROGRAM_imiss_red_random := random_3
+TOP_ARGS_imiss_sort_crc := +IMISS=200 +MAX_CYCLES=1000000
+TOP_ARGS_imiss_matmul_listwalk := +IMISS=200 +IBACKPRESSURE=100 +MAX_CYCLES=1000000
+TOP_ARGS_imiss_red_sort := +IMISS=200 +FETCH_STREAM +MAX_CYCLES=1000000
+TOP_ARGS_imiss_red_random := $(TOP_MODE_VECTOR) +MODE_WRITES=40:3 +HARTS=1 +IMISS=200 \
+                             +IBACKPRESSURE=100 +FETCH_STREAM
+
+# Mode switches while fetch misses are outstanding. Every fetch misses, and
+# at least one switch must meet a request that has not been answered.
+TOP_FETCH_SWITCH := switch_fetch_miss switch_traffic_fetch_miss
+TOP_TESTS += $(TOP_FETCH_SWITCH)
+TOP_PROGRAM_switch_fetch_miss := switch_back_to_back
+TOP_PROGRAM_switch_traffic_fetch_miss := switch_traffic
+TOP_ARGS_switch_fetch_miss := +IMISS=1000 +FETCH_STREAM +SWITCH_FETCH_OUTSTANDING +MAX_CYCLES=200000
+TOP_ARGS_switch_traffic_fetch_miss := +IMISS=500 +DMISS=300 +IBACKPRESSURE=100 +FETCH_STREAM \
+                                      +SWITCH_FETCH_OUTSTANDING +MAX_CYCLES=200000
+
+# Recoveries raised while a thread has every sequential fetch slot
+# outstanding, every fetch missing, with the bound checked for every restart
+TOP_FETCH_FULL := recover_fetch_full recover_fetch_full_red
+TOP_TESTS += $(TOP_FETCH_FULL)
+TOP_PROGRAM_recover_fetch_full := recover_restart_ids
+TOP_PROGRAM_recover_fetch_full_red := recover_kept_amo_red
+TOP_FETCH_FULL_ARGS := +RECOVER_CHAIN=8 +RECOVER_START=400 +RECOVER_ON_FETCH=full +RESTART_BOUND \
+                       +RESTART_MET=full +ALLOW_FAULT_EVENTS +IMISS=1000 +MAX_CYCLES=600000
+TOP_ARGS_recover_fetch_full := $(TOP_FETCH_FULL_ARGS)
+TOP_ARGS_recover_fetch_full_red := $(TOP_FETCH_FULL_ARGS) +FETCH_STREAM
+
+# Recoveries raised while the restart request of a refetch or an interrupt
+# still misses, on the program whose interrupts meet CSR reads at the head.
+# Both kinds must be met, and every restart is held to the bound.
+TOP_THREAD_RESTART := recover_thread_restart recover_thread_restart_red
+TOP_TESTS += $(TOP_THREAD_RESTART)
+TOP_PROGRAM_recover_thread_restart := irq_refetch_csr
+TOP_PROGRAM_recover_thread_restart_red := irq_refetch_csr_red
+TOP_THREAD_RESTART_ARGS := $(TOP_IRQ_REFETCH_ARGS) +RECOVER_CHAIN=16 +RECOVER_START=400 \
+                           +RECOVER_ON_FETCH=restart +RESTART_BOUND +RESTART_MET=refetch,interrupt,both \
+                           +ALLOW_FAULT_EVENTS
+TOP_ARGS_recover_thread_restart := $(TOP_THREAD_RESTART_ARGS)
+TOP_ARGS_recover_thread_restart_red := $(TOP_THREAD_RESTART_ARGS) +FETCH_STREAM
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) \
+  $(TOP_FETCH_FULL) $(TOP_THREAD_RESTART)))
+
+# The fetch port runs alone, for a change of the fetch unit or its model
+TOP_FETCH_RUNS := $(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) $(TOP_FETCH_FULL) $(TOP_THREAD_RESTART)
+
+.PHONY: test-fetch-port
+
+test-fetch-port:
+	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_FETCH_RUNS)))
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
+	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(call top_longest_first,$(TOP_FETCH_RUNS)))) || true
+	@passed=0; failed=0; known=0; \
+	for test in $(TOP_FETCH_RUNS); do \
+	  result=$$(cat $(TOP_BUILD)/run/$$test.result 2>/dev/null || echo FAIL); \
+	  note=""; \
+	  case " $(TOP_KNOWN_ISSUES) " in *" $$test "*) note=" (known issue)";; esac; \
+	  printf "  %-28s %s%s\n" $$test $$result "$$note"; \
+	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); \
+	  elif [ -n "$$note" ]; then known=$$((known + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "fetch-port: $$known known issues failed, $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -33,6 +33,8 @@ module bsm_recover_inject
   localparam longint unsigned FLUSH_DELAY = 2;
   localparam longint unsigned REBUILD_WAIT = 100;
   localparam longint unsigned REFETCH_WINDOW = 16;
+  localparam int unsigned THREAD_IDS = 1 << IFETCH_SLOT_W;
+  localparam int unsigned SEQUENTIAL_SLOTS = IFETCH_RESTART_SLOT;
   localparam logic [6:0] OPC_AMO = 7'h2f;
   localparam logic [4:0] FUNCT5_LR = 5'h02;
   localparam logic [4:0] FUNCT5_SC = 5'h03;
@@ -90,7 +92,19 @@ module bsm_recover_inject
   logic chain_armed;
   logic chain_ready;
   logic on_restart;
+  logic on_fetch_full;
+  logic on_fetch_restart;
   logic [(1<<IFETCH_ID_W)-1:0] restart_ids;
+  logic [(1<<IFETCH_ID_W)-1:0] fetch_ids;
+  logic [(1<<IFETCH_ID_W)-1:0] thread_flush_ids;
+  logic [(1<<IFETCH_ID_W)-1:0] interrupt_ids;
+  logic [NUM_THREADS-1:0] after_thread_flush;
+  logic [NUM_THREADS-1:0] first_sent;
+  logic [NUM_THREADS-1:0][IFETCH_ID_W-1:0] first_id;
+  longint unsigned trap_cycle[NUM_THREADS];
+  longint unsigned flush_cycle_of[NUM_THREADS];
+  logic [NUM_THREADS-1:0] interrupt_flush;
+  logic [NUM_THREADS-1:0] trap_interrupt;
   err_t forced_report;
 
   // Counts
@@ -148,8 +162,23 @@ module bsm_recover_inject
     chain_start = 0;
     void'($value$plusargs("RECOVER_START=%d", chain_start));
     on_restart = $test$plusargs("RECOVER_ON_RESTART");
+    text = "";
+    void'($value$plusargs("RECOVER_ON_FETCH=%s", text));
+    on_fetch_full = listed(text, "full");
+    on_fetch_restart = listed(text, "restart");
     chain_ready = 1'b0;
     restart_ids = '0;
+    fetch_ids = '0;
+    thread_flush_ids = '0;
+    interrupt_ids = '0;
+    after_thread_flush = '0;
+    first_sent = '0;
+    interrupt_flush = '0;
+    trap_interrupt = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      trap_cycle[t] = 0;
+      flush_cycle_of[t] = 0;
+    end
     harts = '1;
     void'($value$plusargs("HARTS=%h", harts));
     running = harts;
@@ -177,14 +206,42 @@ module bsm_recover_inject
     if (enabled()) begin
       $display(
           "recover: %s%s%s%s%s%s, %s report %0d cycles after the acceptance, bound counted from the %s%s",
-          chain != 0 ? $sformatf("%0d recoveries in a row at thread 0's retirements%s", chain,
-                                 on_restart ? " while thread 1 waits for a restart" : "")
+          chain != 0 ? $sformatf("%0d recoveries in a row at thread 0's retirements%s%s%s", chain,
+                                 on_restart ? " while thread 1 waits for a restart" : "",
+                                 on_fetch_full ? " while a thread fills its sequential slots" : "",
+                                 on_fetch_restart ? " while a thread flush's restart waits" : "")
           : "recovery at each accepted", on_amo ? " AMO" : "", on_sc ? " SC" : "",
           on_device ? " error device load" : "", on_device_load ? " device load" : "",
           on_device_store ? " device store" : "", from_rename ? "rename" : "reorder-buffer", delay,
           from_response ? "response" : "detection", check_kept ? ", kept-access rule checked" : "");
     end
   end
+
+  // Fetch state that a chained recovery waits for
+  function automatic logic fetch_ready();
+    logic ready;
+    ready = 1'b1;
+    if (on_restart) ready &= restart_ids[THREAD_IDS+:THREAD_IDS] != '0;
+    if (on_fetch_full) begin
+      logic full;
+      full = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        full |= &fetch_ids[t*THREAD_IDS+:SEQUENTIAL_SLOTS];
+      end
+      ready &= full;
+    end
+    // Alternate between an interrupt's request and a refetch's
+    if (on_fetch_restart) begin
+      if (injected % 2 == 0) ready &= (thread_flush_ids & interrupt_ids) != '0;
+      else ready &= (thread_flush_ids & ~interrupt_ids) != '0;
+    end
+    return ready;
+  endfunction
+
+  function automatic string fetch_text();
+    return $sformatf("fetch ids %b, first ids after a thread flush %b, of them after an interrupt %b",
+                     fetch_ids, thread_flush_ids, interrupt_ids);
+  endfunction
 
   function automatic logic enabled();
     return on_amo || on_sc || on_device || on_device_load || on_device_store || chain != 0;
@@ -304,27 +361,75 @@ module bsm_recover_inject
       end else if (chain_armed && cycle + 1 >= chain_start && performed_pending_i == '0) begin
         // Thread 0 retiring shows that the last rebuild has ended
         if (commit_trace_i[0][0].valid === 1'b1) chain_ready = 1'b1;
-        if (chain_ready && (!on_restart || restart_ids[1<<IFETCH_SLOT_W+:1<<IFETCH_SLOT_W] != '0))
-        begin
+        if (chain_ready && fetch_ready()) begin
           chain_armed = injected + 1 < chain;
           chain_ready = 1'b0;
-          raise(1'b0, '0, '0, 1'b0, on_restart ? $sformatf(
-                "thread 1 waits for a restart request, ids %b", restart_ids) : $sformatf(
-                "thread 0 retires %h", commit_trace_i[0][0].pc));
+          if (on_fetch_full || on_fetch_restart) begin
+            raise(1'b0, '0, '0, 1'b0, fetch_text());
+          end else begin
+            raise(1'b0, '0, '0, 1'b0, on_restart ? $sformatf(
+                  "thread 1 waits for a restart request, ids %b", restart_ids) : $sformatf(
+                  "thread 0 retires %h", commit_trace_i[0][0].pc));
+          end
         end
       end
     end
   end
 
-  // Track restart requests until their responses
+  // Track fetch requests until their responses, and the restart requests
+  // that follow a thread flush
   always @(posedge clk_i) begin
     if (rst_ni !== 1'b1) begin
       restart_ids = '0;
+      fetch_ids = '0;
+      thread_flush_ids = '0;
+      interrupt_ids = '0;
+      after_thread_flush = '0;
+      first_sent = '0;
     end else begin
-      if (ifetch_rsp_valid_i === 1'b1) restart_ids[ifetch_rsp_id_i] = 1'b0;
-      if (ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1 &&
-          ifetch_req_id_i[IFETCH_SLOT_W-1:0] == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
-        restart_ids[ifetch_req_id_i] = 1'b1;
+      // A thread flush within a few cycles of an interrupt of its thread,
+      // before or after it, belongs to the interrupt
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_THREAD) begin
+          after_thread_flush[t] = 1'b1;
+          first_sent[t] = 1'b0;
+          flush_cycle_of[t] = cycle;
+          interrupt_flush[t] = trap_cycle[t] != 0 && cycle - trap_cycle[t] <= 4 && trap_interrupt[t];
+        end
+        if (flush_i[t].valid === 1'b1 && flush_i[t].kind == FLUSH_RECOVERY) begin
+          after_thread_flush[t] = 1'b0;
+          first_sent[t] = 1'b0;
+        end
+        if (trap_trace_i[t].valid === 1'b1) begin
+          trap_cycle[t] = cycle;
+          trap_interrupt[t] = trap_trace_i[t].is_interrupt === 1'b1;
+          if (trap_interrupt[t] && flush_cycle_of[t] != 0 &&
+              cycle - flush_cycle_of[t] <= 4) begin
+            interrupt_flush[t] = 1'b1;
+            if (first_sent[t]) interrupt_ids[first_id[t]] = 1'b1;
+          end
+        end
+      end
+      if (ifetch_rsp_valid_i === 1'b1) begin
+        restart_ids[ifetch_rsp_id_i] = 1'b0;
+        fetch_ids[ifetch_rsp_id_i] = 1'b0;
+        thread_flush_ids[ifetch_rsp_id_i] = 1'b0;
+        interrupt_ids[ifetch_rsp_id_i] = 1'b0;
+      end
+      if (ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i === 1'b1) begin
+        int thread;
+        thread = int'(ifetch_req_id_i[IFETCH_ID_W-1]);
+        fetch_ids[ifetch_req_id_i] = 1'b1;
+        if (ifetch_req_id_i[IFETCH_SLOT_W-1:0] == IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
+          restart_ids[ifetch_req_id_i] = 1'b1;
+        end
+        if (after_thread_flush[thread]) begin
+          after_thread_flush[thread] = 1'b0;
+          first_sent[thread] = 1'b1;
+          first_id[thread] = ifetch_req_id_i;
+          thread_flush_ids[ifetch_req_id_i] = 1'b1;
+          interrupt_ids[ifetch_req_id_i] = interrupt_flush[thread];
+        end
       end
     end
   end
