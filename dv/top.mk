@@ -912,9 +912,9 @@ TOP_FETCH_SWITCH := switch_fetch_miss switch_traffic_fetch_miss
 TOP_TESTS += $(TOP_FETCH_SWITCH)
 TOP_PROGRAM_switch_fetch_miss := switch_back_to_back
 TOP_PROGRAM_switch_traffic_fetch_miss := switch_traffic
-TOP_ARGS_switch_fetch_miss := +IMISS=1000 +FETCH_STREAM +SWITCH_FETCH_OUTSTANDING +MAX_CYCLES=200000
+TOP_ARGS_switch_fetch_miss := +IMISS=1000 +FETCH_STREAM +SWITCH_FETCH_MISS +MAX_CYCLES=200000
 TOP_ARGS_switch_traffic_fetch_miss := +IMISS=500 +DMISS=300 +IBACKPRESSURE=100 +FETCH_STREAM \
-                                      +SWITCH_FETCH_OUTSTANDING +MAX_CYCLES=200000
+                                      +SWITCH_FETCH_MISS +MAX_CYCLES=200000
 
 # Recoveries raised while a thread has every sequential fetch slot
 # outstanding, every fetch missing, with the bound checked for every restart
@@ -930,21 +930,21 @@ TOP_ARGS_recover_fetch_full_red := $(TOP_FETCH_FULL_ARGS) +FETCH_STREAM
 # Recoveries raised while the restart request of a refetch or an interrupt
 # still misses, on the program whose interrupts meet CSR reads at the head.
 # Both kinds must be met, and every restart is held to the bound.
-TOP_THREAD_RESTART := recover_thread_restart recover_thread_restart_red
-TOP_TESTS += $(TOP_THREAD_RESTART)
-TOP_PROGRAM_recover_thread_restart := irq_refetch_csr
-TOP_PROGRAM_recover_thread_restart_red := irq_refetch_csr_red
-TOP_THREAD_RESTART_ARGS := $(TOP_IRQ_REFETCH_ARGS) +RECOVER_CHAIN=16 +RECOVER_START=400 \
+TOP_FLUSH_MISS := recover_flush_miss recover_flush_miss_red
+TOP_TESTS += $(TOP_FLUSH_MISS)
+TOP_PROGRAM_recover_flush_miss := irq_refetch_csr
+TOP_PROGRAM_recover_flush_miss_red := irq_refetch_csr_red
+TOP_FLUSH_MISS_ARGS := $(TOP_IRQ_REFETCH_ARGS) +RECOVER_CHAIN=16 +RECOVER_START=400 \
                            +RECOVER_ON_FETCH=restart +RESTART_BOUND +RESTART_MET=refetch,interrupt,both \
                            +ALLOW_FAULT_EVENTS
-TOP_ARGS_recover_thread_restart := $(TOP_THREAD_RESTART_ARGS)
-TOP_ARGS_recover_thread_restart_red := $(TOP_THREAD_RESTART_ARGS) +FETCH_STREAM
+TOP_ARGS_recover_flush_miss := $(TOP_FLUSH_MISS_ARGS)
+TOP_ARGS_recover_flush_miss_red := $(TOP_FLUSH_MISS_ARGS) +FETCH_STREAM
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) \
-  $(TOP_FETCH_FULL) $(TOP_THREAD_RESTART)))
+  $(TOP_FETCH_FULL) $(TOP_FLUSH_MISS)))
 
 # The fetch port runs alone, for a change of the fetch unit or its model
-TOP_FETCH_RUNS := $(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) $(TOP_FETCH_FULL) $(TOP_THREAD_RESTART)
+TOP_FETCH_RUNS := $(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) $(TOP_FETCH_FULL) $(TOP_FLUSH_MISS)
 
 .PHONY: test-fetch-port
 
