@@ -9,7 +9,8 @@ added RV-1 to RV-7. The revisions for timing closure added RI-1, and their
 review added CL-1 to CL-5. TS-1 is the clock miss that those revisions
 address. The corner cases that the requirements name are listed as CC-1 to
 CC-6 with the runs that reach them, and IR-1 is the fault that the runs of
-CC-5 found in the built rule.
+CC-5 found in the built rule. The review of the revisions for release, which
+decouple the front end, added the FE rows.
 
 The table gives the fix that the specification now contains and the test or
 run that covers it. Where a case is covered only in part, or a covering run
@@ -516,3 +517,57 @@ too.
        against the retirement gate, in stale dispersal counts at the caps,
        or in an interrupt pending at an AMO's retirement in redundant mode
        (``irq_refetch_amo_red``).
+   * - FE-2
+     - A refetch and an interrupt of one thread each miss, and then a
+       recovery is detected. If every first request after a flush took its
+       identifier from one pool sized for recoveries, the recovery's restart
+       would wait for an answer past the 24-cycle bound.
+     - Medium (plan wording)
+     - The plan now states what the specification already held: one restart
+       identifier of each thread (slot 3, slot 5 with the 4-bit identifier)
+       is taken only by a recovery's first request. A thread flush's first
+       request takes the other restart identifier or a free sequential slot.
+     - Top-level ``recover_flush_miss`` and ``recover_flush_miss_red``
+       (recoveries raised while the first request after an interrupt, and
+       after a refetch, waits for its answer, both kinds and both at once
+       required, the bound held for every restart by the restart monitor),
+       the fetch model's check that the recovery slot is sent only while
+       the restart slot is outstanding, ``recover_restart_busy``, and the
+       ``replay_restart`` proof.
+   * - FE-3
+     - In redundant mode both copies resolve every branch with the same
+       history, so each two-bit counter moved twice per outcome and lost its
+       hysteresis, and the BTB update queue took twice the traffic.
+     - Medium
+     - In redundant mode the predictor trains from thread 0's copy alone.
+       Thread 1's resolutions still redirect its own fetch.
+     - ``redundant_training`` in ``dv/unit/fetch`` (thread 1's resolutions in
+       redundant mode write no counter and no BTB entry) and ``make
+       red-ipc``. The top-level ``+FETCH_STREAM`` runs (``imiss_red_sort``,
+       ``imiss_red_random``, ``recover_fetch_full_red``) check that each copy
+       still retires from its own fetch.
+   * - FE-4
+     - A miss with three hits waiting behind it would write 16 instructions
+       into the fetch queue in one cycle, with predecode and compaction on
+       the path from the port.
+     - Medium
+     - The slots of a thread deliver one block per cycle in request order,
+       and a predecode redirect acts when its block is delivered.
+     - ``miss_three_hits`` in ``dv/unit/fetch``, and ``make pnr-units
+       PNR_UNITS=fetch`` for the timing. At the top level, ``imiss_sort_crc``,
+       ``imiss_matmul_listwalk``, ``imiss_red_sort`` and ``imiss_red_random``
+       return a fifth of all fetches 30 to 46 cycles late, so hits overtake
+       older misses throughout, and ``recover_fetch_full`` and
+       ``recover_fetch_full_red`` raise recoveries while every sequential
+       slot of a thread is outstanding.
+   * - FE-5
+     - After the direct request from a redirect PC, the second block waited
+       for its own prediction, about three cycles more than in the previous
+       front end.
+     - Low
+     - The request stage sends the next sequential block on its own in the
+       cycle after the redirect request, killed by epoch when the first
+       block's prediction exits taken. The specification states the
+       mispredict penalty (Mispredict penalty).
+     - The refill rows of ``make throughput-loss``, and ``make ipc`` with a
+       single thread.
