@@ -41,7 +41,7 @@ module bsm_fetch_stream_monitor
 
   initial begin
     enabled = $test$plusargs("FETCH_STREAM");
-    need_switch_miss = $test$plusargs("SWITCH_FETCH_OUTSTANDING");
+    need_switch_miss = $test$plusargs("SWITCH_FETCH_MISS");
     was_redundant = 1'b0;
     id_busy = '0;
     switches = 0;

@@ -49,6 +49,7 @@ module bsm_imem_model
   int unsigned outstanding;
   int unsigned thread_outstanding[NUM_THREADS];
   int unsigned thread_sequential[NUM_THREADS];
+  longint unsigned restart_answered[NUM_THREADS];
   int response_thread;
   logic held;
   logic [XLEN-1:0] held_addr;
@@ -109,6 +110,7 @@ module bsm_imem_model
       thread_responses[t]  = 0;
       restart_requests[t]  = 0;
       recovery_requests[t] = 0;
+      restart_answered[t]  = 0;
       peak_outstanding[t]  = 0;
       peak_sequential[t]   = 0;
       sequential_full[t]   = 0;
@@ -148,11 +150,13 @@ module bsm_imem_model
     $error("imem: %s at cycle %0d", message, cycle);
   endfunction
 
-  // Check a request in the first cycle it is offered. The recovery slot is
-  // checked against the slots as the core saw them in that cycle, so a
-  // response of the restart slot in the same cycle still counts as
-  // outstanding.
+  // Check a request in the first cycle it is offered. The recovery slot
+  // needs the restart slot outstanding in that cycle or answered in the one
+  // before, because a core that loads its request register a cycle ahead of
+  // the port chooses the slot then.
   function automatic void check_offer();
+    int   thread;
+    logic restart_busy;
     if ($isunknown(req_addr_i)) protocol_error("request address unknown");
     if (req_addr_i[OFFSET_W-1:0] != '0) begin
       protocol_error($sformatf("request address %h not %0d-byte aligned", req_addr_i, FETCH_BYTES));
@@ -164,16 +168,13 @@ module bsm_imem_model
     if (id_slot(req_id_i) >= IFETCH_SLOTS) begin
       protocol_error($sformatf("request slot %0d does not exist", id_slot(req_id_i)));
     end
-    if (id_slot(
-            req_id_i
-        ) == IFETCH_RECOVERY_SLOT && !id_busy[make_id(
-            id_thread(req_id_i), IFETCH_RESTART_SLOT
-        )]) begin
+    thread = id_thread(req_id_i);
+    restart_busy = id_busy[make_id(thread, IFETCH_RESTART_SLOT)] ||
+        restart_answered[thread] != 0 && restart_answered[thread] + 1 == cycle;
+    if (id_slot(req_id_i) == IFETCH_RECOVERY_SLOT && !restart_busy) begin
       protocol_error($sformatf(
                      "thread %0d takes recovery slot %0d while restart slot %0d is free",
-                     id_thread(
-                         req_id_i
-                     ),
+                     thread,
                      IFETCH_RECOVERY_SLOT,
                      IFETCH_RESTART_SLOT
                      ));
@@ -296,6 +297,7 @@ module bsm_imem_model
         id_busy[rsp_id_o] = 1'b0;
         thread_outstanding[thread]--;
         if (id_slot(rsp_id_o) < SEQUENTIAL_SLOTS) thread_sequential[thread]--;
+        if (id_slot(rsp_id_o) == IFETCH_RESTART_SLOT) restart_answered[thread] = cycle;
         thread_responses[response_thread]++;
       end
 

@@ -375,6 +375,12 @@ module bsm_restart_monitor
           late[t] = 1'b0;
           stale_valid[t] = offer_held && offer_id[IFETCH_ID_W-1] == t[0];
           stale_id[t] = offer_id;
+          if (!stale_valid[t] && ifetch_req_valid_i === 1'b1 &&
+              ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
+              ifetch_req_id_i[IFETCH_SLOT_W-1:0] < IFETCH_SLOT_W'(IFETCH_RESTART_SLOT)) begin
+            stale_valid[t] = 1'b1;
+            stale_id[t] = ifetch_req_id_i;
+          end
           thread_detect[t] = detect_cycle;
           expected_block[t] = restart_block(t);
         end
@@ -391,7 +397,9 @@ module bsm_restart_monitor
 
       // Restart request of each awaited thread
       // A request held on the stalled port since before the flush is not the
-      // restart, which waits behind it
+      // restart, which waits behind it. Neither is a sequential request on
+      // the port in the cycle of the flush, which a request register loaded
+      // before the broadcast.
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!awaiting[t]) continue;
         if (stale_valid[t] && ifetch_req_valid_i === 1'b1 && ifetch_req_id_i == stale_id[t]) begin
