@@ -395,16 +395,18 @@ module bsm_restart_monitor
         else if (rebuild_busy_seen && rename_busy_i !== 1'b1) in_window = 1'b0;
       end
 
-      // Restart request of each awaited thread
-      // A request held on the stalled port since before the flush is not the
-      // restart, which waits behind it. Neither is a sequential request on
-      // the port in the cycle of the flush, which a request register loaded
-      // before the broadcast.
+      // Restart request of each awaited thread. A request held on the
+      // stalled port since before the flush is not the restart, which waits
+      // behind it, and neither is a sequential request on the port in the
+      // cycle of the flush, which a request register loaded before the
+      // broadcast. A thread flush still replaces the restart meanwhile.
       for (int t = 0; t < NUM_THREADS; t++) begin
+        logic stale_offer;
         if (!awaiting[t]) continue;
-        if (stale_valid[t] && ifetch_req_valid_i === 1'b1 && ifetch_req_id_i == stale_id[t]) begin
-          if (ifetch_req_ready_i === 1'b1) stale_valid[t] = 1'b0;
-        end else if (ifetch_req_valid_i === 1'b1 && ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
+        stale_offer = stale_valid[t] && ifetch_req_valid_i === 1'b1 &&
+            ifetch_req_id_i == stale_id[t];
+        if (stale_offer && ifetch_req_ready_i === 1'b1) stale_valid[t] = 1'b0;
+        if (!stale_offer && ifetch_req_valid_i === 1'b1 && ifetch_req_id_i[IFETCH_ID_W-1] == t[0] &&
             ifetch_req_addr_i == expected_block[t]) begin
           longint unsigned latency;
           latency = cycle - thread_detect[t];
