@@ -134,7 +134,7 @@ and have not been run again.
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.628 against 0.806 (77.9%), 0.871 against 1.235 (70.5%), 0.738 against 1.064 (69.4%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed (commit `dc124c9`) | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing (commit `dc124c9`) | `make upsets`, `make test-upsets` |
-| Fetch port under load: a fifth of fetches missing on a kernel pair and in redundant mode, switches with fetch misses outstanding, recoveries with every sequential slot of a thread outstanding and with the missing requests of a refetch and an interrupt | all pass, every restart within 24 cycles | 10 of 10 pass on this tree, every restart request within 4 cycles of its detection. The same runs pass on the front end before the decoupling | `make test-fetch-port` (single runs `make build/top/run/<name>.result`) |
+| Fetch port under load: a fifth of fetches missing on a kernel pair and in redundant mode, switches with fetch misses outstanding, recoveries with every sequential slot of a thread outstanding and with the missing requests of a refetch and an interrupt | all pass, every restart within 24 cycles | 10 of 10 pass on this tree, every restart request within 4 cycles of its detection. On the front end before the decoupling (commit `dc124c9` with this testbench) the same runs passed, with the restart within 4 cycles as well, and so did the other 153 top-level runs, `recover_trap_restart` once the restart monitor let a trap flush replace a restart while a stale request waited on the port | `make test-fetch-port`, and on the earlier front end the single runs `make build/top/run/<name>.result` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) (commit `dc124c9`) | `make synth` |
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) (commit `dc124c9`) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 (commit `dc124c9`) | `make synth` |
