@@ -155,6 +155,17 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
+- `diverge_switch_escape` fails on the decoupled front end (`make test-top`,
+  listed in `TOP_KNOWN_ISSUES`). With every fetch missing, a switch to split
+  mode is written 12 cycles after a persistent divergence is injected
+  (program `diverge_switch`, seed 1). The `MODE` write is accepted at cycle
+  4,966 and the drain flush comes at cycle 4,969, but after that the core
+  sends no fetch request, the switch never ends and nothing retires until
+  the watchdog stops the run at 40,000 cycles. The last fetch request was
+  accepted at cycle 4,957. The mode model expects split mode a few cycles
+  after the write, or a fatal stop. The front end before the decoupling
+  passes the run with the same testbench, switching 6 cycles after the write
+  and ending at about 10,000 cycles.
 - `.ci/run` takes 27.0 minutes on eight cores but does not fit CI's limit of
   120 minutes on a two-core machine. Run on two cores of a shared machine (`taskset -c 0,1 .ci/run`) on the
   tree before the load-queue release fix and the BTB index change, it was
