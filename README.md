@@ -166,6 +166,14 @@ rules and run times of the protocol models are given in the specification
   after the write, or a fatal stop. The front end before the decoupling
   passes the run with the same testbench, switching 6 cycles after the write
   and ending at about 10,000 cycles.
+- `irq_refetch` fails on the decoupled front end (`make test-top`, listed in
+  `TOP_KNOWN_ISSUES`) because no interrupt is pending while an SC waits at
+  the head, which `+IRQ_AT_HEAD` requires for each kind. The scoreboard, the
+  interrupt bound and every other kind pass, and so do `irq_refetch_sc` and
+  `irq_refetch_sc_red`, which meet the SC alone. The front end before the
+  decoupling meets all six kinds in this run, so the interrupt timing of the
+  combined program no longer reaches an SC at the head with the new fetch
+  timing.
 - `.ci/run` takes 27.0 minutes on eight cores but does not fit CI's limit of
   120 minutes on a two-core machine. Run on two cores of a shared machine (`taskset -c 0,1 .ci/run`) on the
   tree before the load-queue release fix and the BTB index change, it was
