@@ -128,7 +128,7 @@ and have not been run again.
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 pass on commit `dc124c9`. On the decoupled front end the fetch testbench, written for the previous one, was run and passes (15 cases) | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) (commit `dc124c9`) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on commit `dc124c9`. On the decoupled front end 18 were run and pass: `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`, `switch_roundtrip`, `recover_access`, `recover_access_red`, `recover_restart_ids`, `flush_branches`, `upset_map_both`, `upset_map_both_red`, `exceptions`, `interrupts`, `atomics`, `csr` and `wide` | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on commit `dc124c9`. On the decoupled front end 18 were run and pass: `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`, `switch_roundtrip`, `recover_access`, `recover_access_red`, `recover_restart_ids`, `flush_branches`, `upset_map_both`, `upset_map_both_red`, `exceptions`, `interrupts`, `atomics`, `csr` and `wide`. Every one of the 163 runs of `make test-top` was then run on this tree, its result files made three at a time: 161 pass, and `diverge_switch_escape` and `irq_refetch` fail (see Known issues) | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.627, sort+matmul 1.454 (missed), sort+listwalk 1.371 (missed), crc+matmul 1.702, crc+listwalk 1.646, matmul+listwalk 1.459 (missed), on commit `9c41dfa` less its change to the slots that a flush's redirect request may take | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.829, 1.105, 0.860, 0.689 (0.805, 1.053, 0.894 and 0.670 on the previous front end) | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.628 against 0.806 (77.9%), 0.871 against 1.235 (70.5%), 0.738 against 1.064 (69.4%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
