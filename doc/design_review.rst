@@ -527,10 +527,15 @@ too.
        and slot 5 only a recovery's first request while slot 4 is
        outstanding, so thread flushes never hold a recovery's restart back.
        The request register loads a restart ahead of every other request.
-     - Top-level ``recover_restart_ids`` (recoveries in a row while thread
-       1's restart requests miss), the fetch checker's ``a_restart_slot``
-       assertion, the ``replay_restart`` proof (every restart within 6
-       cycles of the broadcast, 9 after a trap of the other thread), and the
+     - Top-level ``recover_flush_miss`` and ``recover_flush_miss_red``
+       (recoveries raised while the first request after an interrupt, and
+       after a refetch, waits for its answer, both kinds and both at once
+       required, the bound held for every restart by the restart monitor),
+       ``recover_restart_ids`` and ``recover_restart_busy``, the fetch
+       model's check that the recovery slot is sent only while the restart
+       slot is outstanding, the fetch checker's ``a_restart_slot`` assertion,
+       the ``replay_restart`` proof (every restart within 6 cycles of the
+       broadcast, 9 after a trap of the other thread), and the
        ``dv/unit/fetch`` case ``recovery behind refetch and interrupt
        restarts`` (a refetch restart missing in slot 4 and an interrupt
        restart missing in a sequential slot, then a recovery whose restart
@@ -548,7 +553,11 @@ too.
        ``make red-ipc``, and the ``dv/unit/fetch`` case ``redundant
        training`` (thread 1's taken branches and its predecode-corrected
        ``jal`` never enter the BTB, and a counter that thread 0 trained is
-       unchanged after thread 1 resolved its branch the other way).
+       unchanged after thread 1 resolved its branch the other way). The
+       top-level ``+FETCH_STREAM`` runs (``imiss_red_sort``,
+       ``imiss_red_random``, ``recover_fetch_full_red``,
+       ``recover_flush_miss_red``) check that each copy still retires from
+       its own fetch.
    * - FE-4
      - A miss with three hits waiting behind it would write 16 instructions
        into the fetch queue in one cycle, with predecode and compaction on
@@ -561,7 +570,11 @@ too.
        ``dv/unit/fetch`` cases ``miss with three hits behind`` (the hits
        follow the miss into the queue one block a cycle) and ``predecode
        redirect behind a miss``, and ``make pnr-units PNR_UNITS=fetch``,
-       which passes.
+       which passes. The top-level ``imiss_sort_crc``,
+       ``imiss_matmul_listwalk``, ``imiss_red_sort`` and ``imiss_red_random``
+       make a fifth of all fetches miss, and ``recover_fetch_full`` and
+       ``recover_fetch_full_red`` raise recoveries while every sequential
+       slot of a thread is outstanding.
    * - FE-5
      - After the first request from a redirect PC, the second block waited
        for its own prediction, about three cycles more than the previous

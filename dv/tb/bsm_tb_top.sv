@@ -939,6 +939,7 @@ module bsm_tb_top;
                u_imem.restart_requests[h], u_dmem.hart_accesses[h]);
     end
     $display("fetch: %0d responses ahead of an older request", u_imem.overtakes);
+    failures += u_imem.report();
     $display("fault events: corrected %0d, recovery %0d, replay %0d, store error %0d",
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
@@ -948,6 +949,7 @@ module bsm_tb_top;
     failures += dut.u_rob.u_rob_monitor.report();
     failures += dut.u_recover_inject.report();
     failures += dut.u_restart_monitor.report();
+    failures += dut.u_fetch_stream_monitor.report();
     failures += dut.u_irq_head_monitor.report();
     failures += dut.u_upset_inject.kept_report();
     failures += dut.u_diverge_inject.report();
