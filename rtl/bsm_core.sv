@@ -155,7 +155,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   rob_kept;
   logic          [    NUM_THREADS-1:0]                                   mark_pending;
   pending_preg_t [    NUM_THREADS-1:0]                                   pending_preg;
-  store_view_t   [    NUM_THREADS-1:0]                                   store_view;
+  store_view_t   [    NUM_THREADS-1:0][  STORE_VIEWS-1:0]                store_view;
   logic          [           XLEN-1:0]                                   store_err_addr;
 
   // Error reports

@@ -33,7 +33,7 @@ module bsm_lsu
     output logic          [NUM_THREADS-1:0]                                performed_pending_o,
     output logic          [NUM_THREADS-1:0]                                performed_next_o,
     output pending_preg_t [NUM_THREADS-1:0]                                pending_preg_o,
-    output store_view_t   [NUM_THREADS-1:0]                                store_view_o,
+    output store_view_t   [NUM_THREADS-1:0][STORE_VIEWS-1:0]               store_view_o,
     output logic          [       XLEN-1:0]                                store_err_addr_o,
     output err_t                                                           err_o,
     output logic                                                           dmem_req_valid_o,

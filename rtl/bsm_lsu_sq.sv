@@ -38,7 +38,7 @@ module bsm_lsu_sq
     output logic          [NUM_THREADS-1:0]                                device_valid_o,
     output logic          [NUM_THREADS-1:0][   SQ_IDX_W-1:0]               device_idx_o,
     output logic          [NUM_THREADS-1:0]                                committed_next_o,
-    output store_view_t   [NUM_THREADS-1:0]                                store_view_o
+    output store_view_t   [NUM_THREADS-1:0][STORE_VIEWS-1:0]               store_view_o
 );
 
   localparam logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] ResetBase = {
@@ -56,10 +56,9 @@ module bsm_lsu_sq
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] count_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_q, committed_d;
-  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_idx;
-  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_step_idx;
-  logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] view_next_idx;
-  store_view_t [NUM_THREADS-1:0] view_d, view_q;
+  logic [NUM_THREADS-1:0][  STORE_VIEWS:0][SQ_IDX_W-1:0] view_idx;
+  logic [NUM_THREADS-1:0][STORE_VIEWS-1:0][SQ_IDX_W-1:0] view_next_idx;
+  store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] view_d, view_q;
   logic [SQ_ENTRIES-1:0] device_waiting;
   logic [SQ_ENTRIES-1:0] entry_thread;
   logic [SQ_ENTRIES-1:0][ROB_IDX_W-1:0] entry_rob_idx;
@@ -78,9 +77,12 @@ module bsm_lsu_sq
     for (int t = 0; t < NUM_THREADS; t++) begin
       base[t] = sq_base(cfg_i, t[0]);
       share[t] = sq_share(cfg_i, t[0]);
-      view_idx[t] = SQ_IDX_W
+      view_idx[t][0] = SQ_IDX_W
           '(ring_wrap(int'(head_q[t]) + int'(committed_q[t]), int'(base[t]), int'(share[t])));
-      view_step_idx[t] = SQ_IDX_W'(ring_wrap(int'(view_idx[t]) + 1, int'(base[t]), int'(share[t])));
+      for (int v = 1; v <= STORE_VIEWS; v++) begin
+        view_idx[t][v] =
+            SQ_IDX_W'(ring_wrap(int'(view_idx[t][v-1]) + 1, int'(base[t]), int'(share[t])));
+      end
     end
   end
 
@@ -143,25 +145,29 @@ module bsm_lsu_sq
     end
   end
 
-  // Describe next cycle's oldest uncommitted store. The view moves by one
+  // Describe next cycle's oldest uncommitted stores. The views move by one
   // entry when a store retires, because a release steps the head and takes
-  // one committed store away at the same time.
+  // one committed store away at the same time. The candidate indices are
+  // formed ahead of the retirement, which only selects among them.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      sq_entry_t view;
-      // verilator lint_on UNUSEDSIGNAL
-      if (cfg_change_i) view_next_idx[t] = base[t];
-      else if (retire_commit[t]) view_next_idx[t] = view_step_idx[t];
-      else view_next_idx[t] = view_idx[t];
-      view = entry_d[view_next_idx[t]];
-      // The thread test stands for the count, which an empty partition needs
-      view_d[t].valid = view.valid && !view.committed && view.thread == t[0];
-      view_d[t].rob_idx = view.rob_idx;
-      view_d[t].addr_valid = view.addr_valid;
-      view_d[t].addr = view.addr;
-      view_d[t].size = view.size;
-      view_d[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      for (int v = 0; v < STORE_VIEWS; v++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        sq_entry_t view;
+        // verilator lint_on UNUSEDSIGNAL
+        if (cfg_change_i) view_next_idx[t][v] = base[t];
+        else if (retire_commit[t]) view_next_idx[t][v] = view_idx[t][v+1];
+        else view_next_idx[t][v] = view_idx[t][v];
+        view = entry_d[view_next_idx[t][v]];
+        // The thread test stands for the count, which an empty partition needs
+        view_d[t][v].valid = view.valid && !view.committed && view.thread == t[0];
+        view_d[t][v].rob_idx = view.rob_idx;
+        view_d[t][v].sq_idx = view_next_idx[t][v];
+        view_d[t][v].addr_valid = view.addr_valid;
+        view_d[t][v].addr = view.addr;
+        view_d[t][v].size = view.size;
+        view_d[t][v].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      end
       committed_next_o[t] = committed_d[t] != '0;
     end
   end

@@ -727,10 +727,14 @@ package bsm_pkg;
     br_mask_t    br_mask;
   } lsu_dispatch_t;
 
-  // Oldest not yet retired store of a thread, for the trace and comparator
+  // Stores not yet retired that a thread shows the comparator, oldest first
+  localparam int unsigned STORE_VIEWS = 2;
+
+  // One store not yet retired, for the trace and comparator
   typedef struct packed {
     logic        valid;
     logic [ROB_IDX_W-1:0] rob_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
     logic        addr_valid;
     logic [XLEN-1:0] addr;
     mem_size_e   size;

@@ -15,7 +15,7 @@ module bsm_rob
     input  complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input  refetch_t                                                         refetch_i,
     input  logic          [ NUM_THREADS-1:0]                                 mark_pending_i,
-    input  store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
+    input  store_view_t   [ NUM_THREADS-1:0][STORE_VIEWS-1:0]                store_view_i,
     input  flush_t        [ NUM_THREADS-1:0]                                 flush_i,
     input  logic          [ NUM_THREADS-1:0]                                 flush_keep_i,
     input  br_clear_t     [             1:0]                                 br_clear_i,
@@ -101,8 +101,12 @@ module bsm_rob
   logic [GROUP_WIDTH-1:0] pair_clean_cm2;
   logic [GROUP_WIDTH-1:0] pair_ok_cm2;
   logic [GROUP_WIDTH-1:0] pair_diverge_cm2;
+  store_outcome_t [STORE_VIEWS-1:0] store_outcome_cm2_q;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] slot_rob_idx_cm2;
+  logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] slot_sq_idx_cm2;
+  logic [GROUP_WIDTH-1:0][STORE_VIEWS-1:0] store_match;
   logic [GROUP_WIDTH-1:0] store_ready;
-  logic store_views_equal;
+  logic [GROUP_WIDTH-1:0] store_equal;
   logic [NUM_THREADS-1:0] mark_pending_cm2_q;
   logic [NUM_THREADS-1:0] mark_hold;
   logic [NUM_THREADS-1:0] load_hold;
@@ -384,18 +388,28 @@ module bsm_rob
   assign pair_ok_cm2 = pair_ok_cm2_q & pair_clean_cm2;
   assign pair_diverge_cm2 = pair_diverge_cm2_q & pair_clean_cm2;
 
-  // Compare the oldest stores of both copies, once both views show the slot's store
+  // Take a store comparison only for the pair of stores that it names. A slot whose store has
+  // no such outcome waits for one, and never diverges.
   always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        slot_rob_idx_cm2[t][j] = slot_cm2_q[t][j].idx;
+        slot_sq_idx_cm2[t][j]  = slot_cm2_q[t][j].entry.info.sq_idx;
+      end
+    end
     for (int j = 0; j < GROUP_WIDTH; j++) begin
-      store_ready[j] = store_view_i[0].valid && store_view_i[0].addr_valid &&
-          store_view_i[1].valid && store_view_i[1].addr_valid &&
-          store_view_i[0].rob_idx == slot_cm2_q[0][j].idx &&
-          store_view_i[1].rob_idx == slot_cm2_q[1][j].idx;
+      for (int v = 0; v < STORE_VIEWS; v++) begin
+        store_match[j][v] = store_outcome_cm2_q[v].valid &&
+            store_outcome_cm2_q[v].rob_idx == {slot_rob_idx_cm2[1][j], slot_rob_idx_cm2[0][j]} &&
+            store_outcome_cm2_q[v].sq_idx == {slot_sq_idx_cm2[1][j], slot_sq_idx_cm2[0][j]};
+      end
+      store_ready[j] = |store_match[j];
+      store_equal[j] = 1'b0;
+      for (int v = 0; v < STORE_VIEWS; v++) begin
+        store_equal[j] = store_equal[j] || (store_match[j][v] && store_outcome_cm2_q[v].equal);
+      end
     end
   end
-
-  assign store_views_equal = store_view_i[0].addr == store_view_i[1].addr &&
-      store_view_i[0].size == store_view_i[1].size && store_view_i[0].data == store_view_i[1].data;
 
   // Sum up each head from registered state
   always_comb begin
@@ -512,10 +526,12 @@ module bsm_rob
       .rst_ni,
       .read_i                 (read_cm1),
       .refetch_i              (refetch_cm1),
+      .store_view_i,
       .pair_ok_o              (pair_ok_cm2_q),
       .pair_diverge_o         (pair_diverge_cm2_q),
       .pair_diff_o            (pair_diff_cm2_q),
-      .head_complete_differs_o(head_complete_differs_cm2_q)
+      .head_complete_differs_o(head_complete_differs_cm2_q),
+      .store_outcome_o        (store_outcome_cm2_q)
   );
 
   // Qualify the registered group
@@ -551,14 +567,14 @@ module bsm_rob
         .sq_drained_i       (drained[t]),
         .trap_vector_i      (trap_vector_i[t]),
         .mepc_i             (mepc_i[t]),
-        .store_view_i       (store_view_i[t]),
+        .store_view_i       (store_view_i[t][0]),
         .load_hold_i        (load_hold[t]),
         .pair_ok_i          (pair_ok_cm2),
         .pair_diverge_i     (pair_diverge_cm2),
         .pair_diff_i        (pair_diff_cm2_q),
         .partner_event_i    (head_event[1-t]),
         .store_ready_i      (store_ready),
-        .store_views_equal_i(store_views_equal),
+        .store_equal_i      (store_equal),
         .retire_o           (retire_o[t]),
         .commit_trace_o     (commit_trace_o[t]),
         .retire_count_o     (retire_count[t]),

@@ -4,21 +4,24 @@ module bsm_rob_compare
   import bsm_pkg::*;
   import bsm_rob_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_i,
-    input  logic      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_i,
-    output logic      [GROUP_WIDTH-1:0]                  pair_ok_o,
-    output logic      [GROUP_WIDTH-1:0]                  pair_diverge_o,
-    output logic      [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_o,
-    output logic                                         head_complete_differs_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  rob_read_t      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_i,
+    input  logic           [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_i,
+    input  store_view_t    [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_i,
+    output logic           [GROUP_WIDTH-1:0]                  pair_ok_o,
+    output logic           [GROUP_WIDTH-1:0]                  pair_diverge_o,
+    output logic           [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_o,
+    output logic                                              head_complete_differs_o,
+    output store_outcome_t [STORE_VIEWS-1:0]                  store_outcome_o
 );
 
-  logic [GROUP_WIDTH-1:0]                  both_checked;
-  logic [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] diff;
-  logic [GROUP_WIDTH-1:0]                  pair_ok;
-  logic [GROUP_WIDTH-1:0]                  pair_diverge;
-  logic                                    head_complete_differs;
+  logic           [GROUP_WIDTH-1:0]                  both_checked;
+  logic           [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] diff;
+  logic           [GROUP_WIDTH-1:0]                  pair_ok;
+  logic           [GROUP_WIDTH-1:0]                  pair_diverge;
+  logic                                              head_complete_differs;
+  store_outcome_t [STORE_VIEWS-1:0]                  store_outcome;
 
   // Compare each slot of the two copies
   always_comb begin
@@ -60,6 +63,22 @@ module bsm_rob_compare
         read_i[0][0].entry.result.complete != read_i[1][0].entry.result.complete;
   end
 
+  // Compare the store views of both copies, named by their indices. The views come from flops
+  // of the load/store unit, so the outcome is registered here and not in the retire stage.
+  always_comb begin
+    for (int v = 0; v < STORE_VIEWS; v++) begin
+      store_outcome[v].valid = store_view_i[0][v].valid && store_view_i[0][v].addr_valid &&
+          store_view_i[1][v].valid && store_view_i[1][v].addr_valid;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        store_outcome[v].rob_idx[t] = store_view_i[t][v].rob_idx;
+        store_outcome[v].sq_idx[t]  = store_view_i[t][v].sq_idx;
+      end
+      store_outcome[v].equal = store_view_i[0][v].addr == store_view_i[1][v].addr &&
+          store_view_i[0][v].size == store_view_i[1][v].size &&
+          store_view_i[0][v].data == store_view_i[1][v].data;
+    end
+  end
+
   // Register the flags for the retire stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,11 +86,13 @@ module bsm_rob_compare
       pair_diverge_o          <= '0;
       pair_diff_o             <= '0;
       head_complete_differs_o <= 1'b0;
+      store_outcome_o         <= '0;
     end else begin
       pair_ok_o               <= pair_ok;
       pair_diverge_o          <= pair_diverge;
       pair_diff_o             <= diff;
       head_complete_differs_o <= head_complete_differs;
+      store_outcome_o         <= store_outcome;
     end
   end
 

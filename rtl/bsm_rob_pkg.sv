@@ -160,6 +160,14 @@ package bsm_rob_pkg;
     return base + ROB_IDX_W'(offset);
   endfunction
 
+  // Registered comparison of one store pair, named by both copies' indices
+  typedef struct packed {
+    logic                                  valid;
+    logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_idx;
+    logic [NUM_THREADS-1:0][SQ_IDX_W-1:0]  sq_idx;
+    logic                                  equal;
+  } store_outcome_t;
+
   // Retirement fields of a head entry, kept for a performed access
   typedef struct packed {
     rob_retire_info_t info;

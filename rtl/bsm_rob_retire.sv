@@ -24,7 +24,7 @@ module bsm_rob_retire
     input  logic                                             sq_drained_i,
     input  logic          [       XLEN-1:0]                  trap_vector_i,
     input  logic          [       XLEN-1:0]                  mepc_i,
-    // The view's own valid and index are checked by the bound checker
+    // Only the oldest view's store fields feed the trace
     // verilator lint_off UNUSEDSIGNAL
     input  store_view_t                                      store_view_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -34,7 +34,7 @@ module bsm_rob_retire
     input  logic          [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_i,
     input  logic                                             partner_event_i,
     input  logic          [GROUP_WIDTH-1:0]                  store_ready_i,
-    input  logic                                             store_views_equal_i,
+    input  logic          [GROUP_WIDTH-1:0]                  store_equal_i,
     output retire_t       [GROUP_WIDTH-1:0]                  retire_o,
     output commit_trace_t [GROUP_WIDTH-1:0]                  commit_trace_o,
     output logic          [GROUP_CNT_W-1:0]                  retire_count_o,
@@ -88,12 +88,12 @@ module bsm_rob_retire
       plain_ok[j] = slot_i[j].valid && done[j] && !entry[j].result.exc_valid &&
           !refetch[j] && !serial[j] && !parity_error[j] && !pc_error[j];
 
-      // Add the store views to the registered pair flags
+      // Add the registered store outcomes to the registered pair flags
       store_check[j] = entry[j].info.is_store && !entry[j].result.exc_valid;
       pair_slot_ok[j] = !pair_i ||
-          (pair_ok_i[j] && (!store_check[j] || (store_ready_i[j] && store_views_equal_i)));
+          (pair_ok_i[j] && (!store_check[j] || (store_ready_i[j] && store_equal_i[j])));
       slot_diverge[j] = pair_i && (pair_diverge_i[j] ||
-          (pair_ok_i[j] && store_check[j] && store_ready_i[j] && !store_views_equal_i));
+          (pair_ok_i[j] && store_check[j] && store_ready_i[j] && !store_equal_i[j]));
     end
   end
 
