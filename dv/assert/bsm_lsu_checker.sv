@@ -42,7 +42,7 @@ module bsm_lsu_checker
     input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free_count,
     input logic          [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_count,
     input id_entry_t     [   DMEM_IDS-1:0]               id_entry,
-    input store_view_t   [NUM_THREADS-1:0]               store_view_o,
+    input store_view_t   [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_o,
     input logic          [NUM_THREADS-1:0]               sq_drained_o,
     input logic          [NUM_THREADS-1:0]               idle_o,
     input logic          [NUM_THREADS-1:0]               order_pending,
@@ -66,7 +66,7 @@ module bsm_lsu_checker
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] committed_seen;
   logic [NUM_THREADS-1:0] mark_held;
   logic release_twin_agrees;
-  store_view_t [NUM_THREADS-1:0] view_now;
+  store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] view_now;
   logic [NUM_THREADS-1:0] drained_now;
   logic [NUM_THREADS-1:0] idle_now;
   logic [LQ_ENTRIES-1:0] lq_answered;
@@ -290,21 +290,23 @@ module bsm_lsu_checker
     for (int t = 0; t < NUM_THREADS; t++) begin
       sq_entry_t view;
       logic [SQ_IDX_W-1:0] view_idx;
-      view_idx = SQ_IDX_W'(ring_wrap(
-        int'(sq_head[t]) + int'(sq_committed[t]),
-        int'(sq_base(
-          cfg_i, t[0]
-        )),
-        int'(sq_share(
-          cfg_i, t[0]))
-      ));
-      view = sq_entry[view_idx];
-      view_now[t].valid = view.valid && !view.committed && sq_count[t] != sq_committed[t];
-      view_now[t].rob_idx = view.rob_idx;
-      view_now[t].addr_valid = view.addr_valid;
-      view_now[t].addr = view.addr;
-      view_now[t].size = view.size;
-      view_now[t].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      // Count the views from the oldest uncommitted store, one entry apart
+      for (int v = 0; v < STORE_VIEWS; v++) begin
+        view_idx = SQ_IDX_W'(int'(sq_base(cfg_i, t[0])) +
+                             (int'(sq_head[t]) - int'(sq_base(cfg_i, t[0])) +
+                              int'(sq_committed[t]) + v) % int'(sq_share(cfg_i, t[0]) == 0 ? 1 :
+                                                                 sq_share(cfg_i, t[0])));
+        view = sq_entry[view_idx];
+        view_now[t][v] = '0;
+        view_now[t][v].valid = view.valid && !view.committed &&
+            int'(sq_count[t]) - int'(sq_committed[t]) > v;
+        view_now[t][v].rob_idx = view.rob_idx;
+        view_now[t][v].sq_idx = view_idx;
+        view_now[t][v].addr_valid = view.addr_valid;
+        view_now[t][v].addr = view.addr;
+        view_now[t][v].size = view.size;
+        view_now[t][v].data = extract(view.data, view.addr[LANE_OFS_W-1:0], view.size, 1'b1);
+      end
       drained_now[t] = sq_committed[t] == '0;
       idle_now[t] = sq_committed[t] == '0;
     end
@@ -319,11 +321,13 @@ module bsm_lsu_checker
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_flop_views
-    a_store_view :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     store_view_o[t].valid == view_now[t].valid &&
-                     (!view_now[t].valid || store_view_o[t] == view_now[t]))
-    else $error("store view of thread %0d differs from the store queue", t);
+    for (genvar v = 0; v < STORE_VIEWS; v++) begin : g_view
+      a_store_view :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       store_view_o[t][v].valid == view_now[t][v].valid &&
+                       (!view_now[t][v].valid || store_view_o[t][v] == view_now[t][v]))
+      else $error("store view %0d of thread %0d differs from the store queue", v, t);
+    end
 
     a_drained :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,7 +12,7 @@ module bsm_rob_checker
     input logic          [ NUM_THREADS-1:0][  ROB_CNT_W-1:0]                free_count_o,
     input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                head_idx_o,
     input complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
-    input store_view_t   [ NUM_THREADS-1:0]                                 store_view_i,
+    input store_view_t   [ NUM_THREADS-1:0][STORE_VIEWS-1:0]                store_view_i,
     input flush_t        [ NUM_THREADS-1:0]                                 flush_i,
     input retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     input trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
@@ -32,7 +32,11 @@ module bsm_rob_checker
     input logic          [ ROB_ENTRIES-1:0]                                 dispatch_write,
     input logic          [ ROB_ENTRIES-1:0]                                 info_write,
     input logic          [ ROB_ENTRIES-1:0]                                 next_pc_write,
-    input logic          [ ROB_ENTRIES-1:0]                                 result_write
+    input logic          [ ROB_ENTRIES-1:0]                                 result_write,
+    input store_outcome_t [STORE_VIEWS-1:0]                                 store_outcome,
+    input logic          [ GROUP_WIDTH-1:0][STORE_VIEWS-1:0]                store_match,
+    input logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] slot_rob_idx,
+    input logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ SQ_IDX_W-1:0] slot_sq_idx
 );
 
   logic [ROB_ENTRIES-1:0] retired_q;
@@ -131,8 +135,9 @@ module bsm_rob_checker
       a_store_view :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           retire_o[t][j].valid && retire_o[t][j].is_store |->
-          store_view_i[t].valid && store_view_i[t].rob_idx == retire_o[t][j].rob_idx)
-      else $error("thread %0d retired a store the store view does not show", t);
+          store_view_i[t][0].valid && store_view_i[t][0].rob_idx == retire_o[t][j].rob_idx &&
+          store_view_i[t][0].sq_idx == retire_o[t][j].sq_idx)
+      else $error("thread %0d retired a store the oldest store view does not show", t);
     end
 
     a_one_store :
@@ -143,6 +148,97 @@ module bsm_rob_checker
     ) <= 1)
     else $error("thread %0d retired two stores in a cycle", t);
   end
+
+  // Keep the store views of the cycle before, which the registered store outcomes compared
+  store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) store_view_q <= '0;
+    else store_view_q <= store_view_i;
+  end
+
+  // Find whether one view pair names both copies' stores, and how its fields compare
+  function automatic logic [1:0] views_named(store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] views,
+                                             logic [NUM_THREADS-1:0][ROB_IDX_W-1:0] rob_idx,
+                                             logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_idx);
+    logic [1:0] found;
+    found = '0;
+    for (int v = 0; v < STORE_VIEWS; v++) begin
+      if (views[0][v].valid && views[0][v].addr_valid && views[1][v].valid &&
+          views[1][v].addr_valid && views[0][v].rob_idx == rob_idx[0] &&
+          views[1][v].rob_idx == rob_idx[1] && views[0][v].sq_idx == sq_idx[0] &&
+          views[1][v].sq_idx == sq_idx[1]) begin
+        if (views[0][v].addr == views[1][v].addr && views[0][v].size == views[1][v].size &&
+            views[0][v].data == views[1][v].data) begin
+          found[0] = 1'b1;
+        end else begin
+          found[1] = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  logic [GROUP_WIDTH-1:0] pair_store_retire;
+  logic [GROUP_WIDTH-1:0] pair_store_agreed;
+  logic [GROUP_WIDTH-1:0] pair_store_second;
+  logic [GROUP_WIDTH-1:0] slot_store_differed;
+  logic [STORE_VIEWS-1:0] outcome_differs;
+  logic store_divergence;
+  logic [1:0] divergence_slot;
+
+  always_comb begin
+    for (int j = 0; j < GROUP_WIDTH; j++) begin
+      logic [1:0] found;
+      pair_store_retire[j] = cfg_i == CFG_REDUNDANT && retire_o[0][j].valid &&
+          retire_o[0][j].is_store;
+      found = views_named(store_view_q, {retire_o[1][j].rob_idx, retire_o[0][j].rob_idx},
+                          {retire_o[1][j].sq_idx, retire_o[0][j].sq_idx});
+      pair_store_agreed[j] = found[0] && !found[1];
+      pair_store_second[j] = store_view_q[0][1].valid &&
+          store_view_q[0][1].rob_idx == retire_o[0][j].rob_idx;
+      found = views_named(store_view_q, {slot_rob_idx[1][j], slot_rob_idx[0][j]},
+                          {slot_sq_idx[1][j], slot_sq_idx[0][j]});
+      slot_store_differed[j] = found[1];
+    end
+    for (int v = 0; v < STORE_VIEWS; v++) outcome_differs[v] = !store_outcome[v].equal;
+    store_divergence = err_o.valid && err_o.kind == ERR_DIVERGENCE &&
+        err_o.syndrome[SYND_DIV_STORE_BIT];
+    divergence_slot = err_o.syndrome[SYND_DIV_SLOT_LSB+:2];
+  end
+
+  // Check a store pair retires only on the comparison of its own two stores, made from the
+  // views of the cycle before
+  for (genvar j = 0; j < GROUP_WIDTH; j++) begin : g_store_outcome
+    a_store_outcome_named :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pair_store_retire[j] |-> pair_store_agreed[j])
+    else
+      $error("store pair in slot %0d retired without an agreeing outcome for entries %0d and %0d",
+             j, retire_o[0][j].rob_idx, retire_o[1][j].rob_idx);
+
+    a_store_outcome_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(store_match[j]))
+    else $error("slot %0d matched more than one store outcome", j);
+
+    c_store_second_view :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        pair_store_retire[j] && pair_store_second[j]);
+  end
+
+  // Check a store divergence comes only from an outcome that names the slot's stores and
+  // found them different. A store without such an outcome waits.
+  a_store_divergence_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_divergence |-> divergence_slot < 2'(GROUP_WIDTH) &&
+      slot_store_differed[divergence_slot] &&
+      (store_match[divergence_slot] & outcome_differs) != '0)
+  else $error("store divergence in slot %0d without a differing outcome for its stores",
+              divergence_slot);
+
+  c_store_pairs_back_to_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      |pair_store_retire ##1 |pair_store_retire);
 
   // Check one thread retires per cycle in split mode
   a_split_one_thread :
@@ -323,5 +419,9 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .dispatch_write(u_array.dispatch_write),
     .info_write    (u_array.info_write),
     .next_pc_write (u_array.next_pc_write),
-    .result_write  (u_array.result_write)
+    .result_write  (u_array.result_write),
+    .store_outcome (store_outcome_cm2_q),
+    .store_match,
+    .slot_rob_idx  (slot_rob_idx_cm2),
+    .slot_sq_idx   (slot_sq_idx_cm2)
 );

@@ -11,7 +11,7 @@ module bsm_store_release_checker
     input flush_t      [NUM_THREADS-1:0]                       flush_i,
     input complete_t   [            1:0]                       complete_o,
     input retire_t     [NUM_THREADS-1:0][GROUP_WIDTH-1:0]      retire_i,
-    input store_view_t [NUM_THREADS-1:0]                       store_view_o,
+    input store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0]      store_view_o,
     input logic        [       XLEN-1:0]                       dev_base_i,
     input logic        [       XLEN-1:0]                       dev_mask_i,
     input logic                                                dmem_req_valid_o,
@@ -81,7 +81,7 @@ module bsm_store_release_checker
     normal_store = dmem_req_valid_o && (dmem_req_op_o == DOP_STORE) && !dmem_req_device_o;
     device_store = dmem_req_valid_o && (dmem_req_op_o == DOP_STORE) && dmem_req_device_o;
     store_sent = normal_store && dmem_req_ready_i;
-    device_retire = (store_view_o[0].addr & dev_mask_i) == (dev_base_i & dev_mask_i);
+    device_retire = (store_view_o[0][0].addr & dev_mask_i) == (dev_base_i & dev_mask_i);
     oldest = agreed_q[0];
   end
 
@@ -103,9 +103,9 @@ module bsm_store_release_checker
         count = count - 1'b1;
       end
       if (pair_store && !device_retire && (count != (AGREED_IDX_W + 1)'(AGREED_DEPTH))) begin
-        queue[count[AGREED_IDX_W-1:0]].addr = store_view_o[0].addr;
-        queue[count[AGREED_IDX_W-1:0]].size = store_view_o[0].size;
-        queue[count[AGREED_IDX_W-1:0]].data = store_view_o[0].data;
+        queue[count[AGREED_IDX_W-1:0]].addr = store_view_o[0][0].addr;
+        queue[count[AGREED_IDX_W-1:0]].size = store_view_o[0][0].size;
+        queue[count[AGREED_IDX_W-1:0]].data = store_view_o[0][0].data;
         count = count + 1'b1;
       end
       if (redundant != redundant_q) count = '0;
@@ -250,10 +250,10 @@ module bsm_store_release_checker
                                        || (retire_i[0][k].is_store == retire_i[1][k].is_store)));
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pair_store |-> store_view_o[0].valid && store_view_o[1].valid
-                                  && (store_view_o[0].addr == store_view_o[1].addr)
-                                  && (store_view_o[0].size == store_view_o[1].size)
-                                  && (store_view_o[0].data == store_view_o[1].data));
+                   pair_store |-> store_view_o[0][0].valid && store_view_o[1][0].valid
+                                  && (store_view_o[0][0].addr == store_view_o[1][0].addr)
+                                  && (store_view_o[0][0].size == store_view_o[1][0].size)
+                                  && (store_view_o[0][0].data == store_view_o[1][0].data));
 
   // Only thread 0's copy of a write leaves
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,7 +12,7 @@ module bsm_retire_order_formal
     input complete_t     [NUM_COMPLETE-1:0]                  complete_i,
     input refetch_t                                          refetch_i,
     input logic          [ NUM_THREADS-1:0]                  mark_pending_i,
-    input store_view_t   [ NUM_THREADS-1:0]                  store_view_i,
+    input store_view_t   [ NUM_THREADS-1:0][STORE_VIEWS-1:0]  store_view_i,
     input flush_t        [ NUM_THREADS-1:0]                  flush_i,
     input br_clear_t     [             1:0]                  br_clear_i,
     input logic          [ NUM_THREADS-1:0][       XLEN-1:0] trap_vector_i,

@@ -42,7 +42,7 @@ module bsm_store_release_formal
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] sq_alloc_idx;
   logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_free;
   logic [NUM_THREADS-1:0][SQ_CNT_W-1:0] sq_free;
-  store_view_t [NUM_THREADS-1:0] store_view;
+  store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view;
   complete_t [1:0] complete;
   logic dmem_req_valid;
   logic [DMEM_ID_W-1:0] dmem_req_id;
@@ -291,7 +291,7 @@ module bsm_store_release_formal
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (live_q[t][rob_head[t]] && plain_store_q[t][rob_head[t]]) begin
-        assume (store_view[t].valid && (store_view[t].rob_idx == rob_head[t]));
+        assume (store_view[t][0].valid && (store_view[t][0].rob_idx == rob_head[t]));
       end
     end
     if (exec.valid) begin
@@ -361,10 +361,10 @@ module bsm_store_release_formal
           assume (!(retire[0][j].valid && retire[0][j].is_store));
         end
         for (int t = 0; t < NUM_THREADS; t++) begin
-          assume (store_view[t].valid && store_view[t].addr_valid);
-          assume (retire[t][k].rob_idx == store_view[t].rob_idx);
-          assume (live_q[t][store_view[t].rob_idx] && executed_q[t][store_view[t].rob_idx]);
-          assume (retire[t][k].sq_idx == store_index_q[t][store_view[t].rob_idx]);
+          assume (store_view[t][0].valid && store_view[t][0].addr_valid);
+          assume (retire[t][k].rob_idx == store_view[t][0].rob_idx);
+          assume (live_q[t][store_view[t][0].rob_idx] && executed_q[t][store_view[t][0].rob_idx]);
+          assume (retire[t][k].sq_idx == store_index_q[t][store_view[t][0].rob_idx]);
           assume (!flush_i[t].valid);
         end
       end
@@ -415,7 +415,7 @@ module bsm_store_release_formal
   // Skip the retirement of a device store, which has already left
   logic device_retire;
 
-  assign device_retire = (store_view[0].addr & DEVICE_MASK) == (DEVICE_BASE & DEVICE_MASK);
+  assign device_retire = (store_view[0][0].addr & DEVICE_MASK) == (DEVICE_BASE & DEVICE_MASK);
 
   // Retire a device store only after it was sent, with its response
   logic device_sent_q;
@@ -448,9 +448,9 @@ module bsm_store_release_formal
       end
       if (pair_store && !device_retire && (count != (AGREED_IDX_W + 1)'(AGREED_DEPTH))) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
-          queue[t][count[AGREED_IDX_W-1:0]].addr = store_view[t].addr[ADDR_W-1:0];
-          queue[t][count[AGREED_IDX_W-1:0]].size = store_view[t].size;
-          queue[t][count[AGREED_IDX_W-1:0]].data = store_view[t].data[DATA_W-1:0];
+          queue[t][count[AGREED_IDX_W-1:0]].addr = store_view[t][0].addr[ADDR_W-1:0];
+          queue[t][count[AGREED_IDX_W-1:0]].size = store_view[t][0].size;
+          queue[t][count[AGREED_IDX_W-1:0]].data = store_view[t][0].data[DATA_W-1:0];
         end
         count = count + 1'b1;
       end

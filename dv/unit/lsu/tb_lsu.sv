@@ -101,7 +101,7 @@ module tb_lsu;
   logic [NUM_THREADS-1:0] performed_pending_o;
   logic [NUM_THREADS-1:0] performed_next_o;
   pending_preg_t [NUM_THREADS-1:0] pending_preg_o;
-  store_view_t [NUM_THREADS-1:0] store_view_o;
+  store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_o;
   logic [XLEN-1:0] store_err_addr_o;
   err_t err_o;
   logic dmem_req_valid_o;
@@ -921,22 +921,22 @@ module tb_lsu;
         retired_loads++;
       end
       OP_STORE: begin
-        check(store_view_o[thread].valid && store_view_o[thread].rob_idx == rob_idx_of(
+        check(store_view_o[thread][0].valid && store_view_o[thread][0].rob_idx == rob_idx_of(
               thread, rob_head[thread]
-              ) && store_view_o[thread].addr == op.addr && store_view_o[thread].size == op.size &&
-                  store_view_o[thread].data == extend(
+              ) && store_view_o[thread][0].addr == op.addr && store_view_o[thread][0].size == op.size &&
+                  store_view_o[thread][0].data == extend(
               op.data, op.size, 1'b1), $sformatf(
               "t%0d pidx %0d store view: valid %0d rob %0d/%0d addr %h/%h data %h/%h",
               thread,
               entry.pidx,
-              store_view_o[thread].valid,
-              store_view_o[thread].rob_idx,
+              store_view_o[thread][0].valid,
+              store_view_o[thread][0].rob_idx,
               rob_idx_of(
                   thread, rob_head[thread]
               ),
-              store_view_o[thread].addr,
+              store_view_o[thread][0].addr,
               op.addr,
-              store_view_o[thread].data,
+              store_view_o[thread][0].data,
               extend(
                   op.data, op.size, 1'b1
               )

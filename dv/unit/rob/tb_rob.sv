@@ -52,7 +52,7 @@ module tb_rob;
   complete_t [NUM_COMPLETE-1:0] complete_auto;
   complete_t [NUM_COMPLETE-1:0] complete_manual;
   refetch_t refetch;
-  store_view_t [NUM_THREADS-1:0] store_view;
+  store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view;
   flush_t [NUM_THREADS-1:0] flush;
   br_clear_t [1:0] br_clear;
   retire_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire;
@@ -375,18 +375,21 @@ module tb_rob;
     end
   end
 
-  // Show the oldest store of each thread
+  // Show the oldest stores of each thread. Dispatch leaves every store queue index at zero.
   always_comb begin
     store_view = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      int v;
+      v = 0;
       for (int i = 0; i < model_q[t].size(); i++) begin
-        if (model_q[t][i].is_store && !store_view[t].valid) begin
-          store_view[t].valid = 1'b1;
-          store_view[t].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
-          store_view[t].addr_valid = 1'b1;
-          store_view[t].addr = model_q[t][i].store_addr;
-          store_view[t].size = SIZE_D;
-          store_view[t].data = model_q[t][i].store_data;
+        if (model_q[t][i].is_store && v < STORE_VIEWS) begin
+          store_view[t][v].valid = 1'b1;
+          store_view[t][v].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
+          store_view[t][v].addr_valid = 1'b1;
+          store_view[t][v].addr = model_q[t][i].store_addr;
+          store_view[t][v].size = SIZE_D;
+          store_view[t][v].data = model_q[t][i].store_data;
+          v++;
         end
       end
     end
