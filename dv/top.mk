@@ -890,3 +890,22 @@ TOP_ARGS_recover_trap_restart := $(TOP_TRAP_RESTART_ARGS)
 TOP_ARGS_recover_trap_restart_red := $(TOP_TRAP_RESTART_ARGS) $(TOP_MODE_LIMIT)
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TRAP_RESTART)))
+
+# Store pairs that retire in consecutive groups in redundant mode, the second
+# compared from the store queue's second view. diverge_store_pairs flips the
+# data of thread 1's second store once as it executes, so the comparator must
+# report a store divergence on it and the replay must then pass.
+TOP_STORE_PAIRS := red_store_pairs diverge_store_pairs
+TOP_TESTS += $(TOP_STORE_PAIRS)
+
+$(TOP_BUILD)/prog/red_store_pairs.elf: $(TOP_CASES)/red_store_pairs.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(TOP_BUILD)/prog/red_store_pairs.hex
+
+TOP_ARGS_red_store_pairs := $(TOP_MODE_LIMIT) +STORE_PAIRS_B2B=500
+TOP_PROGRAM_diverge_store_pairs := red_store_pairs
+TOP_ARGS_diverge_store_pairs := $(TOP_MODE_LIMIT) +STORE_PAIRS_B2B=500 \
+                                +DIVERGE=storedata:1 +DIVERGE_AFTER=3000 \
+                                +DIVERGE_PC=$(call top_symbol,red_store_pairs,second_store)

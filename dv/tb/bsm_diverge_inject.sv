@@ -31,6 +31,7 @@ module bsm_diverge_inject
     UNIT_LSU,
     UNIT_BRANCH,
     UNIT_STORE,
+    UNIT_STORE_DATA,
     UNIT_MISPREDICT
   } unit_e;
 
@@ -65,6 +66,11 @@ module bsm_diverge_inject
   logic drain_seen;
   logic switching_last;
 
+  // Store-data faults and the divergence reports they gave
+  localparam int STORE_PORT = 3;
+  int unsigned store_divergences;
+  int unsigned other_divergences;
+
   // Store under corruption
   logic store_active;
   int unsigned store_index;
@@ -98,6 +104,8 @@ module bsm_diverge_inject
     switching_last = 1'b0;
     cycle = 0;
     store_active = 1'b0;
+    store_divergences = 0;
+    other_divergences = 0;
     if ($value$plusargs("DIVERGE=%s", text)) begin
       position = 0;
       for (int i = 0; i <= text.len(); i++) begin
@@ -115,6 +123,7 @@ module bsm_diverge_inject
         "lsu": unit = UNIT_LSU;
         "branch": unit = UNIT_BRANCH;
         "store": unit = UNIT_STORE;
+        "storedata": unit = UNIT_STORE_DATA;
         "mispredict": unit = UNIT_MISPREDICT;
         default: $fatal(1, "+DIVERGE unit %s is not known", fields[0]);
       endcase
@@ -197,9 +206,19 @@ module bsm_diverge_inject
     end
   end
 
-  // Fail a run whose +EXPECT_MEET thread never met a divergence report
+  // Fail a run whose +EXPECT_MEET thread never met a divergence report, or a
+  // store-data run whose fault the comparator did not report as a store
   function automatic int unsigned report();
     int thread;
+    if (unit == UNIT_STORE_DATA) begin
+      if (hits == 0 || store_divergences == 0 || other_divergences != 0) begin
+        $display("CHECK FAILED: %0d store-data hits gave %0d store and %0d other divergence reports",
+                 hits, store_divergences, other_divergences);
+        return 1;
+      end
+      $display("diverge: %0d store-data hits gave %0d store divergence reports", hits,
+               store_divergences);
+    end
     if (!$value$plusargs("EXPECT_MEET=%d", thread)) return 0;
     if (thread < 0 || thread >= NUM_THREADS || thread_meets[thread] == 0) begin
       $display("CHECK FAILED: no mispredict of thread %0d resolved in the cycle of a divergence report",
@@ -270,7 +289,7 @@ module bsm_diverge_inject
   // value is set after the falling edge and released after the next rising
   // edge, so that every unit samples it exactly once.
   always @(negedge clk_i) begin
-    if (armed() && unit != UNIT_STORE && unit != UNIT_MISPREDICT) begin
+    if (armed() && !(unit inside {UNIT_STORE, UNIT_STORE_DATA, UNIT_MISPREDICT})) begin
       complete_t [NUM_COMPLETE-1:0] done;
       wb_t [NUM_WB_PORTS-1:0] written;
       int port;
@@ -343,6 +362,55 @@ module bsm_diverge_inject
         @(negedge clk_i);
         target_pc = bsm_ref_pkg::sb.model.pc[0];
         bsm_mode_model_pkg::model.fault(bsm_mode_model_pkg::FAULT_TRANSIENT, target_pc);
+      end
+    end
+  end
+
+  // Wrong store data of one copy, flipped on the load/store port's operand as
+  // the store enters address generation. Only the store queue keeps the data,
+  // so the comparator can see the fault on the store views alone.
+  always @(negedge clk_i) begin
+    if (armed() && unit == UNIT_STORE_DATA) begin
+      exec_t [NUM_ISSUE_PORTS-1:0] issued;
+      logic [XLEN-1:0] pc;
+      issued = exec_i;
+      pc = issued[STORE_PORT].payload.pc;
+      if (issued[STORE_PORT].valid === 1'b1 && issued[STORE_PORT].payload.thread === target_thread &&
+          issued[STORE_PORT].payload.fu == FU_STORE && (!pc_given || pc == target_pc) &&
+          (!range_given || (pc >= range_low && pc < range_high)) &&
+          (hits == 0 || pc == target_pc)) begin
+        issued[STORE_PORT].src2 = issued[STORE_PORT].src2 ^ flip_mask;
+        if (hits == 0) begin
+          target_pc = pc;
+          bsm_mode_model_pkg::model.fault(
+              persistent ? bsm_mode_model_pkg::FAULT_PERSISTENT :
+                                          bsm_mode_model_pkg::FAULT_TRANSIENT,
+              pc);
+        end
+        hits++;
+        bsm_mode_model_pkg::model.injections++;
+        $display("diverge %0d: thread %0d store pc %h entry %0d data %h flipped, hit %0d", cycle,
+                 target_thread, pc, issued[STORE_PORT].payload.rob_idx,
+                 issued[STORE_PORT].src2, hits);
+        force bsm_core.exec = issued;
+        @(posedge clk_i);
+        #1;
+        release bsm_core.exec;
+      end
+    end
+  end
+
+  // Count the reorder buffer's divergence reports by the store bit of their syndrome
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && unit == UNIT_STORE_DATA && rob_err_i.valid === 1'b1 &&
+        rob_err_i.kind == ERR_DIVERGENCE) begin
+      if (rob_err_i.syndrome[bsm_rob_pkg::SYND_DIV_STORE_BIT]) begin
+        store_divergences++;
+        $display("diverge %0d: store divergence reported, syndrome %h", cycle, rob_err_i.syndrome);
+      end else begin
+        other_divergences++;
+        $display("diverge %0d: divergence reported without the store bit, syndrome %h", cycle,
+                 rob_err_i.syndrome);
       end
     end
   end

@@ -9,5 +9,6 @@ bind bsm_rob bsm_rob_monitor u_rob_monitor (
     .wfi_wait_i  (wfi_wait_o),
     .refetch_i   (refetch_i),
     .tflush_req_i(tflush_req_o),
-    .arch_pc_i   (arch_pc_o)
+    .arch_pc_i   (arch_pc_o),
+    .retire_i    (retire_o)
 );
