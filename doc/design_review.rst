@@ -7,7 +7,7 @@ below was reported with its failing case. A second reading of the plan added
 R2-1 to R2-6, and the review of the revisions after the first full-size build
 added RV-1 to RV-7. The revisions for timing closure added RI-1, and their
 review added CL-1 to CL-5. TS-1 is the clock miss that those revisions
-address. The corner cases that the requirements name are listed as CC-1 to
+address. The review of the revisions for release added FE-1. The corner cases that the requirements name are listed as CC-1 to
 CC-6 with the runs that reach them, and IR-1 is the fault that the runs of
 CC-5 found in the built rule.
 
@@ -516,3 +516,25 @@ too.
        against the retirement gate, in stale dispersal counts at the caps,
        or in an interrupt pending at an AMO's retirement in redundant mode
        (``irq_refetch_amo_red``).
+   * - FE-1
+     - In redundant mode, ``sd t0,0(a0); sd t1,8(a0)`` in consecutive compare
+       groups. A store view registered in the cycle before ``_cm1`` still
+       names the first store while the second is compared, so the second
+       store would be released uncompared, or a false divergence would
+       repeat at every replay and end fatal.
+     - High
+     - The store queue registers the views of each thread's two oldest
+       stores not yet retired, each with its reorder-buffer and store-queue
+       index. The comparator compares them in ``_cm1`` and registers each
+       outcome with the indices. ``_cm2`` uses an outcome only for the store
+       pair that it names, and a store pair with no such outcome waits and
+       never diverges.
+     - ``dv/unit/rob`` (store divergence case, both views driven),
+       ``dv/unit/lsu`` (both views checked against the store queue),
+       top-level ``red_store_pairs`` (900 of 1,200 store pairs retire in the
+       cycle after another, as many as before the change) and
+       ``diverge_store_pairs`` (thread 1's second store of a pair diverges
+       once, is reported in slot 0 as a store divergence and replays), the
+       reorder-buffer checker's ``a_store_outcome_named``,
+       ``a_store_divergence_named`` and ``a_store_outcome_once`` in every
+       run, ``make red-ipc``, and ``make pnr-units PNR_UNITS=rob``.

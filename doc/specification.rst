@@ -348,11 +348,17 @@ core with a fatal fault.
 The comparator is part of the reorder buffer. In the compare stage (``_cm1``)
 both partitions are read at the same offsets from their heads, and each slot of
 one copy is compared with the same slot of the other in parallel with the
-parity check. The outcome is registered per slot, so the retire stage
-(``_cm2``) only combines these flags with the two store queues' views of their
-oldest stores. A slot is compared only when both copies are complete, carry no
-refetch mark and pass their parity check. The fields fall into the groups
-below, which the divergence syndrome names.
+parity check. The outcome is registered per slot. In the same stage the
+comparator compares the store views of the two copies. Each store queue shows
+its thread's two oldest stores not yet retired, each with its reorder-buffer
+and store-queue index, and the first view of one copy is compared with the
+first of the other, the second with the second. Each store outcome is
+registered with the indices of the four entries that it names. The retire
+stage (``_cm2``) combines the slot flags with the store outcome that names
+both copies' entries of the slot, and with no other. A slot is compared only
+when both copies are complete, carry no refetch mark and pass their parity
+check. The fields fall into the groups below, which the divergence syndrome
+names.
 
 =================  ==============================================================
 Field group        Fields compared
@@ -363,7 +369,8 @@ Destination        ``rd_used``, ``rd`` and the value. The value is compared only
                    when the instruction writes a register other than ``x0`` or
                    has an exception, where it is the trap value.
 Exception          Exception valid and, when valid, the cause
-Store              Address, size and data of both threads' oldest stores, for a
+Store              Address, size and data of the slot's store in both copies,
+                   from the store views of the cycle before ``_cm2``, for a
                    store without an exception
 =================  ==============================================================
 
@@ -371,9 +378,18 @@ Both copies retire a pair group in the same cycle with the same count, up to
 three pairs with at most one store pair, and ``retire_o[0][j]`` and
 ``retire_o[1][j]`` are the two copies of one instruction. Both copies' commit
 traces are valid for every retired pair. A pair that is complete in one copy
-only waits, and so does a store pair until both store views show it. The
-look-ahead read and the reread with one bubble work for pairs as in split mode,
-so three pairs can retire every cycle.
+only waits. A store pair waits until a store outcome names both its entries,
+and a store pair that no outcome names is never a divergence. The look-ahead
+read and the reread with one bubble work for pairs as in split mode, so three
+pairs can retire every cycle, and a store pair that heads the group after a
+store pair retires in the next cycle.
+
+Comparing the store views one stage early adds no cycle to the retirement of
+a store pair or to the detection of a store divergence. A store's queue entry
+takes its address and data two cycles before its completion reaches the
+reorder buffer, so its views have been compared by the time its entry is read
+in ``_cm1``. The replay bound counts from the divergence report and is
+unchanged.
 
 A pair that is complete in both copies and disagrees is a divergence. The
 agreeing pairs ahead of it in its group retire, the divergent pair and

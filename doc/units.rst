@@ -359,9 +359,10 @@ cycle by rename (committed map, previous mapping freed), the load/store unit
 and fetch (fetch target queue freed). ``commit_trace_o`` and ``trap_trace_o``
 carry the same events for the bound commit monitor.
 
-At most one store retires per thread per cycle, so ``store_view_i`` of the
-thread describes it. An instruction that traps does not retire and is not on
-the commit trace. Its trap is on the trap trace.
+At most one store retires per thread per cycle, so the first view of the
+thread (``store_view_i[t][0]``) describes it, and the commit trace takes its
+address, size and data from there. An instruction that traps does not retire
+and is not on the commit trace. Its trap is on the trap trace.
 
 An exception, interrupt, ``mret`` or refetch at the head is raised on
 ``trap_req_o`` or ``mret_o`` (the CSR unit updates its state at the clock
@@ -393,8 +394,8 @@ Input                      Use in redundant mode
 ``wfi_wake_i``,            Both threads' bits must be set
 ``sq_drained_i``
 ``mark_pending_i``         Either thread's bit holds the load pair
-``store_view_i``           Both views must show the store of the slot, with
-                           equal address, size and data
+``store_view_i``           Compared in ``_cm1``, and the registered outcome that
+                           names the slot's stores decides in ``_cm2``
 ``retire_stop_i``          Either thread's bit stops the pair
 =========================  ====================================================
 
@@ -407,8 +408,46 @@ its architectural PC), and the other copy waits until the flush has refilled
 it. A divergence is reported on ``err_o`` with ``ERR_DIVERGENCE`` and thread
 0, with the syndrome given in the specification, and neither copy retires
 until the recovery flush arrives. The comparator flags come from flops
-(``bsm_rob_compare``), so the only wide comparison that redundant mode adds to
-``_cm2`` is that of the two store views.
+(``bsm_rob_compare``), so redundant mode adds no wide comparison to ``_cm2``.
+
+Store comparison
+----------------
+
+The load/store unit drives ``STORE_VIEWS`` (2) views per thread on
+``store_view_i``, the thread's oldest stores not yet retired in age order. Each
+view carries the store's reorder-buffer index (``rob_idx``) and store-queue
+index (``sq_idx``) beside its address, size and data, and every view leaves a
+flop. In ``_cm1`` the comparator compares view ``v`` of thread 0 with view
+``v`` of thread 1 and registers one outcome per view.
+
+================  ===========================================================
+Outcome field     Content
+================  ===========================================================
+``valid``         Both views valid and both addresses known
+``rob_idx[t]``    Reorder-buffer index of thread ``t``'s view
+``sq_idx[t]``     Store-queue index of thread ``t``'s view
+``equal``         Address, size and data agree
+================  ===========================================================
+
+In ``_cm2`` a store pair in slot ``j`` takes only a valid outcome whose four
+indices are those of the slot's two entries. It retires when that outcome is
+``equal`` and diverges when it is not. A store pair that no outcome names
+waits in ``_cm2`` and is never a divergence. Two views are enough because the
+look-ahead read assumes that the group in ``_cm2`` retires whole, with at most
+one store, so the first store of the group in ``_cm1`` is always the oldest or
+the second-oldest store not yet retired. A store pair that heads the group
+after a store pair therefore retires in the next cycle, on the second view.
+
+The outcome is formed from views of the cycle before ``_cm2``, so the path from
+``store_view_i`` ends at a flop and no path runs from the port through the
+comparison to ``err_o`` or ``retire_o``. This adds no cycle to store
+retirement or to divergence detection, because a store's queue entry takes its
+address and data two cycles before its completion reaches the reorder buffer,
+and its views are compared by the time its entry is read in ``_cm1``. The
+bound checker asserts that every store pair that retires in redundant mode had
+an agreeing view pair naming both its entries in the cycle before, that a
+store divergence names a slot whose views differed, and that at most one
+outcome matches a slot.
 
 Head-only operations
 --------------------
@@ -608,8 +647,8 @@ on them.
   the head does not retire before its mark.
 - ``sq_drained``, ``idle``, the store views and the load and store queues'
   allocation indices are registered from the next state of the store queue,
-  the request ids and the queue rings. A store view steps to the next entry
-  when its store retires.
+  the request ids and the queue rings. Both store views step to the next entry
+  when a store retires.
 - The issue queue registers the head check of head-only micro-ops. Such a
   micro-op can be selected from the cycle after the first one in which it is
   at the reorder-buffer head and, for a memory access, its thread's store
@@ -648,8 +687,9 @@ on them.
   ``irq_pending_i``, ``irq_block_i``, ``performed_pending_i``,
   ``retire_stop_i``, ``wfi_wake_i``, ``sq_drained_i`` and ``wfi_legal_i`` of
   the cycle before. A change of one of them can therefore cost one bubble.
-  These inputs, ``store_view_i`` and ``mark_pending_i`` still decide retirement in
-  the cycle they arrive, which is why they must leave flops.
+  These inputs and ``mark_pending_i`` still decide retirement in the cycle
+  they arrive, which is why they must leave flops. ``store_view_i`` decides
+  retirement one cycle later, through the registered store outcomes.
 - The reorder buffer steers dispatch slot ``k`` to the bank ``k`` places after
   the bank of its registered tail. Slot ``k`` of a dispatch group must
   therefore take ``rob_alloc_idx[t][k]`` of the group's thread, whether or
