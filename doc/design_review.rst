@@ -506,9 +506,10 @@ too.
        divider does one subtraction per cycle with registered results.
      - ``make synth``, which still misses the clock before repair (worst
        slack -547.8 ps, reported for information) while its estimate of the
-       layout meets it by 44.1 ps, and ``make pnr-units``, in which 12 of the
-       13 units meet it at both corners and the reorder buffer misses it at
-       WC by 43.7 ps on a path between two ports. The rules are covered by ``dv/unit/rob`` and
+       layout meets it by 44.1 ps, and ``make pnr-units``, in which every
+       unit meets it at both corners (the load/store unit's layout predates
+       its second store view). The reorder buffer missed it at WC by
+       43.7 ps on a path between two ports until the fix of FE-1. The rules are covered by ``dv/unit/rob`` and
        ``dv/unit/lsu`` (mark gate, RV-4), ``dv/unit/thread_select`` (caps
        from registered room), ``dv/unit/execute`` (divider) and the
        reorder-buffer checker's ``a_head_bank`` assertion. The review of
@@ -537,4 +538,7 @@ too.
        once, is reported in slot 0 as a store divergence and replays), the
        reorder-buffer checker's ``a_store_outcome_named``,
        ``a_store_divergence_named`` and ``a_store_outcome_once`` in every
-       run, ``make red-ipc``, and ``make pnr-units PNR_UNITS=rob``.
+       run, ``make red-ipc`` (80.4%, 71.2%, 71.1% and 84.2% of single-thread
+       IPC, as before the change) and ``make pnr-units PNR_UNITS=rob``
+       (setup met at WC with 94.3 ps to spare, where the path from
+       ``store_view_i`` to ``err_o`` missed by 43.7 ps).

@@ -119,18 +119,18 @@ full-size build of this tree, except where the row names an earlier tree.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
-| Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
+| Unit testbenches | all pass | 12 of 12 passed on the tree before the store comparison moved to the compare stage. On this tree the two that it touches, `rob` and `lsu`, pass | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on this tree, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 153 of 153 passed in `.ci/run` on the tree before the store comparison moved to the compare stage, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits). On this tree 24 of the 155 runs were run and pass: those that touch stores and divergences, the new `red_store_pairs` and `diverge_store_pairs`, and the eight runs of `make red-ipc` (see Known issues) | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing | `make upsets`, `make test-upsets` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing. On this tree the split-mode sample gives the same 3 and 4 cycles over 57 recoveries | `make upsets`, `make test-upsets` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 12 of 13. The reorder buffer misses setup at WC by 43.7 ps and passes every other check (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13. The reorder buffer, laid out on this tree, meets setup at WC with 94.3 ps to spare. The load/store unit's layout predates its second store view (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass | `make coverage` |
@@ -203,17 +203,27 @@ rules and run times of the protocol models are given in the specification
   | -194 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
   | -193 | u_lsu/cfg_q | u_rename/g_freelist.u_freelist/entry_q |
   | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
-- The reorder buffer's layout on this tree misses setup at WC by 43.7 ps
-  (`make pnr-units PNR_UNITS=rob`). The path runs from the load/store unit's
-  store view (`store_view_i`) through the pair's store comparison and the
-  retirement decision to the error report (`err_o`), so it crosses the unit
-  between two ports whose delays take 30% of the clock each. The same path
-  had 12.3 ps to spare in the layout of commit `14290b4`, before the CSR
-  change added a term to the retirement's illegal-instruction check. In the
-  whole core the estimate of the layout meets the clock with 44.1 ps to
-  spare. Hold slack and the BC corner pass, every net is routed, the router
-  reports no DRC violation and the routed netlist is equal to the RTL. This
-  was the one layout attempt on this tree.
+- Only part of the suite was run on this tree after the store comparison
+  moved to the compare stage: `make lint`, `make elab`, the `rob` and `lsu`
+  unit testbenches, the top-level runs `red_sort`, `red_crc`,
+  `red_random_1` to `red_random_4`, `diverge_store_release`, `diverge_lsu`,
+  `diverge_sweep_1` to `diverge_sweep_3`, `diverge_persistent`, `store_amo`,
+  `switch_roundtrip`, `isa`, `smt_sort_crc`, `red_store_pairs` and
+  `diverge_store_pairs`, `make red-ipc`, `make test-upsets` and the layout of
+  the reorder buffer. The other figures above come from the tree before it.
+  The load/store unit, whose store queue gained a second view, was not laid
+  out again, and `make synth` was not run again.
+- The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
+  holds only while both store queues have committed the same number of
+  stores. Both copies commit a store pair in the same cycle, so the counts
+  stay equal, and no test makes them differ. If they did, no outcome would
+  name the store pair, the pair would wait, and the retirement watchdog, not
+  the comparator, would start the recovery.
+- A store pair retires on the comparison of the views of the cycle before
+  `_cm2`. A queue entry whose address or data changed after that cycle would
+  retire on the older comparison. The queue writes them once, two cycles
+  before the store completes, and the store release checker compares both
+  copies' views again in the cycle of retirement in every top-level run.
 - The fetch request outputs are driven from the fetch 1 choice, so they do
   not leave a flop (Interface, Ports). APB read data follows the address of
   the access phase, as APB provides. Every other output leaves a flop. One
