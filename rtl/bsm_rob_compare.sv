@@ -63,8 +63,9 @@ module bsm_rob_compare
         read_i[0][0].entry.result.complete != read_i[1][0].entry.result.complete;
   end
 
-  // Compare the store views of both copies, named by their indices. The views come from flops
-  // of the load/store unit, so the outcome is registered here and not in the retire stage.
+  // Compare the store views of both copies and register each outcome with the entries it
+  // names. Registering here keeps the store-view port off the path through retirement to the
+  // error output.
   always_comb begin
     for (int v = 0; v < STORE_VIEWS; v++) begin
       store_outcome[v].valid = store_view_i[0][v].valid && store_view_i[0][v].addr_valid &&
