@@ -126,16 +126,16 @@ full-size build of this tree, except where the row names an earlier tree.
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing. On this tree the split-mode sample gives the same 3 and 4 cycles over 57 recoveries | `make upsets`, `make test-upsets` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing. On this tree the sample of `make test-upsets` gives the same 3 and 4 cycles over 57 recoveries in each mode (`UPSET_MODE=redundant` for the second), and all 80 of its upsets in each mode end with matching state | `make upsets`, `make test-upsets` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
 | Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) | `make synth` |
 | Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13. The reorder buffer, laid out on this tree, meets setup at WC with 94.3 ps to spare. The load/store unit's layout predates its second store view (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
-| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived | `make test` (mutants) |
+| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived. On this tree only M26, M27 and M38, whose lines moved, were run, and each is killed | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
-| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
+| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6. On this tree the four proofs whose harnesses take the store views, retirement order and the three store release proofs, pass again | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
 | `.ci/run` wall time | under 30 minutes on 8 cores | 27.0 minutes on eight cores, every suite passing (336 passed, 0 failed). About 125 minutes on two cores (missed, see Known issues) | `.ci/run` |
