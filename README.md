@@ -121,7 +121,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 passed on the tree before the store comparison moved to the compare stage. On this tree the two that it touches, `rob` and `lsu`, pass | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 153 of 153 passed in `.ci/run` on the tree before the store comparison moved to the compare stage, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits). On this tree 24 of the 155 runs were run and pass: those that touch stores and divergences, the new `red_store_pairs` and `diverge_store_pairs`, and the eight runs of `make red-ipc` (see Known issues) | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 155 of 155 pass on this tree, each run through its own target (`build/top/run/<name>.result`) three at a time, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the new `red_store_pairs` and `diverge_store_pairs` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
@@ -203,16 +203,16 @@ rules and run times of the protocol models are given in the specification
   | -194 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
   | -193 | u_lsu/cfg_q | u_rename/g_freelist.u_freelist/entry_q |
   | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
-- Only part of the suite was run on this tree after the store comparison
-  moved to the compare stage: `make lint`, `make elab`, the `rob` and `lsu`
-  unit testbenches, the top-level runs `red_sort`, `red_crc`,
-  `red_random_1` to `red_random_4`, `diverge_store_release`, `diverge_lsu`,
-  `diverge_sweep_1` to `diverge_sweep_3`, `diverge_persistent`, `store_amo`,
-  `switch_roundtrip`, `isa`, `smt_sort_crc`, `red_store_pairs` and
-  `diverge_store_pairs`, `make red-ipc`, `make test-upsets` and the layout of
-  the reorder buffer. The other figures above come from the tree before it.
-  The load/store unit, whose store queue gained a second view, was not laid
-  out again, and `make synth` was not run again.
+- Only part of the suite was run again on this tree after the store
+  comparison moved to the compare stage: `make lint`, `make elab`, the `rob`
+  and `lsu` unit testbenches, all 155 top-level runs, `make red-ipc`,
+  `make test-upsets` in both modes, the retirement order and store release
+  proofs, the mutants M26, M27 and M38, and the layout of the reorder
+  buffer. The other figures above come from the tree before it. The
+  load/store unit, whose store queue gained a second view, was not laid out
+  again, and the other ten unit testbenches, the Spike check, `make synth`,
+  `make coverage`, `make throughput`, the other three proofs, the other
+  mutants and `make gate-sim` were not run again.
 - The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
   holds only while both store queues have committed the same number of
   stores. Both copies commit a store pair in the same cycle, so the counts
