@@ -119,7 +119,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
-| Unit testbenches | all pass | 12 of 12 passed on the tree before the store comparison moved to the compare stage. On this tree the two that it touches, `rob` and `lsu`, pass | `make test` (unit-tests) |
+| Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 155 of 155 pass on this tree, each run through its own target (`build/top/run/<name>.result`) three at a time, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the new `red_store_pairs` and `diverge_store_pairs` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
@@ -204,13 +204,13 @@ rules and run times of the protocol models are given in the specification
   | -193 | u_lsu/cfg_q | u_rename/g_freelist.u_freelist/entry_q |
   | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
 - Only part of the suite was run again on this tree after the store
-  comparison moved to the compare stage: `make lint`, `make elab`, the `rob`
-  and `lsu` unit testbenches, all 155 top-level runs, `make red-ipc`,
+  comparison moved to the compare stage: `make lint`, `make elab`, the 12
+  unit testbenches, all 155 top-level runs, `make red-ipc`,
   `make test-upsets` in both modes, the retirement order and store release
   proofs, the mutants M26, M27 and M38, and the layout of the reorder
   buffer. The other figures above come from the tree before it. The
   load/store unit, whose store queue gained a second view, was not laid out
-  again, and the other ten unit testbenches, the Spike check, `make synth`,
+  again, and the Spike check, `make synth`,
   `make coverage`, `make throughput`, the other three proofs, the other
   mutants and `make gate-sim` were not run again.
 - The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
