@@ -210,9 +210,9 @@ rules and run times of the protocol models are given in the specification
   proofs, the mutants M26, M27 and M38, and the layout of the reorder
   buffer. The other figures above come from the tree before it. The
   load/store unit, whose store queue gained a second view, was not laid out
-  again, and the Spike check, `make synth`,
-  `make coverage`, `make throughput`, the other three proofs, the other
-  mutants and `make gate-sim` were not run again.
+  again, and the Spike check, `make synth`, `make coverage`,
+  `make throughput`, the other three proofs, the other mutants and
+  `make gate-sim` were not run again.
 - The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
   holds only while both store queues have committed the same number of
   stores. Both copies commit a store pair in the same cycle, so the counts
