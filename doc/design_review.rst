@@ -7,8 +7,9 @@ below was reported with its failing case. A second reading of the plan added
 R2-1 to R2-6, and the review of the revisions after the first full-size build
 added RV-1 to RV-7. The revisions for timing closure added RI-1, and their
 review added CL-1 to CL-5. The review of the revisions for release added
-FE-2 to FE-5 on the front end. TS-1 is the clock miss that those revisions
-address. The corner cases that the requirements name are listed as CC-1 to
+FE-1 on the reorder buffer and FE-2 to FE-5 on the front end. TS-1 is the
+clock miss that those revisions address. The corner cases that the
+requirements name are listed as CC-1 to
 CC-6 with the runs that reach them, and IR-1 is the fault that the runs of
 CC-5 found in the built rule.
 
@@ -508,9 +509,10 @@ too.
        divider does one subtraction per cycle with registered results.
      - ``make synth``, which still misses the clock before repair (worst
        slack -547.8 ps, reported for information) while its estimate of the
-       layout meets it by 44.1 ps, and ``make pnr-units``, in which 12 of the
-       13 units meet it at both corners and the reorder buffer misses it at
-       WC by 43.7 ps on a path between two ports. The rules are covered by ``dv/unit/rob`` and
+       layout meets it by 44.1 ps, and ``make pnr-units``, in which every
+       unit meets it at both corners (the load/store unit's layout predates
+       its second store view). The reorder buffer missed it at WC by
+       43.7 ps on a path between two ports until the fix of FE-1. The rules are covered by ``dv/unit/rob`` and
        ``dv/unit/lsu`` (mark gate, RV-4), ``dv/unit/thread_select`` (caps
        from registered room), ``dv/unit/execute`` (divider) and the
        reorder-buffer checker's ``a_head_bank`` assertion. The review of
@@ -518,6 +520,31 @@ too.
        against the retirement gate, in stale dispersal counts at the caps,
        or in an interrupt pending at an AMO's retirement in redundant mode
        (``irq_refetch_amo_red``).
+   * - FE-1
+     - In redundant mode, ``sd t0,0(a0); sd t1,8(a0)`` in consecutive compare
+       groups. A store view registered in the cycle before ``_cm1`` still
+       names the first store while the second is compared, so the second
+       store would be released uncompared, or a false divergence would
+       repeat at every replay and end fatal.
+     - High
+     - The store queue registers the views of each thread's two oldest
+       stores not yet retired, each with its reorder-buffer and store-queue
+       index. The comparator compares them in ``_cm1`` and registers each
+       outcome with the indices. ``_cm2`` uses an outcome only for the store
+       pair that it names, and a store pair with no such outcome waits and
+       never diverges.
+     - ``dv/unit/rob`` (store divergence case, both views driven),
+       ``dv/unit/lsu`` (both views checked against the store queue),
+       top-level ``red_store_pairs`` (900 of 1,200 store pairs retire in the
+       cycle after another, as many as before the change) and
+       ``diverge_store_pairs`` (thread 1's second store of a pair diverges
+       once, is reported in slot 0 as a store divergence and replays), the
+       reorder-buffer checker's ``a_store_outcome_named``,
+       ``a_store_divergence_named`` and ``a_store_outcome_once`` in every
+       run, ``make red-ipc`` (80.4%, 71.2%, 71.1% and 84.2% of single-thread
+       IPC, as before the change) and ``make pnr-units PNR_UNITS=rob``
+       (setup met at WC with 94.3 ps to spare, where the path from
+       ``store_view_i`` to ``err_o`` missed by 43.7 ps).
    * - FE-2
      - A refetch and an interrupt each missed, then a recovery came. If every
        first request after a flush took from one pool sized from recoveries,
