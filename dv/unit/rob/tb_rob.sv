@@ -7,6 +7,8 @@ module tb_rob;
   localparam logic [XLEN-1:0] VECTOR = 64'h0000_0000_0000_4000;
   localparam logic [XLEN-1:0] MEPC = 64'h0000_0000_0000_9000;
   localparam int unsigned TIMEOUT_CYCLES = 4000;
+  // Cycles from a completion to its entry's retire stage: write, compare read, retire
+  localparam int unsigned COMPLETE_TO_RETIRE = 3;
 
   // Held bursts that fit the partitions of either build
   localparam int BURST = ((ROB_ENTRIES < 36 ? ROB_ENTRIES : 36) / GROUP_WIDTH) * GROUP_WIDTH;
@@ -33,6 +35,7 @@ module tb_rob;
     logic [XLEN-1:0] store_data;
     bit redirect;
     int unsigned born;
+    int unsigned done_at;
     bit completed;
     bit auto_complete;
     br_mask_t mask;
@@ -361,6 +364,7 @@ module tb_rob;
             complete_auto[port].next_pc_valid = model_q[t][i].redirect;
             complete_auto[port].next_pc = model_q[t][i].next_pc;
             model_q[t][i].completed = 1'b1;
+            model_q[t][i].done_at = cycle;
             port++;
           end
         end
@@ -592,6 +596,19 @@ module tb_rob;
       step();
       n++;
     end
+  endtask
+
+  // Wait until the head's random completion can be seen by the retire stage
+  task automatic wait_head_done(int t);
+    int unsigned n;
+    n = 0;
+    while ((model_q[t].size() == 0 || !model_q[t][0].completed ||
+            cycle < model_q[t][0].done_at + COMPLETE_TO_RETIRE) && n < TIMEOUT_CYCLES) begin
+      step();
+      n++;
+    end
+    check(model_q[t].size() != 0 && model_q[t][0].completed, $sformatf(
+          "head of thread %0d completed before its release", t));
   endtask
 
   // Tests
@@ -1902,6 +1919,7 @@ module tb_rob;
     dispatch_one(0, m);
     dispatch_plain(0, 2, 1'b1);
     step(8);
+    wait_head_done(0);
     expect_irq[0] = 1'b1;
     expect_irq_epc[0] = m.pc + 4;
     seen = tflush_count[0];
@@ -1922,6 +1940,7 @@ module tb_rob;
     dispatch_one(0, m);
     dispatch_plain(0, 1, 1'b1);
     step(8);
+    wait_head_done(0);
     seen = tflush_count[0];
     retired = retired_total[0];
     release_with_irq(0, model_q[0][0].idx, 1'b1, hidden);
@@ -2033,6 +2052,8 @@ module tb_rob;
     group.push_back(make_pair(FU_ALU, OP_W'(ALU_ADD), 1'b1));
     dispatch_pairs(group, group);
     step(8);
+    wait_head_done(0);
+    wait_head_done(1);
     irq_cause[0] = IRQ_M_EXTERNAL;
     irq_cause[1] = IRQ_M_EXTERNAL;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -2339,7 +2360,13 @@ module tb_rob;
   // Act as the flush controller for pair traps and one-copy refetches
   task automatic answer_pair_requests(ref int unsigned answered[NUM_THREADS]);
     bit fresh[NUM_THREADS];
-    for (int t = 0; t < NUM_THREADS; t++) fresh[t] = tflush_count[t] != answered[t];
+    int unsigned seen[NUM_THREADS];
+    // Mark answered only what is seen now, because the other copy can raise its own request
+    // while this one's flush is applied
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      seen[t]  = tflush_count[t];
+      fresh[t] = seen[t] != answered[t];
+    end
     if (fresh[0] && fresh[1] && last_tflush[0].reason == TFLUSH_TRAP &&
         last_tflush[1].reason == TFLUSH_TRAP) begin
       flush_pair(FLUSH_THREAD, VECTOR);
@@ -2356,7 +2383,7 @@ module tb_rob;
         answer_tflush(t);
       end
     end
-    for (int t = 0; t < NUM_THREADS; t++) answered[t] = tflush_count[t];
+    for (int t = 0; t < NUM_THREADS; t++) answered[t] = seen[t];
   endtask
 
   task automatic test_pair_random();
