@@ -94,8 +94,13 @@ elab:
 # Unit tests, top-level tests and the mutants of units whose tests pass
 test: unit-tests spike-check test-top throughput test-upsets mutants
 
+# Seed lists of unit testbenches that run more than once. A unit without a
+# list runs on SEED alone.
+UNIT_SEEDS_rob ?= 1 2 3 10 12 16 22 25
+
 unit-tests:
-	@bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
+	@$(foreach unit,$(UNITS),UNIT_SEEDS_$(unit)="$(or $(UNIT_SEEDS_$(unit)),$(SEED))") \
+	  bash dv/scripts/run_units.sh $(BUILD)/unit $(SEED) $(UNITS)
 
 MUTANT_JOBS ?= $(TOP_JOBS)
 
