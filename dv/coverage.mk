@@ -120,11 +120,8 @@ coverage:
 	@$(MAKE) --no-print-directory coverage-summary
 
 # Runs that fail for a reason in the README's known issues. Their coverage
-# data still counts, and their failure is printed apart. Under Verilator,
-# flush_branches misses its timed race of two mispredicts with the higher PC
-# first since this build's pipeline changes. It passes in the simulator, and
-# the cause was not analysed.
-COV_KNOWN_ISSUES := flush_branches
+# data still counts, and their failure is printed apart.
+COV_KNOWN_ISSUES :=
 
 coverage-summary:
 	@passed=0; failed=0; known=0; \

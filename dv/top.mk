@@ -64,8 +64,11 @@ TOP_ARGS_apb_isa := +APB_CHECK +FIRST_ACCESS
 # Flush races that each run must hit (bit 0 same cycle, 1 and 2 consecutive
 # cycles with the lower or higher PC first, 3 with a thread flush of the same
 # thread, 4 with a trap of the other hart)
-# The branch race is timed for fetch responses in request order
-TOP_ARGS_flush_branches := +FLUSH_COVER=4 +IFETCH_IN_ORDER
+# The branch race is timed for fetch responses in request order. Its misses
+# are fixed (only the scratch load misses), because each simulator draws its
+# own random misses from the same seed, and they move the race.
+TOP_ARGS_flush_branches = +FLUSH_COVER=4 +IFETCH_IN_ORDER +IMISS=0 +DMISS=0 \
+                          +DSLOW=0:$(call top_symbol,flush_branches,flush_scratch)
 TOP_ARGS_flush_trap := +FLUSH_COVER=8
 TOP_ARGS_flush_cross_amo := +FLUSH_COVER=10 +DMISS=200
 

@@ -9,7 +9,9 @@
 # older branch resolves first, the younger resolution lands in the cycle of
 # the older kill and is dropped before the flush arbiter, so only the outcome
 # is checked for that order. The younger-first order must reach the arbiter
-# as two mispredicts in consecutive cycles.
+# as two mispredicts in consecutive cycles. The gap that gives consecutive
+# cycles is not the same for every pair, so every younger-first gap is also
+# run at a second alignment.
 
 #include "bsm_test.h"
 
@@ -55,7 +57,7 @@ main0:
   PAIR 2, 0, 22
   PAIR 3, 0, 23
 
-  # Again with a fresh set of branches, behind a miss-prone load
+  # Again with a fresh set of branches, behind a load that misses
   la t5, flush_scratch
   ld t6, 0(t5)
   PAIR 0, 1, 31
@@ -63,7 +65,13 @@ main0:
   PAIR 0, 2, 33
   PAIR 2, 0, 34
 
-  EXPECT s1, 11, 40
+  # Younger branch first again, one slot further into the fetch blocks
+  nop
+  PAIR 1, 0, 35
+  PAIR 2, 0, 36
+  PAIR 3, 0, 37
+
+  EXPECT s1, 14, 40
   li a0, 0
   ret
 

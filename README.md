@@ -295,8 +295,3 @@ rules and run times of the protocol models are given in the specification
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- Under Verilator the coverage run of `flush_branches` has missed its timed
-  race of two mispredicts of one thread with the higher PC first in earlier
-  runs, though it passed in the last `.ci/run` on this tree. It passes in the
-  simulator, and the cause was not analysed. `make coverage` lists it in
-  `COV_KNOWN_ISSUES` and does not fail on it.
