@@ -554,8 +554,10 @@ module bsm_recover_inject
   // Print the figures and return the number of failed checks
   function automatic int unsigned report();
     int unsigned failed;
+    longint unsigned amo_left;
     if (!enabled()) return 0;
     failed = over_bound + missing + rule_failures;
+    amo_left = 0;
     $display("recover: %0d injected, %0d measured, worst restart %0d cycles, bound %0d, %0d over",
              injected, measured, worst, REPLAY_BOUND, over_bound);
     $display("recover: %0d AMO requests, %0d with an error, %0d AMOs retired, %0d store faults",
@@ -582,9 +584,15 @@ module bsm_recover_inject
       $display("CHECK FAILED: recover: no kept access left the head");
       failed++;
     end
-    if (amo_requests != amo_retired + amo_errors) begin
-      $display("CHECK FAILED: recover: %0d AMO requests for %0d AMOs and %0d error responses",
-               amo_requests, amo_retired, amo_errors);
+    // An AMO still kept at a fatal stop was performed and never retires
+    if (bsm_mode_model_pkg::model.stopped && active && kept && !access_done &&
+        waiting_op == DOP_AMO) begin
+      amo_left = 1;
+      $display("recover: the kept AMO at %h was left at the fatal stop", access_pc);
+    end
+    if (amo_requests != amo_retired + amo_errors + amo_left) begin
+      $display("CHECK FAILED: recover: %0d AMO requests for %0d AMOs, %0d error responses and %0d left at a fatal stop",
+               amo_requests, amo_retired, amo_errors, amo_left);
       failed++;
     end
     if (amo_errors != 0 && amo_errors != store_faults) begin

@@ -635,6 +635,7 @@ module bsm_tb_top;
         apb_transfer(1'b0, REG_ERR_STATUS, '0, status, error);
         apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
         $display("error registers at cycle %0d: status %h syndrome %h", cycle, status, syndrome);
+        dut.u_upset_inject.copy_registers(status, syndrome);
       end
     end
   end
@@ -862,6 +863,20 @@ module bsm_tb_top;
                  prior_mode_errors + bsm_mode_model_pkg::model.errors);
         failures++;
       end
+    end
+
+    // Error registers after an upset of a kept copy
+    if (dut.u_upset_inject.copy_enabled) begin
+      logic [APB_DATA_W-1:0] status;
+      logic [APB_DATA_W-1:0] err_status;
+      logic [APB_DATA_W-1:0] syndrome;
+      logic [APB_DATA_W-1:0] cnt_corrected;
+      logic error;
+      apb_transfer(1'b0, REG_STATUS, '0, status, error);
+      apb_transfer(1'b0, REG_ERR_STATUS, '0, err_status, error);
+      apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
+      apb_transfer(1'b0, REG_CNT_CORRECTED, '0, cnt_corrected, error);
+      failures += dut.u_upset_inject.copy_report(status, err_status, syndrome, cnt_corrected);
     end
     bsm_ref_pkg::sb.check_stores_final(fatal_seen);
     if ($test$plusargs("DIVERGE_IN_SWITCH") && dut.u_diverge_inject.switch_meets == 0) begin

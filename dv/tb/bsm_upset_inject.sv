@@ -1210,4 +1210,279 @@ module bsm_upset_inject
     return kept_not_found;
   endfunction
 
+  // Upsets of the SECDED copy that the reorder buffer keeps of a performed
+  // AMO's retirement fields (+UPSET_KEPT_COPY=cycles after the acceptance).
+  // +UPSET_KEPT_BITS gives the bits flipped in the codeword, 1 or 2, and
+  // +UPSET_KEPT_SKIP the kept AMOs left alone first. Only an AMO that a
+  // recovery flush has kept, and whose response has not come, is flipped.
+  localparam int unsigned KEEP_DATA_W = $bits(bsm_rob_pkg::rob_keep_t);
+  localparam longint unsigned CORRECTED_DELAY = 2;
+  localparam longint unsigned COPY_WAIT = 2000;
+
+  // Hamming check bits for the kept fields, plus the overall parity bit
+  function automatic int unsigned keep_code_width();
+    int unsigned check;
+    check = 0;
+    while ((1 << check) < KEEP_DATA_W + check + 1) check++;
+    return KEEP_DATA_W + check + 1;
+  endfunction
+
+  localparam int unsigned KEEP_CODE_W = keep_code_width();
+
+  logic copy_enabled;
+  int unsigned copy_delay;
+  int unsigned copy_bits;
+  int unsigned copy_skip;
+  longint unsigned copy_cycle;
+  int unsigned copy_kept;
+  int unsigned copy_flips;
+  int unsigned copy_retired;
+  int unsigned copy_corrected;
+  int unsigned copy_stops;
+  int unsigned copy_failures;
+  int unsigned copy_reads;
+  logic copy_read_due;
+  logic copy_thread_known;
+  logic copy_thread;
+  logic [NUM_THREADS-1:0][KEEP_CODE_W-1:0] keep_value;
+
+  function automatic void copy_failed(string message);
+    copy_failures++;
+    $display("CHECK FAILED: upset kept copy %0d: %s", copy_cycle, message);
+  endfunction
+
+  // Spread the flipped bits over the codeword, check bits included
+  function automatic logic [KEEP_CODE_W-1:0] copy_mask(int unsigned round, int unsigned bits);
+    logic [KEEP_CODE_W-1:0] mask;
+    int unsigned first;
+    first = (round * 37 + 11) % KEEP_CODE_W;
+    mask = '0;
+    mask[first] = 1'b1;
+    if (bits > 1) mask[(first + 1 + (round * 53) % (KEEP_CODE_W - 1)) % KEEP_CODE_W] = 1'b1;
+    return mask;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (copy_enabled && rst_ni === 1'b1) copy_cycle++;
+  end
+
+  initial begin
+    logic [DMEM_ID_W-1:0] id;
+    logic thread;
+    logic kept;
+    logic answered;
+    logic retired;
+    logic corrected;
+    logic [XLEN-1:0] pc;
+    logic [KEEP_CODE_W-1:0] mask;
+    longint unsigned response_cycle;
+    longint unsigned waited;
+    copy_cycle = 0;
+    copy_kept = 0;
+    copy_flips = 0;
+    copy_retired = 0;
+    copy_corrected = 0;
+    copy_stops = 0;
+    copy_failures = 0;
+    copy_reads = 0;
+    copy_read_due = 1'b0;
+    copy_thread_known = 1'b0;
+    copy_bits = 1;
+    copy_skip = 0;
+    copy_enabled = $value$plusargs("UPSET_KEPT_COPY=%d", copy_delay);
+    void'($value$plusargs("UPSET_KEPT_BITS=%d", copy_bits));
+    void'($value$plusargs("UPSET_KEPT_SKIP=%d", copy_skip));
+    if (copy_enabled) begin
+      $display("upset: %0d bits of the kept copy of each kept AMO %0d cycles after %s",
+               copy_bits, copy_delay, $sformatf("its acceptance, %0d left alone first", copy_skip));
+      if ($bits(u_rob.u_keep.code_q) != NUM_THREADS * KEEP_CODE_W) begin
+        copy_failed($sformatf("the kept copy has %0d bits, %0d expected for %0d-bit fields",
+                              $bits(u_rob.u_keep.code_q), NUM_THREADS * KEEP_CODE_W, KEEP_DATA_W));
+      end else if (copy_bits < 1 || copy_bits > 2) begin
+        copy_failed($sformatf("+UPSET_KEPT_BITS=%0d, 1 or 2 expected", copy_bits));
+      end else begin
+        forever begin
+          @(negedge clk_i);
+          if (rst_ni !== 1'b1 || bsm_core.dmem_req_valid_o !== 1'b1 ||
+              bsm_core.dmem_req_ready_i !== 1'b1 || bsm_core.dmem_req_op_o != DOP_AMO) begin
+            continue;
+          end
+
+          // Wait for the recovery flush that keeps the AMO
+          id = bsm_core.dmem_req_id_o;
+          if (bsm_core.mode_redundant_o !== 1'b1) thread = bsm_core.dmem_req_hart_o;
+          else thread = copy_bits == 1 ? 1'(copy_flips % 2) : 1'b0;
+          pc = bsm_ref_pkg::sb.model.pc[bsm_ref_pkg::sb.redundant ? 0 : int'(thread)];
+          kept = 1'b0;
+          answered = 1'b0;
+          repeat (copy_delay) begin
+            @(posedge clk_i);
+            if (bsm_core.dmem_rsp_valid_i === 1'b1 && bsm_core.dmem_rsp_id_i == id) begin
+              answered = 1'b1;
+            end
+            if (flush_i[thread].valid === 1'b1 && flush_i[thread].kind == FLUSH_RECOVERY &&
+                bsm_core.flush_keep != '0) begin
+              kept = 1'b1;
+            end
+          end
+          @(negedge clk_i);
+          if (!kept || answered) begin
+            $display("upset: AMO at %h %s within %0d cycles, copy not flipped", pc,
+                     answered ? "answered" : "not kept", copy_delay);
+            continue;
+          end
+          copy_kept++;
+          if (copy_kept <= copy_skip) begin
+            $display("upset: kept AMO at %h left alone", pc);
+            continue;
+          end
+
+          // Flip the thread's codeword, which keeps the value until the next head is copied
+          mask = copy_mask(copy_flips, copy_bits);
+          keep_value = u_rob.u_keep.code_q;
+          keep_value[thread] ^= mask;
+          force u_rob.u_keep.code_q = keep_value;
+          #1 release u_rob.u_keep.code_q;
+          copy_flips++;
+          $display("upset kept copy %0d: thread %0d, AMO at %h, mask %h", copy_cycle, thread, pc,
+                   mask);
+          if (copy_bits == 2) begin
+            bsm_mode_model_pkg::model.expect_fatal(ERR_MAP_COMMITTED, int'(thread));
+            bsm_mode_model_pkg::model.fatal_pc_known = 1'b1;
+            bsm_mode_model_pkg::model.fatal_pc = pc;
+            copy_thread = thread;
+            copy_thread_known = 1'b1;
+          end else begin
+            copy_thread = thread;
+            copy_thread_known = bsm_core.mode_redundant_o !== 1'b1;
+          end
+
+          // Follow the access to its retirement or to the fatal stop
+          retired = 1'b0;
+          response_cycle = 0;
+          waited = 0;
+          while (waited < COPY_WAIT) begin
+            @(posedge clk_i);
+            waited++;
+            if (bsm_core.dmem_rsp_valid_i === 1'b1 && bsm_core.dmem_rsp_id_i == id) begin
+              response_cycle = copy_cycle;
+            end
+            if (commit_trace_i[thread][0].valid === 1'b1 &&
+                commit_trace_i[thread][0].pc == pc) begin
+              retired = 1'b1;
+              break;
+            end
+            if (fault_fatal_i === 1'b1) break;
+            if (fault_event_valid_i === 1'b1 && fault_event_class_i == EVENT_CORRECTED) begin
+              copy_failed($sformatf("corrected event before the AMO at %h retired", pc));
+            end
+          end
+
+          if (copy_bits == 1) begin
+            if (!retired) begin
+              copy_failed($sformatf("AMO at %h did not retire from its corrected copy%s", pc,
+                                    fault_fatal_i === 1'b1 ? ", fatal stop" : ""));
+              continue;
+            end
+            copy_retired++;
+            $display("upset kept copy %0d: AMO at %h retired, response at cycle %0d", copy_cycle,
+                     pc, response_cycle);
+
+            // Take the first event after the retirement. The interface gives two
+            // cycles from the detection, which may be the compare read or the
+            // retirement itself.
+            copy_read_due = 1'b1;
+            corrected = 1'b0;
+            for (longint unsigned after = 1; after <= CORRECTED_DELAY; after++) begin
+              @(posedge clk_i);
+              if (fault_event_valid_i === 1'b1) begin
+                if (fault_event_class_i == EVENT_CORRECTED) begin
+                  corrected = 1'b1;
+                  copy_corrected++;
+                  $display("upset kept copy %0d: corrected event %0d cycles after the retirement",
+                           copy_cycle, after);
+                end else begin
+                  copy_failed($sformatf("event %s %0d cycles after the retirement",
+                                        fault_event_class_i.name(), after));
+                end
+                break;
+              end
+            end
+            if (!corrected) begin
+              copy_failed($sformatf("no corrected event within %0d cycles of the AMO at %h",
+                                    CORRECTED_DELAY, pc));
+            end
+          end else begin
+            // The stop may come before the response, because nothing says when the
+            // copy is checked
+            if (retired) begin
+              copy_failed($sformatf("AMO at %h retired from an uncorrectable copy", pc));
+            end else if (fault_fatal_i !== 1'b1) begin
+              copy_failed($sformatf("no fatal stop within %0d cycles of the flip", COPY_WAIT));
+            end else begin
+              copy_stops++;
+              $display("upset kept copy %0d: fatal stop %0d cycles after the flip, %s", copy_cycle,
+                       waited, response_cycle == 0 ? "before the response" : $sformatf(
+                       "%0d cycles after the response", copy_cycle - response_cycle));
+            end
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Error registers read after an event. The read after a corrected copy
+  // must show a corrected map error, of the access's thread in split mode.
+  function automatic void copy_registers(logic [APB_DATA_W-1:0] err_status,
+                                         logic [APB_DATA_W-1:0] syndrome);
+    if (!copy_enabled || !copy_read_due) return;
+    copy_read_due = 1'b0;
+    copy_reads++;
+    if (!err_status[ERR_MAP_CORRECTED]) begin
+      copy_failed($sformatf("ERR_STATUS %h after a corrected copy", err_status));
+    end
+    if (!syndrome[31] || syndrome[19:16] != 4'(ERR_MAP_CORRECTED) ||
+        (copy_thread_known && syndrome[20] != copy_thread)) begin
+      copy_failed($sformatf("ERR_SYNDROME %h after a corrected copy of thread %0d", syndrome,
+                            copy_thread));
+    end
+  endfunction
+
+  // Counts and the registers at the end of the run
+  function automatic int unsigned copy_report(logic [APB_DATA_W-1:0] status,
+                                              logic [APB_DATA_W-1:0] err_status,
+                                              logic [APB_DATA_W-1:0] syndrome,
+                                              logic [APB_DATA_W-1:0] cnt_corrected);
+    if (!copy_enabled) return 0;
+    $display("upset: %0d kept AMOs, %0d copies flipped, %0d retired, %0d corrected events",
+             copy_kept, copy_flips, copy_retired, copy_corrected);
+    $display("upset: %0d fatal stops, %0d register reads", copy_stops, copy_reads);
+    $display("upset: STATUS %h ERR_STATUS %h ERR_SYNDROME %h CNT_CORRECTED %0d", status,
+             err_status, syndrome, cnt_corrected);
+    if (copy_flips == 0) copy_failed("no kept copy was flipped");
+    if (copy_bits == 1) begin
+      if (copy_reads != copy_flips) begin
+        copy_failed($sformatf("%0d of %0d corrected reports read back", copy_reads, copy_flips));
+      end
+      if (cnt_corrected != APB_DATA_W'(copy_corrected)) begin
+        copy_failed($sformatf("CNT_CORRECTED %0d for %0d corrected copies", cnt_corrected,
+                              copy_corrected));
+      end
+    end else begin
+      if (copy_stops != 1) copy_failed("the uncorrectable copy did not end in a fatal stop");
+      if (!status[3]) copy_failed($sformatf("STATUS %h without the fatal bit", status));
+      if (!err_status[ERR_MAP_COMMITTED]) begin
+        copy_failed($sformatf("ERR_STATUS %h without a committed-map error", err_status));
+      end
+      if (!syndrome[31] || syndrome[19:16] != 4'(ERR_MAP_COMMITTED) ||
+          syndrome[20] != copy_thread) begin
+        copy_failed($sformatf("ERR_SYNDROME %h, a committed-map error of thread %0d expected",
+                              syndrome, copy_thread));
+      end
+      if (copy_corrected != 0) copy_failed("corrected event for an uncorrectable copy");
+    end
+    return copy_failures;
+  endfunction
+
 endmodule
