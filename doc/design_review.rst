@@ -462,7 +462,11 @@ too.
        after the recovery, the AMO retires with the copied fields and no
        error), top-level ``upset_kept_amo`` and ``upset_kept_amo_red`` (a
        retirement field of an outstanding AMO's entry upset after the
-       recovery, state checked against the reference model)
+       recovery, state checked against the reference model),
+       ``upset_kept_copy`` and ``upset_kept_copy_red`` (one bit of the copy
+       flipped, corrected and reported), ``upset_kept_copy_fatal`` and
+       ``upset_kept_copy_fatal_red`` (two bits flipped, fatal stop, a known
+       issue)
    * - CL-5
      - A kept AMO retired with its refetch after the restart had been sent,
        so one recovery used two restart identifiers.

@@ -255,10 +255,24 @@ rules and run times of the protocol models are given in the specification
   but no limit on how long `ifetch_req_ready_i` may stay low, and the
   specification's sizing of the restart identifiers covers a hold-off of up
   to 72 cycles.
-- No test upsets the kept copy of a performed access itself, so its
-  correction of a single flipped bit and the fatal report of an
-  uncorrectable copy are not exercised. The runs upset the reorder-buffer
-  entry of the kept access instead (`upset_kept_amo`, `upset_kept_amo_red`).
+- `upset_kept_copy_fatal` and `upset_kept_copy_fatal_red` fail, and are
+  listed in `TOP_KNOWN_ISSUES`. Two bits flipped in the kept copy of a
+  waiting AMO stop the core as the specification says (committed-map error
+  of thread 0 in `FATAL_CAUSE`, `ERR_STATUS`, `ERR_SYNDROME` and `STATUS`,
+  the AMO's PC in `FATAL_PC`, the AMO not retired), and the testbench
+  passes every check of its own. The AMO's response then arrives 20 cycles
+  after the stop and completes the AMO's reorder-buffer entry (both copies'
+  entries in redundant mode), which is free after the stop, so the
+  reorder-buffer checker's `a_complete_live` fails. The
+  specification does not say what becomes of a response that is still
+  outstanding at a fatal stop.
+- The specification does not give the cycle in which the kept copy is
+  checked. A single flipped bit is reported by a corrected event one cycle
+  after the access retires, which `upset_kept_copy` accepts as the
+  interface's two cycles from a detection in the compare read. Two flipped
+  bits stop the core three cycles after the flip, before the response
+  arrives. The syndrome bits 15:0 of a kept-copy report and, in redundant
+  mode, its thread bit are not specified, so the runs do not check them.
 - The core keeps `menvcfg.FIOM` writable and makes `hpmcounter3` to `31`
   illegal in U mode, where Spike keeps FIOM at 0 and lets `mcounteren`
   enable those counters. The architecture leaves both open, so `privilege`,
