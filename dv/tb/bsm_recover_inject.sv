@@ -591,8 +591,9 @@ module bsm_recover_inject
       $display("recover: the kept AMO at %h was left at the fatal stop", access_pc);
     end
     if (amo_requests != amo_retired + amo_errors + amo_left) begin
-      $display("CHECK FAILED: recover: %0d AMO requests for %0d AMOs, %0d error responses and %0d left at a fatal stop",
-               amo_requests, amo_retired, amo_errors, amo_left);
+      $display("CHECK FAILED: recover: %0d AMO requests for %0d AMOs, %0d error responses %s",
+               amo_requests, amo_retired, amo_errors, $sformatf(
+               "and %0d left at a fatal stop", amo_left));
       failed++;
     end
     if (amo_errors != 0 && amo_errors != store_faults) begin
