@@ -408,7 +408,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 # of them is printed and counted apart, and does not fail test-top.
 # upset_kept_copy_fatal and upset_kept_copy_fatal_red fail the reorder-buffer
 # checker's a_complete_live, because the response of the AMO that the fatal
-# stop found waiting completes an entry that the stop freed.
+# stop found waiting completes an entry that is free after the stop.
 TOP_KNOWN_ISSUES := upset_kept_copy_fatal upset_kept_copy_fatal_red
 
 # Every directed program, kernel and random seed, then a summary
