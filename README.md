@@ -121,7 +121,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 pass, the reorder buffer's on each of its 8 seeds (19 runs) | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 153 of 153 pass in `.ci/run` on the tree before the kept-copy upset runs, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits). Of the 4 kept-copy runs added since, `upset_kept_copy` and `upset_kept_copy_red` pass and the two fatal runs fail (see Known issues), each run alone | `make test-top` |
+| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch) | all pass | 155 of 157 pass on this tree, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the corrected kept-copy runs. `upset_kept_copy_fatal` and `upset_kept_copy_fatal_red` fail (see Known issues) | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
