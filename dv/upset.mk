@@ -8,9 +8,12 @@ UPSET_MAX_CYCLES ?= 2000000
 
 # The unit checkers are left out because an upset breaks the invariants they
 # assert until the core has recovered. The scoreboard still checks every
-# retirement. The testbench file list holds the injector, which stays idle
+# retirement. The rename hold checker stays in, because it reads only
+# pipeline and port signals, and these runs are the ones that raise rename
+# errors. The testbench file list holds the injector, which stays idle
 # without +UPSETS.
-UPSET_SIM_FILES := -f $(TOP_RTL_FILES) -f $(TOP_TB_FILES)
+UPSET_CHECKER_FILES := dv/assert/bsm_rename_hold_checker.sv
+UPSET_SIM_FILES := -f $(TOP_RTL_FILES) $(UPSET_CHECKER_FILES) -f $(TOP_TB_FILES)
 
 # CI sample
 UPSET_CI_COUNT ?= 60
