@@ -101,6 +101,31 @@ module bsm_rename_hold_checker
     end
   end
 
+  // Count the lookups followed and the entries held behind them
+  int unsigned lookups_followed = 0;
+  int unsigned entries_marked = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!error_q[t] && detected[t] && !error_killed[t]) lookups_followed++;
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if ((open_q[t] || ds_behind_hold[k]) && rob_dispatch[k].valid
+              && rob_dispatch[k].thread == t[0] && !flush[t].valid && !error_killed[t]) begin
+            entries_marked++;
+          end
+        end
+      end
+    end
+  end
+
+  final
+    $display(
+        "rename hold checker: %0d erroneous lookups followed, %0d entries dispatched behind them",
+        lookups_followed,
+        entries_marked
+    );
+
   // Nothing behind an erroneous lookup retires
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     for (genvar j = 0; j < GROUP_WIDTH; j++) begin : g_slot

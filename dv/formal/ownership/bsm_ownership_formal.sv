@@ -535,6 +535,24 @@ module bsm_ownership_formal
     end
   end
 
+  // Check the free lists' registered write indices against their tails
+  logic write_index_match;
+
+  always_comb begin
+    write_index_match = 1'b1;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (g_freelist[0].u_freelist.write_index_q[k][PREG_W-1:0] != tail[0][PREG_W-1:0] + PREG_W'(k)
+          || g_freelist[1].u_freelist.write_index_q[k][PREG_W-1:0]
+          != tail[1][PREG_W-1:0] + PREG_W'(k)) begin
+        write_index_match = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) assert (write_index_match);
+  end
+
   always_comb begin
     if (rst_ni && ready) begin
       assert (maps_distinct);
@@ -555,8 +573,9 @@ module bsm_ownership_formal
     loading_sane = 1'b1;
     for (int p = 0; p < NUM_PREGS; p++) begin
       if (alloc[p] != (init_q != '0 && p < MAPPED)) loading_sane = 1'b0;
-      if (inflight[p] || tag[p] != '0) loading_sane = 1'b0;
+      if (inflight[p] || u_regstate.tag_q[p] != '0) loading_sane = 1'b0;
     end
+    if (u_regstate.late_valid_q != '0) loading_sane = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       int loaded;
       loaded = int'(init_q) * GROUP_WIDTH < SPARE ? int'(init_q) * GROUP_WIDTH : SPARE;
