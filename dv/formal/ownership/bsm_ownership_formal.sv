@@ -457,6 +457,23 @@ module bsm_ownership_formal
   logic model_sane;
   logic committed_mapped;
   logic inflight_placed;
+  logic write_index_match;
+
+  // Each free list writes its pushes at the registered copies of tail + k
+  always_comb begin
+    write_index_match = 1'b1;
+    for (int k = 0; k < GROUP_WIDTH; k++) begin
+      if (g_freelist[0].u_freelist.write_index_q[k][PREG_W-1:0] != tail[0][PREG_W-1:0] + PREG_W'(k)
+          || g_freelist[1].u_freelist.write_index_q[k][PREG_W-1:0]
+          != tail[1][PREG_W-1:0] + PREG_W'(k)) begin
+        write_index_match = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) assert (write_index_match);
+  end
 
   always_comb begin
     committed_mapped = 1'b1;
@@ -533,24 +550,6 @@ module bsm_ownership_formal
         end
       end
     end
-  end
-
-  // Check the free lists' registered write indices against their tails
-  logic write_index_match;
-
-  always_comb begin
-    write_index_match = 1'b1;
-    for (int k = 0; k < GROUP_WIDTH; k++) begin
-      if (g_freelist[0].u_freelist.write_index_q[k][PREG_W-1:0] != tail[0][PREG_W-1:0] + PREG_W'(k)
-          || g_freelist[1].u_freelist.write_index_q[k][PREG_W-1:0]
-          != tail[1][PREG_W-1:0] + PREG_W'(k)) begin
-        write_index_match = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) assert (write_index_match);
   end
 
   always_comb begin
