@@ -8,17 +8,18 @@ module bsm_ownership_checker
     localparam int unsigned DEPTH = 1 << PREG_W,
     localparam int unsigned ARCH_REGS = NUM_AREGS - 1
 ) (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input config_e                                          cfg_i,
-    input logic                                             busy_o,
-    input logic     [NUM_THREADS-1:0][DEPTH-1:0][PREG_W:0]  fl_entry,
-    input logic     [NUM_THREADS-1:0][    PTR_W:0]          fl_commit,
-    input logic     [NUM_THREADS-1:0][    PTR_W:0]          fl_spec,
-    input logic     [NUM_THREADS-1:0][    PTR_W:0]          fl_tail,
-    input logic     [  NUM_PREGS-1:0]                       alloc,
-    input logic     [  NUM_PREGS-1:0]                       inflight,
-    input logic     [  NUM_PREGS-1:0]                       owner
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input config_e                                              cfg_i,
+    input logic                                                 busy_o,
+    input logic    [NUM_THREADS-1:0][      DEPTH-1:0][PREG_W:0] fl_entry,
+    input logic    [NUM_THREADS-1:0][        PTR_W:0]           fl_commit,
+    input logic    [NUM_THREADS-1:0][        PTR_W:0]           fl_spec,
+    input logic    [NUM_THREADS-1:0][        PTR_W:0]           fl_tail,
+    input logic    [  NUM_PREGS-1:0]                            alloc,
+    input logic    [  NUM_PREGS-1:0]                            inflight,
+    input logic    [  NUM_PREGS-1:0]                            owner,
+    input logic    [NUM_THREADS-1:0][GROUP_WIDTH-1:0][PREG_W:0] fl_write_index
 );
 
   // Configuration the last rebuild used
@@ -41,13 +42,13 @@ module bsm_ownership_checker
   // instead of per-register counts, because this block runs in every cycle of
   // every top-level run and was the largest share of their simulation time.
   always @(negedge clk_i) begin
-    logic [NUM_PREGS-1:0] held;
-    logic [NUM_PREGS-1:0] free;
-    logic [NUM_PREGS-1:0] flight_bad;
-    logic                 distinct;
-    logic                 sized;
-    int unsigned          in_flight;
-    int unsigned          runs;
+    logic        [NUM_PREGS-1:0] held;
+    logic        [NUM_PREGS-1:0] free;
+    logic        [NUM_PREGS-1:0] flight_bad;
+    logic                        distinct;
+    logic                        sized;
+    int unsigned                 in_flight;
+    int unsigned                 runs;
 
     held = '0;
     free = '0;
@@ -64,9 +65,9 @@ module bsm_ownership_checker
       int unsigned share;
       int unsigned walk;
 
-      size = fl_tail[t][PTR_W-1:0] - fl_commit[t][PTR_W-1:0];
+      size   = fl_tail[t][PTR_W-1:0] - fl_commit[t][PTR_W-1:0];
       popped = fl_spec[t][PTR_W-1:0] - fl_commit[t][PTR_W-1:0];
-      share = thread_runs(built_cfg_q, t[0]) ? int'(preg_share(built_cfg_q, t[0])) - ARCH_REGS : 0;
+      share  = thread_runs(built_cfg_q, t[0]) ? int'(preg_share(built_cfg_q, t[0])) - ARCH_REGS : 0;
       if (thread_runs(built_cfg_q, t[0])) runs++;
       if (int'(size) != share || popped > size) sized = 1'b0;
       mine = alloc & inflight & (t[0] ? owner : ~owner);
@@ -75,7 +76,7 @@ module bsm_ownership_checker
       walk = (int'(size) < DEPTH) ? int'(size) : DEPTH;
       for (int i = 0; i < walk; i++) begin
         logic [PREG_W-1:0] preg;
-        preg = fl_entry[t][(int'(fl_commit[t][PREG_W-1:0]) + i) % DEPTH][PREG_W-1:0];
+        preg = fl_entry[t][(int'(fl_commit[t][PREG_W-1:0])+i)%DEPTH][PREG_W-1:0];
         if (int'(preg) >= NUM_PREGS) begin
           distinct = 1'b0;
         end else begin
@@ -96,8 +97,11 @@ module bsm_ownership_checker
     flight_owned <= flight_bad == '0;
     none_lost <= (held | alloc) == '1;
     windows_sized <= sized;
-    committed_counted <= $countones(alloc & ~inflight) == runs * ARCH_REGS
-                         && $countones(inflight) == in_flight;
+    committed_counted <= $countones(
+        alloc & ~inflight
+    ) == runs * ARCH_REGS && $countones(
+        inflight
+    ) == in_flight;
   end
 
   // Ownership properties, outside the rebuild
@@ -123,6 +127,15 @@ module bsm_ownership_checker
   assert property (owned(committed_counted))
   else $error("committed or in-flight registers do not add up");
 
+  // Each free list writes its pushes behind its tail, in every cycle
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_write_index
+    for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_slot
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          fl_write_index[t][k][PREG_W-1:0] == fl_tail[t][PREG_W-1:0] + PREG_W'(k))
+      else $error("free list %0d write index %0d is not its tail plus %0d", t, k, k);
+    end
+  end
+
 endmodule
 
 bind bsm_rename bsm_ownership_checker u_ownership_checker (
@@ -130,13 +143,16 @@ bind bsm_rename bsm_ownership_checker u_ownership_checker (
     .rst_ni,
     .cfg_i,
     .busy_o,
-    .fl_entry ({g_freelist[1].u_freelist.entry_q, g_freelist[0].u_freelist.entry_q}),
+    .fl_entry({g_freelist[1].u_freelist.entry_q, g_freelist[0].u_freelist.entry_q}),
     .fl_commit({g_freelist[1].u_freelist.commit_q, g_freelist[0].u_freelist.commit_q}),
-    .fl_spec  ({g_freelist[1].u_freelist.spec_ptr_o, g_freelist[0].u_freelist.spec_ptr_o}),
-    .fl_tail  ({g_freelist[1].u_freelist.tail_q, g_freelist[0].u_freelist.tail_q}),
-    .alloc    (u_regstate.alloc_o),
-    .inflight (u_regstate.inflight_q),
-    .owner    (u_regstate.owner_q)
+    .fl_spec({g_freelist[1].u_freelist.spec_ptr_o, g_freelist[0].u_freelist.spec_ptr_o}),
+    .fl_tail({g_freelist[1].u_freelist.tail_q, g_freelist[0].u_freelist.tail_q}),
+    .alloc(u_regstate.alloc_o),
+    .inflight(u_regstate.inflight_q),
+    .owner(u_regstate.owner_q),
+    .fl_write_index({
+      g_freelist[1].u_freelist.write_index_q, g_freelist[0].u_freelist.write_index_q
+    })
 );
 
 // verilator coverage_on
