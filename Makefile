@@ -120,6 +120,25 @@ formal-runs: $(addprefix formal-,$(FORMAL_PROOFS))
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@bash dv/scripts/run_formal.sh run $(BUILD)/formal $(FORMAL_KNOWN_ISSUES) $*
 
+# Unbounded attempts at the bounded proofs, outside CI. Each may use far more
+# than the CI budget, so each gets a processor-time limit (seconds).
+FORMAL_UNBOUNDED := ownership_prove store_release_prove
+FORMAL_UNBOUNDED_CPU ?= 2400
+FORMAL_UNBOUNDED_TIMEOUT ?= 10800
+
+.PHONY: formal-unbounded $(addprefix formal-,$(FORMAL_UNBOUNDED))
+
+formal-unbounded: $(addprefix formal-,$(FORMAL_UNBOUNDED))
+
+formal-ownership_prove: FORMAL_UNBOUNDED_SCRIPT := dv/formal/ownership/ownership_prove.sby
+formal-store_release_prove: FORMAL_UNBOUNDED_SCRIPT := dv/formal/store_release/store_release_prove.sby
+
+$(addprefix formal-,$(FORMAL_UNBOUNDED)): formal-%:
+	@FORMAL_CPU_LIMIT=$(FORMAL_UNBOUNDED_CPU) FORMAL_TIMEOUT=$(FORMAL_UNBOUNDED_TIMEOUT) \
+	  bash dv/scripts/run_formal.sh run $(BUILD)/formal $(FORMAL_KNOWN_ISSUES) $* \
+	  $(FORMAL_UNBOUNDED_SCRIPT)
+	@[ "$$(cat $(BUILD)/formal/$*.result)" = PASS ]
+
 # Split-mode throughput windows. The recipe is marked as recursive, so that
 # the make that the script starts draws its jobs from the caller's pool.
 throughput:

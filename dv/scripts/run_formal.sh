@@ -12,9 +12,11 @@ known_reason() {
   [ -f "$known" ] && awk -F'\t' -v proof="$1" '$1 == proof { print $2 }' "$known"
 }
 
-# Run one proof and count it only when the solver ran to PASS
+# Run one proof and count it only when the solver ran to PASS. A second
+# argument names a script outside the proof's own file, and FORMAL_CPU_LIMIT
+# caps the processor seconds of each process of the run.
 run_proof() {
-  local proof=$1 script="dv/formal/$1/$1.sby" log="$out/$1.log" start status verdict
+  local proof=$1 script=${2:-dv/formal/$1/$1.sby} log="$out/$1.log" start status verdict
   echo "formal: $proof"
   start=$(date +%s)
   if [ ! -f "$script" ]; then
@@ -22,7 +24,10 @@ run_proof() {
     echo FAIL > "$out/$proof.result"
     return
   fi
-  timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$out/$proof" "$script" >"$log" 2>&1
+  (
+    [ -n "${FORMAL_CPU_LIMIT:-}" ] && ulimit -t "$FORMAL_CPU_LIMIT"
+    timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$out/$proof" "$script"
+  ) >"$log" 2>&1
   status=$?
   verdict=$(cut -d' ' -f1 "$out/$proof/status" 2>/dev/null)
   if [ "$status" -eq 0 ] && [ "$verdict" = "PASS" ]; then
@@ -38,7 +43,7 @@ run_proof() {
 
 case $mode in
   run)
-    run_proof "$1"
+    run_proof "$@"
     ;;
   summary)
     passed=0
