@@ -275,11 +275,21 @@ rules and run times of the protocol models are given in the specification
   fetch queue's shift waits for it.
 - Rename's error reports reach the controller two cycles after the
   detection. The retirement hold then starts in the same cycle in which the
-  first younger micro-op could retire, with no cycle to spare. The rename
-  checker's `a_younger_held` assertion, which runs in every top-level run and
-  in the rename unit testbench, follows the physical registers of the younger
-  micro-ops, so it covers only those that write a register. It does not run
-  in the reorder-buffer unit testbench, which has no rename unit.
+  first younger micro-op could retire, with no cycle to spare.
+  `bsm_rename_hold_checker` (`a_younger_uop_held`) follows every entry that
+  the thread dispatches behind an erroneous lookup, stores, branches and
+  system instructions included, and it runs in every top-level run and in
+  the upset runs. It is not compiled into the unit testbenches, because none
+  has both rename and the reorder buffer. In the rename unit testbench only
+  the rename checker's `a_younger_held` runs, which follows the physical
+  registers of the younger micro-ops, so it covers only those that write a
+  register. Only a micro-op that dispatch writes complete (a system
+  instruction or one with an exception) can reach retirement before the
+  recovery flush, and no run places one right behind an erroneous lookup. A
+  copy of the reorder buffer that let system instructions retire through the
+  hold passed `upset_map_both_double` and `upset_map_both`, so that part of
+  the hold is unchecked by any run (`dv/README.rst`, Rename error
+  hold).
 - The reorder buffer's write cycle still folds two parities of the entry
   (the next PC's and the payload's), which rename 2 could form a stage
   earlier.
