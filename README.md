@@ -94,6 +94,7 @@ says which tool runs each step.
 | `make test-top` | Every top-level program, split and redundant (`dv/README.rst`) |
 | `make coverage` | Line, branch and cover-point coverage of the top-level runs and unit testbenches under Verilator, exclusions in `dv/coverage/exclusions.tsv` |
 | `make formal` | The SymbiYosys proofs at the proof sizes, known failing proofs in `dv/formal/known_issues.tsv` (`dv/formal/README.rst`) |
+| `make formal-unbounded` | The unbounded attempts at the ownership and store release proofs, 40 minutes of processor time each (outside CI) |
 | `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
 | `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
 | `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
@@ -136,6 +137,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
+| Unbounded proofs of register ownership and of plain-store release on the proof-size build, by `abc pdr` within 40 minutes of processor time each | decided | not decided (see Known issues). Proved on their own: each free list holds its share, and every write carries hart 0 | `make formal-unbounded` (its scripts, run directly, `dv/formal/README.rst`) |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
 | `.ci/run` wall time | under 30 minutes on 8 cores | 27.0 minutes on eight cores, every suite passing (336 passed, 0 failed). About 125 minutes on two cores (missed, see Known issues) | `.ci/run` |
@@ -235,14 +237,19 @@ rules and run times of the protocol models are given in the specification
   12 cycles after the broadcast. No top-level run has shown this: the queue
   held at most 3 updates in any measured run, and at most 1 at a recovery.
 - The register ownership proof is bounded to 7 steps on the proof-size
-  build (`BSM_TINY`), because the one unbounded attempt was not decided
-  within far more than the CI budget, and it does not cover mode switches or
-  the parked configuration. The store release properties are checked by
-  three bounded proofs on the proof-size build, each to the first cycle in
-  which its kind of write can leave plus one: plain stores to 10 cycles,
-  device stores and AMOs to 9 cycles and SCs to 12 cycles. No unbounded
-  proof of that harness was decided, so later releases are checked only by
-  the concurrent twin in every top-level run. The harness dispatches and
+  build (`BSM_TINY`), and it does not cover mode switches or the parked
+  configuration. The unbounded attempt (`make formal-unbounded`, `abc pdr`
+  with the strengthening invariants) was stopped at 40 minutes of processor
+  time. The properties it proved on their own are that each free list holds
+  its thread's share and four of its helper invariants. It did not prove
+  that no register is lost or held twice. The store release properties are checked by three bounded proofs
+  on the proof-size build, each to the first cycle in which its kind of
+  write can leave plus one: plain stores to 10 cycles, device stores and
+  AMOs to 9 cycles and SCs to 12 cycles. The unbounded attempt at the
+  plain-store part, with no invariant of the unit added, was stopped at 40
+  minutes of processor time, having proved only that every write carries
+  hart 0. Later releases are therefore checked only by the concurrent twin
+  in every top-level run. The harness dispatches and
   retires one micro-op per group, keeps addresses below 64, data below 256
   and PCs below 256, and assumes rules of the issue queue, reorder buffer and
   thread select that no proof covers. The store release checker asserts
