@@ -1408,9 +1408,22 @@ module tb_lsu;
     if (load_confirm_o.valid && !load_confirm_o.hit) cancels++;
   endtask
 
+  // Run one cycle of the random phases in the process below, which holds the
+  // only copy of the input and output models. The random draws of those
+  // models come from that process's own generator.
+  logic step_busy = 1'b0;
+  logic step_dispatching;
+
   task automatic step(logic dispatching);
+    step_dispatching = dispatching;
+    step_busy = 1'b1;
+    wait (!step_busy);
+  endtask
+
+  always begin : step_process
+    wait (step_busy);
     @(negedge clk_i);
-    dispatch_enable = dispatching;
+    dispatch_enable = step_dispatching;
     drive_inputs();
     #1;
     sample_outputs();
@@ -1418,7 +1431,8 @@ module tb_lsu;
     count_coverage();
     mark_pending_last = mark_pending_o;
     cycle++;
-  endtask
+    step_busy = 1'b0;
+  end
 
   // Record the directed cases, which drive the unit one cycle at a time. The
   // memory model below answers the accepted requests in order of acceptance.
@@ -1530,8 +1544,20 @@ module tb_lsu;
     dmem_rsp_error_i = 1'b0;
   endtask
 
-  // Run one cycle with the inputs set so far and record the outputs
+  // Run one cycle with the inputs set so far and record the outputs. The
+  // cycle runs in the process below, and a call only hands it over and waits,
+  // because Verilator copies a task's body into each of its callers, and the
+  // directed cases call this one from more than a hundred places.
+  logic d_step_busy = 1'b0;
+
   task automatic d_step();
+    d_step_busy = 1'b1;
+    wait (!d_step_busy);
+  endtask
+
+  always begin : d_step_process
+    d_completion_t completion;
+    wait (d_step_busy);
     if (!d_hold_responses && d_rsp_id.size() > 0 && d_rsp_due[0] <= cycle) begin
       dmem_rsp_valid_i = 1'b1;
       dmem_rsp_id_i = DMEM_ID_W'(d_rsp_id.pop_front());
@@ -1543,7 +1569,6 @@ module tb_lsu;
     if (dmem_req_valid_o && dmem_req_ready_i) d_accept();
     for (int port = 0; port < 2; port++) begin
       if (complete_o[port].valid) begin
-        d_completion_t completion;
         completion.cycle = cycle;
         completion.thread = complete_o[port].thread;
         completion.rob_idx = complete_o[port].rob_idx;
@@ -1558,7 +1583,8 @@ module tb_lsu;
     @(negedge clk_i);
     d_idle();
     cycle++;
-  endtask
+    d_step_busy = 1'b0;
+  end
 
   task automatic d_steps(int count);
     repeat (count) d_step();
