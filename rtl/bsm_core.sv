@@ -524,6 +524,7 @@ module bsm_core
       .flush_i              (flush),
       .br_clear_i           (br_clear),
       .store_release_allow_i(store_release_allow),
+      .halted_i             (fault_fatal_o),
       .dev_base_i           (dev_base),
       .dev_mask_i           (dev_mask),
       .sq_drained_o         (sq_drained),

@@ -25,6 +25,7 @@ module bsm_lsu_wb
     input  logic                            perform_pair_i,
     input  pending_preg_t                   perform_twin_preg_i,
     input  logic          [NUM_THREADS-1:0] retire_any_i,
+    input  logic                            halted_i,
     output logic                            wakeup_valid_o,
     output logic          [     PREG_W-1:0] wakeup_preg_o,
     output wb_t                             wb_o,
@@ -291,7 +292,7 @@ module bsm_lsu_wb
 
   // Broadcast the result that enters writeback
   assign wakeup_valid_o = wb_slot_d.valid && wb_slot_d.rd_used && !wb_slot_d.exc_valid &&
-      !(wb_from_l3 && l3_spec_i);
+      !(wb_from_l3 && l3_spec_i) && !halted_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,13 +321,16 @@ module bsm_lsu_wb
   // of a killed load is free, and only micro-ops of the same broadcast read it.
   assign wb_killed = !wb_slot_q.keep && is_killed(flush_i, wb_slot_q.thread, wb_slot_q.br_mask);
 
+  // Write and complete nothing once the core has stopped. The response of a
+  // performed access still updates its queue entry, but the fatal flush has
+  // freed its reorder-buffer entry, and a kept slot is not killed by a flush.
   always_comb begin
     wb_o = '0;
-    wb_o.valid = wb_slot_q.valid && wb_slot_q.rd_used && !wb_slot_q.exc_valid;
+    wb_o.valid = wb_slot_q.valid && wb_slot_q.rd_used && !wb_slot_q.exc_valid && !halted_i;
     wb_o.prd = wb_slot_q.prd;
     wb_o.value = wb_slot_q.value;
     complete_o = '0;
-    complete_o.valid = wb_slot_q.valid && !wb_killed;
+    complete_o.valid = wb_slot_q.valid && !wb_killed && !halted_i;
     complete_o.thread = wb_slot_q.thread;
     complete_o.rob_idx = wb_slot_q.rob_idx;
     complete_o.value = wb_slot_q.value;
@@ -341,7 +345,8 @@ module bsm_lsu_wb
       store_err_addr_q <= '0;
     end else begin
       err_q <= '0;
-      if (dmem_rsp_valid_i && id_rsp_entry_i.kind == REQ_STORE && dmem_rsp_error_i) begin
+      if (dmem_rsp_valid_i && id_rsp_entry_i.kind == REQ_STORE && dmem_rsp_error_i &&
+          !halted_i) begin
         err_q.valid <= 1'b1;
         err_q.kind <= ERR_STORE_RESPONSE;
         err_q.thread <= id_rsp_entry_i.thread;

@@ -120,6 +120,7 @@ module bsm_store_release_formal
       .flush_i,
       .br_clear_i,
       .store_release_allow_i,
+      .halted_i             (1'b0),
       .dev_base_i           (DEVICE_BASE),
       .dev_mask_i           (DEVICE_MASK),
       .sq_drained_o         (),

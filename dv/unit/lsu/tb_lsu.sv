@@ -120,6 +120,10 @@ module tb_lsu;
   logic [XLEN-1:0] dmem_rsp_rdata_i;
   logic dmem_rsp_error_i;
 
+  // Leave the fatal stop to the top-level runs
+  logic halted_i;
+  assign halted_i = 1'b0;
+
   bsm_lsu dut (
       .flush_i   ({decode_flush(flush_i[1]), decode_flush(flush_i[0])}),
       .br_clear_i({decode_clear(br_clear_i[1]), decode_clear(br_clear_i[0])}),
