@@ -467,8 +467,8 @@ too.
        recovery, state checked against the reference model),
        ``upset_kept_copy`` and ``upset_kept_copy_red`` (one bit of the copy
        flipped, corrected and reported), ``upset_kept_copy_fatal`` and
-       ``upset_kept_copy_fatal_red`` (two bits flipped, fatal stop, a known
-       issue)
+       ``upset_kept_copy_fatal_red`` (two bits flipped, fatal stop, the
+       AMO's response after the stop completes no entry)
    * - CL-5
      - A kept AMO retired with its refetch after the restart had been sent,
        so one recovery used two restart identifiers.

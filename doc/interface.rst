@@ -161,9 +161,12 @@ response by its identifier.
 Every request gets exactly one response, identified by ``dmem_rsp_id_i``, in
 any order. The core accepts a response in every cycle and never reuses an
 identifier until its response has arrived, so at most eight requests are
-outstanding. A hit must respond exactly three cycles after acceptance (the
-core times its load wakeup to it). Any later response is treated as a miss.
-No response may come earlier, not even one for an access that joins a miss
+outstanding. This also holds after a fatal stop. A response that arrives once
+``fault_fatal_o`` is high is accepted and then discarded: it changes no
+architectural state and raises no report, even when it carries an error for a
+store. A hit must respond exactly three cycles after acceptance (the core
+times its load wakeup to it). Any later response is treated as a miss. No
+response may come earlier, not even one for an access that joins a miss
 already in progress.
 
 Data is lane-aligned: byte ``i`` of ``dmem_req_wdata_o``,

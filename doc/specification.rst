@@ -658,6 +658,15 @@ After a fatal stop the controller holds the release of every committed store
 of both threads, so no store reaches the data port once ``fault_fatal_o`` is
 high.
 
+Requests that the data port accepted before the stop still get their
+responses, and the core accepts each of them as at any other time. From the
+cycle in which ``fault_fatal_o`` rises, a response writes no register,
+completes no reorder-buffer entry and raises no error report or fault event.
+An error response to a store that left before the stop is dropped as well.
+This holds for an AMO, SC or device access that a recovery kept, because the
+fatal flush keeps nothing and frees its entry. The stop is final, so a
+response that it leaves unused is never needed again.
+
 Recovery during a performed access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -695,15 +704,15 @@ error when the access retires. An uncorrectable copy, or a kept head that was
 never read cleanly, is reported as a committed-map error, which is fatal,
 because the access can be neither retired safely nor performed again.
 
-The response is accepted as at any other time. A good response writes the
-destination and completes the entry, and the access retires without the
-refetch with which an AMO, LR or SC otherwise retires, because the restart has
-already fetched its next PC. An error response makes the access trap at
-itself, and the trap's thread flush replaces the restart. The replay bound
-then no longer applies to that thread, and the other thread's restart keeps
-the bound of 24 cycles from the detection. Retirement of the
-kept access does not free a fetch target queue entry, because the recovery
-has already cleared the queue.
+The response is accepted as at any other time. Unless the core has stopped
+after a fatal fault, a good response writes the destination and completes the
+entry, and the access retires without the refetch with which an AMO, LR or SC
+otherwise retires, because the restart has already fetched its next PC. An
+error response makes the access trap at itself, and the trap's thread flush
+replaces the restart. The replay bound then no longer applies to that thread,
+and the other thread's restart keeps the bound of 24 cycles from the
+detection. Retirement of the kept access does not free a fetch target queue
+entry, because the recovery has already cleared the queue.
 
 The rebuild starts only when no kept access is left at any head, retired or
 trapped, so the committed maps that it reads hold the access's destination.

@@ -406,10 +406,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 
 # Runs that fail for a reason in the README's known issues. A failure of one
 # of them is printed and counted apart, and does not fail test-top.
-# upset_kept_copy_fatal and upset_kept_copy_fatal_red fail the reorder-buffer
-# checker's a_complete_live, because the response of the AMO that the fatal
-# stop found waiting completes an entry that is free after the stop.
-TOP_KNOWN_ISSUES := diverge_switch_escape irq_refetch upset_kept_copy_fatal upset_kept_copy_fatal_red
+TOP_KNOWN_ISSUES := diverge_switch_escape irq_refetch
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
@@ -777,7 +774,7 @@ TOP_ARGS_upset_kept_amo_red = $(call TOP_KEPT_ARGS,amo,_red) $(TOP_MODE_LIMIT) +
 # after the acceptance, while the response is outstanding. One bit is
 # corrected and reported when the access retires, in turn in each copy of a
 # pair. Two bits in the third kept AMO, in thread 0's copy, stop the core
-# at the access.
+# at the access, and the AMO's response then arrives after the stop.
 TOP_KEPT_COPY := upset_kept_copy upset_kept_copy_red upset_kept_copy_fatal \
                  upset_kept_copy_fatal_red
 TOP_TESTS += $(TOP_KEPT_COPY)
