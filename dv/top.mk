@@ -280,6 +280,20 @@ TOP_ARGS_upset_map_both_red := $(TOP_MAP_BOTH_ARGS) +EXPECT_EVENTS=1 $(TOP_MODE_
 TOP_ARGS_upset_map_both_double := $(TOP_MAP_BOTH_ARGS) +EXPECT_EVENTS=2 +UPSET_BITS=2 \
                                   +UPSET_SPECULATIVE_MAP
 
+# Two bits of s2's speculative map entry upset in both copies, while a loop
+# reads s2 only with CSR writes, each followed by more CSR accesses and
+# fences. The rename hold checker must see system instructions behind an
+# erroneous lookup.
+TOP_DIRECTED += hold_system
+TOP_HOLD_SYSTEM := upset_hold_system
+TOP_TESTS += $(TOP_HOLD_SYSTEM)
+TOP_PROGRAM_upset_hold_system := hold_system
+TOP_FILES_upset_hold_system = $(UPSET_SIM_FILES)
+TOP_ARGS_upset_hold_system := +UPSETS=16 +UPSET_GAP=1500 +UPSET_TARGETS=map +UPSET_BOTH_COPIES \
+                              +UPSET_BITS=2 +UPSET_SPECULATIVE_MAP +UPSET_MAP_ENTRY=18 \
+                              +ALLOW_FAULT_EVENTS +EXPECT_EVENTS=2 +EXPECT_HOLD_SYSTEM \
+                              +MAX_CYCLES=400000
+
 top_program = $(if $(TOP_PROGRAM_$(1)),$(TOP_PROGRAM_$(1)),$(1))
 top_seed = $(if $(filter random_%,$(1)),$(patsubst random_%,%,$(1)),1)
 

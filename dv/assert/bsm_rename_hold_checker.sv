@@ -21,11 +21,16 @@ module bsm_rename_hold_checker
 
   localparam int unsigned ROB_SLOTS = 1 << ROB_IDX_W;
 
+  function automatic logic is_system(fu_e fu);
+    return fu inside {FU_SYSTEM, FU_CSR};
+  endfunction
+
   // Erroneous micro-op of each thread and the entries dispatched behind it
   logic [NUM_THREADS-1:0] detected;
   br_mask_t [NUM_THREADS-1:0] detected_mask;
   logic [NUM_THREADS-1:0] error_killed;
   logic [GROUP_WIDTH-1:0] ds_behind_hold;
+  logic [GROUP_WIDTH-1:0] ds_younger_system;
   logic [NUM_THREADS-1:0] error_q;
   logic [NUM_THREADS-1:0] open_q;
   br_mask_t [NUM_THREADS-1:0] error_mask_q;
@@ -61,6 +66,7 @@ module bsm_rename_hold_checker
     logic held;
     held = 1'b0;
     for (int k = 0; k < GROUP_WIDTH; k++) begin
+      ds_younger_system[k] = held && ds_valid[k] && is_system(ds_uop[k].uop.fu);
       held = held || ds_valid[k] && ds_uop[k].hold;
       ds_behind_hold[k] = held;
     end
@@ -101,9 +107,11 @@ module bsm_rename_hold_checker
     end
   end
 
-  // Count the lookups followed and the entries held behind them
+  // Count the lookups followed, the entries held behind them and the system
+  // instructions among the younger micro-ops
   int unsigned lookups_followed = 0;
   int unsigned entries_marked = 0;
+  int unsigned system_behind = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -114,17 +122,31 @@ module bsm_rename_hold_checker
               && rob_dispatch[k].thread == t[0] && !flush[t].valid && !error_killed[t]) begin
             entries_marked++;
           end
+          if (open_q[t] && rob_dispatch[k].valid && rob_dispatch[k].thread == t[0] && is_system(
+                  rob_dispatch[k].fu
+              ) && !flush[t].valid && !error_killed[t]) begin
+            system_behind++;
+          end
+        end
+        if (error_q[t] && !open_q[t] && !error_killed[t]) begin
+          system_behind += $countones(ds_younger_system);
         end
       end
     end
   end
 
-  final
+  // Fail a run that must place system instructions behind an erroneous lookup
+  // (+EXPECT_HOLD_SYSTEM) but placed none
+  final begin
     $display(
         "rename hold checker: %0d erroneous lookups followed, %0d entries dispatched behind them",
-        lookups_followed,
-        entries_marked
-    );
+        lookups_followed, entries_marked);
+    $display("rename hold checker: %0d system instructions younger than an erroneous lookup",
+             system_behind);
+    if ($test$plusargs("EXPECT_HOLD_SYSTEM") && system_behind == 0) begin
+      $error("rename hold checker: no system instruction followed an erroneous lookup");
+    end
+  end
 
   // Nothing behind an erroneous lookup retires
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
