@@ -528,6 +528,10 @@ Signal                      From                    To                   Meaning
                                                                          retirement frees no fetch target queue
                                                                          entry
 ``sq_drained``              ``bsm_lsu``             ``bsm_redundancy``   No committed store of the thread waits
+``fault_fatal_o``           ``bsm_redundancy``      ``bsm_lsu``          The core has stopped. Responses still
+                                                                         update the queues, but write no
+                                                                         register, complete no entry and report
+                                                                         no store error
 ==========================  ======================  ===================  ========================================
 
 ``bsm_rf_copy`` borrows read port ``k`` and write port ``k`` of the register
