@@ -79,22 +79,24 @@ def candidates(files):
                 continue
             if re.match(r"^(input|output|logic|module|end|begin|always|assign\s*$)", stripped) and "=" not in stripped:
                 continue
-            for pattern, replacement in OPERATORS:
-                if re.search(pattern, code):
-                    new = re.sub(pattern, replacement, text, count=1)
-                    if new != text:
-                        kind = "control" if CONTROL_WORDS.search(code) else "data"
-                        rows.append((path, number, unit, kind, text, new))
-                        break
+            faults = line_faults(code, text)
+            if faults:
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append((path, number, unit, kind, text, faults[0]))
     return rows
 
 
-def main():
-    count = int(sys.argv[1])
-    seed = int(sys.argv[2])
-    table = Path(sys.argv[3])
-    files = sorted(str(p) for p in Path("rtl").glob("bsm_*.sv"))
-    pool = candidates(files)
+def line_faults(code, text):
+    faults = []
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            new = re.sub(pattern, replacement, text, count=1)
+            if new != text:
+                faults.append(new)
+    return faults
+
+
+def read_table(table):
     taken = set()
     next_id = 1
     if table.exists():
@@ -104,6 +106,42 @@ def main():
             fields = line.split("\t")
             taken.add((fields[1], int(fields[2])))
             next_id = max(next_id, int(fields[0].lstrip("M")) + 1)
+    return taken, next_id
+
+
+def place(table, spots):
+    """Append a row for each FILE:LINE[:N], with the N-th operator that applies to the line."""
+    taken, next_id = read_table(table)
+    rows = []
+    for spot in spots:
+        parts = spot.split(":")
+        path, number = parts[0], int(parts[1])
+        choice = int(parts[2]) if len(parts) > 2 else 1
+        text = Path(path).read_text().splitlines()[number - 1]
+        unit = unit_of(path)
+        faults = line_faults(text.split("//")[0], text)
+        if unit is None or (path, number) in taken or choice > len(faults):
+            sys.exit(f"draw: {spot} has no unit, is already in the table or has no operator {choice}")
+        kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+        rows.append((path, number, unit, kind, text, faults[choice - 1]))
+        taken.add((path, number))
+    with table.open("a") as out:
+        for path, number, unit, kind, old, new in rows:
+            out.write(f"M{next_id:02d}\t{path}\t{number}\t{unit}\t{kind}\t{UNIT_TESTS[unit]}\t{old.strip()}\t{new.strip()}\n")
+            print(f"draw: M{next_id:02d} at {path}:{number}, {kind}")
+            next_id += 1
+
+
+def main():
+    if sys.argv[1] == "--at":
+        place(Path(sys.argv[2]), sys.argv[3:])
+        return
+    count = int(sys.argv[1])
+    seed = int(sys.argv[2])
+    table = Path(sys.argv[3])
+    files = sorted(str(p) for p in Path("rtl").glob("bsm_*.sv"))
+    pool = candidates(files)
+    taken, next_id = read_table(table)
     pool = [row for row in pool if (row[0], row[1]) not in taken]
 
     # Shuffle once with shuf so the draw is reproducible from the seed
