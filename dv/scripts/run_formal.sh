@@ -24,18 +24,28 @@ run_proof() {
     echo FAIL > "$out/$proof.result"
     return
   fi
+  rm -f "$out/$proof.cpu"
   (
     [ -n "${FORMAL_CPU_LIMIT:-}" ] && ulimit -t "$FORMAL_CPU_LIMIT"
     timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "$out/$proof" "$script"
+    code=$?
+    # Sum the user and system time of every finished child of this shell.
+    # The builtin writes to a file, because in a pipe it would run in a
+    # child of its own, which has no children.
+    times > "$out/$proof.times"
+    awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); sum += part[1] * 60 + part[2] }
+                   printf "%.0f\n", sum }' "$out/$proof.times" > "$out/$proof.cpu"
+    exit $code
   ) >"$log" 2>&1
   status=$?
   verdict=$(cut -d' ' -f1 "$out/$proof/status" 2>/dev/null)
+  spent="$(($(date +%s) - start)) s ($(cat "$out/$proof.cpu" 2>/dev/null || echo unknown) s processor)"
   if [ "$status" -eq 0 ] && [ "$verdict" = "PASS" ]; then
-    echo "formal: $proof passed in $(($(date +%s) - start)) s"
+    echo "formal: $proof passed in $spent"
     echo PASS > "$out/$proof.result"
   else
     [ "$status" -eq 124 ] && verdict="time-out"
-    echo "formal: $proof FAILED in $(($(date +%s) - start)) s (exit $status, status ${verdict:-none}), last lines of $log:"
+    echo "formal: $proof FAILED in $spent (exit $status, status ${verdict:-none}), last lines of $log:"
     tail -n 12 "$log"
     echo FAIL > "$out/$proof.result"
   fi
