@@ -96,6 +96,15 @@ prediction, the return-stack pointer and top, and the BTB ways. An entry is
 written in ``_f2`` and freed when the last instruction of its block retires,
 so the predictor runs up to ``FTQ_DEPTH`` blocks ahead of retirement.
 
+The BTB and counter RAMs are not reset. After reset they are cleared one
+BTB set per cycle, and the predictor makes no read until the BTB is done,
+which takes ``BTB_SETS`` cycles (256, or 16 in the small builds). The
+request stage sends each thread's boot request and its guess at once, and
+their responses wait in their slots until the predictions join them. The
+first block therefore enters ``_f3`` no earlier than ``BTB_SETS`` cycles
+after the first fetch request is on the port, and the blocks behind it
+follow at the usual rate.
+
 In redundant mode the predictor trains from thread 0 alone. Thread 1's
 resolutions and predecode corrections write no counter and no BTB entry,
 because both copies resolve the same branch with the same history. Thread
@@ -179,13 +188,17 @@ n+1, and its kill is broadcast in n+2. The redirect request is on the port in
 n+3. With a hit (one cycle), the block is delivered in n+4, written in ``_f3``
 in n+5, and its first instruction is in ``_de`` in n+6 and in ``_ex`` in
 n+12 at the earliest. The mispredict penalty is therefore 11 cycles between
-the branch's ``_ex`` and that of the first correct-path instruction. The
-guessed block follows one cycle behind the redirect block. When the redirect
-block exits taken, its target is predicted in ``_f1`` in n+5, written to the
-target queue in n+6, requested in n+7 and on the port in n+8, four cycles
-after the guess would have been. The request register adds no cycle to the
-penalty of the previous front end, in which the request left ``_f1``
-directly.
+the branch's ``_ex`` and that of the first correct-path instruction.
+
+The redirect block is predicted in ``_f1`` in n+3, in time for its
+delivery. When the BTB update queue asks for a cycle without a read in n+3
+(see :doc:`units`), the prediction, the delivery and the first ``_ex`` each
+move one cycle later for every such cycle. The guessed block follows one
+cycle behind the redirect block. When the redirect block exits taken, its
+target is predicted in ``_f1`` in n+5, written to the target queue in n+6,
+requested in n+7 and on the port in n+8, four cycles after the guess would
+have been. The request register adds no cycle to the penalty of the
+previous front end, in which the request left ``_f1`` directly.
 
 Threads and their shares
 ------------------------
