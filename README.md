@@ -300,3 +300,33 @@ rules and run times of the protocol models are given in the specification
   runs, though it passed in the last `.ci/run` on this tree. It passes in the
   simulator, and the cause was not analysed. `make coverage` lists it in
   `COV_KNOWN_ISSUES` and does not fail on it.
+- `diverge_switch_escape` fails (listed in `TOP_KNOWN_ISSUES`). In cycle
+  4969 of the run, the switch sequencer leaves its stop step and sends the
+  drain flush in the same cycle in which the load/store unit performs a
+  device access of the redundant pair. The stop step tests only
+  `performed_pending`, which shows the access a cycle later. The drain flush
+  removes the pair from the reorder buffer, but the load/store unit keeps
+  the access as performed because it has not been answered. Its response
+  completes a free reorder-buffer entry (checker `a_complete_live`), and
+  `performed_pending` then stays high because the access never retires and
+  no later thread flush comes. The drain waits for it forever with fetch
+  stopped, and the watchdog ends the run. The fix belongs in
+  `bsm_redundancy_switch`: leave the stop step only when `performed_next`
+  is low too. With that change, made on a copy of the RTL, the run passes
+  (the pair is compared and the core stops fatal, one of the two outcomes
+  that the mode model accepts). The redundancy checker's assertion on the
+  drain flush tests `performed_pending` alone. A bound assertion that the
+  drain flush comes with `performed_next` low, tried on the same run,
+  fails in the cycle of the drain flush.
+- The predictor reads a thread in the cycle of that thread's flush
+  broadcast, and the kill drops the read. A BTB update that could have been
+  written in that cycle then takes the next predictor cycle, which the
+  redirect block needs, and delivery is one cycle late (fetch unit
+  testbench, seed 7, cycle 44501). Leaving the flushed thread out of that
+  read removes the case, but the timing shift then fails two checks of the
+  fetch unit testbench whose model is wrong for the cases they meet: on
+  seed 19 the history sampled one cycle too early, before the restore of a
+  branch kill in the cycle before a thread flush has landed, and on seed 15
+  a slot whose request was loaded in the cycle before a thread flush and
+  accepted in the flush cycle counted as free for the restart request. The
+  change is kept out of this tree until the testbench is corrected.
