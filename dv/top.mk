@@ -409,7 +409,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 # upset_kept_copy_fatal and upset_kept_copy_fatal_red fail the reorder-buffer
 # checker's a_complete_live, because the response of the AMO that the fatal
 # stop found waiting completes an entry that is free after the stop.
-TOP_KNOWN_ISSUES := diverge_switch_escape irq_refetch upset_kept_copy_fatal upset_kept_copy_fatal_red
+TOP_KNOWN_ISSUES := diverge_switch_escape upset_kept_copy_fatal upset_kept_copy_fatal_red
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write

@@ -19,17 +19,17 @@
   .equ MSTATUS_MPIE_MPP, 0x1880
   .equ REPEATS, 6
 
-# The timer sweeps in steps of 8 cycles over 16 rounds, or for a run of one
-# kind in steps of 4 cycles over 32 rounds, so that a short wait at the head
-# is met in some round
+# The timer sweeps in steps of 4 cycles over 32 rounds, so that a short wait
+# at the head is met in some round. A run of all six kinds keeps the step of a
+# run of one kind, because with steps of 8 no round met the few cycles in
+# which an SC waits at the head.
+  .equ ROUNDS, 32
 #ifdef ONLY_KIND
 #define RUN_KIND(kind) (ONLY_KIND == (kind))
 #define KIND_COUNT 1
-  .equ ROUNDS, 32
 #else
 #define RUN_KIND(kind) 1
 #define KIND_COUNT 6
-  .equ ROUNDS, 16
 #endif
 
 .macro DO_AMO
@@ -74,11 +74,7 @@
   li s2, ROUNDS
 .Lround\@:
   # Arm the timer a little later each round
-#ifdef ONLY_KIND
   slli a1, s2, 2
-#else
-  slli a1, s2, 3
-#endif
   addi a1, a1, 12
   slli a1, a1, IRQ_DELAY_SHIFT
   ori a1, a1, IRQ_TIMER(0)
