@@ -229,6 +229,7 @@ module tb_fetch;
   bit flush_delay;
   int miss_thread_percent[NUM_THREADS];
   bit force_recovery;
+  bit retire_together;
   bit force_thread_flush;
   int force_thread;
   bit clear_next[NUM_THREADS];
@@ -564,6 +565,7 @@ module tb_fetch;
     end
     drain_recovery = 0;
     force_recovery = 0;
+    retire_together = 0;
     force_thread_flush = 0;
     port_queue.delete();
     stall_left = 0;
@@ -790,6 +792,20 @@ module tb_fetch;
         error_traps++;
         return;
       end
+    end
+
+    // Retire the head of each thread in one cycle
+    if (retire_together) begin
+      retire_together = 0;
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (rob[i].size() > 0 && rob[i][0].executed && !rob[i][0].trap) begin
+          retire[i][0].valid = 1'b1;
+          retire[i][0].pc = rob[i][0].entry.pc;
+          retire[i][0].ftq_idx = rob[i][0].entry.ftq_idx;
+          void'(rob[i].pop_front());
+        end
+      end
+      return;
     end
 
     if ($urandom_range(0, 99) >= retire_percent) return;
@@ -1953,6 +1969,162 @@ module tb_fetch;
     end_phase("icount choice", ok);
   endtask
 
+  // A loop of blocks that each hold one jal to the next block, so that every
+  // target-queue entry holds one instruction
+  function automatic void build_jump_chain(logic [XLEN-1:0] base, int blocks);
+    clear_region(base, 16 * blocks);
+    emit_at = base;
+    for (int b = 0; b < blocks; b++) begin
+      emit(enc_jal(0, b == blocks - 1 ? -longint'(16 * b) : 16));
+      emit_fill(3);
+    end
+  endfunction
+
+  // Predictor choice between two threads that get a target-queue entry back
+  // in the same cycle. Retirement is held until both target queues are full
+  // and every block is requested, delivered and popped. One instruction of
+  // each thread then retires in one cycle, which frees one entry per thread,
+  // so the predictor chooses with neither thread in fetch 2 and the request
+  // stage holding nothing else. The first request after the retirement shows
+  // the predictor's first choice. Ties are only made in these rounds, so
+  // consecutive tie rounds must alternate.
+  task automatic case_predictor_choice();
+    localparam int unsigned CHOICE_ROUNDS = 60;
+    localparam int unsigned IDLE_CYCLES = 6;
+    int kinds[$];
+    int first_thread;
+    int second_thread;
+    int last_tie_winner;
+    int tie_wins[NUM_THREADS];
+    int checked[3];
+    int skipped;
+    int idle;
+    int guard;
+    int rob_size[NUM_THREADS];
+    longint retire_cycle;
+    int low;
+    int high;
+    bit ok;
+    begin_phase("predictor choice");
+    set_knobs(100, 0, 100, 100, 100, 0, 0, 0, 0);
+    build_jump_chain(64'h8044_0000, 16);
+    build_jump_chain(64'h8044_0800, 16);
+    move_thread(0, 64'h8044_0000);
+    move_thread(1, 64'h8044_0800);
+    thread_latency = '{2, 2};
+    fixed_icount   = 1;
+    icount_fixed   = '0;
+
+    // Train the jumps, so that no predecode redirect falls into a round
+    run_cycles(300);
+
+    // Round kinds: 0 thread 0 lower, 1 thread 1 lower, 2 equal counts
+    for (int round = 0; round < CHOICE_ROUNDS; round++) kinds.push_back(round % 3);
+    kinds.shuffle();
+    last_tie_winner = -1;
+    tie_wins = '{default: 0};
+    checked = '{default: 0};
+    skipped = 0;
+    ok = 1;
+    foreach (kinds[round]) begin
+      // Hold retirement until both target queues are full and the port idle
+      retire_percent = 0;
+      low = $urandom_range(0, 30);
+      high = low + $urandom_range(1, 8);
+      case (kinds[round])
+        0: icount_fixed = {ICOUNT_W'(high), ICOUNT_W'(low)};
+        1: icount_fixed = {ICOUNT_W'(low), ICOUNT_W'(high)};
+        default: icount_fixed = {ICOUNT_W'(low), ICOUNT_W'(low)};
+      endcase
+      idle = 0;
+      guard = 0;
+      rob_size = '{-1, -1};
+      while (idle < IDLE_CYCLES && guard < 300) begin
+        step_cycle();
+        guard++;
+        if (port_queue.size() == 0 && !port_log[cycle].valid && fq_count[0] == 0
+            && fq_count[1] == 0 && rob[0].size() == rob_size[0] && rob[1].size() == rob_size[1]
+            && rob[0].size() > 0 && rob[1].size() > 0 && rob[0][0].executed && rob[1][0].executed)
+          idle++;
+        else idle = 0;
+        rob_size = '{rob[0].size(), rob[1].size()};
+      end
+      if (idle < IDLE_CYCLES) begin
+        skipped++;
+        retire_percent = 100;
+        run_cycles(20);
+        continue;
+      end
+
+      // Retire one instruction of each thread and find the next two requests
+      retire_together = 1;
+      retire_cycle = cycle + 1;
+      first_thread = -1;
+      second_thread = -1;
+      for (int i = 0; i < 12; i++) begin
+        step_cycle();
+        if (port_log[cycle].valid && port_log[cycle].ready) begin
+          if (first_thread < 0) first_thread = int'(port_log[cycle].id[IFETCH_SLOT_W]);
+          else if (second_thread < 0) second_thread = int'(port_log[cycle].id[IFETCH_SLOT_W]);
+        end
+      end
+      if ($test$plusargs("DEBUG"))
+        $display(
+            "[%0d] choice round %0d: counts %0d and %0d, first thread %0d, second %0d",
+            retire_cycle,
+            round,
+            icount_fixed[0],
+            icount_fixed[1],
+            first_thread,
+            second_thread
+        );
+      checked[kinds[round]]++;
+
+      // Check the first choice against the counts and the tie before
+      if (first_thread < 0 || second_thread < 0 || first_thread == second_thread) begin
+        report_error(
+            $sformatf(
+            "retirement in cycle %0d: not one request per thread within 12 cycles", retire_cycle));
+        ok = 0;
+      end else if (kinds[round] < 2) begin
+        if (first_thread != kinds[round]) begin
+          report_error($sformatf(
+                       "retirement in cycle %0d: counts %0d and %0d, thread %0d predicted first",
+                       retire_cycle,
+                       icount_fixed[0],
+                       icount_fixed[1],
+                       first_thread
+                       ));
+          ok = 0;
+        end
+      end else begin
+        if (first_thread == last_tie_winner) begin
+          report_error($sformatf(
+                       "retirement in cycle %0d: tie at %0d won by thread %0d, as the tie before",
+                       retire_cycle,
+                       low,
+                       first_thread
+                       ));
+          ok = 0;
+        end
+        last_tie_winner = first_thread;
+        tie_wins[first_thread]++;
+      end
+    end
+    $display("  %0d and %0d rounds with unequal counts, %0d ties (thread 0 won %0d), %0d skipped",
+             checked[0], checked[1], checked[2], tie_wins[0], skipped);
+    if (skipped > CHOICE_ROUNDS / 10) begin
+      report_error($sformatf("%0d rounds never reached full target queues", skipped));
+      ok = 0;
+    end
+    retire_percent = 100;
+    fixed_icount   = 0;
+    thread_latency = '{0, 0};
+    move_thread(0, program_base[0]);
+    move_thread(1, program_base[1]);
+    end_phase("predictor choice", ok);
+  endtask
+
   // A jal that the BTB does not know, in a hit behind an outstanding miss:
   // its predecode redirect waits for the delivery of its block
   task automatic case_predecode_behind_miss();
@@ -2793,6 +2965,7 @@ module tb_fetch;
     case_flush_outstanding();
     case_held_request();
     case_icount();
+    case_predictor_choice();
     case_predecode_behind_miss();
     case_refill();
     case_redundant_training();
