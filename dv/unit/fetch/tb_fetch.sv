@@ -7,6 +7,7 @@ module tb_fetch;
   localparam int unsigned ROB_MODEL_DEPTH = 48;
   localparam int unsigned MISS_LATENCY = 30;
   localparam int unsigned QUIET_CYCLES = 2 * MISS_LATENCY;
+  localparam int unsigned FIRST_BLOCK_MARGIN = 8;
 
   // Cycles that the restart phases wait before they look for a restart
   // request, which covers a few cycles of a stalled port
@@ -169,6 +170,11 @@ module tb_fetch;
   int accepted_since_reset;
   longint reset_end_cycle;
   longint first_request_after_reset;
+  longint first_valid_after_reset;
+  longint first_block_after_reset;
+  bit reset_disturbed;
+  int first_blocks_checked;
+  longint first_block_worst;
 
   // Branch outcomes set per thread, and forced taken resolutions
   behaviour_e thread_behaviour[NUM_THREADS][logic [XLEN-1:0]];
@@ -1067,6 +1073,39 @@ module tb_fetch;
     end
   end
 
+  // The predictor makes no read until the BTB is cleared after reset, one set
+  // a cycle, so the first block is queued no earlier than BTB_SETS cycles
+  // after the first request. The upper bound adds a margin of the
+  // testbench's own to the later of the clear and the longest answer, and
+  // holds only when no flush or stop came since the reset.
+  function automatic void check_first_block();
+    longint earliest;
+    longint latest;
+    if (first_valid_after_reset < 0) begin
+      report_error("block queued after reset before any request was on the port");
+      return;
+    end
+    earliest = first_valid_after_reset + BTB_SETS;
+    latest = reset_end_cycle + longint'(BTB_SETS > LONGEST_ANSWER ? BTB_SETS : LONGEST_ANSWER)
+        + FIRST_BLOCK_MARGIN;
+    if (first_block_after_reset < earliest)
+      report_error($sformatf(
+                   "first block after reset queued in cycle %0d, %0d cycles after the first request, before the BTB clear",
+                   first_block_after_reset,
+                   first_block_after_reset - first_valid_after_reset
+                   ));
+    if (!reset_disturbed && first_block_after_reset > latest)
+      report_error($sformatf(
+                   "first block after reset queued in cycle %0d, %0d cycles after the reset, later than %0d",
+                   first_block_after_reset,
+                   first_block_after_reset - reset_end_cycle,
+                   latest - reset_end_cycle
+                   ));
+    first_blocks_checked++;
+    if (first_block_after_reset - reset_end_cycle > first_block_worst)
+      first_block_worst = first_block_after_reset - reset_end_cycle;
+  endfunction
+
   task automatic step_cycle();
     @(cycle_done);
   endtask
@@ -1096,6 +1135,10 @@ module tb_fetch;
     end
     if (delivered[0] > 0 && delivered[1] > 0)
       report_error("both threads took a block in one cycle");
+    if (first_block_after_reset < 0 && (delivered[0] > 0 || delivered[1] > 0)) begin
+      first_block_after_reset = cycle;
+      check_first_block();
+    end
 
     // Change inputs only here, before the port is sampled
     cfg = cfg_next;
@@ -1128,19 +1171,25 @@ module tb_fetch;
       drive_port();
 
       // Tell the model of this cycle's flushes before it sees the port
+      model.note_register(req_valid, req_id);
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (flush[t].valid) begin
+          reset_disturbed = 1;
           model.flush(cycle, t, flush[t].kind, flush[t].redirect, flush[t].target);
           last_flush_cycle[t] = cycle;
           last_kill_target[t] = flush[t].target;
           if (flush_forced[t]) forced_kill_cycle[t] = cycle;
         end
-        if (fetch_stop[t]) model.stop(t);
+        if (fetch_stop[t]) begin
+          model.stop(t);
+          reset_disturbed = 1;
+        end
         pops[t] = int'(fq_pop[t]);
       end
       #1;
       model.port(cycle, req_valid, req_ready, req_id, req_addr, counts, pops);
       port_log[cycle] = '{valid: req_valid, ready: req_ready, id: req_id, addr: req_addr};
+      if (first_valid_after_reset < 0 && req_valid) first_valid_after_reset = cycle;
       if ($test$plusargs("DEBUG") && req_valid && !req_ready)
         $display("[%0d] held %h id %0d", cycle, req_addr, req_id);
       sample_port();
@@ -1271,6 +1320,9 @@ module tb_fetch;
     rst_n = 1'b1;
     reset_end_cycle = cycle + 1;
     accepted_since_reset = 0;
+    first_valid_after_reset = -1;
+    first_block_after_reset = -1;
+    reset_disturbed = 0;
   endtask
 
   // -------------------------------------------------------------------------
@@ -2621,6 +2673,8 @@ module tb_fetch;
     miss_thread_percent = '{default: 0};
     clear_next = '{default: 0};
     parked_requests = 0;
+    first_blocks_checked = 0;
+    first_block_worst = 0;
     ram_done = 0;
     counters_done = 0;
     program_base[0] = 64'h0000_0000_8000_0000;
@@ -2812,12 +2866,19 @@ module tb_fetch;
       t = i % 2;
       clear_next[t] = (i % 4) >= 2;
       run_cycles(150);
+
+      // Hold resolutions before the flush. The cycle in which a branch kill
+      // restores the history is not specified, so no kill may be on its way
+      // when the history is sampled.
+      exec_percent = 0;
+      run_cycles(8);
       drain[t] = 1;
       while (drain[t]) begin
         step_cycle();
         history = u_dut.ghist_q[t];
         ras = u_dut.ras_ptr[t];
       end
+      exec_percent = 60;
       run_cycles(2);
       if (clear_next[t] && (u_dut.ghist_q[t] !== '0 || u_dut.ras_ptr[t] !== '0)) begin
         report_error($sformatf(
@@ -2991,6 +3052,10 @@ module tb_fetch;
     run_cycles(2000);
     set_knobs(80, 30, 70, 60, 60, 0, 0, 0, 0);
     wait_drained();
+    $display("  first block after %0d resets checked, the latest %0d cycles after its reset",
+             first_blocks_checked, first_block_worst);
+    if (first_blocks_checked < 5)
+      report_error("fewer than five first blocks after a reset checked");
     end_phase("reset", 1);
 
     wait (ram_done && counters_done);

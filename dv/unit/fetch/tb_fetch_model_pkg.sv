@@ -66,6 +66,8 @@ package tb_fetch_model_pkg;
     bit outstanding_start[IDS];
     bit outstanding_load[IDS];
     bit accepted_now;
+    bit register_valid;
+    logic [IFETCH_ID_W-1:0] register_id;
     logic [IFETCH_ID_W-1:0] accepted_id;
     int unsigned outstanding_serial[IDS];
     int unsigned last_user[int];
@@ -143,7 +145,8 @@ package tb_fetch_model_pkg;
         outstanding_start[id] = 0;
         outstanding_load[id] = 0;
       end
-      accepted_now = 0;
+      accepted_now   = 0;
+      register_valid = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         order[t].delete();
         arrivals[t].delete();
@@ -236,6 +239,20 @@ package tb_fetch_model_pkg;
       return last.delivered >= 0 && last.delivered <= load_cycle;
     endfunction
 
+    // A restart loaded in the cycle of its flush sees the slot of the request
+    // then in the register as taken, even when that request was loaded in the
+    // cycle before and is accepted only in the flush cycle
+    function bit restart_slot_free(int t, int slot, longint cycle);
+      if (register_valid && register_id == {t[0], IFETCH_SLOT_W'(slot)}) return 0;
+      return slot_free_at(t, slot, cycle);
+    endfunction
+
+    // Request in the port register in the current cycle, told before flushes
+    function void note_register(bit valid, logic [IFETCH_ID_W-1:0] id);
+      register_valid = valid;
+      register_id = id;
+    endfunction
+
     // Flush broadcast of one thread
     function void flush(longint cycle, int t, flush_kind_e kind, bit redirect,
                         logic [XLEN-1:0] target);
@@ -259,15 +276,15 @@ package tb_fetch_model_pkg;
       restart_free[t] = 0;
       restart_timed[t] = 0;
       if (redirect && kind == FLUSH_RECOVERY)
-        restart_timed[t] = slot_free_at(
+        restart_timed[t] = restart_slot_free(
             t, RESTART_SLOT, cycle
-        ) || slot_free_at(
+        ) || restart_slot_free(
             t, RECOVERY_SLOT, cycle
         );
       if (redirect && kind == FLUSH_THREAD) begin
-        restart_timed[t] = slot_free_at(t, RESTART_SLOT, cycle);
+        restart_timed[t] = restart_slot_free(t, RESTART_SLOT, cycle);
         for (int slot = 0; slot < SEQUENTIAL_SLOTS; slot++)
-        if (slot_free_at(t, slot, cycle)) restart_timed[t] = 1;
+        if (restart_slot_free(t, slot, cycle)) restart_timed[t] = 1;
       end
       if (held_valid && id_thread(held_id) == t) held_flushed[t] = 1;
     endfunction
