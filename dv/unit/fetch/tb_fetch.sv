@@ -174,6 +174,7 @@ module tb_fetch;
   longint first_block_after_reset;
   bit reset_disturbed;
   int first_blocks_checked;
+  int first_blocks_bounded;
   longint first_block_worst;
 
   // Branch outcomes set per thread, and forced taken resolutions
@@ -1102,8 +1103,11 @@ module tb_fetch;
                    latest - reset_end_cycle
                    ));
     first_blocks_checked++;
-    if (first_block_after_reset - reset_end_cycle > first_block_worst)
-      first_block_worst = first_block_after_reset - reset_end_cycle;
+    if (!reset_disturbed) begin
+      first_blocks_bounded++;
+      if (first_block_after_reset - reset_end_cycle > first_block_worst)
+        first_block_worst = first_block_after_reset - reset_end_cycle;
+    end
   endfunction
 
   task automatic step_cycle();
@@ -2674,6 +2678,7 @@ module tb_fetch;
     clear_next = '{default: 0};
     parked_requests = 0;
     first_blocks_checked = 0;
+    first_blocks_bounded = 0;
     first_block_worst = 0;
     ram_done = 0;
     counters_done = 0;
@@ -3052,10 +3057,13 @@ module tb_fetch;
     run_cycles(2000);
     set_knobs(80, 30, 70, 60, 60, 0, 0, 0, 0);
     wait_drained();
-    $display("  first block after %0d resets checked, the latest %0d cycles after its reset",
-             first_blocks_checked, first_block_worst);
+    $display(
+        "  first block after %0d resets checked, %0d with no flush or stop since, the latest of these %0d cycles after its reset",
+        first_blocks_checked, first_blocks_bounded, first_block_worst);
     if (first_blocks_checked < 5)
       report_error("fewer than five first blocks after a reset checked");
+    if (first_blocks_bounded == 0)
+      report_error("no first block after a reset without a flush or stop since");
     end_phase("reset", 1);
 
     wait (ram_done && counters_done);
