@@ -289,6 +289,11 @@ rules and run times of the protocol models are given in the specification
   `ROB_BANKS` equals that value, so it is equivalent by reasoning. An
   equivalence proof of the array did not finish in 500 seconds. M32 has no
   equivalence proof.
+- `irq_refetch` and `irq_refetch_sc` each meet an SC waiting at the head in
+  only one of their 32 rounds (`make test-top`), because the SC waits there
+  for only a few cycles and the timer steps by 4. A change of the fetch or
+  data timing can lose that round again, and `+IRQ_AT_HEAD` then fails the
+  run.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
