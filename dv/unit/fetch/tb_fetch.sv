@@ -7,6 +7,7 @@ module tb_fetch;
   localparam int unsigned ROB_MODEL_DEPTH = 48;
   localparam int unsigned MISS_LATENCY = 30;
   localparam int unsigned QUIET_CYCLES = 2 * MISS_LATENCY;
+  localparam int unsigned FIRST_BLOCK_MARGIN = 8;
 
   // Cycles that the restart phases wait before they look for a restart
   // request, which covers a few cycles of a stalled port
@@ -169,6 +170,12 @@ module tb_fetch;
   int accepted_since_reset;
   longint reset_end_cycle;
   longint first_request_after_reset;
+  longint first_valid_after_reset;
+  longint first_block_after_reset;
+  bit reset_disturbed;
+  int first_blocks_checked;
+  int first_blocks_bounded;
+  longint first_block_worst;
 
   // Branch outcomes set per thread, and forced taken resolutions
   behaviour_e thread_behaviour[NUM_THREADS][logic [XLEN-1:0]];
@@ -229,6 +236,7 @@ module tb_fetch;
   bit flush_delay;
   int miss_thread_percent[NUM_THREADS];
   bit force_recovery;
+  bit retire_together;
   bit force_thread_flush;
   int force_thread;
   bit clear_next[NUM_THREADS];
@@ -564,6 +572,7 @@ module tb_fetch;
     end
     drain_recovery = 0;
     force_recovery = 0;
+    retire_together = 0;
     force_thread_flush = 0;
     port_queue.delete();
     stall_left = 0;
@@ -790,6 +799,20 @@ module tb_fetch;
         error_traps++;
         return;
       end
+    end
+
+    // Retire the head of each thread in one cycle
+    if (retire_together) begin
+      retire_together = 0;
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (rob[i].size() > 0 && rob[i][0].executed && !rob[i][0].trap) begin
+          retire[i][0].valid = 1'b1;
+          retire[i][0].pc = rob[i][0].entry.pc;
+          retire[i][0].ftq_idx = rob[i][0].entry.ftq_idx;
+          void'(rob[i].pop_front());
+        end
+      end
+      return;
     end
 
     if ($urandom_range(0, 99) >= retire_percent) return;
@@ -1051,6 +1074,42 @@ module tb_fetch;
     end
   end
 
+  // The predictor makes no read until the BTB is cleared after reset, one set
+  // a cycle, so the first block is queued no earlier than BTB_SETS cycles
+  // after the first request. The upper bound adds a margin of the
+  // testbench's own to the later of the clear and the longest answer, and
+  // holds only when no flush or stop came since the reset.
+  function automatic void check_first_block();
+    longint earliest;
+    longint latest;
+    if (first_valid_after_reset < 0) begin
+      report_error("block queued after reset before any request was on the port");
+      return;
+    end
+    earliest = first_valid_after_reset + BTB_SETS;
+    latest = reset_end_cycle + longint'(BTB_SETS > LONGEST_ANSWER ? BTB_SETS : LONGEST_ANSWER)
+        + FIRST_BLOCK_MARGIN;
+    if (first_block_after_reset < earliest)
+      report_error($sformatf(
+                   "first block after reset queued in cycle %0d, %0d cycles after the first request, before the BTB clear",
+                   first_block_after_reset,
+                   first_block_after_reset - first_valid_after_reset
+                   ));
+    if (!reset_disturbed && first_block_after_reset > latest)
+      report_error($sformatf(
+                   "first block after reset queued in cycle %0d, %0d cycles after the reset, later than %0d",
+                   first_block_after_reset,
+                   first_block_after_reset - reset_end_cycle,
+                   latest - reset_end_cycle
+                   ));
+    first_blocks_checked++;
+    if (!reset_disturbed) begin
+      first_blocks_bounded++;
+      if (first_block_after_reset - reset_end_cycle > first_block_worst)
+        first_block_worst = first_block_after_reset - reset_end_cycle;
+    end
+  endfunction
+
   task automatic step_cycle();
     @(cycle_done);
   endtask
@@ -1080,6 +1139,10 @@ module tb_fetch;
     end
     if (delivered[0] > 0 && delivered[1] > 0)
       report_error("both threads took a block in one cycle");
+    if (first_block_after_reset < 0 && (delivered[0] > 0 || delivered[1] > 0)) begin
+      first_block_after_reset = cycle;
+      check_first_block();
+    end
 
     // Change inputs only here, before the port is sampled
     cfg = cfg_next;
@@ -1112,19 +1175,25 @@ module tb_fetch;
       drive_port();
 
       // Tell the model of this cycle's flushes before it sees the port
+      model.note_register(req_valid, req_id);
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (flush[t].valid) begin
+          reset_disturbed = 1;
           model.flush(cycle, t, flush[t].kind, flush[t].redirect, flush[t].target);
           last_flush_cycle[t] = cycle;
           last_kill_target[t] = flush[t].target;
           if (flush_forced[t]) forced_kill_cycle[t] = cycle;
         end
-        if (fetch_stop[t]) model.stop(t);
+        if (fetch_stop[t]) begin
+          model.stop(t);
+          reset_disturbed = 1;
+        end
         pops[t] = int'(fq_pop[t]);
       end
       #1;
       model.port(cycle, req_valid, req_ready, req_id, req_addr, counts, pops);
       port_log[cycle] = '{valid: req_valid, ready: req_ready, id: req_id, addr: req_addr};
+      if (first_valid_after_reset < 0 && req_valid) first_valid_after_reset = cycle;
       if ($test$plusargs("DEBUG") && req_valid && !req_ready)
         $display("[%0d] held %h id %0d", cycle, req_addr, req_id);
       sample_port();
@@ -1255,6 +1324,9 @@ module tb_fetch;
     rst_n = 1'b1;
     reset_end_cycle = cycle + 1;
     accepted_since_reset = 0;
+    first_valid_after_reset = -1;
+    first_block_after_reset = -1;
+    reset_disturbed = 0;
   endtask
 
   // -------------------------------------------------------------------------
@@ -1953,6 +2025,162 @@ module tb_fetch;
     end_phase("icount choice", ok);
   endtask
 
+  // A loop of blocks that each hold one jal to the next block, so that every
+  // target-queue entry holds one instruction
+  function automatic void build_jump_chain(logic [XLEN-1:0] base, int blocks);
+    clear_region(base, 16 * blocks);
+    emit_at = base;
+    for (int b = 0; b < blocks; b++) begin
+      emit(enc_jal(0, b == blocks - 1 ? -longint'(16 * b) : 16));
+      emit_fill(3);
+    end
+  endfunction
+
+  // Predictor choice between two threads that get a target-queue entry back
+  // in the same cycle. Retirement is held until both target queues are full
+  // and every block is requested, delivered and popped. One instruction of
+  // each thread then retires in one cycle, which frees one entry per thread,
+  // so the predictor chooses with neither thread in fetch 2 and the request
+  // stage holding nothing else. The first request after the retirement shows
+  // the predictor's first choice. Ties are only made in these rounds, so
+  // consecutive tie rounds must alternate.
+  task automatic case_predictor_choice();
+    localparam int unsigned CHOICE_ROUNDS = 60;
+    localparam int unsigned IDLE_CYCLES = 6;
+    int kinds[$];
+    int first_thread;
+    int second_thread;
+    int last_tie_winner;
+    int tie_wins[NUM_THREADS];
+    int checked[3];
+    int skipped;
+    int idle;
+    int guard;
+    int rob_size[NUM_THREADS];
+    longint retire_cycle;
+    int low;
+    int high;
+    bit ok;
+    begin_phase("predictor choice");
+    set_knobs(100, 0, 100, 100, 100, 0, 0, 0, 0);
+    build_jump_chain(64'h8044_0000, 16);
+    build_jump_chain(64'h8044_0800, 16);
+    move_thread(0, 64'h8044_0000);
+    move_thread(1, 64'h8044_0800);
+    thread_latency = '{2, 2};
+    fixed_icount   = 1;
+    icount_fixed   = '0;
+
+    // Train the jumps, so that no predecode redirect falls into a round
+    run_cycles(300);
+
+    // Round kinds: 0 thread 0 lower, 1 thread 1 lower, 2 equal counts
+    for (int round = 0; round < CHOICE_ROUNDS; round++) kinds.push_back(round % 3);
+    kinds.shuffle();
+    last_tie_winner = -1;
+    tie_wins = '{default: 0};
+    checked = '{default: 0};
+    skipped = 0;
+    ok = 1;
+    foreach (kinds[round]) begin
+      // Hold retirement until both target queues are full and the port idle
+      retire_percent = 0;
+      low = $urandom_range(0, 30);
+      high = low + $urandom_range(1, 8);
+      case (kinds[round])
+        0: icount_fixed = {ICOUNT_W'(high), ICOUNT_W'(low)};
+        1: icount_fixed = {ICOUNT_W'(low), ICOUNT_W'(high)};
+        default: icount_fixed = {ICOUNT_W'(low), ICOUNT_W'(low)};
+      endcase
+      idle = 0;
+      guard = 0;
+      rob_size = '{-1, -1};
+      while (idle < IDLE_CYCLES && guard < 300) begin
+        step_cycle();
+        guard++;
+        if (port_queue.size() == 0 && !port_log[cycle].valid && fq_count[0] == 0
+            && fq_count[1] == 0 && rob[0].size() == rob_size[0] && rob[1].size() == rob_size[1]
+            && rob[0].size() > 0 && rob[1].size() > 0 && rob[0][0].executed && rob[1][0].executed)
+          idle++;
+        else idle = 0;
+        rob_size = '{rob[0].size(), rob[1].size()};
+      end
+      if (idle < IDLE_CYCLES) begin
+        skipped++;
+        retire_percent = 100;
+        run_cycles(20);
+        continue;
+      end
+
+      // Retire one instruction of each thread and find the next two requests
+      retire_together = 1;
+      retire_cycle = cycle + 1;
+      first_thread = -1;
+      second_thread = -1;
+      for (int i = 0; i < 12; i++) begin
+        step_cycle();
+        if (port_log[cycle].valid && port_log[cycle].ready) begin
+          if (first_thread < 0) first_thread = int'(port_log[cycle].id[IFETCH_SLOT_W]);
+          else if (second_thread < 0) second_thread = int'(port_log[cycle].id[IFETCH_SLOT_W]);
+        end
+      end
+      if ($test$plusargs("DEBUG"))
+        $display(
+            "[%0d] choice round %0d: counts %0d and %0d, first thread %0d, second %0d",
+            retire_cycle,
+            round,
+            icount_fixed[0],
+            icount_fixed[1],
+            first_thread,
+            second_thread
+        );
+      checked[kinds[round]]++;
+
+      // Check the first choice against the counts and the tie before
+      if (first_thread < 0 || second_thread < 0 || first_thread == second_thread) begin
+        report_error(
+            $sformatf(
+            "retirement in cycle %0d: not one request per thread within 12 cycles", retire_cycle));
+        ok = 0;
+      end else if (kinds[round] < 2) begin
+        if (first_thread != kinds[round]) begin
+          report_error($sformatf(
+                       "retirement in cycle %0d: counts %0d and %0d, thread %0d predicted first",
+                       retire_cycle,
+                       icount_fixed[0],
+                       icount_fixed[1],
+                       first_thread
+                       ));
+          ok = 0;
+        end
+      end else begin
+        if (first_thread == last_tie_winner) begin
+          report_error($sformatf(
+                       "retirement in cycle %0d: tie at %0d won by thread %0d, as the tie before",
+                       retire_cycle,
+                       low,
+                       first_thread
+                       ));
+          ok = 0;
+        end
+        last_tie_winner = first_thread;
+        tie_wins[first_thread]++;
+      end
+    end
+    $display("  %0d and %0d rounds with unequal counts, %0d ties (thread 0 won %0d), %0d skipped",
+             checked[0], checked[1], checked[2], tie_wins[0], skipped);
+    if (skipped > CHOICE_ROUNDS / 10) begin
+      report_error($sformatf("%0d rounds never reached full target queues", skipped));
+      ok = 0;
+    end
+    retire_percent = 100;
+    fixed_icount   = 0;
+    thread_latency = '{0, 0};
+    move_thread(0, program_base[0]);
+    move_thread(1, program_base[1]);
+    end_phase("predictor choice", ok);
+  endtask
+
   // A jal that the BTB does not know, in a hit behind an outstanding miss:
   // its predecode redirect waits for the delivery of its block
   task automatic case_predecode_behind_miss();
@@ -2449,6 +2677,9 @@ module tb_fetch;
     miss_thread_percent = '{default: 0};
     clear_next = '{default: 0};
     parked_requests = 0;
+    first_blocks_checked = 0;
+    first_blocks_bounded = 0;
+    first_block_worst = 0;
     ram_done = 0;
     counters_done = 0;
     program_base[0] = 64'h0000_0000_8000_0000;
@@ -2640,12 +2871,19 @@ module tb_fetch;
       t = i % 2;
       clear_next[t] = (i % 4) >= 2;
       run_cycles(150);
+
+      // Hold resolutions before the flush. The cycle in which a branch kill
+      // restores the history is not specified, so no kill may be on its way
+      // when the history is sampled.
+      exec_percent = 0;
+      run_cycles(8);
       drain[t] = 1;
       while (drain[t]) begin
         step_cycle();
         history = u_dut.ghist_q[t];
         ras = u_dut.ras_ptr[t];
       end
+      exec_percent = 60;
       run_cycles(2);
       if (clear_next[t] && (u_dut.ghist_q[t] !== '0 || u_dut.ras_ptr[t] !== '0)) begin
         report_error($sformatf(
@@ -2793,6 +3031,7 @@ module tb_fetch;
     case_flush_outstanding();
     case_held_request();
     case_icount();
+    case_predictor_choice();
     case_predecode_behind_miss();
     case_refill();
     case_redundant_training();
@@ -2818,6 +3057,13 @@ module tb_fetch;
     run_cycles(2000);
     set_knobs(80, 30, 70, 60, 60, 0, 0, 0, 0);
     wait_drained();
+    $display(
+        "  first block after %0d resets checked, %0d with no flush or stop since, the latest of these %0d cycles after its reset",
+        first_blocks_checked, first_blocks_bounded, first_block_worst);
+    if (first_blocks_checked < 5)
+      report_error("fewer than five first blocks after a reset checked");
+    if (first_blocks_bounded == 0)
+      report_error("no first block after a reset without a flush or stop since");
     end_phase("reset", 1);
 
     wait (ram_done && counters_done);
