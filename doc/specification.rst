@@ -838,7 +838,8 @@ cycle of the resume.
 Step        Work                                                            Leaves when
 ==========  ==============================================================  ===========================
 Stop        Fetch and interrupts of both threads are stopped. Instructions   No AMO, SC or device access
-            already in the pipeline keep retiring.                          waits for its response
+            already in the pipeline keep retiring.                          waits for its response or
+                                                                            is performed in that cycle
 Flush       Retirement is stopped in the request cycle and in the next      Next cycle
             cycle, and the drain flush removes everything unretired of
             both threads, including a waiting ``wfi``

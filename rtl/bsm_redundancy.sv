@@ -301,6 +301,7 @@ module bsm_redundancy
       .request_i        (mode_request),
       .request_cfg_i    (mode_request_cfg),
       .performed_pending_i,
+      .performed_next_i,
       .sq_drained_i,
       .lsu_idle_i,
       .recovery_active_i(recovery_active),

@@ -8,6 +8,7 @@ module bsm_redundancy_switch
     input  logic                                request_i,
     input  config_e                             request_cfg_i,
     input  logic    [NUM_THREADS-1:0]           performed_pending_i,
+    input  logic    [NUM_THREADS-1:0]           performed_next_i,
     input  logic    [NUM_THREADS-1:0]           sq_drained_i,
     input  logic    [NUM_THREADS-1:0]           lsu_idle_i,
     input  logic                                recovery_active_i,
@@ -56,12 +57,14 @@ module bsm_redundancy_switch
   logic settle_q;
 
   logic performed_any;
+  logic performed_soon;
   logic drained;
   logic apply;
   logic stopped;
 
   always_comb begin
     performed_any = |performed_pending_i;
+    performed_soon = performed_any || (|performed_next_i);
     drained = (&sq_drained_i) && (&lsu_idle_i) && !performed_any;
   end
 
@@ -86,7 +89,10 @@ module bsm_redundancy_switch
       SWITCH_STOP: begin
         if (recovery_active_i) begin
           state_d = SWITCH_REPLAY;
-        end else if (!performed_any) begin
+        end else if (!performed_soon) begin
+          // Wait for an access performed in this cycle too. The drain flush
+          // would free its pair, and its response would then complete a free
+          // entry while performed_pending never clears.
           state_d = SWITCH_FLUSH;
           drain_flush_o = 1'b1;
         end
