@@ -88,9 +88,16 @@ The head block of each thread is predecoded in the cycle before ``_f3``,
 beside the choice of the block, and the results (the instruction class and
 every ``jal`` target) enter the ``_f3`` register with the block. In ``_f3``
 fetch only checks the prediction against them and builds the queue entries.
-The fetch queue first places the new block behind its stored entries and then
-shifts the result by ``fq_pop_i``, so the pop drives only the last multiplexer
-in front of each entry.
+The fetch queue keeps its ``GROUP_WIDTH`` oldest entries in a head register
+and the others in a circular buffer of ``FQ_DEPTH - GROUP_WIDTH`` entries
+behind it. Before the pop is known, the queue lines up the candidates for the
+head: the head entries, the buffer's three oldest entries read at a registered
+pointer, and the new block placed behind the stored entries. ``fq_pop_i`` then
+only selects the head's next entries among these six, and adds to the buffer's
+read pointer. New entries that fall behind the head are written into the buffer
+without waiting for the pop, and an entry that the same pop takes into the head
+is passed over by the pointer. The capacity stays ``FQ_DEPTH``, and a written
+entry reaches ``fq_head_o`` at the next edge as before.
 
 Resource accounting
 -------------------

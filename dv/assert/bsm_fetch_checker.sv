@@ -6,48 +6,52 @@ module bsm_fetch_checker
 #(
     parameter int unsigned ROOM_W = FQ_CNT_W + 2
 ) (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input config_e                                     cfg_i,
-    input logic     [NUM_THREADS-1:0]                  fetch_stop_i,
-    input logic     [NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
-    input logic                                        ifetch_req_valid_o,
-    input logic                                        ifetch_req_ready_i,
-    input logic     [       XLEN-1:0]                  ifetch_req_addr_o,
-    input logic     [IFETCH_ID_W-1:0]                  ifetch_req_id_o,
-    input logic                                        ifetch_rsp_valid_i,
-    input logic     [IFETCH_ID_W-1:0]                  ifetch_rsp_id_i,
-    input logic     [NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop_i,
-    input logic     [NUM_THREADS-1:0][   FQ_CNT_W-1:0] fq_count,
-    input logic     [NUM_THREADS-1:0][    FTQ_IDX_W:0] ftq_count,
-    input logic     [NUM_THREADS-1:0][     ROOM_W-1:0] inflight,
-    input flush_t   [NUM_THREADS-1:0]                  flush_i,
-    input logic                                        load_rq,
-    input logic                                        load_thread_rq,
-    input logic     [     SLOT_W-1:0]                  load_slot_rq,
-    input request_t                                    load_req_rq,
-    input logic                                        load_dropped_rq,
-    input logic                                        drop_rq,
-    input logic                                        drop_thread_rq,
-    input logic     [     SLOT_W-1:0]                  drop_slot_rq,
-    input logic     [NUM_THREADS-1:0]                  idle,
-    input logic                                        valid_f1,
-    input logic                                        thread_f1,
-    input logic                                        kill_f1,
-    input logic                                        redirect_f2,
-    input logic                                        redirect_f3,
-    input logic                                        valid_f3,
-    input logic                                        thread_f3,
-    input logic     [     SLOT_W-1:0]                  slot_f3,
-    input request_t                                    req_f3,
-    input logic                                        rsp_discard,
-    input logic     [NUM_RESOLVE-1:0]                  pht_push,
-    input logic     [NUM_RESOLVE-1:0]                  btb_train,
-    input logic     [NUM_RESOLVE-1:0]                  train_thread,
-    input logic     [NUM_RESOLVE-1:0]                  pht_dropped,
-    input logic     [            2:0]                  btb_dropped,
-    input logic                                        fix_push,
-    input logic                                        fix_thread
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input config_e                                       cfg_i,
+    input logic      [ NUM_THREADS-1:0]                  fetch_stop_i,
+    input logic      [ NUM_THREADS-1:0][   ICOUNT_W-1:0] icount_i,
+    input logic                                          ifetch_req_valid_o,
+    input logic                                          ifetch_req_ready_i,
+    input logic      [        XLEN-1:0]                  ifetch_req_addr_o,
+    input logic      [ IFETCH_ID_W-1:0]                  ifetch_req_id_o,
+    input logic                                          ifetch_rsp_valid_i,
+    input logic      [ IFETCH_ID_W-1:0]                  ifetch_rsp_id_i,
+    input logic      [ NUM_THREADS-1:0][GROUP_CNT_W-1:0] fq_pop_i,
+    input logic      [ NUM_THREADS-1:0][   FQ_CNT_W-1:0] fq_count,
+    input fq_entry_t [ NUM_THREADS-1:0][GROUP_WIDTH-1:0] fq_head_o,
+    input logic                                          live_f3,
+    input logic      [ BLOCK_CNT_W-1:0]                  write_count_f3,
+    input fq_entry_t [FETCH_INSTRS-1:0]                  write_entry_f3,
+    input logic      [ NUM_THREADS-1:0][    FTQ_IDX_W:0] ftq_count,
+    input logic      [ NUM_THREADS-1:0][     ROOM_W-1:0] inflight,
+    input flush_t    [ NUM_THREADS-1:0]                  flush_i,
+    input logic                                          load_rq,
+    input logic                                          load_thread_rq,
+    input logic      [      SLOT_W-1:0]                  load_slot_rq,
+    input request_t                                      load_req_rq,
+    input logic                                          load_dropped_rq,
+    input logic                                          drop_rq,
+    input logic                                          drop_thread_rq,
+    input logic      [      SLOT_W-1:0]                  drop_slot_rq,
+    input logic      [ NUM_THREADS-1:0]                  idle,
+    input logic                                          valid_f1,
+    input logic                                          thread_f1,
+    input logic                                          kill_f1,
+    input logic                                          redirect_f2,
+    input logic                                          redirect_f3,
+    input logic                                          valid_f3,
+    input logic                                          thread_f3,
+    input logic      [      SLOT_W-1:0]                  slot_f3,
+    input request_t                                      req_f3,
+    input logic                                          rsp_discard,
+    input logic      [ NUM_RESOLVE-1:0]                  pht_push,
+    input logic      [ NUM_RESOLVE-1:0]                  btb_train,
+    input logic      [ NUM_RESOLVE-1:0]                  train_thread,
+    input logic      [ NUM_RESOLVE-1:0]                  pht_dropped,
+    input logic      [             2:0]                  btb_dropped,
+    input logic                                          fix_push,
+    input logic                                          fix_thread
 );
 
   localparam int unsigned IDS = 1 << IFETCH_ID_W;
@@ -233,6 +237,42 @@ module bsm_fetch_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       sequential_count[t] <= ID_CNT_W'(IFETCH_MAX_SEQUENTIAL));
   end
+
+  // Mirror each fetch queue in order. The head entries and the count must
+  // match it in every cycle, whatever the split between head and body.
+  fq_entry_t fq_model    [NUM_THREADS][$];
+  logic      fq_mismatch;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NUM_THREADS; t++) fq_model[t].delete();
+      fq_mismatch <= 1'b0;
+    end else begin
+      fq_mismatch <= 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        // Compare the outputs with the model of the last edge
+        if (int'(fq_count[t]) != fq_model[t].size()) fq_mismatch <= 1'b1;
+        for (int k = 0; k < GROUP_WIDTH; k++) begin
+          if ((k < fq_model[t].size()) && (fq_head_o[t][k] != fq_model[t][k])) fq_mismatch <= 1'b1;
+        end
+
+        // Apply this cycle's write and pop
+        if (flush_i[t].valid) begin
+          fq_model[t].delete();
+        end else begin
+          if (live_f3 && (thread_f3 == t[0])) begin
+            for (int k = 0; k < int'(write_count_f3); k++) fq_model[t].push_back(write_entry_f3[k]);
+          end
+          for (int p = 0; p < int'(fq_pop_i[t]); p++) begin
+            if (fq_model[t].size() > 0) void'(fq_model[t].pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  a_fq_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fq_mismatch);
 
   // Count where fetch cycles go, for the end-of-run report
   longint unsigned cycles;
