@@ -99,6 +99,12 @@ without waiting for the pop, and an entry that the same pop takes into the head
 is passed over by the pointer. The capacity stays ``FQ_DEPTH``, and a written
 entry reaches ``fq_head_o`` at the next edge as before.
 
+The target queue registers its retirement index and its read indices itself
+(the training reads, loaded with each resolution, and the flush read, loaded
+with the kill), as well as its occupancy ``count_o``. Each takes effect in the
+same cycle as before, and no index flop of the caller drives the queue's
+decoders across the module border.
+
 Resource accounting
 -------------------
 

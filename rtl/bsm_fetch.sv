@@ -35,15 +35,14 @@ module bsm_fetch
 
   // Branch kill restore, applied in the cycle after the kill
   typedef struct packed {
-    logic                 valid;
-    logic                 branch;
-    logic                 clear;
-    logic [FTQ_IDX_W-1:0] ftq_idx;
-    logic                 taken;
-    logic                 shift;
-    logic                 push;
-    logic                 pop;
-    logic [XLEN-1:0]      pc;
+    logic            valid;
+    logic            branch;
+    logic            clear;
+    logic            taken;
+    logic            shift;
+    logic            push;
+    logic            pop;
+    logic [XLEN-1:0] pc;
   } restore_t;
 
   // Predecode redirect, applied to the return stack and the BTB a cycle late
@@ -62,8 +61,6 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0][     GHIST_W-1:0]                         ghist_q;
   logic                                                                     boot_q;
   fix_t                                                                     fix_q;
-  logic        [ NUM_THREADS-1:0]                                           retire_valid_q;
-  logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         retire_idx_q;
   logic                                                                     tie_q;
   logic                                                                     victim_q;
   logic                                                                     redundant;
@@ -154,6 +151,7 @@ module bsm_fetch
   logic        [ NUM_THREADS-1:0][    FQ_CNT_W-1:0]                         fq_count;
   logic        [ NUM_THREADS-1:0][     FTQ_IDX_W:0]                         ftq_count;
   logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         ftq_tail;
+  logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0]                         ftq_read_load;
   logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0][         FTQ_IDX_W-1:0] ftq_read_idx;
   logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0][$bits(ftq_entry_t)-1:0] ftq_read_data;
   logic        [ NUM_THREADS-1:0][   RAS_PTR_W-1:0]                         ras_ptr;
@@ -545,6 +543,7 @@ module bsm_fetch
     logic                                own_f3;
     logic                                own_fix;
     logic                                retire_valid;
+    logic                                retire_free;
     logic       [         FTQ_IDX_W-1:0] retire_idx;
     logic                                ras_restore;
     logic       [         RAS_PTR_W-1:0] ras_restore_ptr;
@@ -578,16 +577,8 @@ module bsm_fetch
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        retire_valid_q[t] <= 1'b0;
-        retire_idx_q[t]   <= '0;
-      end else begin
-        retire_valid_q[t] <= retire_valid && !(flush_i[t].valid && !flush_branch[t]) &&
-            !retire_kept_i[t];
-        if (retire_valid) retire_idx_q[t] <= retire_idx;
-      end
-    end
+    assign retire_free = retire_valid && !(flush_i[t].valid && !flush_branch[t]) &&
+        !retire_kept_i[t];
 
     // Restore the return stack after a kill, else follow the prediction
     always_comb begin
@@ -633,8 +624,12 @@ module bsm_fetch
     assign ftq_cut_idx = flush_branch[t] ? flush_i[t].ftq_idx : req_f3.ftq_idx;
 
     always_comb begin
-      for (int k = 0; k < NUM_RESOLVE; k++) ftq_read_idx[t][k] = train_idx[k];
-      ftq_read_idx[t][FTQ_READ_FLUSH] = restore_q[t].ftq_idx;
+      for (int k = 0; k < NUM_RESOLVE; k++) begin
+        ftq_read_load[t][k] = resolve_train[k].valid;
+        ftq_read_idx[t][k]  = resolve_train[k].ftq_idx;
+      end
+      ftq_read_load[t][FTQ_READ_FLUSH] = flush_i[t].valid;
+      ftq_read_idx[t][FTQ_READ_FLUSH]  = flush_i[t].ftq_idx;
     end
 
     // Fill the block's entry
@@ -676,9 +671,10 @@ module bsm_fetch
         .request_valid_o(ftq_pending[t]),
         .request_idx_o(ftq_request_idx[t]),
         .request_data_o(ftq_request_data),
-        .retire_valid_i(retire_valid_q[t]),
-        .retire_idx_i(retire_idx_q[t]),
+        .retire_valid_i(retire_free),
+        .retire_idx_i(retire_idx),
         .count_o(ftq_count[t]),
+        .read_load_i(ftq_read_load[t]),
         .read_idx_i(ftq_read_idx[t]),
         .read_data_o(ftq_read_data[t])
     );
@@ -706,7 +702,6 @@ module bsm_fetch
         if (flush_i[t].valid) begin
           restore_q[t].branch <= flush_branch[t];
           restore_q[t].clear <= !flush_branch[t] && flush_i[t].clear_predictor;
-          restore_q[t].ftq_idx <= flush_i[t].ftq_idx;
           restore_q[t].taken <= flush_i[t].taken;
           restore_q[t].shift <= !flush_match[t] || (flush_resolve[t].ctrl == CTRL_BRANCH);
           restore_q[t].push <= flush_match[t] && (flush_resolve[t].ctrl == CTRL_CALL);

@@ -22,6 +22,7 @@ module bsm_fetch_ftq
     input  logic                                retire_valid_i,
     input  logic [FTQ_IDX_W-1:0]                retire_idx_i,
     output logic [  FTQ_IDX_W:0]                count_o,
+    input  logic [ NUM_READ-1:0]                read_load_i,
     input  logic [ NUM_READ-1:0][FTQ_IDX_W-1:0] read_idx_i,
     output logic [ NUM_READ-1:0][    WIDTH-1:0] read_data_o
 );
@@ -35,14 +36,41 @@ module bsm_fetch_ftq
   logic [FTQ_IDX_W:0] head_d;
   logic [FTQ_IDX_W:0] request_d;
   logic [FTQ_IDX_W:0] tail_d;
+  logic [FTQ_IDX_W:0] count_q;
   logic [FTQ_DEPTH-1:0][WIDTH-1:0] entry_q;
   logic alloc;
+  logic retire_valid_q;
+  logic [FTQ_IDX_W-1:0] retire_idx_q;
+  logic [NUM_READ-1:0][FTQ_IDX_W-1:0] read_idx_q;
+
+  // Register the retirement and the read indices here rather than in the
+  // callers, so that no index flop drives the decoders across the module
+  // border. Both take effect in the cycle after they are given.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_idx_q   <= '0;
+    end else begin
+      retire_valid_q <= retire_valid_i;
+      if (retire_valid_i) retire_idx_q <= retire_idx_i;
+    end
+  end
+
+  for (genvar r = 0; r < NUM_READ; r++) begin : g_read_idx
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_idx_q[r] <= '0;
+      end else if (read_load_i[r]) begin
+        read_idx_q[r] <= read_idx_i[r];
+      end
+    end
+  end
 
   // Move the pointers by index distances from the head
   logic [FTQ_IDX_W-1:0] retire_distance;
   logic [FTQ_IDX_W-1:0] cut_distance;
 
-  assign retire_distance = retire_idx_i - head_q[FTQ_IDX_W-1:0];
+  assign retire_distance = retire_idx_q - head_q[FTQ_IDX_W-1:0];
   assign cut_distance = cut_idx_i - head_q[FTQ_IDX_W-1:0];
   assign alloc = alloc_valid_i && !cut_valid_i && !clear_i;
 
@@ -52,7 +80,7 @@ module bsm_fetch_ftq
     head_d = head_q;
     tail_d = tail_q;
     request_d = request_q;
-    if (retire_valid_i) begin
+    if (retire_valid_q) begin
       head_d = head_q + {1'b0, retire_distance};
     end
     if (request_i) begin
@@ -77,10 +105,12 @@ module bsm_fetch_ftq
       head_q <= '0;
       request_q <= '0;
       tail_q <= '0;
+      count_q <= '0;
     end else begin
       head_q <= head_d;
       request_q <= request_d;
       tail_q <= tail_d;
+      count_q <= tail_d - head_d;
     end
   end
 
@@ -97,13 +127,13 @@ module bsm_fetch_ftq
 
   // Read ports
   for (genvar r = 0; r < NUM_READ; r++) begin : g_read
-    assign read_data_o[r] = entry_q[read_idx_i[r]];
+    assign read_data_o[r] = entry_q[read_idx_q[r]];
   end
 
   assign request_valid_o = (request_q != tail_q);
   assign request_idx_o = request_q[FTQ_IDX_W-1:0];
   assign request_data_o = entry_q[request_q[FTQ_IDX_W-1:0]];
   assign alloc_idx_o = tail_q[FTQ_IDX_W-1:0];
-  assign count_o = tail_q - head_q;
+  assign count_o = count_q;
 
 endmodule
