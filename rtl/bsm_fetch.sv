@@ -168,7 +168,6 @@ module bsm_fetch
   // Training
   br_resolve_t [ NUM_RESOLVE-1:0]                                           resolve_train;
   logic        [ NUM_RESOLVE-1:0]                                           train_thread;
-  logic        [ NUM_RESOLVE-1:0][   FTQ_IDX_W-1:0]                         train_idx;
   ftq_entry_t  [ NUM_RESOLVE-1:0]                                           train_entry;
   logic        [ NUM_RESOLVE-1:0]                                           pht_push;
   logic        [ NUM_RESOLVE-1:0][   PHT_ROW_W-1:0]                         pht_push_row;
@@ -793,7 +792,6 @@ module bsm_fetch
       .resolve_i    (resolve_train),
       .flush_i,
       .read_thread_o(train_thread),
-      .read_idx_o   (train_idx),
       .read_entry_i (train_entry),
       .victim_i     (victim_q),
       .pht_push_o   (pht_push),

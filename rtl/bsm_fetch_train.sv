@@ -9,7 +9,6 @@ module bsm_fetch_train
     input  br_resolve_t [NUM_RESOLVE-1:0]                resolve_i,
     input  flush_t      [NUM_THREADS-1:0]                flush_i,
     output logic        [NUM_RESOLVE-1:0]                read_thread_o,
-    output logic        [NUM_RESOLVE-1:0][FTQ_IDX_W-1:0] read_idx_o,
     input  ftq_entry_t  [NUM_RESOLVE-1:0]                read_entry_i,
     input  logic                                         victim_i,
     output logic        [NUM_RESOLVE-1:0]                pht_push_o,
@@ -22,15 +21,14 @@ module bsm_fetch_train
 
   // Resolution waiting for its training read
   typedef struct packed {
-    logic                 valid;
-    logic                 thread;
-    logic [XLEN-1:0]      pc;
-    ctrl_kind_e           ctrl;
-    logic                 taken;
-    logic [XLEN-1:0]      target;
-    logic                 mispredict;
-    logic [FTQ_IDX_W-1:0] ftq_idx;
-    br_mask_t             br_mask;
+    logic            valid;
+    logic            thread;
+    logic [XLEN-1:0] pc;
+    ctrl_kind_e      ctrl;
+    logic            taken;
+    logic [XLEN-1:0] target;
+    logic            mispredict;
+    br_mask_t        br_mask;
   } train_t;
 
   train_t [NUM_RESOLVE-1:0] train_q;
@@ -54,7 +52,6 @@ module bsm_fetch_train
           train_q[k].taken <= resolve_i[k].taken;
           train_q[k].target <= resolve_i[k].target;
           train_q[k].mispredict <= resolve_i[k].mispredict;
-          train_q[k].ftq_idx <= resolve_i[k].ftq_idx;
           train_q[k].br_mask <= resolve_i[k].br_mask & ~(resolve_i[k].ckpt_valid ? ckpt_bit(
               resolve_i[k].ckpt_id
           ) : '0);
@@ -120,7 +117,6 @@ module bsm_fetch_train
 
   for (genvar k = 0; k < NUM_RESOLVE; k++) begin : g_read
     assign read_thread_o[k] = train_q[k].thread;
-    assign read_idx_o[k] = train_q[k].ftq_idx;
   end
 
 endmodule
