@@ -122,14 +122,14 @@ full-size build of this tree, except where the row names an earlier tree.
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 155 of 155 pass on this tree, each run through its own target (`build/top/run/<name>.result`) three at a time, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the new `red_store_pairs` and `diverge_store_pairs` | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.634, sort+matmul 1.443 (missed), sort+listwalk 1.400 (missed), crc+matmul 1.708, crc+listwalk 1.624, matmul+listwalk 1.451 (missed), each the same as on the tree before the split fetch queue | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing. On this tree the sample of `make test-upsets` gives the same 3 and 4 cycles over 57 recoveries in each mode (`UPSET_MODE=redundant` for the second), and all 80 of its upsets in each mode end with matching state | `make upsets`, `make test-upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -547.8 ps, 4,157 failing endpoints (see Known issues) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 690,399 and 109,800 | `make synth` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -17.1 ps (missed), from a fetch queue's head register through thread select's pop back into it (see Known issues) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -951.4 ps, 10,759 failing endpoints (see Known issues) | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 761,246 and 126,566 | `make synth` |
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13. The reorder buffer, laid out on this tree, meets setup at WC with 94.3 ps to spare. The load/store unit's layout predates its second store view (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived. On this tree only M26, M27 and M38, whose lines moved, were run, and each is killed | `make test` (mutants) |
@@ -147,8 +147,10 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
-- Split-mode throughput of sort with listwalk (1.362 IPC) and matmul with
-  listwalk (1.496 IPC) misses the target of 1.5 (`make throughput`). The BTB
+- Split-mode throughput of sort with matmul (1.443 IPC), sort with listwalk
+  (1.400 IPC) and matmul with listwalk (1.451 IPC) misses the target of 1.5
+  (`make throughput`, on the decoupled front end). The analysis below was
+  made on the previous front end, where sort with matmul reached 1.511. The BTB
   set takes the parity of the tag bits in its top bit, so the harts' code,
   which lies 4 MB apart, uses different halves of the sets, and listwalk
   beside sort takes 13 target mispredicts per window instead of 304. The
@@ -163,13 +165,20 @@ rules and run times of the protocol models are given in the specification
   missing load each leave a flop one cycle later, which lengthens a pointer
   chase, and every data request leaves the port register, so the load-to-use
   latency of a hit is five cycles.
-- Before repair, the core misses 425 MHz by 547.8 ps of setup slack
-  (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
-  wires estimated from fan-out, before placement and repair, and it moves by
-  100 ps or more between runs of nearly the same tree. The estimate of the
-  layout, which adds the clock tree, the port buffers and placed wires, meets
-  the clock with 44.1 ps to spare. The worst pre-repair paths, one per pair
-  of register groups, are:
+- The synthesis estimate of the layout misses 425 MHz by 17.1 ps
+  (`make synth`, on commit `74d635f`). The failing paths are the loop from a
+  fetch queue's head register through thread select's pop back into the
+  head's multiplexers (-17.1 ps and -12.5 ps for its two halves) and the
+  target queue's registered count on its way to the predictor's thread
+  choice (-9.6 ps). The table and the candidate that was tried and not kept
+  are in `syn/README.rst` (Synthesis of the whole core).
+- Before repair, the core misses 425 MHz by 951.4 ps of setup slack
+  (`make synth`, 10,759 failing endpoints), from `u_fetch/u_slots/f3_req_q`
+  to the head of a fetch queue. This figure times ideal clocks and wires
+  estimated from fan-out, before placement and repair, and it moves by
+  100 ps or more between runs of nearly the same tree. The worst pre-repair
+  paths below, one per pair of register groups, were measured on the tree
+  before the decoupled front end, where the worst was -547.8 ps:
 
   | Worst slack (ps) | From | To |
   |---|---|---|
@@ -193,6 +202,14 @@ rules and run times of the protocol models are given in the specification
   | -194 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
   | -193 | u_lsu/cfg_q | u_rename/g_freelist.u_freelist/entry_q |
   | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
+- On the split fetch queue and the target queue's own index registers, only
+  these were run again: `make lint`, `make elab`, `make synth`,
+  `make throughput`, the fetch unit testbench at seeds 1 to 8, and the
+  top-level runs `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`,
+  `red_sort`, `random_1`, `random_2`, `switch_roundtrip`, `recover_access`,
+  `imiss_sort_crc`, `imiss_red_sort`, `flush_branches` and
+  `mispredict_diverge_t0`. Each of these top-level runs and throughput pairs
+  took the same number of cycles as on the tree before.
 - Only part of the suite was run again on this tree after the store
   comparison moved to the compare stage: `make lint`, `make elab`, the 12
   unit testbenches, all 155 top-level runs, `make red-ipc`,
@@ -271,8 +288,9 @@ rules and run times of the protocol models are given in the specification
   second cycle.
 - CSR instructions complete one cycle after execute, which costs about 5% of
   the cycles of the `csr` program.
-- Thread select's pop of the fetch queue arrives late in the cycle, and the
-  fetch queue's shift waits for it.
+- Thread select's pop of the fetch queue arrives late in the cycle. It now
+  selects among six candidates for the three head entries only, but the loop
+  through it is still the worst path of the layout estimate.
 - Rename's error reports reach the controller two cycles after the
   detection. The retirement hold then starts in the same cycle in which the
   first younger micro-op could retire, with no cycle to spare. The rename
