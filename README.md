@@ -288,6 +288,10 @@ rules and run times of the protocol models are given in the specification
   second cycle.
 - CSR instructions complete one cycle after execute, which costs about 5% of
   the cycles of the `csr` program.
+- The layout of the fetch unit with the split fetch queue failed
+  (`make pnr-units PNR_UNITS=fetch`): the router left 98 violations, 18 of
+  them shorts, and extraction refused the layout. The last fetch layout that
+  passed is that of commit `4944172` (`syn/README.rst`, Unit layouts).
 - Thread select's pop of the fetch queue arrives late in the cycle. It now
   selects among six candidates for the three head entries only, but the loop
   through it is still the worst path of the layout estimate.
