@@ -204,7 +204,8 @@ rules and run times of the protocol models are given in the specification
   | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
 - On the split fetch queue and the target queue's own index registers, only
   these were run again: `make lint`, `make elab`, `make synth`,
-  `make throughput`, the fetch unit testbench at seeds 1 to 8, and the
+  `make throughput`, the `replay_restart` proof (pass), the fetch unit
+  testbench at seeds 1 to 8, and the
   top-level runs `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`,
   `red_sort`, `random_1`, `random_2`, `switch_roundtrip`, `recover_access`,
   `imiss_sort_crc`, `imiss_red_sort`, `flush_branches` and
