@@ -520,6 +520,9 @@ Signal                      From                    To                   Meaning
                                                                          cycle of a new configuration, with the
                                                                          state that thread 1 takes
                                                                          (``t1_init_e``)
+``performing``              ``bsm_lsu``             ``bsm_redundancy``   The access that the load/store unit
+                                                                         performs in this cycle, by thread. The
+                                                                         switch's stop step waits while it is set
 ``flush[t].clear_predictor`` ``bsm_redundancy``     fetch                Restart of a thread after a switch:
                                                                          clear its global history and return
                                                                          stack

@@ -150,6 +150,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   lsu_idle;
   logic          [    NUM_THREADS-1:0]                                   performed_pending;
   logic          [    NUM_THREADS-1:0]                                   performed_next;
+  logic          [    NUM_THREADS-1:0]                                   performing;
   logic          [    NUM_THREADS-1:0]                                   flush_keep;
   logic                                                                  rebuild_start;
   logic          [    NUM_THREADS-1:0]                                   rob_kept;
@@ -531,6 +532,7 @@ module bsm_core
       .idle_o               (lsu_idle),
       .performed_pending_o  (performed_pending),
       .performed_next_o     (performed_next),
+      .performing_o         (performing),
       .pending_preg_o       (pending_preg),
       .store_view_o         (store_view),
       .store_err_addr_o     (store_err_addr),
@@ -563,6 +565,7 @@ module bsm_core
       .arch_pc_i            (arch_pc),
       .performed_pending_i  (performed_pending),
       .performed_next_i     (performed_next),
+      .performing_i         (performing),
       .flush_o              (flush),
       .flush_keep_o         (flush_keep),
       .br_clear_o           (br_clear),

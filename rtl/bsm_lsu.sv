@@ -33,6 +33,7 @@ module bsm_lsu
     output logic          [NUM_THREADS-1:0]                                idle_o,
     output logic          [NUM_THREADS-1:0]                                performed_pending_o,
     output logic          [NUM_THREADS-1:0]                                performed_next_o,
+    output logic          [NUM_THREADS-1:0]                                performing_o,
     output pending_preg_t [NUM_THREADS-1:0]                                pending_preg_o,
     output store_view_t   [NUM_THREADS-1:0][STORE_VIEWS-1:0]               store_view_o,
     output logic          [       XLEN-1:0]                                store_err_addr_o,
@@ -576,6 +577,7 @@ module bsm_lsu
       .busy_o             (wb_busy),
       .performed_pending_o,
       .performed_next_o,
+      .performing_o,
       .pending_preg_o,
       .err_o              (wb_err),
       .store_err_addr_o

@@ -40,6 +40,7 @@ module bsm_lsu_wb
     output logic                            busy_o,
     output logic          [NUM_THREADS-1:0] performed_pending_o,
     output logic          [NUM_THREADS-1:0] performed_next_o,
+    output logic          [NUM_THREADS-1:0] performing_o,
     output pending_preg_t [NUM_THREADS-1:0] pending_preg_o,
     output err_t                            err_o,
     output logic          [       XLEN-1:0] store_err_addr_o
@@ -314,6 +315,12 @@ module bsm_lsu_wb
   assign busy_o = drain_valid || head_buffer_q[0].valid || head_buffer_q[1].valid;
   assign performed_pending_o = performed_q;
   assign performed_next_o = performed_d;
+
+  // Flag the access performed in this cycle, without the clears of
+  // performed_d, so that the mode switch can read it without a loop through
+  // retirement
+  assign performing_o[0] = perform_valid_i && (perform_thread_i == 1'b0);
+  assign performing_o[1] = perform_valid_i && ((perform_thread_i == 1'b1) || perform_pair_i);
   assign pending_preg_o = pending_preg_q;
 
   // Write the register and complete. The register write is not gated by the

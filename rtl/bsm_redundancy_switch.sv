@@ -8,7 +8,7 @@ module bsm_redundancy_switch
     input  logic                                request_i,
     input  config_e                             request_cfg_i,
     input  logic    [NUM_THREADS-1:0]           performed_pending_i,
-    input  logic    [NUM_THREADS-1:0]           performed_next_i,
+    input  logic    [NUM_THREADS-1:0]           performing_i,
     input  logic    [NUM_THREADS-1:0]           sq_drained_i,
     input  logic    [NUM_THREADS-1:0]           lsu_idle_i,
     input  logic                                recovery_active_i,
@@ -64,7 +64,7 @@ module bsm_redundancy_switch
 
   always_comb begin
     performed_any = |performed_pending_i;
-    performed_soon = performed_any || (|performed_next_i);
+    performed_soon = performed_any || (|performing_i);
     drained = (&sq_drained_i) && (&lsu_idle_i) && !performed_any;
   end
 

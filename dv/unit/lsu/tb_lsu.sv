@@ -100,6 +100,7 @@ module tb_lsu;
   logic [NUM_THREADS-1:0] idle_o;
   logic [NUM_THREADS-1:0] performed_pending_o;
   logic [NUM_THREADS-1:0] performed_next_o;
+  logic [NUM_THREADS-1:0] performing_o;
   pending_preg_t [NUM_THREADS-1:0] pending_preg_o;
   store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_o;
   logic [XLEN-1:0] store_err_addr_o;
@@ -129,6 +130,11 @@ module tb_lsu;
       .br_clear_i({decode_clear(br_clear_i[1]), decode_clear(br_clear_i[0])}),
       .*
   );
+
+  // Check that an access performed now shows in performed_pending next
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_performing
+    assert property (@(posedge clk_i) disable iff (!rst_ni) performing_o[t] |-> performed_next_o[t]);
+  end
 
   // Memory model state
   logic [7:0] mem[logic [XLEN-1:0]];

@@ -72,6 +72,7 @@ module tb_redundancy;
       .arch_pc_i            (arch_pc),
       .performed_pending_i  (performed_pending),
       .performed_next_i     (performed_pending),
+      .performing_i         ('0),
       .flush_o              (flush),
       .flush_keep_o         (flush_keep),
       .br_clear_o           (br_clear),
