@@ -3,7 +3,9 @@
 module bsm_fetch_train
   import bsm_pkg::*;
   import bsm_fetch_pkg::*;
-(
+#(
+    parameter int unsigned RECENT_ENTRIES = 16
+) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  br_resolve_t [NUM_RESOLVE-1:0]                resolve_i,
@@ -20,6 +22,8 @@ module bsm_fetch_train
     output btb_update_t [NUM_RESOLVE-1:0]                btb_update_o
 );
 
+  localparam int unsigned RECENT_W = $clog2(RECENT_ENTRIES);
+
   // Resolution waiting for its training read
   typedef struct packed {
     logic                 valid;
@@ -33,8 +37,31 @@ module bsm_fetch_train
     br_mask_t             br_mask;
   } train_t;
 
-  train_t [NUM_RESOLVE-1:0] train_q;
-  logic   [NUM_RESOLVE-1:0] train_live;
+  // Counter value last sent to the table
+  typedef struct packed {
+    logic                 valid;
+    logic [PHT_ROW_W-1:0] row;
+    logic [PHT_COL_W-1:0] col;
+    logic [1:0]           counter;
+  } recent_t;
+
+  train_t  [   NUM_RESOLVE-1:0]                     train_q;
+  logic    [   NUM_RESOLVE-1:0]                     train_live;
+  logic    [   NUM_RESOLVE-1:0]                     train_push;
+  logic    [   NUM_RESOLVE-1:0][     PHT_COL_W-1:0] train_col;
+  logic    [   NUM_RESOLVE-1:0][               1:0] train_counter;
+  logic    [   NUM_RESOLVE-1:0][RECENT_ENTRIES-1:0] recent_hit;
+  logic                                             same_counter;
+  recent_t [RECENT_ENTRIES-1:0]                     recent_q;
+  recent_t [RECENT_ENTRIES-1:0]                     recent_d;
+  logic    [      RECENT_W-1:0]                     recent_next_q;
+  logic    [      RECENT_W-1:0]                     recent_next_d;
+
+  function automatic logic [1:0] step_counter(logic [1:0] counter, logic taken);
+    if (taken && (counter != 2'b11)) return counter + 1'b1;
+    if (!taken && (counter != 2'b00)) return counter - 1'b1;
+    return counter;
+  endfunction
 
   // Keep resolutions that the broadcast of their own cycle does not kill. The
   // mask leaves out the resolution's own checkpoint, so a mispredict is still
@@ -69,22 +96,44 @@ module bsm_fetch_train
     for (int k = 0; k < NUM_RESOLVE; k++) begin
       train_live[k] = train_q[k].valid &&
           !is_killed(flush_i, train_q[k].thread, train_q[k].br_mask);
+      train_push[k] = train_live[k] && (train_q[k].ctrl == CTRL_BRANCH);
     end
   end
 
-  // Step the counter read at prediction, and the BTB after a mispredict
-  //
-  // A taken branch that the BTB held at its slot, and that its counter called
-  // not taken, mispredicted on direction alone. Its entry is left as it is, so
-  // that direction mispredicts do not fill the BTB update queue.
+  // Step the latest value of each counter. The predictor runs many blocks
+  // ahead of resolution, so the row kept at prediction often misses the
+  // trainings of earlier passes over the same branch, and a loop's exit would
+  // step its counter from a stale value. A counter written since is taken from
+  // the recent table, and the second training of a cycle follows the first on
+  // the same counter.
   always_comb begin
-    logic [PHT_COL_W-1:0] col;
-    logic [1:0] counter;
+    logic [NUM_RESOLVE-1:0][1:0] counter;
+    for (int k = 0; k < NUM_RESOLVE; k++) begin
+      train_col[k] = pht_col(read_entry_i[k].ghist, train_q[k].pc);
+      counter[k]   = '0;
+      for (int e = 0; e < RECENT_ENTRIES; e++) begin
+        recent_hit[k][e] = recent_q[e].valid && (recent_q[e].row == read_entry_i[k].row_addr)
+                        && (recent_q[e].col == train_col[k]);
+        counter[k] = counter[k] | ({2{recent_hit[k][e]}} & recent_q[e].counter);
+      end
+      if (!(|recent_hit[k])) counter[k] = read_entry_i[k].row[2*train_col[k]+:2];
+    end
+    same_counter = train_push[0] && (read_entry_i[1].row_addr == read_entry_i[0].row_addr)
+                && (train_col[1] == train_col[0]);
+    train_counter[0] = step_counter(counter[0], train_q[0].taken);
+    train_counter[1] = step_counter(same_counter ? train_counter[0] : counter[1], train_q[1].taken);
+  end
+
+  // Send the counters, and the BTB update after a mispredict
+  //
+  // A taken branch that the BTB held at its slot, and that its counter at
+  // prediction called not taken, mispredicted on direction alone. Its entry
+  // is left as it is, so that direction mispredicts do not fill the BTB
+  // update queue.
+  always_comb begin
     logic held;
     logic direction_only;
     for (int k = 0; k < NUM_RESOLVE; k++) begin
-      col = pht_col(read_entry_i[k].ghist, train_q[k].pc);
-      counter = read_entry_i[k].row[2*col+:2];
       held = 1'b0;
       for (int w = 0; w < BTB_WAYS; w++) begin
         if (read_entry_i[k].btb_usable[w]
@@ -92,13 +141,12 @@ module bsm_fetch_train
           held = 1'b1;
         end
       end
-      direction_only = (train_q[k].ctrl == CTRL_BRANCH) && held && !counter[1];
-      if (train_q[k].taken && (counter != 2'b11)) counter = counter + 1'b1;
-      if (!train_q[k].taken && (counter != 2'b00)) counter = counter - 1'b1;
-      pht_push_o[k] = train_live[k] && (train_q[k].ctrl == CTRL_BRANCH);
+      direction_only = (train_q[k].ctrl == CTRL_BRANCH) && held
+                    && !read_entry_i[k].row[2*train_col[k]+1];
+      pht_push_o[k] = train_push[k];
       pht_row_o[k] = read_entry_i[k].row_addr;
-      pht_col_o[k] = col;
-      pht_counter_o[k] = counter;
+      pht_col_o[k] = train_col[k];
+      pht_counter_o[k] = train_counter[k];
 
       btb_push_o[k] = train_live[k] && train_q[k].taken && train_q[k].mispredict
                    && (train_q[k].ctrl != CTRL_NONE) && !direction_only;
@@ -115,6 +163,49 @@ module bsm_fetch_train
       btb_update_o[k].entry.slot = train_q[k].pc[BLOCK_W-1:2];
       btb_update_o[k].entry.tag = btb_tag(train_q[k].pc);
       btb_update_o[k].entry.target = train_q[k].target[2+:BTB_TARGET_W];
+    end
+  end
+
+  // Record every counter sent. A counter already held is rewritten in place,
+  // a new one takes the next entry in turn, and the second training of a
+  // cycle on the counter of the first takes the first one's entry.
+  always_comb begin
+    logic [RECENT_W-1:0] entry;
+    logic [RECENT_W-1:0] first_entry;
+    logic                allocate;
+    recent_d = recent_q;
+    recent_next_d = recent_next_q;
+    first_entry = recent_next_q;
+    for (int k = 0; k < NUM_RESOLVE; k++) begin
+      allocate = !(|recent_hit[k]);
+      entry = allocate ? recent_next_d : '0;
+      for (int e = 0; e < RECENT_ENTRIES; e++) begin
+        entry = entry | ({RECENT_W{recent_hit[k][e]}} & RECENT_W'(e));
+      end
+      if ((k == 1) && same_counter) begin
+        entry = first_entry;
+        allocate = 1'b0;
+      end
+      if (train_push[k]) begin
+        recent_d[entry] = '{
+            valid: 1'b1,
+            row: read_entry_i[k].row_addr,
+            col: train_col[k],
+            counter: train_counter[k]
+        };
+        if (allocate) recent_next_d = recent_next_d + 1'b1;
+      end
+      if (k == 0) first_entry = entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+      recent_next_q <= '0;
+    end else if (|train_push) begin
+      recent_q <= recent_d;
+      recent_next_q <= recent_next_d;
     end
   end
 
