@@ -17,5 +17,6 @@ rtl/bsm_fetch_block.sv
 rtl/bsm_fetch_train.sv
 rtl/bsm_fetch.sv
 dv/assert/bsm_fetch_checker.sv
+dv/assert/bsm_fetch_train_checker.sv
 dv/unit/fetch/tb_fetch_model_pkg.sv
 dv/unit/fetch/tb_fetch.sv
