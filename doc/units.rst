@@ -587,6 +587,20 @@ on them.
   read of the line in that cycle gets the registered write merged into its
   data. After reset the table stays busy for one cycle after the last line
   of its initial sweep.
+- Training steps the latest value of a counter, not the row that the target
+  queue kept at prediction. ``bsm_fetch_train`` holds the 16 counters that
+  it sent last (``RECENT_ENTRIES``), by row and column, and a training whose
+  counter is held starts from the held value. Otherwise it starts from the
+  kept row. A second training of the same counter in one cycle starts from
+  the first one's result. A held counter is rewritten in place, and a new
+  one takes the entries in turn. The predictor runs up to a target queue
+  ahead of resolution, so without the table a loop's exit stepped down a
+  counter that the loop's earlier trips had stepped up since its
+  prediction. The BTB test for a mispredict on direction alone still reads
+  the counter of the prediction. A training that the update queue drops
+  stays in the table, which then differs from the counter table by one step
+  until that counter trains again. No drop was counted in any throughput
+  window.
 - BTB updates (the predecode correction and both trainings of a cycle) wait
   in an eight-entry queue in front of the single-port BTB RAMs, and the
   oldest is written in a cycle without a predictor read. Once the queue holds

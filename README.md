@@ -122,9 +122,9 @@ full-size build of this tree, except where the row names an earlier tree.
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 155 of 155 pass on this tree, each run through its own target (`build/top/run/<name>.result`) three at a time, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the new `red_store_pairs` and `diverge_store_pairs` | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.577, sort+matmul 1.511, sort+listwalk 1.362 (missed), crc+matmul 1.716, crc+listwalk 1.554, matmul+listwalk 1.496 (missed) | `make throughput` |
-| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.549 | `make throughput` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.821, 1.105, 0.958, 0.689 | `make ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing. On this tree the sample of `make test-upsets` gives the same 3 and 4 cycles over 57 recoveries in each mode (`UPSET_MODE=redundant` for the second), and all 80 of its upsets in each mode end with matching state | `make upsets`, `make test-upsets` |
 | Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | +44.1 ps (`u_rob/slot_cm2_q` to `u_rob/parity_error_cm2_q`) | `make synth` |
@@ -147,22 +147,28 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
-- Split-mode throughput of sort with listwalk (1.362 IPC) and matmul with
-  listwalk (1.496 IPC) misses the target of 1.5 (`make throughput`). The BTB
+- Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
+  of 1.5 (`make throughput`). The BTB
   set takes the parity of the tag bits in its top bit, so the harts' code,
   which lies 4 MB apart, uses different halves of the sets, and listwalk
-  beside sort takes 13 target mispredicts per window instead of 304. The
+  beside sort takes 12 target mispredicts per window instead of 304. The
   cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the rest of
   the losses on an empty fetch queue behind a fetch miss, during which a
   thread can send no further request, on listwalk's load-queue and register
-  shares behind its dependent loads, on sort's data-dependent merge branch
-  and on matmul's 16-trip loop exits, which the 12-bit history cannot see.
+  shares behind its dependent loads, and on sort's data-dependent merge
+  branch. Training from the latest counter value brought matmul's pairs
+  above the target but left this pair where it was (1.400 before).
   A pair's figure moves by about 0.02 with the fetch model's random draws.
-  Single-thread listwalk runs at 0.670 IPC (`make ipc`), down from 0.785
+  Single-thread listwalk runs at 0.689 IPC (`make ipc`), down from 0.785
   before the clock work, because the load confirm and the wakeup of a
   missing load each leave a flop one cycle later, which lengthens a pointer
   chase, and every data request leaves the port register, so the load-to-use
   latency of a hit is five cycles.
+- Redundant-mode matmul runs at 65.0% of its parked IPC (`make red-ipc`,
+  0.781 against 1.201), on the target with no margin. Training from the
+  latest counter value raised parked matmul from 1.064 to 1.201 and
+  redundant matmul only from 0.738 to 0.781, so the ratio fell from 69.4%.
+  Why redundant mode gains less was not measured.
 - Before repair, the core misses 425 MHz by 547.8 ps of setup slack
   (`make synth`, 4,157 failing endpoints). This figure times ideal clocks and
   wires estimated from fan-out, before placement and repair, and it moves by
@@ -203,6 +209,15 @@ rules and run times of the protocol models are given in the specification
   again, and the Spike check, `make synth`, `make coverage`,
   `make throughput`, the other three proofs, the other mutants and
   `make gate-sim` were not run again.
+- After predictor training changed to start from the latest counter value,
+  only these were run again: `make lint`, `make elab`, the fetch unit
+  testbench at seeds 1 to 8, `make throughput`, `make throughput-loss`,
+  `make ipc`, `make red-ipc`, and the top-level runs `isa`, `sort`,
+  `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`,
+  `mispredict_diverge_t0`, `mispredict_diverge_t1` and `flush_branches`,
+  all passing. The other unit testbenches and top-level runs, the Spike
+  check, the proofs, the mutants, `make coverage`, `make synth`, the layout
+  and `make gate-sim` were not run again on it.
 - The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
   holds only while both store queues have committed the same number of
   stores. Both copies commit a store pair in the same cycle, so the counts
