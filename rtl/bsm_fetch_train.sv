@@ -52,6 +52,7 @@ module bsm_fetch_train
   logic    [   NUM_RESOLVE-1:0][               1:0] train_counter;
   logic    [   NUM_RESOLVE-1:0][RECENT_ENTRIES-1:0] recent_hit;
   logic                                             same_counter;
+  recent_t [   NUM_RESOLVE-1:0]                     sent_q;
   recent_t [RECENT_ENTRIES-1:0]                     recent_q;
   recent_t [RECENT_ENTRIES-1:0]                     recent_d;
   logic    [      RECENT_W-1:0]                     recent_next_q;
@@ -103,9 +104,11 @@ module bsm_fetch_train
   // Step the latest value of each counter. The predictor runs many blocks
   // ahead of resolution, so the row kept at prediction often misses the
   // trainings of earlier passes over the same branch, and a loop's exit would
-  // step its counter from a stale value. A counter written since is taken from
-  // the recent table, and the second training of a cycle follows the first on
-  // the same counter.
+  // step its counter from a stale value. A counter sent since is taken from
+  // the last cycle's trainings or else from the recent table, and the second
+  // training of a cycle follows the first on the same counter. Columns are
+  // matched on the history bits against the stored column with the PC folded
+  // in, which comes from flops, so the column's own XOR stays off the match.
   always_comb begin
     logic [NUM_RESOLVE-1:0][1:0] counter;
     for (int k = 0; k < NUM_RESOLVE; k++) begin
@@ -113,13 +116,22 @@ module bsm_fetch_train
       counter[k]   = '0;
       for (int e = 0; e < RECENT_ENTRIES; e++) begin
         recent_hit[k][e] = recent_q[e].valid && (recent_q[e].row == read_entry_i[k].row_addr)
-                        && (recent_q[e].col == train_col[k]);
+                        && ((recent_q[e].col ^ train_q[k].pc[2+:PHT_COL_W])
+                            == read_entry_i[k].ghist[PHT_COL_W-1:0]);
         counter[k] = counter[k] | ({2{recent_hit[k][e]}} & recent_q[e].counter);
       end
       if (!(|recent_hit[k])) counter[k] = read_entry_i[k].row[2*train_col[k]+:2];
+      for (int j = 0; j < NUM_RESOLVE; j++) begin
+        if (sent_q[j].valid && (sent_q[j].row == read_entry_i[k].row_addr)
+            && ((sent_q[j].col ^ train_q[k].pc[2+:PHT_COL_W])
+                == read_entry_i[k].ghist[PHT_COL_W-1:0])) begin
+          counter[k] = sent_q[j].counter;
+        end
+      end
     end
     same_counter = train_push[0] && (read_entry_i[1].row_addr == read_entry_i[0].row_addr)
-                && (train_col[1] == train_col[0]);
+                && ((read_entry_i[1].ghist[PHT_COL_W-1:0] ^ read_entry_i[0].ghist[PHT_COL_W-1:0])
+                    == (train_q[1].pc[2+:PHT_COL_W] ^ train_q[0].pc[2+:PHT_COL_W]));
     train_counter[0] = step_counter(counter[0], train_q[0].taken);
     train_counter[1] = step_counter(same_counter ? train_counter[0] : counter[1], train_q[1].taken);
   end
@@ -166,44 +178,63 @@ module bsm_fetch_train
     end
   end
 
-  // Record every counter sent. A counter already held is rewritten in place,
-  // a new one takes the next entry in turn, and the second training of a
-  // cycle on the counter of the first takes the first one's entry.
-  always_comb begin
-    logic [RECENT_W-1:0] entry;
-    logic [RECENT_W-1:0] first_entry;
-    logic                allocate;
-    recent_d = recent_q;
-    recent_next_d = recent_next_q;
-    first_entry = recent_next_q;
-    for (int k = 0; k < NUM_RESOLVE; k++) begin
-      allocate = !(|recent_hit[k]);
-      entry = allocate ? recent_next_d : '0;
-      for (int e = 0; e < RECENT_ENTRIES; e++) begin
-        entry = entry | ({RECENT_W{recent_hit[k][e]}} & RECENT_W'(e));
+  // Keep the counters sent, and write them into the recent table a cycle
+  // later. The lookup above covers that cycle from these flops, and the
+  // table write then starts from flops rather than from the training read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_RESOLVE; k++) begin
+        sent_q[k].valid <= train_push[k];
+        if (train_push[k]) begin
+          sent_q[k].row <= read_entry_i[k].row_addr;
+          sent_q[k].col <= train_col[k];
+          sent_q[k].counter <= train_counter[k];
+        end
       end
-      if ((k == 1) && same_counter) begin
-        entry = first_entry;
-        allocate = 1'b0;
-      end
-      if (train_push[k]) begin
-        recent_d[entry] = '{
-            valid: 1'b1,
-            row: read_entry_i[k].row_addr,
-            col: train_col[k],
-            counter: train_counter[k]
-        };
-        if (allocate) recent_next_d = recent_next_d + 1'b1;
-      end
-      if (k == 0) first_entry = entry;
     end
+  end
+
+  // Record each counter sent. A counter already held is rewritten in place
+  // and a new one takes the next entry in turn. The second of two counters
+  // sent in one cycle is the later one, and it takes the first one's entry
+  // when both are the same counter.
+  always_comb begin
+    logic [   NUM_RESOLVE-1:0][RECENT_ENTRIES-1:0] held;
+    logic [   NUM_RESOLVE-1:0][RECENT_ENTRIES-1:0] write;
+    logic [   NUM_RESOLVE-1:0]                     allocate;
+    logic [RECENT_ENTRIES-1:0]                     next_first;
+    logic [RECENT_ENTRIES-1:0]                     next_second;
+    logic                                          same_sent;
+    for (int k = 0; k < NUM_RESOLVE; k++) begin
+      for (int e = 0; e < RECENT_ENTRIES; e++) begin
+        held[k][e] = recent_q[e].valid && (recent_q[e].row == sent_q[k].row)
+                  && (recent_q[e].col == sent_q[k].col);
+      end
+    end
+    same_sent = sent_q[0].valid && (sent_q[1].row == sent_q[0].row)
+             && (sent_q[1].col == sent_q[0].col);
+    allocate[0] = sent_q[0].valid && !(|held[0]);
+    allocate[1] = sent_q[1].valid && !(|held[1]) && !same_sent;
+    next_first = RECENT_ENTRIES'(1) << recent_next_q;
+    next_second = RECENT_ENTRIES'(1) << (recent_next_q + 1'b1);
+    for (int e = 0; e < RECENT_ENTRIES; e++) begin
+      write[0][e] = sent_q[0].valid && (held[0][e] || (allocate[0] && next_first[e]));
+      write[1][e] = sent_q[1].valid && (same_sent ? write[0][e] : (held[1][e] || (allocate[1] && (
+          allocate[0] ? next_second[e] : next_first[e]))));
+      recent_d[e] = recent_q[e];
+      if (write[0][e]) recent_d[e] = sent_q[0];
+      if (write[1][e]) recent_d[e] = sent_q[1];
+    end
+    recent_next_d = recent_next_q + RECENT_W'(allocate[0]) + RECENT_W'(allocate[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_q <= '0;
       recent_next_q <= '0;
-    end else if (|train_push) begin
+    end else if (sent_q[0].valid || sent_q[1].valid) begin
       recent_q <= recent_d;
       recent_next_q <= recent_next_d;
     end

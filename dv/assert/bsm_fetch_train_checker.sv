@@ -30,6 +30,26 @@ module bsm_fetch_train_checker
     assign counter[e] = recent_q[e][1:0];
   end
 
+  // Delay the counters sent by the cycle that the table takes to record them
+  logic [NUM_RESOLVE-1:0]                push_q;
+  logic [NUM_RESOLVE-1:0][PHT_ROW_W-1:0] row_q;
+  logic [NUM_RESOLVE-1:0][PHT_COL_W-1:0] col_q;
+  logic [NUM_RESOLVE-1:0][          1:0] counter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= '0;
+      row_q <= '0;
+      col_q <= '0;
+      counter_q <= '0;
+    end else begin
+      push_q <= pht_push_o;
+      row_q <= pht_row_o;
+      col_q <= pht_col_o;
+      counter_q <= pht_counter_o;
+    end
+  end
+
   // Keep the last counter sent for every row and column
   logic [PHT_ROWS-1:0][PHT_COUNTERS_PER_ROW-1:0][1:0] sent_q;
   logic [PHT_ROWS-1:0][PHT_COUNTERS_PER_ROW-1:0]      seen_q;
@@ -40,9 +60,9 @@ module bsm_fetch_train_checker
       seen_q <= '0;
     end else begin
       for (int k = 0; k < NUM_RESOLVE; k++) begin
-        if (pht_push_o[k]) begin
-          sent_q[pht_row_o[k]][pht_col_o[k]] <= pht_counter_o[k];
-          seen_q[pht_row_o[k]][pht_col_o[k]] <= 1'b1;
+        if (push_q[k]) begin
+          sent_q[row_q[k]][col_q[k]] <= counter_q[k];
+          seen_q[row_q[k]][col_q[k]] <= 1'b1;
         end
       end
     end
@@ -67,7 +87,7 @@ module bsm_fetch_train_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(recent_hit[k]));
   end
 
-  // Hold the last counter sent in a cycle from the next cycle on
+  // Hold the last counter sent in a cycle from the second cycle on
   logic                 last_valid_q;
   logic [PHT_ROW_W-1:0] last_row_q;
   logic [PHT_COL_W-1:0] last_col_q;
@@ -81,12 +101,12 @@ module bsm_fetch_train_checker
       last_col_q <= '0;
       last_counter_q <= '0;
     end else begin
-      last_valid_q <= |pht_push_o;
+      last_valid_q <= |push_q;
       for (int k = 0; k < NUM_RESOLVE; k++) begin
-        if (pht_push_o[k]) begin
-          last_row_q <= pht_row_o[k];
-          last_col_q <= pht_col_o[k];
-          last_counter_q <= pht_counter_o[k];
+        if (push_q[k]) begin
+          last_row_q <= row_q[k];
+          last_col_q <= col_q[k];
+          last_counter_q <= counter_q[k];
         end
       end
     end
