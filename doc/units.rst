@@ -588,12 +588,15 @@ on them.
   data. After reset the table stays busy for one cycle after the last line
   of its initial sweep.
 - Training steps the latest value of a counter, not the row that the target
-  queue kept at prediction. ``bsm_fetch_train`` holds the 16 counters that
-  it sent last (``RECENT_ENTRIES``), by row and column, and a training whose
-  counter is held starts from the held value. Otherwise it starts from the
-  kept row. A second training of the same counter in one cycle starts from
-  the first one's result. A held counter is rewritten in place, and a new
-  one takes the entries in turn. The predictor runs up to a target queue
+  queue kept at prediction. ``bsm_fetch_train`` keeps the counters sent in
+  the last cycle in flops and records them a cycle later in a table of 16
+  counters (``RECENT_ENTRIES``), by row and column. A training whose counter
+  is held in either starts from the held value, the flops taking precedence,
+  and otherwise from the kept row. A second training of the same counter in
+  one cycle starts from the first one's result. A held counter is rewritten
+  in place, and a new one takes the entries in turn. The table is written
+  from the flops so that its write enables do not wait for the training's
+  read of the target queue. The predictor runs up to a target queue
   ahead of resolution, so without the table a loop's exit stepped down a
   counter that the loop's earlier trips had stepped up since its
   prediction. The BTB test for a mispredict on direction alone still reads

@@ -122,7 +122,7 @@ full-size build of this tree, except where the row names an earlier tree.
 | Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
 | Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 155 of 155 pass on this tree, each run through its own target (`build/top/run/<name>.result`) three at a time, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the new `red_store_pairs` and `diverge_store_pairs` | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.549 | `make throughput` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.540 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.821, 1.105, 0.958, 0.689 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
@@ -215,9 +215,17 @@ rules and run times of the protocol models are given in the specification
   `make ipc`, `make red-ipc`, and the top-level runs `isa`, `sort`,
   `smt_sort_crc`, `smt_matmul_listwalk`, `red_sort`, `random_1`,
   `mispredict_diverge_t0`, `mispredict_diverge_t1` and `flush_branches`,
-  all passing. The other unit testbenches and top-level runs, the Spike
-  check, the proofs, the mutants, `make coverage`, `make synth`, the layout
-  and `make gate-sim` were not run again on it.
+  all passing, and the synthesis step of `make pnr-units PNR_UNITS=fetch`
+  on its own. That synthesis, before repair, gives the fetch unit a worst
+  setup slack of -157.4 ps into the return stacks, on the `_f2` prediction
+  path, which the change does not touch, against -159.4 ps into
+  `u_slots` before the change. The training paths keep 114 ps (into the BTB
+  update queue, 183 ps before), 300 ps (into the counter table's update
+  queue, 450 ps before) and 310 ps (into the new flops). The other unit
+  testbenches and top-level runs, the Spike check, the proofs, the mutants,
+  `make coverage`, `make synth`, the layout and `make gate-sim` were not run
+  again on it. The new checker verifies what the recent-counter table holds,
+  but no assertion checks which value a training starts from.
 - The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
   holds only while both store queues have committed the same number of
   stores. Both copies commit a store pair in the same cycle, so the counts
