@@ -224,8 +224,10 @@ rules and run times of the protocol models are given in the specification
   queue, 450 ps before) and 310 ps (into the new flops). The other unit
   testbenches and top-level runs, the Spike check, the proofs, the mutants,
   `make coverage`, `make synth`, the layout and `make gate-sim` were not run
-  again on it. The new checker verifies what the recent-counter table holds,
-  but no assertion checks which value a training starts from.
+  again on it. The new checker asserts the content of the recent-counter
+  table and that a training whose counter the table or its flops hold moves
+  one step from the last value sent. A start from a value one step off in
+  the direction of the training can pass that check at a saturated counter.
 - The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
   holds only while both store queues have committed the same number of
   stores. Both copies commit a store pair in the same cycle, so the counts
