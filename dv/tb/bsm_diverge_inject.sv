@@ -263,6 +263,68 @@ module bsm_diverge_inject
     end
   end
 
+  // Forced values. The decisions below only fill these and raise the
+  // events, and the processes that force wake on the events alone. Verilator
+  // evaluates the fan-out of a forced net at every trigger of the process
+  // that forces it and of the process that writes its value, so a force
+  // behind a clock edge or a delay slows down every run, including one that
+  // injects nothing.
+  complete_t [NUM_COMPLETE-1:0] complete_value;
+  wb_t [NUM_WB_PORTS-1:0] wb_value;
+  err_t report_value;
+  exec_t [NUM_ISSUE_PORTS-1:0] exec_value;
+  sq_entry_t [SQ_ENTRIES-1:0] sq_value;
+  event result_force;
+  event result_release;
+  event report_force;
+  event report_release;
+  event exec_force;
+  event exec_release;
+  event sq_force;
+  event sq_release;
+
+  // Force the completion and write-back ports
+  always @(result_force) begin
+    complete_t [NUM_COMPLETE-1:0] done;
+    wb_t [NUM_WB_PORTS-1:0] written;
+    done = complete_value;
+    written = wb_value;
+    force bsm_core.complete = done;
+    force bsm_core.wb = written;
+  end
+
+  always @(result_release) begin
+    release bsm_core.complete;
+    release bsm_core.wb;
+  end
+
+  // Force the reorder buffer's error report
+  always @(report_force) begin
+    err_t report;
+    report = report_value;
+    force bsm_core.rob_err = report;
+  end
+
+  always @(report_release) release bsm_core.rob_err;
+
+  // Force the issue ports
+  always @(exec_force) begin
+    exec_t [NUM_ISSUE_PORTS-1:0] issued;
+    issued = exec_value;
+    force bsm_core.exec = issued;
+  end
+
+  always @(exec_release) release bsm_core.exec;
+
+  // Force the store queue
+  always @(sq_force) begin
+    sq_entry_t [SQ_ENTRIES-1:0] entries;
+    entries = sq_value;
+    force bsm_core.u_lsu.sq_entry = entries;
+  end
+
+  always @(sq_release) release bsm_core.u_lsu.sq_entry;
+
   // Completion port of a unit, and whether a completion belongs to it
   function automatic logic selects(int port, complete_t done);
     fu_e fu;
@@ -317,12 +379,12 @@ module bsm_diverge_inject
         bsm_mode_model_pkg::model.injections++;
         $display("diverge %0d: thread %0d pc %h port %0d entry %0d, hit %0d", cycle,
                  done[port].thread, pc, port, done[port].rob_idx, hits);
-        force bsm_core.complete = done;
-        force bsm_core.wb = written;
+        complete_value = done;
+        wb_value = written;
+        ->result_force;
         @(posedge clk_i);
         #1;
-        release bsm_core.complete;
-        release bsm_core.wb;
+        ->result_release;
       end
     end
   end
@@ -332,8 +394,6 @@ module bsm_diverge_inject
   // whatever the pipeline timing. The report is forced on the reorder
   // buffer's error output as the comparator raises it, and the replay then
   // finds both copies agreeing.
-  err_t divergence_report;
-
   always @(negedge clk_i) begin
     if (armed() && unit == UNIT_MISPREDICT && hits == 0) begin
       logic resolves;
@@ -345,17 +405,17 @@ module bsm_diverge_inject
         end
       end
       if (resolves) begin
-        divergence_report = '0;
-        divergence_report.valid = 1'b1;
-        divergence_report.kind = ERR_DIVERGENCE;
+        report_value = '0;
+        report_value.valid = 1'b1;
+        report_value.kind = ERR_DIVERGENCE;
         bsm_mode_model_pkg::model.injections++;
         hits++;
         $display("diverge %0d: divergence reported with a mispredict of thread %0d", cycle + 1,
                  target_thread);
-        force bsm_core.rob_err = divergence_report;
+        ->report_force;
         @(posedge clk_i);
         #1;
-        release bsm_core.rob_err;
+        ->report_release;
 
         // Name the replayed pair once the retirements of the report's own
         // cycle are in the model, ahead of the replay event
@@ -392,10 +452,11 @@ module bsm_diverge_inject
         $display("diverge %0d: thread %0d store pc %h entry %0d data %h flipped, hit %0d", cycle,
                  target_thread, pc, issued[STORE_PORT].payload.rob_idx,
                  issued[STORE_PORT].src2, hits);
-        force bsm_core.exec = issued;
+        exec_value = issued;
+        ->exec_force;
         @(posedge clk_i);
         #1;
-        release bsm_core.exec;
+        ->exec_release;
       end
     end
   end
@@ -421,7 +482,7 @@ module bsm_diverge_inject
   always @(negedge clk_i) begin
     if (store_active) begin
       sq_entry_t [SQ_ENTRIES-1:0] entries;
-      release bsm_core.u_lsu.sq_entry;
+      ->sq_release;
       #1;
       entries = sq_entry_i;
       if (!entries[store_index].valid || entries[store_index].addr != store_addr ||
@@ -430,7 +491,8 @@ module bsm_diverge_inject
         $display("diverge %0d: store entry %0d left the queue", cycle, store_index);
       end else begin
         entries[store_index].data = ~entries[store_index].data;
-        force bsm_core.u_lsu.sq_entry = entries;
+        sq_value = entries;
+        ->sq_force;
       end
     end else if (armed() && unit == UNIT_STORE) begin
       for (int s = 0; s < SQ_ENTRIES; s++) begin
@@ -447,7 +509,8 @@ module bsm_diverge_inject
                    sq_entry_i[s].addr, sq_entry_i[s].data);
           entries = sq_entry_i;
           entries[s].data = ~entries[s].data;
-          force bsm_core.u_lsu.sq_entry = entries;
+          sq_value = entries;
+          ->sq_force;
         end
       end
     end

@@ -106,6 +106,8 @@ module bsm_recover_inject
   logic [NUM_THREADS-1:0] interrupt_flush;
   logic [NUM_THREADS-1:0] trap_interrupt;
   err_t forced_report;
+  event report_force;
+  event report_release;
 
   // Counts
   longint unsigned cycle;
@@ -322,18 +324,28 @@ module bsm_recover_inject
     bound_start = detect_cycle;
     injected++;
     $display("recover %0d: %s, recovery raised", detect_cycle, what);
-    if (from_rename) begin
-      force bsm_core.rename_err = forced_report;
-      @(posedge clk_i);
-      #1;
-      release bsm_core.rename_err;
-    end else begin
-      force bsm_core.rob_err = forced_report;
-      @(posedge clk_i);
-      #1;
-      release bsm_core.rob_err;
-    end
+    ->report_force;
+    @(posedge clk_i);
+    #1;
+    ->report_release;
   endtask
+
+  // Force the report from a copy that only this process writes. Verilator
+  // evaluates the fan-out of a forced net at every trigger of the process
+  // that forces it and of the process that writes its value, so a force
+  // behind a clock edge or a delay slows down every run, including one that
+  // injects nothing.
+  always @(report_force) begin
+    err_t report;
+    report = forced_report;
+    if (from_rename) force bsm_core.rename_err = report;
+    else force bsm_core.rob_err = report;
+  end
+
+  always @(report_release) begin
+    if (from_rename) release bsm_core.rename_err;
+    else release bsm_core.rob_err;
+  end
 
   // Note each watched access, then raise the recovery in the cycle of its
   // acceptance or after +RECOVER_DELAY cycles, while it still waits

@@ -143,19 +143,34 @@ module bsm_upset_inject
   longint unsigned worst_thread_restart;
   longint unsigned worst_flush;
 
-  // Flip requests for arrays behind generate blocks
+  // Flip requests. Only the processes that wake on these events force the
+  // design, and each forces a value that it alone writes. Verilator
+  // evaluates the fan-out of a forced variable at every trigger of the
+  // process that forces it and of the process that writes its value, so a
+  // force behind a clock edge or a delay slows down every run, including
+  // one that injects nothing.
   event rob_flip;
   event freelist_flip;
+  event map_flip;
+  event iq_flip;
+  event keep_flip;
+  event flip_release;
   int unsigned flip_index;
   int unsigned flip_thread;
   int unsigned flip_array;
+  int unsigned flip_slot;
   logic [WORD_W-1:0] flip_mask;
 
   // Values held during a forced flip
-  logic [MAP_BITS-1:0] map_value;
-  logic [CKPT_MAP_BITS-1:0] ckpt_value;
+  logic [MAP_BITS-1:0] map_a_value;
+  logic [MAP_BITS-1:0] map_b_value;
+  logic [CKPT_MAP_BITS-1:0] ckpt_a_value;
+  logic [CKPT_MAP_BITS-1:0] ckpt_b_value;
   logic [IQ_BITS-1:0] iq_value;
   logic [IQ_ENTRIES-1:0] iq_parity_value;
+
+  // Release every flip one time step after it
+  always @(rob_flip or freelist_flip or map_flip or iq_flip or keep_flip) #1 ->flip_release;
 
   // Mirrors of the arrays behind generate blocks
   logic [ROB_ENTRIES-1:0] rob_valid;
@@ -176,7 +191,7 @@ module bsm_upset_inject
       if (flip_index == e) begin
         flipped = u_rob.u_array.g_entry[e].entry_q ^ flip_mask[ROB_ENTRY_W-1:0];
         force u_rob.u_array.g_entry[e].entry_q = flipped;
-        #1 release u_rob.u_array.g_entry[e].entry_q;
+        @(flip_release) release u_rob.u_array.g_entry[e].entry_q;
       end
     end
   end
@@ -198,29 +213,104 @@ module bsm_upset_inject
             entries = u_rename.g_freelist[t].u_freelist.entry_q;
             entries[flip_index*FL_ENTRY_W+:FL_ENTRY_W] ^= flip_mask[FL_ENTRY_W-1:0];
             force u_rename.g_freelist[t].u_freelist.entry_q = entries;
-            #1 release u_rename.g_freelist[t].u_freelist.entry_q;
+            @(flip_release) release u_rename.g_freelist[t].u_freelist.entry_q;
           end
           FL_SPEC_PTR: begin
             pointer = u_rename.g_freelist[t].u_freelist.spec_q;
             pointer ^= flip_mask[FL_PTR_W-1:0];
             force u_rename.g_freelist[t].u_freelist.spec_q = pointer;
-            #1 release u_rename.g_freelist[t].u_freelist.spec_q;
+            @(flip_release) release u_rename.g_freelist[t].u_freelist.spec_q;
           end
           FL_COMMIT_PTR: begin
             pointer = u_rename.g_freelist[t].u_freelist.commit_q;
             pointer ^= flip_mask[FL_PTR_W-1:0];
             force u_rename.g_freelist[t].u_freelist.commit_q = pointer;
-            #1 release u_rename.g_freelist[t].u_freelist.commit_q;
+            @(flip_release) release u_rename.g_freelist[t].u_freelist.commit_q;
           end
           default: begin
             pointer = u_rename.g_freelist[t].u_freelist.tail_q;
             pointer ^= flip_mask[FL_PTR_W-1:0];
             force u_rename.g_freelist[t].u_freelist.tail_q = pointer;
-            #1 release u_rename.g_freelist[t].u_freelist.tail_q;
+            @(flip_release) release u_rename.g_freelist[t].u_freelist.tail_q;
           end
         endcase
       end
     end
+  end
+
+  // Flip the masked bits of one map entry, in copy A and copy B at once
+  // with +UPSET_BOTH_COPIES
+  always @(map_flip) begin
+    int unsigned base;
+    logic copy_a;
+    logic copy_b;
+    copy_a = both_copies || flip_array % 2 == 0;
+    copy_b = both_copies || flip_array % 2 == 1;
+    if (flip_array >= MAP_CKPT_A) begin
+      base = ((flip_thread * NUM_CKPTS + flip_slot) * MAP_ENTRIES + (flip_index - 1)) * MAP_CODE_W;
+      ckpt_a_value = u_rename.u_ckpt.map_a_q;
+      ckpt_b_value = u_rename.u_ckpt.map_b_q;
+      ckpt_a_value[base+:MAP_CODE_W] ^= flip_mask[MAP_CODE_W-1:0];
+      ckpt_b_value[base+:MAP_CODE_W] ^= flip_mask[MAP_CODE_W-1:0];
+      if (copy_a) force u_rename.u_ckpt.map_a_q = ckpt_a_value;
+      if (copy_b) force u_rename.u_ckpt.map_b_q = ckpt_b_value;
+      @(flip_release);
+      if (copy_a) release u_rename.u_ckpt.map_a_q;
+      if (copy_b) release u_rename.u_ckpt.map_b_q;
+    end else if (flip_array <= MAP_SPEC_B) begin
+      base = (flip_thread * MAP_ENTRIES + (flip_index - 1)) * MAP_CODE_W;
+      map_a_value = u_rename.u_maps.spec_a_q;
+      map_b_value = u_rename.u_maps.spec_b_q;
+      map_a_value[base+:MAP_CODE_W] ^= flip_mask[MAP_CODE_W-1:0];
+      map_b_value[base+:MAP_CODE_W] ^= flip_mask[MAP_CODE_W-1:0];
+      if (copy_a) force u_rename.u_maps.spec_a_q = map_a_value;
+      if (copy_b) force u_rename.u_maps.spec_b_q = map_b_value;
+      @(flip_release);
+      if (copy_a) release u_rename.u_maps.spec_a_q;
+      if (copy_b) release u_rename.u_maps.spec_b_q;
+    end else begin
+      base = (flip_thread * MAP_ENTRIES + (flip_index - 1)) * MAP_CODE_W;
+      map_a_value = u_rename.u_maps.comm_a_q;
+      map_b_value = u_rename.u_maps.comm_b_q;
+      map_a_value[base+:MAP_CODE_W] ^= flip_mask[MAP_CODE_W-1:0];
+      map_b_value[base+:MAP_CODE_W] ^= flip_mask[MAP_CODE_W-1:0];
+      if (copy_a) force u_rename.u_maps.comm_a_q = map_a_value;
+      if (copy_b) force u_rename.u_maps.comm_b_q = map_b_value;
+      @(flip_release);
+      if (copy_a) release u_rename.u_maps.comm_a_q;
+      if (copy_b) release u_rename.u_maps.comm_b_q;
+    end
+  end
+
+  // Flip the masked bits of one issue-queue entry, the parity bit on top
+  always @(iq_flip) begin
+    iq_value = iq_payloads(flip_array);
+    iq_value[flip_index*IQ_PAYLOAD_W+:IQ_PAYLOAD_W] ^= flip_mask[IQ_PAYLOAD_W-1:0];
+    iq_parity_value = iq_parities(flip_array);
+    iq_parity_value[flip_index] ^= flip_mask[IQ_PAYLOAD_W];
+    case (iq_sel_e'(flip_array))
+      IQ_A: begin
+        force u_iq_a.entry_payload_q = iq_value;
+        force u_iq_a.entry_parity_q = iq_parity_value;
+        @(flip_release);
+        release u_iq_a.entry_payload_q;
+        release u_iq_a.entry_parity_q;
+      end
+      IQ_B: begin
+        force u_iq_b.entry_payload_q = iq_value;
+        force u_iq_b.entry_parity_q = iq_parity_value;
+        @(flip_release);
+        release u_iq_b.entry_payload_q;
+        release u_iq_b.entry_parity_q;
+      end
+      default: begin
+        force u_iq_m.entry_payload_q = iq_value;
+        force u_iq_m.entry_parity_q = iq_parity_value;
+        @(flip_release);
+        release u_iq_m.entry_payload_q;
+        release u_iq_m.entry_parity_q;
+      end
+    endcase
   end
 
   // Random numbers from a seeded xorshift, the same in every simulator
@@ -543,44 +633,6 @@ module bsm_upset_inject
     return mask;
   endfunction
 
-  // Flip the same bits of one map entry in copy A and copy B in one time step
-  task automatic flip_both_copies(upset_t u, logic [WORD_W-1:0] mask);
-    int unsigned base;
-    logic [MAP_BITS-1:0] map_b;
-    logic [CKPT_MAP_BITS-1:0] ckpt_b;
-    if (u.array >= MAP_CKPT_A) begin
-      base = ((u.thread * NUM_CKPTS + u.slot) * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
-      ckpt_value = u_rename.u_ckpt.map_a_q;
-      ckpt_b = u_rename.u_ckpt.map_b_q;
-      ckpt_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-      ckpt_b[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-      force u_rename.u_ckpt.map_a_q = ckpt_value;
-      force u_rename.u_ckpt.map_b_q = ckpt_b;
-      #1 release u_rename.u_ckpt.map_a_q;
-      release u_rename.u_ckpt.map_b_q;
-    end else if (u.array <= MAP_SPEC_B) begin
-      base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
-      map_value = u_rename.u_maps.spec_a_q;
-      map_b = u_rename.u_maps.spec_b_q;
-      map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-      map_b[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-      force u_rename.u_maps.spec_a_q = map_value;
-      force u_rename.u_maps.spec_b_q = map_b;
-      #1 release u_rename.u_maps.spec_a_q;
-      release u_rename.u_maps.spec_b_q;
-    end else begin
-      base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
-      map_value = u_rename.u_maps.comm_a_q;
-      map_b = u_rename.u_maps.comm_b_q;
-      map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-      map_b[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-      force u_rename.u_maps.comm_a_q = map_value;
-      force u_rename.u_maps.comm_b_q = map_b;
-      #1 release u_rename.u_maps.comm_a_q;
-      release u_rename.u_maps.comm_b_q;
-    end
-  endtask
-
   // Two bits in both copies of a committed entry cannot be corrected, so the
   // next rebuild stops the core with a fatal fault
   function automatic logic committed_fatal(upset_t u);
@@ -619,96 +671,18 @@ module bsm_upset_inject
   // edge stores normally. The force lasts one time step and the variable
   // keeps the flipped value until the design writes it again.
   task automatic flip(upset_t u);
-    int unsigned base;
-    logic [WORD_W-1:0] mask;
-    mask = upset_mask(u);
+    flip_thread = u.thread;
+    flip_array  = u.array;
+    flip_index  = u.index;
+    flip_slot   = u.slot;
+    flip_mask   = upset_mask(u);
     case (u.target)
-      TARGET_MAP: begin
-        if (both_copies) begin
-          flip_both_copies(u, mask);
-        end else if (u.array >= MAP_CKPT_A) begin
-          base = ((u.thread * NUM_CKPTS + u.slot) * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
-          ckpt_value = u.array == MAP_CKPT_A ? u_rename.u_ckpt.map_a_q : u_rename.u_ckpt.map_b_q;
-          ckpt_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-          if (u.array == MAP_CKPT_A) begin
-            force u_rename.u_ckpt.map_a_q = ckpt_value;
-            #1 release u_rename.u_ckpt.map_a_q;
-          end else begin
-            force u_rename.u_ckpt.map_b_q = ckpt_value;
-            #1 release u_rename.u_ckpt.map_b_q;
-          end
-        end else begin
-          base = (u.thread * MAP_ENTRIES + (u.index - 1)) * MAP_CODE_W;
-          case (u.array)
-            MAP_SPEC_A: begin
-              map_value = u_rename.u_maps.spec_a_q;
-              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.u_maps.spec_a_q = map_value;
-              #1 release u_rename.u_maps.spec_a_q;
-            end
-            MAP_SPEC_B: begin
-              map_value = u_rename.u_maps.spec_b_q;
-              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.u_maps.spec_b_q = map_value;
-              #1 release u_rename.u_maps.spec_b_q;
-            end
-            MAP_COMM_A: begin
-              map_value = u_rename.u_maps.comm_a_q;
-              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.u_maps.comm_a_q = map_value;
-              #1 release u_rename.u_maps.comm_a_q;
-            end
-            default: begin
-              map_value = u_rename.u_maps.comm_b_q;
-              map_value[base+:MAP_CODE_W] ^= mask[MAP_CODE_W-1:0];
-              force u_rename.u_maps.comm_b_q = map_value;
-              #1 release u_rename.u_maps.comm_b_q;
-            end
-          endcase
-        end
-      end
-      TARGET_FREELIST: begin
-        flip_thread = u.thread;
-        flip_array  = u.array;
-        flip_index  = u.index;
-        flip_mask   = mask;
-        ->freelist_flip;
-        #1;
-      end
-      TARGET_ROB: begin
-        flip_index = u.index;
-        flip_mask  = mask;
-        ->rob_flip;
-        #1;
-      end
-      default: begin
-        base = u.index * IQ_PAYLOAD_W;
-        iq_value = iq_payloads(u.array);
-        iq_value[base+:IQ_PAYLOAD_W] ^= mask[IQ_PAYLOAD_W-1:0];
-        iq_parity_value = iq_parities(u.array);
-        iq_parity_value[u.index] ^= mask[IQ_PAYLOAD_W];
-        case (iq_sel_e'(u.array))
-          IQ_A: begin
-            force u_iq_a.entry_payload_q = iq_value;
-            force u_iq_a.entry_parity_q = iq_parity_value;
-            #1 release u_iq_a.entry_payload_q;
-            release u_iq_a.entry_parity_q;
-          end
-          IQ_B: begin
-            force u_iq_b.entry_payload_q = iq_value;
-            force u_iq_b.entry_parity_q = iq_parity_value;
-            #1 release u_iq_b.entry_payload_q;
-            release u_iq_b.entry_parity_q;
-          end
-          default: begin
-            force u_iq_m.entry_payload_q = iq_value;
-            force u_iq_m.entry_parity_q = iq_parity_value;
-            #1 release u_iq_m.entry_payload_q;
-            release u_iq_m.entry_parity_q;
-          end
-        endcase
-      end
+      TARGET_MAP: ->map_flip;
+      TARGET_FREELIST: ->freelist_flip;
+      TARGET_ROB: ->rob_flip;
+      default: ->iq_flip;
     endcase
+    #1;
   endtask
 
   // Event near the cycle in which an upset left its location
@@ -1245,6 +1219,16 @@ module bsm_upset_inject
   logic copy_thread_known;
   logic copy_thread;
   logic [NUM_THREADS-1:0][KEEP_CODE_W-1:0] keep_value;
+  logic keep_thread;
+  logic [KEEP_CODE_W-1:0] keep_mask;
+
+  // Flip a thread's codeword, which keeps the value until the next head is copied
+  always @(keep_flip) begin
+    keep_value = u_rob.u_keep.code_q;
+    keep_value[keep_thread] ^= keep_mask;
+    force u_rob.u_keep.code_q = keep_value;
+    @(flip_release) release u_rob.u_keep.code_q;
+  end
 
   function automatic void copy_failed(string message);
     copy_failures++;
@@ -1337,12 +1321,12 @@ module bsm_upset_inject
             continue;
           end
 
-          // Flip the thread's codeword, which keeps the value until the next head is copied
+          // Flip the thread's codeword
           mask = copy_mask(copy_flips, copy_bits);
-          keep_value = u_rob.u_keep.code_q;
-          keep_value[thread] ^= mask;
-          force u_rob.u_keep.code_q = keep_value;
-          #1 release u_rob.u_keep.code_q;
+          keep_thread = thread;
+          keep_mask = mask;
+          ->keep_flip;
+          #1;
           copy_flips++;
           $display("upset kept copy %0d: thread %0d, AMO at %h, mask %h", copy_cycle, thread, pc,
                    mask);
