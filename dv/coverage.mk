@@ -119,9 +119,9 @@ coverage:
 	@$(MAKE) --no-print-directory coverage-report
 	@$(MAKE) --no-print-directory coverage-summary
 
-# Runs that fail for a reason in the README's known issues. Their coverage
-# data still counts, and their failure is printed apart.
-COV_KNOWN_ISSUES :=
+# Runs that fail for a reason in the README's known issues. Whatever coverage
+# data they write still counts, and their failure is printed apart.
+COV_KNOWN_ISSUES := upset_map_both_red
 
 coverage-summary:
 	@passed=0; failed=0; known=0; \

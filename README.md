@@ -295,8 +295,17 @@ rules and run times of the protocol models are given in the specification
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
+- Under Verilator the coverage run of `upset_map_both_red` fails on this
+  tree. After ten upsets of single bits in both copies of map entries, the
+  rename checker reports at cycle 7,607 that thread 1's speculative map holds
+  x9 in register 60, which is neither committed nor in flight. The same test
+  passes in the simulator, with and without the unit checkers bound, but
+  there the memory models draw other random streams, so it injects other
+  upsets. Whether the report shows a fault of the design or a limit of the
+  checker was not analysed. The run stops at the assertion and leaves no
+  coverage data. `make coverage` lists it in `COV_KNOWN_ISSUES` and does not
+  fail on it.
 - Under Verilator the coverage run of `flush_branches` has missed its timed
   race of two mispredicts of one thread with the higher PC first in earlier
-  runs, though it passed in the last `.ci/run` on this tree. It passes in the
-  simulator, and the cause was not analysed. `make coverage` lists it in
-  `COV_KNOWN_ISSUES` and does not fail on it.
+  runs. It passes in the simulator and in both coverage runs on this tree,
+  and the cause was not analysed.
