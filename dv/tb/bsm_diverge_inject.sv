@@ -263,12 +263,12 @@ module bsm_diverge_inject
     end
   end
 
-  // Forced values. The decisions below only fill these and raise the
-  // events, and the processes that force wake on the events alone. Verilator
-  // evaluates the fan-out of a forced net at every trigger of the process
-  // that forces it and of the process that writes its value, so a force
-  // behind a clock edge or a delay slows down every run, including one that
-  // injects nothing.
+  // Forced values. The decisions below fill these and raise the events, and
+  // only processes that wake on the events force the design, each from a copy
+  // that it alone writes. Verilator evaluates the fan-out of a forced net at
+  // every trigger of the process that forces it and of the one that writes
+  // its value, so a force behind a clock edge or a delay would slow down
+  // every run, including one that injects nothing.
   complete_t [NUM_COMPLETE-1:0] complete_value;
   wb_t [NUM_WB_PORTS-1:0] wb_value;
   err_t report_value;

@@ -330,11 +330,9 @@ module bsm_recover_inject
     ->report_release;
   endtask
 
-  // Force the report from a copy that only this process writes. Verilator
-  // evaluates the fan-out of a forced net at every trigger of the process
-  // that forces it and of the process that writes its value, so a force
-  // behind a clock edge or a delay slows down every run, including one that
-  // injects nothing.
+  // Force the report from a copy that only this process writes, so that the
+  // forced net's fan-out is evaluated at this event alone, as in the other
+  // injectors
   always @(report_force) begin
     err_t report;
     report = forced_report;

@@ -143,12 +143,11 @@ module bsm_upset_inject
   longint unsigned worst_thread_restart;
   longint unsigned worst_flush;
 
-  // Flip requests. Only the processes that wake on these events force the
-  // design, and each forces a value that it alone writes. Verilator
-  // evaluates the fan-out of a forced variable at every trigger of the
-  // process that forces it and of the process that writes its value, so a
-  // force behind a clock edge or a delay slows down every run, including
-  // one that injects nothing.
+  // Flip requests. Only processes that wake on these events force the design,
+  // each from a value that it alone writes, because Verilator evaluates the
+  // fan-out of a forced variable at every trigger of the process that forces
+  // it and of the one that writes its value. A force behind a clock edge or a
+  // delay would slow down every run, including one that injects nothing.
   event rob_flip;
   event freelist_flip;
   event map_flip;
