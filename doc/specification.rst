@@ -85,8 +85,10 @@ The predictor (BTB, gshare and the return stacks) serves one thread per
 cycle. It chooses among the threads that run, are not stopped and have a
 free target-queue entry, counting the block in ``_f2``. A thread whose
 redirect block still waits for its prediction goes first. Otherwise the
-thread that is not in ``_f2`` is preferred, then the smaller ICOUNT count,
-alternating on a tie. A read of the thread in ``_f2`` assumes the sequential
+thread that is not in ``_f2`` is preferred, then the smaller ICOUNT count.
+Ties alternate: only the choices that a tie decides count, the first after
+reset goes to thread 0, and each later one to the thread that the previous
+tie passed over. A read of the thread in ``_f2`` assumes the sequential
 block and is dropped when ``_f2`` predicts a taken transfer.
 
 The fetch target queue holds ``FTQ_DEPTH`` blocks per thread (32, or 8 in
@@ -117,8 +119,9 @@ The request register drives the fetch port. When it is empty, or its
 request is accepted in the cycle, the request stage loads one request. A
 restart request, the first request after a thread flush or recovery flush,
 goes ahead of every other request of either thread. Among the remaining
-threads with a request to send, the smaller ICOUNT count wins, alternating
-on a tie. A thread's next request is, in this order:
+threads with a request to send, the smaller ICOUNT count wins, and ties
+alternate as in the predictor, counting only the requests that a tie
+decided. A thread's next request is, in this order:
 
 1. its redirect block, loaded from the redirect PC directly,
 2. the guessed block that follows the redirect block, in the cycle after it,
