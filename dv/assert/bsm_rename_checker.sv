@@ -9,36 +9,37 @@ module bsm_rename_checker
     localparam int unsigned FL_DEPTH = 1 << PREG_W,
     localparam int unsigned MAP_BITS = (NUM_AREGS - 1) * MAP_CODE_W
 ) (
-    input logic                                                   clk_i,
-    input logic                                                   rst_ni,
-    input config_e                                                cfg_i,
-    input logic                                                   busy_o,
-    input logic     [ GROUP_WIDTH-1:0]                            ds_valid_o,
-    input rn_uop_t  [ GROUP_WIDTH-1:0]                            ds_uop_o,
-    input err_t                                                   err_o,
-    input retire_t  [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]           retire_i,
-    input logic     [ NUM_THREADS-1:0][ PREG_CNT_W-1:0]           freelist_count_o,
-    input logic     [ NUM_THREADS-1:0][ CKPT_CNT_W-1:0]           ckpt_free_o,
-    input logic     [ NUM_THREADS-1:0][   MAP_BITS-1:0]           spec_a,
-    input logic     [ NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_a,
-    input logic     [ NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_b,
-    input logic     [ NUM_THREADS-1:0][   FL_DEPTH-1:0][PREG_W:0] fl_entry,
-    input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_spec,
-    input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_commit,
-    input logic     [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_tail,
-    input logic     [   NUM_PREGS-1:0]                            alloc,
-    input rf_copy_t [NUM_WB_PORTS-1:0]                            rf_copy_o,
-    input switch_t                                                switch_i,
-    input logic                                                   rebuild_start_i,
-    input flush_t   [ NUM_THREADS-1:0]                            flush_i,
-    input logic                                                   rn1_thread_i,
-    input logic     [ GROUP_WIDTH-1:0]                            rn1_writes,
-    input logic     [ GROUP_WIDTH-1:0][     PREG_W-1:0]           rn1_prd,
-    input logic                                                   rn2_thread_q,
-    input rn2_slot_t [GROUP_WIDTH-1:0]                            rn2_q,
-    input logic     [ GROUP_WIDTH-1:0]                            rn2_valid_q,
-    input logic     [ GROUP_WIDTH-1:0]                            rn2_live,
-    input logic     [ GROUP_WIDTH-1:0]                            rn2_hold
+    input logic                                                    clk_i,
+    input logic                                                    rst_ni,
+    input config_e                                                 cfg_i,
+    input logic                                                    busy_o,
+    input logic      [ GROUP_WIDTH-1:0]                            ds_valid_o,
+    input rn_uop_t   [ GROUP_WIDTH-1:0]                            ds_uop_o,
+    input err_t                                                    err_o,
+    input retire_t   [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]           retire_i,
+    input logic      [ NUM_THREADS-1:0][ PREG_CNT_W-1:0]           freelist_count_o,
+    input logic      [ NUM_THREADS-1:0][ CKPT_CNT_W-1:0]           ckpt_free_o,
+    input logic      [ NUM_THREADS-1:0][   MAP_BITS-1:0]           spec_a,
+    input logic      [ NUM_THREADS-1:0][   MAP_BITS-1:0]           spec_b,
+    input logic      [ NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_a,
+    input logic      [ NUM_THREADS-1:0][   MAP_BITS-1:0]           comm_b,
+    input logic      [ NUM_THREADS-1:0][   FL_DEPTH-1:0][PREG_W:0] fl_entry,
+    input logic      [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_spec,
+    input logic      [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_commit,
+    input logic      [ NUM_THREADS-1:0][     FL_PTR_W:0]           fl_tail,
+    input logic      [   NUM_PREGS-1:0]                            alloc,
+    input rf_copy_t  [NUM_WB_PORTS-1:0]                            rf_copy_o,
+    input switch_t                                                 switch_i,
+    input logic                                                    rebuild_start_i,
+    input flush_t    [ NUM_THREADS-1:0]                            flush_i,
+    input logic                                                    rn1_thread_i,
+    input logic      [ GROUP_WIDTH-1:0]                            rn1_writes,
+    input logic      [ GROUP_WIDTH-1:0][     PREG_W-1:0]           rn1_prd,
+    input logic                                                    rn2_thread_q,
+    input rn2_slot_t [ GROUP_WIDTH-1:0]                            rn2_q,
+    input logic      [ GROUP_WIDTH-1:0]                            rn2_valid_q,
+    input logic      [ GROUP_WIDTH-1:0]                            rn2_live,
+    input logic      [ GROUP_WIDTH-1:0]                            rn2_hold
 );
 
   // Cleared by the testbench while an upset sits in a structure this checks
@@ -72,8 +73,23 @@ module bsm_rename_checker
     return data;
   endfunction
 
+  // Tell whether one map entry decodes, with at most one flipped bit
+  function automatic logic map_decodes(logic [MAP_CODE_W-1:0] code);
+    int syndrome;
+    syndrome = 0;
+    for (int pos = 1; pos < MAP_CODE_W; pos++) begin
+      if (code[pos]) syndrome = syndrome ^ pos;
+    end
+    if (^code) return syndrome < MAP_CODE_W;
+    return syndrome == 0;
+  endfunction
+
   function automatic int entry_of(logic [MAP_BITS-1:0] map, int areg);
     return map_value(map[(areg-1)*MAP_CODE_W+:MAP_CODE_W]);
+  endfunction
+
+  function automatic logic entry_decodes(logic [MAP_BITS-1:0] map, int areg);
+    return map_decodes(map[(areg-1)*MAP_CODE_W+:MAP_CODE_W]);
   endfunction
 
   // Check register ownership across maps, free lists and in-flight micro-ops
@@ -156,12 +172,26 @@ module bsm_rename_checker
                 )
             );
 
-          // Every speculative mapping is committed or in flight
+          // Every speculative mapping is committed or in flight. Skip an entry whose copies are
+          // both uncorrectable or decode to different values, because the lookup holds it. A
+          // checkpoint restore can bring back a flipped bit that a write-back had already
+          // corrected, and a later upset of the same entry then leaves it uncorrectable until
+          // its next lookup starts the recovery.
           for (int a = 1; a < NUM_AREGS; a++) begin
-            int value;
-            value = entry_of(spec_a[t], a);
-            assert (value < NUM_PREGS && (committed[t][value] || in_flight[t][value]))
-            else $error("thread %0d x%0d: speculative map holds free register %0d", t, a, value);
+            int   value;
+            logic a_decodes;
+            logic b_decodes;
+            a_decodes = entry_decodes(spec_a[t], a);
+            b_decodes = entry_decodes(spec_b[t], a);
+            value = a_decodes ? entry_of(spec_a[t], a) : entry_of(spec_b[t], a);
+            if (a_decodes && b_decodes && value != entry_of(spec_b[t], a)) begin
+              a_decodes = 1'b0;
+              b_decodes = 1'b0;
+            end
+            if (a_decodes || b_decodes) begin
+              assert (value < NUM_PREGS && (committed[t][value] || in_flight[t][value]))
+              else $error("thread %0d x%0d: speculative map holds free register %0d", t, a, value);
+            end
           end
         end
       end
@@ -252,8 +282,11 @@ module bsm_rename_checker
           lookup_error_q[t] && retire_i[t][j].valid && retire_i[t][j].rd_used &&
           retire_i[t][j].rd != '0 |-> !younger_q[t][retire_i[t][j].prd])
       else
-        $error("thread %0d retired physical register %0d of a micro-op younger than an erroneous lookup",
-               t, retire_i[t][j].prd);
+        $error(
+            "thread %0d retired physical register %0d of a micro-op younger than an erroneous lookup",
+            t,
+            retire_i[t][j].prd
+        );
     end
   end
 
@@ -302,6 +335,7 @@ bind bsm_rename bsm_rename_checker u_checker (
     .freelist_count_o,
     .ckpt_free_o,
     .spec_a   (u_maps.spec_a_q),
+    .spec_b   (u_maps.spec_b_q),
     .comm_a   (u_maps.comm_a_q),
     .comm_b   (u_maps.comm_b_q),
     .fl_entry ({g_freelist[1].u_freelist.entry_q, g_freelist[0].u_freelist.entry_q}),
