@@ -29,7 +29,8 @@ COV_DIVERGE := $(addprefix diverge_,$(TOP_MODE_UNITS)) diverge_persistent diverg
                diverge_drain diverge_drain_persistent diverge_pair_amo diverge_pair_lrsc \
                diverge_pair_device diverge_sweep_1 diverge_sweep_2 diverge_sweep_3 \
                diverge_switch diverge_switch_parked mispredict_diverge_t0 mispredict_diverge_t1
-COV_UPSET := upset_map_both upset_map_both_red upset_kept_copy upset_kept_copy_red
+COV_UPSET := upset_map_both upset_map_both_red upset_map_both_double upset_kept_copy \
+             upset_kept_copy_red
 COV_TESTS ?= $(COV_SPLIT) $(COV_FLUSH) $(COV_SHARED) $(COV_RESET) $(COV_RANDOM) $(COV_MODE) \
              $(COV_DIVERGE) $(COV_UPSET)
 
@@ -121,7 +122,7 @@ coverage:
 
 # Runs that fail for a reason in the README's known issues. Whatever coverage
 # data they write still counts, and their failure is printed apart.
-COV_KNOWN_ISSUES := upset_map_both_red
+COV_KNOWN_ISSUES :=
 
 coverage-summary:
 	@passed=0; failed=0; known=0; \
