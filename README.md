@@ -8,11 +8,18 @@ redundant pair whose results a commit comparator checks before they retire,
 and software switches between the two through an APB register without a
 reset.
 
+This is release 1.0. The figures below were measured on its tree, and the
+known issues at the end list every target that it misses.
+
 ```
             +-------------------------- bsm_core ---------------------------+
- fetch  <-->| bsm_fetch --> bsm_thread_select/bsm_decode --> bsm_rename     |
- port       |  BTB, gshare,        (_de)                  (_rn1, _rn2)       |
- (ids)      |  return stacks                            maps, free lists     |
+ fetch  <-->| bsm_fetch                                                      |
+ port       |  predictor --> target queues --> request register (_f1.._f3)  |
+ (ids)      |  BTB, gshare,  32 blocks each    slots, 32-entry fetch queues  |
+            |  return stacks                                                 |
+            |    v                                                           |
+            | bsm_thread_select/bsm_decode (_de) --> bsm_rename (_rn1, _rn2) |
+            |                                        maps, free lists        |
             |                                                 v (_ds)        |
             |        +---------------+----------------+----------------+     |
             |        | bsm_rob       | bsm_issue_queue A, B, M          |     |
@@ -29,40 +36,28 @@ reset.
 
 ## Features
 
-- Split mode with two harts, split mode with thread 1 parked (thread 0 takes
-  every resource), and redundant mode, in which both threads run one program
-  as two copies with their own mappings and physical registers.
-- A commit comparator in the reorder buffer that retires up to three pairs
-  per cycle only when both copies agree on PC, next PC, destination and value,
-  exception and, for stores, address, size and data. A divergence flushes both
-  threads and replays from the last agreed state. The second failed replay of
-  one instruction stops the core with a latched, dual-rail fatal output.
-- A store release gate: in redundant mode only thread 0's copy of a store
-  leaves, after agreement, and it is compared again with thread 1's retained
-  copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair
-  operations, compared and performed once.
-- Mode switches without reset: split to redundant (thread 0's registers and
-  CSRs are copied to thread 1), redundant to split (thread 1 restarts at a
-  programmed vector), parking and starting thread 1. No interrupt is lost and
-  no store is sent twice, and `mode_redundant_o` changes in one cycle.
-- Two threads with per-thread PC, 512-entry BTB, gshare with a 12-bit history
-  per thread in a two-port counter table, 8-entry return stacks, ICOUNT fetch
-  choice and a fetch port with request identifiers and responses in any order.
-- Three-wide decode, rename and retirement, precise exceptions and
-  interrupts.
-- Duplicated rename map tables with SECDED on every entry and copy comparison,
-  free lists with parity and allocated bits, six checkpoints per thread, and
-  a rebuild engine that recovers both threads.
-- Three 16-entry issue queues with single-cycle wakeup and select and a
-  speculative load wakeup, 128 x 64-bit register file with eight read and four
-  write ports.
-- Two ALUs, a four-stage multiplier and a radix-2 divider.
-- Load/store unit with a 24-entry load queue, a 16-entry store queue,
-  store-to-load forwarding, ordering-violation replay, LR/SC and AMOs on the
-  data port, and a device region whose accesses are sent once.
-- A flush broadcast that leaves from a register, one channel per thread.
-- Retirement watchdog, fault event output and an APB register block for mode,
-  status, error syndromes and counters, with a C header in `sw/bsm_regs.h`.
+Each feature is listed with the top-level runs of `make test-top` that
+exercise it (`dv/README.rst` describes every run).
+
+| Feature | Top-level runs |
+| --- | --- |
+| Split mode with two harts, each with its own M and U modes, CSRs and interrupts | `smt_sort_crc`, `smt_matmul_listwalk`, `random_1` to `random_12`, `shared_mp`, `shared_corr`, `shared_lrsc`, `interrupts_hart1` |
+| Split mode with thread 1 parked, thread 0 taking every resource | `parked_sort`, `parked_crc`, `parked_matmul`, `parked_listwalk`, `rob_cap_parked` |
+| Redundant mode: both threads run one program as two copies with their own mappings and physical registers | `red_sort`, `red_crc`, `red_matmul`, `red_listwalk`, `red_random_1` to `red_random_4`, `red_order`, `privilege_red`, `lrsc_refetch_red` |
+| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal` |
+| Store comparison from registers: the views of each thread's two oldest unretired stores are compared in `_cm1`, and an outcome is used only for the store it names | `red_store_pairs`, `diverge_store_pairs` |
+| Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order` |
+| Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost and no store sent twice | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11` |
+| Decoupled front end: a predictor (512-entry BTB, gshare with a 12-bit history per thread trained from the latest counter value, 8-entry return stacks) runs ahead into a 32-block target queue per thread. A request stage picks by ICOUNT and drives the fetch port from a register, with up to four sequential requests outstanding per thread besides its restart identifiers, responses in any order delivered in request order, and a 32-instruction fetch queue per thread | `imiss_sort_crc`, `imiss_matmul_listwalk`, `imiss_red_sort`, `imiss_red_random`, `recover_fetch_full`, `recover_fetch_full_red`, `recover_flush_miss`, `recover_flush_miss_red`, `flush_branches`, the window runs of `make throughput` |
+| Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs |
+| Duplicated rename map tables with SECDED on every entry and copy comparison, free lists with parity and allocated bits, six checkpoints per thread, and a rebuild engine that recovers both threads. A thread retires nothing behind an erroneous lookup until the recovery flush | `upset_map_both`, `upset_map_both_red`, `upset_map_both_double`, `upset_hold_system`, `upset_map_fatal`, `upset_map_fatal_red`, `recover_restart_ids`, `recover_restart_busy`, and the campaigns of `make upsets` |
+| Three 16-entry issue queues with single-cycle wakeup and select and a speculative load wakeup, 128 x 64-bit register file with eight read and four write ports, two ALUs, a four-stage multiplier and a radix-2 divider | `sort`, `crc`, `matmul`, `listwalk`, `random_1` to `random_12`, `sort_stall` |
+| Load/store unit with a 24-entry load queue, a 16-entry store queue, store-to-load forwarding, ordering-violation replay, LR/SC and AMOs on the data port, and a device region whose accesses are sent once | `atomics`, `store_amo`, `store_amo_stall`, `device`, `store_error`, `shared_mp`, `shared_lrsc` |
+| Recovery at a performed access: the access is kept with a SECDED copy and retires from it after the recovery, and a response outstanding at a fatal stop changes nothing | `recover_access`, `recover_access_red`, `recover_access_held`, `recover_access_held_red`, the ten `recover_kept_*` runs of both modes, `recover_kept_pair_upset`, `recover_kept_chain`, `recover_kept_chain_red`, `recover_trap_restart`, `recover_trap_restart_red`, `upset_kept_amo`, `upset_kept_amo_red`, `upset_kept_copy`, `upset_kept_copy_red`, `upset_kept_copy_fatal`, `upset_kept_copy_fatal_red` |
+| A flush broadcast that leaves from a register, one channel per thread | `flush_branches`, `flush_trap`, `flush_cross_amo`, `flush_rob_cap` |
+| Reset of every control flop, and runs from a random start state | `reset_sort`, `reset_random`, `initstate_isa`, `initstate_sort` |
+| Fault event output and an APB register block for mode, status, error syndromes and counters, with a C header in `sw/bsm_regs.h` | `apb_isa`, `switch_refused`, `upset_map_fatal`, `upset_kept_copy_fatal`, and every other run, which fails on a fault event that it does not allow |
+| Retirement watchdog | `switch_irq_redundant` (no recovery in a `wfi` longer than its limit). Its recovery is checked in the redundancy unit testbench, not by a top-level run |
 
 ## Documents
 
@@ -74,6 +69,7 @@ reset.
 | `doc/design_review.rst` | Review findings and their fixes and tests |
 | `dv/README.rst` | The testbench and how to run it |
 | `dv/formal/README.rst` | The formal proofs, their assumptions and results |
+| `dv/mutants/README.rst` | The deliberate test bugs and their results |
 | `syn/README.rst` | Layout unit by unit, constraints, sign-off checks and the netlist simulation |
 | `tools/README.rst` | Tool versions and which tool runs each step |
 
@@ -83,8 +79,8 @@ The test command is `make ci`, which runs the suites of `make lint`,
 `make elab`, `make test`, `make coverage` and `make formal` side by side from
 one pool with a job for each core (`dv/README.rst`, Continuous integration).
 `.ci/run` installs the cross assembler, the device-tree compiler and Spike,
-and runs it. The tool commands are defined in `tools/tools.mk`, and `tools/README.rst`
-says which tool runs each step.
+and runs it. The tool commands are defined in `tools/tools.mk`, and
+`tools/README.rst` says which tool runs each step.
 
 | Target | What it does |
 | --- | --- |
@@ -92,8 +88,11 @@ says which tool runs each step.
 | `make elab` | Checks the elaborated core for latches, loops and driver faults, in both builds |
 | `make test` | Unit testbenches, the reference model against Spike, the top-level programs, the split-mode throughput report, a small upset sample and the mutants |
 | `make test-top` | Every top-level program, split and redundant (`dv/README.rst`) |
+| `make test-fetch-port` | The top-level runs that load the fetch port |
 | `make coverage` | Line, branch and cover-point coverage of the top-level runs and unit testbenches under Verilator, exclusions in `dv/coverage/exclusions.tsv` |
 | `make formal` | The SymbiYosys proofs at the proof sizes, known failing proofs in `dv/formal/known_issues.tsv` (`dv/formal/README.rst`) |
+| `make formal-unbounded` | The unbounded attempts at the ownership and store release proofs (outside CI) |
+| `make throughput` | Split-mode IPC of the six kernel pairs over a window, `make throughput-loss` for the cycle accounting of each thread |
 | `make ipc` | Single-thread IPC of each kernel, thread 1 idle |
 | `make red-ipc` | Redundant-mode IPC of each kernel against thread 1 parked |
 | `make upsets` | The full upset campaign, `UPSET_MODE=redundant` for redundant mode |
@@ -106,39 +105,44 @@ Spike is taken from the Python package `spike` (version 0.0.5.dev20), which
 carries a Spike binary. The device-tree compiler it needs and the cross
 compiler are Debian packages.
 
-The mutant table `dv/mutants/mutants.tsv` lists 30 deliberate test bugs.
+The mutant table `dv/mutants/mutants.tsv` lists 35 deliberate test bugs.
 Each is applied to a copy of the tree and run against its unit's test, which
-must fail. Rows whose line was removed leave the table, and
-`dv/mutants/draw.py` draws their replacements.
+must fail. The product never contains them.
 
 ## Measured results
 
 Each figure was measured with the make target named beside it, on the
-full-size build of this tree, except where the row names an earlier tree.
+full-size build. The rows that `.ci/run` measures come from its run on
+release 1.0 (commit `8c67e43`), and the later commits change documents only. The
+layouts, the synthesis, the netlist simulation, the upset campaigns and the
+window runs of `make throughput`, `make ipc` and `make red-ipc` ran on
+earlier commits whose files in `rtl/` equal the release's (`syn/README.rst`
+and `dv/README.rst` name them). The constraints, port delays, clock and
+layout settings in `syn/` are unchanged from the tree before this release.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
-| Unit testbenches | all pass | 12 of 12 pass | `make test` (unit-tests) |
+| Unit testbenches | all pass | 12 of 12 pass in `.ci/run`, the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant (directed, kernels, random, reset, start state, flush races, shared memory, mode switches, divergences, corner cases, recoveries at performed accesses, map upsets in both copies, interrupts at a refetch, back-to-back store pairs) | all pass | 155 of 155 pass on this tree, each run through its own target (`build/top/run/<name>.result`) three at a time, among them `recover_trap_restart` and `recover_trap_restart_red` (a kept access's trap while a restart waits) and the new `red_store_pairs` and `diverge_store_pairs` | `make test-top` |
-| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.634, sort+matmul 1.443 (missed), sort+listwalk 1.400 (missed), crc+matmul 1.708, crc+listwalk 1.624, matmul+listwalk 1.451 (missed), each the same as on the tree before the split fetch queue | `make throughput` |
-| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.805, 1.053, 0.894, 0.670 | `make ipc` |
-| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.637 against 0.792 (80.4%), 0.826 against 1.160 (71.2%), 0.758 against 1.066 (71.1%), 0.550 against 0.653 (84.2%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,395 detected, 610 masked, 15 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,394 detected, 625 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run. Both ran on commit `14290b4`, before the APB answer for a transfer held across reset, the CSR set, the load-queue release of a trapped pair access and the BTB index changed | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread, 4 for the later one, in both modes, over 1,208 recoveries in split mode and 1,230 in redundant mode, 20 of each with every fetch missing. On this tree the sample of `make test-upsets` gives the same 3 and 4 cycles over 57 recoveries in each mode (`UPSET_MODE=redundant` for the second), and all 80 of its upsets in each mode end with matching state | `make upsets`, `make test-upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -17.1 ps (missed), from a fetch queue's head register through thread select's pop back into it (see Known issues) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -951.4 ps, 10,759 failing endpoints (see Known issues) | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 761,246 and 126,566 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13. The reorder buffer, laid out on this tree, meets setup at WC with 94.3 ps to spare. The load/store unit's layout predates its second store view (see Known issues, table in `syn/README.rst`) | `make pnr` (`make pnr-units`) |
-| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,417 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
-| Mutants killed or proved equivalent | all but at most two waived | 28 of 30 (M03, M12 and M14 proved equivalent), M32 and M40 waived. On this tree only M26, M27 and M38, whose lines moved, were run, and each is killed | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,539 of 3,557) and 98.1% of branches (1,294 of 1,319), 32 exclusions with reasons, in `.ci/run` on this tree, where all 66 top-level coverage runs and the 12 unit testbenches pass | `make coverage` |
+| Top-level programs, split and redundant | all pass | 170 of 170 pass in `.ci/run` | `make test-top` |
+| Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.540 | `make throughput` |
+| Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.821, 1.105, 0.958, 0.689 | `make ipc` |
+| Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,400 detected, 599 masked, 21 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,379 detected, 640 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run, and no upset is on either miss list | `make upsets`, `make upsets UPSET_MODE=redundant` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread in both modes, and 7 for the later one in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,241 in redundant mode, 20 of each with every fetch missing | `make upsets` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -18.4 ps (missed), from a fetch queue's head register through thread select's pop back into it (see Known issues) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -1,162.0 ps, 22,304 failing endpoints | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 766,317 and 126,835 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13. The least setup slack at WC is 54.0 ps (load/store unit) and the least hold slack at BC 15.2 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
+| Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
+| Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,712 of 3,730) and 98.0% of branches (1,350 of 1,377), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 27 of the 28 cover points of the checkers are hit | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
-| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6. On this tree the four proofs whose harnesses take the store views, retirement order and the three store release proofs, pass again | `make formal` |
-| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 12 cycles of the recovery broadcast, or 15 once the trap flush of another thread's kept access has met it (15 and 18 of the 24 from detection with `replay_flush`) | `make formal` |
-| Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted, each within five minutes on one core | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 22.5 minutes on eight cores and 95.6 minutes held to two cores (`taskset -c 0,1`), within CI's limit of 120 minutes, each run with every suite passing (336 passed, 0 failed), on commit `1a2c9c2`. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
+| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
+| Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` |
+| Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted: `release_protocol` (13,106 states) and `retire_pipeline` (43,343 states) end with no error, and the faulted copies report a marked load retired and a compare group not at the head, each within 5 seconds | `make model` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 13.2 minutes on eight cores and 53.2 minutes held to two cores (`taskset -c 2,3`), within CI's limit of 120 minutes, each with every suite passing (368 passed, 0 failed). The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
@@ -147,82 +151,97 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
-- Split-mode throughput of sort with matmul (1.443 IPC), sort with listwalk
-  (1.400 IPC) and matmul with listwalk (1.451 IPC) misses the target of 1.5
-  (`make throughput`, on the decoupled front end). The analysis below was
-  made on the previous front end, where sort with matmul reached 1.511. The BTB
-  set takes the parity of the tag bits in its top bit, so the harts' code,
-  which lies 4 MB apart, uses different halves of the sets, and listwalk
-  beside sort takes 13 target mispredicts per window instead of 304. The
-  cycle accounting (`make throughput-loss`, `dv/README.rst`) puts the rest of
-  the losses on an empty fetch queue behind a fetch miss, during which a
-  thread can send no further request, on listwalk's load-queue and register
-  shares behind its dependent loads, on sort's data-dependent merge branch
-  and on matmul's 16-trip loop exits, which the 12-bit history cannot see.
-  A pair's figure moves by about 0.02 with the fetch model's random draws.
-  Single-thread listwalk runs at 0.670 IPC (`make ipc`), down from 0.785
-  before the clock work, because the load confirm and the wakeup of a
-  missing load each leave a flop one cycle later, which lengthens a pointer
-  chase, and every data request leaves the port register, so the load-to-use
-  latency of a hit is five cycles.
-- The synthesis estimate of the layout misses 425 MHz by 17.1 ps
-  (`make synth`, on commit `74d635f`). The failing paths are the loop from a
-  fetch queue's head register through thread select's pop back into the
-  head's multiplexers (-17.1 ps and -12.5 ps for its two halves) and the
-  target queue's registered count on its way to the predictor's thread
-  choice (-9.6 ps). The table and the candidate that was tried and not kept
-  are in `syn/README.rst` (Synthesis of the whole core).
-- Before repair, the core misses 425 MHz by 951.4 ps of setup slack
-  (`make synth`, 10,759 failing endpoints), from `u_fetch/u_slots/f3_req_q`
-  to the head of a fetch queue. This figure times ideal clocks and wires
-  estimated from fan-out, before placement and repair, and it moves by
-  100 ps or more between runs of nearly the same tree. The worst pre-repair
-  paths below, one per pair of register groups, were measured on the tree
-  before the decoupled front end, where the worst was -547.8 ps:
-
-  | Worst slack (ps) | From | To |
-  |---|---|---|
-  | -548 | u_alu0/wb_q | u_muldiv/u_multiplier/partial_ex2_q |
-  | -521 | u_alu0/wb_q | u_lsu/u_port/req_q |
-  | -483 | u_alu0/wb_q | u_redundancy/u_replay/last_pc_q |
-  | -481 | u_alu0/wb_q | u_redundancy/u_replay/fatal_pc_q |
-  | -472 | u_alu0/wb_q | u_lsu/u_lq/entry_q |
-  | -388 | u_alu0/wb_q | u_lsu/u_sq/entry_q |
-  | -365 | u_alu0/wb_q | u_lsu/u_wb/pending_preg_q |
-  | -364 | u_rename/ds_q | u_rename/u_ckpt/map_a_q |
-  | -358 | u_alu0/wb_q | u_redundancy/u_flush/flush_q |
-  | -295 | u_rename/ds_q | u_rename/u_ckpt/map_b_q |
-  | -239 | u_thread_select/shadow_q | u_thread_select/iq_room_q |
-  | -219 | u_lsu/cfg_q | u_rob/parity_error_cm2_q |
-  | -217 | u_lsu/cfg_q | u_rob/u_compare/pair_ok_o |
-  | -215 | u_lsu/cfg_q | u_lsu/u_lq/entry_q |
-  | -214 | u_lsu/cfg_q | u_rob/arch_pc_q |
-  | -206 | u_lsu/cfg_q | u_redundancy/u_watchdog/count_next_q |
-  | -196 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.part_q |
-  | -194 | u_redundancy/u_replay/pending_thread_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
-  | -193 | u_lsu/cfg_q | u_rename/g_freelist.u_freelist/entry_q |
-  | -188 | u_lsu/cfg_q | u_redundancy/u_apb_regs/g_event.ones_below_q |
-- On the split fetch queue and the target queue's own index registers, only
-  these were run again: `make lint`, `make elab`, `make synth`,
-  `make throughput`, the `replay_restart` proof (pass), the fetch unit
-  testbench at seeds 1 to 8, and the
-  top-level runs `isa`, `sort`, `smt_sort_crc`, `smt_matmul_listwalk`,
-  `red_sort`, `random_1`, `random_2`, `switch_roundtrip`, `recover_access`,
-  `imiss_sort_crc`, `imiss_red_sort`, `flush_branches` and
-  `mispredict_diverge_t0`. Each of these top-level runs and throughput pairs
-  took the same number of cycles as on the tree before.
-- Only part of the suite was run again on this tree after the store
-  comparison moved to the compare stage: `make lint`, `make elab`, the 12
-  unit testbenches, all 155 top-level runs, `make red-ipc`,
-  `make test-upsets` in both modes, the retirement order and store release
-  proofs, the mutants M26, M27 and M38, and the layout of the reorder
-  buffer. The other figures above come from the tree before it. The
-  load/store unit, whose store queue gained a second view, was not laid out
-  again, and the Spike check, `make synth`, `make coverage`,
-  `make throughput`, the other three proofs, the other mutants and
-  `make gate-sim` were not run again.
-- The comparator pairs view `v` of thread 0 with view `v` of thread 1, which
-  holds only while both store queues have committed the same number of
+- Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
+  of 1.5 (`make throughput`). Two attempts were made on the decoupled front
+  end: the front end itself, which left this pair at 1.371, and predictor
+  training from the latest counter value, which brought sort with matmul
+  (1.509) and matmul with listwalk (1.540) above the target but left this
+  pair where it was. The cycle accounting (`make throughput-loss`, table in
+  `dv/README.rst`, Throughput measurement) puts its losses on listwalk's
+  load-queue and register shares behind its chain of dependent loads, on
+  sort's data-dependent merge branch and on empty fetch queues behind fetch
+  misses. The BTB set takes the parity of the tag bits in its top bit, so the
+  harts' code, which lies 4 MB apart, uses different halves of the sets. A
+  pair's figure moves by about 0.02 with the fetch model's random draws.
+  Single-thread listwalk runs at 0.689 IPC (`make ipc`), because the load
+  confirm and the wakeup of a missing load each leave a flop one cycle later,
+  which lengthens a pointer chase, and every data request leaves the port
+  register, so the load-to-use latency of a hit is five cycles.
+- Redundant-mode matmul runs at 65.0% of its parked IPC (`make red-ipc`,
+  0.781 against 1.201), on the target with no margin. The training change
+  raised parked matmul from 1.064 to 1.201 and redundant matmul only from
+  0.738 to 0.781. Why redundant mode gains less was not measured.
+- The synthesis estimate of the layout of the whole core misses 425 MHz by
+  18.4 ps (`make synth`), after two attempts. The failing paths are the loop
+  from a fetch queue's head register through thread select's pop back into
+  the head's multiplexers (-18.4 ps and -13.3 ps for its two halves), and the
+  target queue's count and index ports (-9.4, -8.2 and -0.4 ps). Every unit
+  layout meets the clock at both corners, the fetch unit's with 254.2 ps of
+  setup slack at WC, so the miss is in the estimate's budget between the
+  fetch unit and thread select. The table and the candidate that was tried
+  and not kept are in `syn/README.rst` (Synthesis of the whole core). Before
+  repair the core misses by 1,162.0 ps (`make synth`, 22,304 failing
+  endpoints), a figure that times ideal clocks and wires from fan-out and
+  moves by 100 ps or more between runs of nearly the same tree.
+- A guessed request is killed by its identifier. The front end keeps no
+  epoch counter, because a killed identifier is not reused until its answer
+  has come back.
+- The predictor reads a thread in the cycle of that thread's flush broadcast,
+  and the kill drops that read. A BTB update that could have been written in
+  that cycle then takes the next predictor cycle, which the redirect block
+  needs, and its delivery is one cycle later (fetch unit testbench, seed 7).
+  The specification states this delay. A change that leaves the flushed
+  thread out of that read was tried and not merged.
+- The predictor's training checker asserts that a training whose counter was
+  sent in the last 16 trainings moves one step from the value sent. A start
+  one step off in the direction of the training can pass that check at a
+  saturated counter. A training that a full update queue drops stays in the
+  recent-counter table one step ahead of the counter table, which no run has
+  shown.
+- The fetch queue keeps the 29 entries behind its head in flops rather than
+  behind a RAM wrapper, because it needs three reads and four writes per
+  cycle, and so does the target queue's entry array. The target queue keeps
+  its own copies of the training and flush indices, which no assertion
+  compares with the fetch unit's.
+- `irq_refetch` and `irq_refetch_sc` each meet an SC waiting at the head in
+  only one of their 32 rounds (`make test-top`), because the SC waits there
+  for only a few cycles and the timer steps by 4. A change of the fetch or
+  data timing can lose that round again, and `+IRQ_AT_HEAD` then fails the
+  run.
+- The `replay_restart` proof assumes that no branch resolves while a
+  recovery's restart waits, and that the only flush in that time is the
+  thread flush of a kept access's trap, at most one per thread, which
+  replaces that thread's restart. The restart checker asserts both in every
+  top-level run, and `recover_trap_restart` meets such a trap in 12 of its 32
+  recoveries. Once such a trap has met the other thread's waiting restart,
+  that restart may come 9 cycles after the broadcast (12 after detection).
+  The `replay_flush` proof keeps fetch running for the first 12 cycles after
+  the broadcast, which covers them.
+- The replay bound of 24 cycles assumes that the fetch memory accepts the
+  restart request. The interface gives the longest answer time (46 cycles)
+  but no limit on how long `ifetch_req_ready_i` may stay low.
+- The register ownership proof is bounded to 7 steps on the proof-size build
+  (`BSM_TINY`), and it does not cover mode switches or the parked
+  configuration. The unbounded attempt (`make formal-unbounded`, `abc pdr`
+  with the strengthening invariants) was stopped at 40 minutes of processor
+  time undecided, having proved that each free list holds its thread's share
+  and four of the helper invariants, but not that no register is lost or
+  held twice. The store release properties are checked by three bounded
+  proofs on the proof-size build, each to the first cycle in which its kind
+  of write can leave plus one: plain stores to 10 cycles, device stores and
+  AMOs to 9 cycles and SCs to 12 cycles. The unbounded attempt at the
+  plain-store part was stopped at 40 minutes undecided, having proved only
+  that every write carries hart 0, so later releases are checked by the
+  concurrent twin in every top-level run. The harness dispatches and retires
+  one micro-op per group, keeps addresses below 64, data below 256 and PCs
+  below 256, and assumes rules of the issue queue, reorder buffer and thread
+  select that no proof covers. The store release checker asserts them in
+  every top-level run (`dv/formal/README.rst`, Store release).
+- The retirement order proof runs the small build, whose reorder buffer has
+  one bank, so the three-bank read of the full-size build is checked only by
+  simulation and the `a_head_bank` assertion.
+- The comparator pairs store view `v` of thread 0 with view `v` of thread 1,
+  which holds only while both store queues have committed the same number of
   stores. Both copies commit a store pair in the same cycle, so the counts
   stay equal, and no test makes them differ. If they did, no outcome would
   name the store pair, the pair would wait, and the retirement watchdog, not
@@ -232,51 +251,53 @@ rules and run times of the protocol models are given in the specification
   retire on the older comparison. The queue writes them once, two cycles
   before the store completes, and the store release checker compares both
   copies' views again in the cycle of retirement in every top-level run.
-- The fetch request outputs are driven from the fetch 1 choice, so they do
-  not leave a flop (Interface, Ports). APB read data follows the address of
-  the access phase, as APB provides. Every other output leaves a flop. One
-  attempt moved the thread choice a cycle earlier and drove the request
-  port from a register. Every functional run and both restart proofs passed
-  with it, but the router left 291 violations on M4 in the fetch unit's
-  layout, and the choice then reads ICOUNT counts a cycle older, which cost
-  crc with listwalk 1.6% of its split-mode throughput. It was not merged.
-- The `replay_restart` proof assumes that no branch resolves while a
-  recovery's restart waits, and that the only flush in that time is the
-  thread flush of a kept access's trap, at most one per thread, which
-  replaces that thread's restart. The restart checker asserts both in every
-  top-level run, and `recover_trap_restart` meets such a trap in 12 of its 32
-  recoveries. Once such a trap has met the other thread's waiting restart,
-  that restart may come 15 cycles after the broadcast (18 after detection).
-  The `replay_flush` proof keeps fetch running for only the first 12 of those
-  cycles, so the last 3 are checked in simulation only. The proof also shows
-  that a full BTB update queue at a recovery can delay a restart request to
-  12 cycles after the broadcast. No top-level run has shown this: the queue
-  held at most 3 updates in any measured run, and at most 1 at a recovery.
-- The register ownership proof is bounded to 7 steps on the proof-size
-  build (`BSM_TINY`), because the one unbounded attempt was not decided
-  within far more than the CI budget, and it does not cover mode switches or
-  the parked configuration. The store release properties are checked by
-  three bounded proofs on the proof-size build, each to the first cycle in
-  which its kind of write can leave plus one: plain stores to 10 cycles,
-  device stores and AMOs to 9 cycles and SCs to 12 cycles. No unbounded
-  proof of that harness was decided, so later releases are checked only by
-  the concurrent twin in every top-level run. The harness dispatches and
-  retires one micro-op per group, keeps addresses below 64, data below 256
-  and PCs below 256, and assumes rules of the issue queue, reorder buffer and
-  thread select that no proof covers. The store release checker asserts
-  them in every top-level run (`dv/formal/README.rst`, Store release).
-- The retirement order proof runs the small build, whose reorder buffer has
-  one bank, so the three-bank read of the full-size build is checked only by
-  simulation and the `a_head_bank` assertion.
-- The replay bound of 24 cycles assumes that the fetch memory accepts the
-  restart request. The interface gives the longest answer time (46 cycles)
-  but no limit on how long `ifetch_req_ready_i` may stay low, and the
-  specification's sizing of the restart identifiers covers a hold-off of up
-  to 72 cycles.
-- No test upsets the kept copy of a performed access itself, so its
-  correction of a single flipped bit and the fatal report of an
-  uncorrectable copy are not exercised. The runs upset the reorder-buffer
-  entry of the kept access instead (`upset_kept_amo`, `upset_kept_amo_red`).
+- Mutant M45 (an outcome used for a store it does not name) is killed only by
+  the reorder-buffer checker's `a_store_outcome_once`. The reorder-buffer
+  testbench's scoreboard has no case with a differing store pair in view 0
+  beside an agreeing pair in view 1, with which the mutant would retire the
+  differing pair.
+- The specification does not give the cycle in which the kept copy of a
+  performed access is checked. A single flipped bit is reported by a
+  corrected event one cycle after the access retires, and two flipped bits
+  stop the core three cycles after the flip, before the response arrives.
+  The syndrome bits 15:0 of a kept-copy report and, in redundant mode, its
+  thread bit are not specified, so `upset_kept_copy` and
+  `upset_kept_copy_fatal` do not check them.
+- After a fatal stop the load/store unit's `performed_pending` stays set once
+  the last response arrives, because only a retirement or a flush clears it.
+  Nothing outside the core sees it. A store error response after the stop
+  does not update `STORE_ERR`, as the specification's rule for responses
+  after a fatal stop requires. The load/store unit testbench never raises
+  the fatal stop input, which only the top-level runs drive.
+- Rename's error reports reach the controller two cycles after the
+  detection. The retirement hold then starts in the same cycle in which the
+  first younger micro-op could retire, with no cycle to spare.
+  `bsm_rename_hold_checker` (`a_younger_uop_held`) follows every entry that
+  the thread dispatches behind an erroneous lookup, stores, branches and
+  system instructions included, in every top-level run. It is not compiled
+  into the unit testbenches, because none has both rename and the reorder
+  buffer. `upset_hold_system` places system instructions behind erroneous
+  lookups. A planted fault that lets held system instructions through
+  thread select passes it, because the recovery flush removes them before
+  any retires, and the checker fires only when the controller's rename
+  reports are dropped as well (`dv/README.rst`, Rename error hold).
+- A lookup that corrects a single flipped bit writes the corrected code back
+  to both map copies, but not to the checkpoints. A branch kill that
+  restores a checkpoint taken before the write-back brings the flipped bit
+  back, so it can be corrected and reported again, or combine with a later
+  upset of the same entry into an uncorrectable one, which costs a recovery
+  instead of a correction (`upset_map_both_red` under Verilator). The
+  specification allows it. The upset injector likewise takes an upset as
+  closed once it is corrected, without looking at the checkpoints.
+- The upset injector's summary line prints the worst cycles from detection
+  to recovery flush as 18446744073709551615 in a run where the flush came in
+  the cycle in which a performed access moved the start of the bound
+  (`make upsets`, `run_8`). The figure is printed only, and no check reads
+  it.
+- One checker cover point is never hit in `make coverage`: line 240 of
+  `bsm_replay_restart_checker.sv`, a trap flush meeting a waiting restart,
+  which `recover_trap_restart` reaches in the simulator but which is not a
+  coverage run.
 - The core keeps `menvcfg.FIOM` writable and makes `hpmcounter3` to `31`
   illegal in U mode, where Spike keeps FIOM at 0 and lets `mcounteren`
   enable those counters. The architecture leaves both open, so `privilege`,
@@ -287,74 +308,22 @@ rules and run times of the protocol models are given in the specification
   which a fatal stop is decided. AMOs, SC, LR and device accesses wait one
   cycle in the port register, and redundant-mode store releases go every
   second cycle.
+- APB read data follows the address of the access phase, as APB provides.
+  Every other output leaves a flop, the fetch request outputs included.
 - CSR instructions complete one cycle after execute, which costs about 5% of
   the cycles of the `csr` program.
-- The layout of the fetch unit with the split fetch queue failed
-  (`make pnr-units PNR_UNITS=fetch`): the router left 98 violations, 18 of
-  them shorts, and extraction refused the layout. The last fetch layout that
-  passed is that of commit `4944172` (`syn/README.rst`, Unit layouts).
-- Thread select's pop of the fetch queue arrives late in the cycle. It now
-  selects among six candidates for the three head entries only, but the loop
-  through it is still the worst path of the layout estimate.
-- Rename's error reports reach the controller two cycles after the
-  detection. The retirement hold then starts in the same cycle in which the
-  first younger micro-op could retire, with no cycle to spare. The rename
-  checker's `a_younger_held` assertion, which runs in every top-level run and
-  in the rename unit testbench, follows the physical registers of the younger
-  micro-ops, so it covers only those that write a register. It does not run
-  in the reorder-buffer unit testbench, which has no rename unit.
 - The reorder buffer's write cycle still folds two parities of the entry
   (the next PC's and the payload's), which rename 2 could form a stage
   earlier.
 - Mutants M32 and M40 are waived (`dv/mutants/waivers.tsv` gives the
-  reasons), the two waivers allowed. M40 (`rtl/bsm_rob_array.sv` line 291)
-  adds a loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
+  reasons), the two waivers allowed. M40 (`rtl/bsm_rob_array.sv`) adds a
+  loop pass with `b` equal to `ROB_BANKS`, and no entry index modulo
   `ROB_BANKS` equals that value, so it is equivalent by reasoning. An
   equivalence proof of the array did not finish in 500 seconds. M32 has no
   equivalence proof.
-- `irq_refetch` and `irq_refetch_sc` each meet an SC waiting at the head in
-  only one of their 32 rounds (`make test-top`), because the SC waits there
-  for only a few cycles and the timer steps by 4. A change of the fetch or
-  data timing can lose that round again, and `+IRQ_AT_HEAD` then fails the
-  run.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- Under Verilator the coverage run of `flush_branches` has missed its timed
-  race of two mispredicts of one thread with the higher PC first in earlier
-  runs, though it passed in the last `.ci/run` on this tree. It passes in the
-  simulator, and the cause was not analysed. `make coverage` lists it in
-  `COV_KNOWN_ISSUES` and does not fail on it.
-- `diverge_switch_escape` fails (listed in `TOP_KNOWN_ISSUES`). In cycle
-  4969 of the run, the switch sequencer leaves its stop step and sends the
-  drain flush in the same cycle in which the load/store unit performs a
-  device access of the redundant pair. The stop step tests only
-  `performed_pending`, which shows the access a cycle later. The drain flush
-  removes the pair from the reorder buffer, but the load/store unit keeps
-  the access as performed because it has not been answered. Its response
-  completes a free reorder-buffer entry (checker `a_complete_live`), and
-  `performed_pending` then stays high because the access never retires and
-  no later thread flush comes. The drain waits for it forever with fetch
-  stopped, and the watchdog ends the run. The fix belongs in
-  `bsm_redundancy_switch`: leave the stop step only when `performed_next`
-  is low too. With that change, made on a copy of the RTL, the run passes
-  (the pair is compared and the core stops fatal, one of the two outcomes
-  that the mode model accepts). The redundancy checker's assertion on the
-  drain flush tests `performed_pending` alone. A bound assertion that the
-  drain flush comes with `performed_next` low, tried on the same run,
-  fails in the cycle of the drain flush.
-- The predictor reads a thread in the cycle of that thread's flush
-  broadcast, and the kill drops the read. A BTB update that could have been
-  written in that cycle then takes the next predictor cycle, which the
-  redirect block needs, and delivery is one cycle late (fetch unit
-  testbench, seed 7, cycle 44501). Leaving the flushed thread out of that
-  read removes the case, but the timing shift then fails two checks of the
-  fetch unit testbench whose model is wrong for the cases they meet: on
-  seed 19 the history sampled one cycle too early, before the restore of a
-  branch kill in the cycle before a thread flush has landed, and on seed 15
-  a slot whose request was loaded in the cycle before a thread flush and
-  accepted in the flush cycle counted as free for the restart request. The
-  change is kept out of this tree until the testbench is corrected.
