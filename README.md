@@ -113,7 +113,7 @@ must fail. The product never contains them.
 
 Each figure was measured with the make target named beside it, on the
 full-size build. The rows that `.ci/run` measures come from its run on
-release 1.0 (commit `8c67e43`), and the later commits change documents only. The
+release 1.0 (commit `7de9e10`), and the later commits change documents only. The
 layouts, the synthesis, the netlist simulation, the upset campaigns and the
 window runs of `make throughput`, `make ipc` and `make red-ipc` ran on
 earlier commits whose files in `rtl/` equal the release's (`syn/README.rst`
