@@ -185,8 +185,12 @@ AMO     Read, apply ``dmem_req_amo_o`` with the strobed  Old value
 LR      Read, set the hart's reservation on the          Doubleword
         doubleword
 SC      Write if the hart holds a reservation on the     0 on success, 1 on
-        doubleword, then clear the reservation           failure
+        doubleword, then clear the reservation           failure, in bits 63:0
+                                                         whatever the address
 ======  ===============================================  ======================
+
+An SC status is not data of an address, so it is not lane-aligned. The core
+takes any nonzero status as a failure.
 
 Requests that meet on one address take effect in the order of acceptance: a
 load accepted after a store to the same bytes returns the stored data,
@@ -228,6 +232,9 @@ that instruction. A store's error response arrives after the store has
 retired, so it is reported as an event of class ``EVENT_STORE_ERROR`` with
 the address in ``STORE_ERR_LO`` and ``STORE_ERR_HI``.
 
+A reset clears every identifier, so the data memory must be reset with the
+core and drop its outstanding requests.
+
 Interrupts
 ----------
 
@@ -244,9 +251,11 @@ of the cycle in which it appears in ``mip``, except while a mode switch or a
 fatal stop holds interrupts. The bound covers a
 30-cycle data miss of an AMO, SC or device access. In redundant mode the pair
 takes an interrupt on thread 0's lines, both copies at the same instruction.
-During a mode switch no interrupt is taken, and an interrupt that is pending
-then is taken after the switch by the thread or pair that owns it in the new
-configuration.
+A mode switch holds interrupts from the cycle after the access phase of its
+``MODE`` write, in which ``STATUS`` bit 2 is set, until bit 2 clears, except
+while it waits for a recovery (see the specification, Recovery during a
+switch). An interrupt that is pending then is taken after the switch by the
+thread or pair that owns it in the new configuration.
 
 Fault report
 ------------
@@ -268,9 +277,7 @@ keeps its last value between pulses.
 Class               Raised for                                  Pulse after the detection
 ==================  ==========================================  ====================================
 ``CORRECTED``       A map-table entry corrected in line         2 cycles
-``RECOVERY``        A recovery flush after a detected error     3 cycles, or 1 cycle after the
-                                                                recovery flush is issued when it
-                                                                waited for a performed access
+``RECOVERY``        A recovery flush after a detected error     3 cycles
 ``REPLAY``          A recovery flush after a divergence of the  As ``RECOVERY``
                     redundant pair
 ``STORE_ERROR``     An error response to a retired store        2 cycles after the response
@@ -280,6 +287,11 @@ Errors that rename detects (map entries, free lists and allocated bits) reach
 the controller one cycle later than those of the other units, so their fatal
 stop, ``CORRECTED`` and ``RECOVERY`` pulses come one cycle later than the
 figures above.
+
+A recovery restarts fetch after its ``RECOVERY`` or ``REPLAY`` pulse. Unless
+a stalled request holds the fetch request register, the first restart request
+is valid on the fetch port one cycle after the pulse, and that of the other
+running thread two cycles after it.
 
 When two events meet in one cycle, the pulse carries the later class in the
 table and both are counted in the counter registers. When several errors are
@@ -320,6 +332,14 @@ after the byte strobes are applied
 Transfer held in its access phase across reset             Read or write
 =========================================================  ==============
 
+An accepted write takes effect at the end of its access phase, so a read in
+a later access phase returns the new value. An error report sets its
+``ERR_STATUS`` bit at the end of the cycle in which it reaches the redundancy
+controller. Reads show the bit from the cycle of the ``CORRECTED`` or
+``STORE_ERROR`` pulse on (for a store error, two cycles after the response),
+and from the cycle before the ``RECOVERY`` or ``REPLAY`` pulse or before
+``fault_fatal_o`` rises. A report and a write therefore meet in one cycle
+when the write's access phase is the cycle before the bit first reads set.
 When an error report and a write that clears its ``ERR_STATUS`` bit meet in
 one cycle, the bit stays set. The counters hold at their largest value.
 
@@ -329,9 +349,12 @@ Offset   Name                Access  Reset            Content
 0x000    ``ID``              RO      0x4253_4D01      Block identification
 0x004    ``MODE``            RW      0x2              Requested configuration: bit 0
                                                       redundant, bit 1 thread 1 runs
-0x008    ``STATUS``          RO      0x2              Bit 0 redundant, bit 1 thread 1
+0x008    ``STATUS``          RO      0x12             Bit 0 redundant, bit 1 thread 1
                                                       runs, bit 2 switch in progress,
-                                                      bit 3 fatal, bit 4 rebuild busy
+                                                      bit 3 fatal, bit 4 rebuild busy.
+                                                      The rebuild that follows reset
+                                                      keeps bit 4 set for 190 cycles,
+                                                      and ``STATUS`` then reads 0x2
 0x00C    ``ERR_STATUS``      W1C     0                Bit k set when an error of
                                                       ``err_kind_e`` k was reported
 0x010    ``ERR_SYNDROME``    RO      0                Most severe error of the last
@@ -344,7 +367,9 @@ Offset   Name                Access  Reset            Content
                                                       the fatal stop, bits 31:0
 0x01C    ``FATAL_PC_HI``     RO      0                The same, bits 63:32
 0x020    ``CNT_CORRECTED``   RO      0                Corrected map entries, saturating
-0x024    ``CNT_RECOVERY``    RO      0                Recovery flushes, saturating
+0x024    ``CNT_RECOVERY``    RO      0                Recovery flushes after a detected
+                                                      error, saturating. Replays count
+                                                      in ``CNT_REPLAY`` only
 0x028    ``CNT_REPLAY``      RO      0                Replays after divergence,
                                                       saturating
 0x02C    ``WATCHDOG``        RW      16384            Bits 19:0 retirement watchdog
@@ -358,6 +383,8 @@ Offset   Name                Access  Reset            Content
 0x048    ``STORE_ERR_LO``    RO      0                Address of the last store error
 0x04C    ``STORE_ERR_HI``    RO      0                Address of the last store error
 =======  ==================  ======  ===============  ====================================
+
+Bits that the table does not name read 0, and writes to them are ignored.
 
 An address is in the device region when ``(addr & DEV_MASK) == (DEV_BASE &
 DEV_MASK)``. A write to ``DEV_BASE`` or ``DEV_MASK`` takes effect for accesses
