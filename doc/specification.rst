@@ -344,11 +344,12 @@ the head of their partition. A memory operation among them also waits until
 every committed store of its thread has been accepted by the data port. An
 AMO, SC or device access is performed when its request enters the data
 port's register, one cycle or more before it is accepted, and from then on
-it cannot be flushed. A recovery flush keeps it at its head. It completes and
-retires with its response, so nothing younger of its thread retires before it
-and an error response gives a precise access fault. ``fence``, ``fence.i``,
-CSR instructions, AMOs, LR, SC and ``mret`` retire with a thread flush that
-refetches the next instruction, except an access that a recovery kept.
+it cannot be flushed. A recovery flush decided in that cycle or later keeps it
+at its head. It completes and retires with its response, so nothing younger of
+its thread retires before it and an error response gives a precise access
+fault. ``fence``, ``fence.i``, CSR instructions, AMOs, LR, SC and ``mret``
+retire with a thread flush that refetches the next instruction, except an
+access that a recovery kept.
 
 Such an instruction is a retirement boundary. An interrupt that is pending and
 enabled when it retires is taken in place of the refetch, with ``mepc`` at the
@@ -600,9 +601,10 @@ performed access (see Recovery during a performed access). A mode switch
 adds two thread flushes of its own: the drain flush, which has no redirect, and
 the resume, which redirects each running thread and clears its global history
 and return stack. Every flush is broadcast from a register in the cycle after
-its cause, one channel per thread. Within a channel, fatal comes first, then a
-recovery flush, then a drain flush or resume, then a thread flush, then a
-branch kill, and the redirect of a flush that lost is dropped.
+the controller decides it, one channel per thread. Within a channel, fatal
+comes first, then a recovery flush, then a drain flush or resume, then a
+thread flush, then a branch kill, and the redirect of a flush that lost is
+dropped.
 
 ==============================================  ================  ===========================
 Detected                                        Where             Action
@@ -626,12 +628,15 @@ Data or fetch error response                    LSU, fetch        Precise access
 
 The replay sequencer puts the first fetch request of the restart on the fetch
 port within 24 cycles of the detection, whether or not an access is performed
-at that time. The recovery flush is issued in the cycle after the detection,
-with retirement stopped in that cycle and in the cycle of its broadcast, so
-that the restart PC includes every retirement. Error reports that arrive from
-the recovery flush until the rebuild ends come from state that the flush
-removed. They are recorded in the error registers but start no further
-recovery.
+at that time. The recovery flush is decided in the cycle after the error
+report reaches the controller, two cycles after the detection (three for an
+error that rename found). It is broadcast in the next cycle, together with the
+``RECOVERY`` or ``REPLAY`` pulse, and the first restart request is valid on the
+fetch port one cycle later. Retirement is stopped in the decision cycle and in
+the cycle of the broadcast, so that the restart PC includes every retirement.
+Error reports that arrive from the recovery flush until the rebuild ends come
+from state that the flush removed. They are recorded in the error registers
+but start no further recovery.
 
 The sequencer keeps, per thread, the PC of the last recovery that the thread
 caused. A recovery at the same PC of the same thread with no retirement of
@@ -660,9 +665,9 @@ the refetch with which an AMO, LR or SC retires, clears the LR reservation. An
 LR/SC sequence that a replay interrupts therefore fails its SC (``rd`` is 1)
 and software retries, in both modes. In redundant mode the SC is a pair
 operation, so both copies receive the same failure value and the replay does
-not diverge again. An SC whose request the data port accepted before the
-recovery flush has already been performed. The flush keeps it, and it
-retires with the outcome that memory returned, success included.
+not diverge again. An SC whose request entered the data port's register
+before the recovery broadcast has already been performed. The flush keeps
+it, and it retires with the outcome that memory returned, success included.
 
 A mispredict resolved in the cycle in which a divergence is detected is
 dropped, because the recovery flush outranks the branch kill in the same
@@ -695,7 +700,12 @@ its queue entry and its response. The flush redirects the thread to the
 access's next PC and leaves its architectural PC at the access. The decision
 takes an access that becomes performed in the decision cycle itself into
 account, so no access is performed after the flush has been decided without
-being kept.
+being kept. The last cycle in which a request can enter the register and
+still be kept is therefore the cycle before the ``RECOVERY`` or ``REPLAY``
+pulse, so an AMO, SC or device access that is first offered on the port in
+the cycle of the pulse is kept. The broadcast keeps every AMO, SC or device
+access that the flush removes out of the register, so none of them is
+offered.
 
 The reorder buffer copies the retirement fields of each head entry at the
 first clean read of that head into a register per thread, stored as a SECDED
@@ -779,7 +789,8 @@ stalled request already in the register, and for one cycle behind the
 other thread's restart, because both threads restart from one broadcast and
 the register loads one request per cycle. Without a stall, both restart
 requests are therefore valid within 2 cycles of the broadcast, well inside
-the 21 cycles that the bound leaves after the broadcast.
+the 21 cycles (20 for an error that rename found) that the bound leaves after
+the broadcast.
 
 Error syndromes
 ---------------
@@ -840,9 +851,9 @@ cycle of the resume.
 ==========  ==============================================================  ===========================
 Step        Work                                                            Leaves when
 ==========  ==============================================================  ===========================
-Stop        Fetch and interrupts of both threads are stopped. Instructions   No AMO, SC or device access
-            already in the pipeline keep retiring.                          waits for its response or
-                                                                            is performed in that cycle
+Stop        Fetch and interrupts of both threads are stopped from the       No AMO, SC or device access
+            cycle after the access phase of the ``MODE`` write.             waits for its response or
+            Instructions already in the pipeline keep retiring.             is performed in that cycle
 Flush       Retirement is stopped in the request cycle and in the next      Next cycle
             cycle, and the drain flush removes everything unretired of
             both threads, including a waiting ``wfi``
@@ -913,7 +924,9 @@ address is computed, younger executed loads of the same thread to overlapping
 bytes are marked, refetch at the head and train the load-wait predictor. A
 load that executes after a younger load of its thread to overlapping bytes
 marks that younger load too, which keeps loads of one address in order.
-Misaligned loads, stores and AMOs raise the misaligned exception.
+Misaligned loads, stores and AMOs raise the misaligned exception. A
+misaligned or faulting LR raises a load exception (cause 4 or 5), and an SC
+or AMO a store/AMO exception (6 or 7).
 
 Stores leave for memory after retirement, in program order per thread.
 Device-region accesses are never speculative and are sent once. A store of
