@@ -769,9 +769,9 @@ on them.
   ``mie`` removes the interrupt from the cycle in which the register changes. An interrupt line
   reaches ``mip`` and the reorder buffer one cycle after its synchronizer.
 - The redundancy controller decides a recovery flush in the cycle after the
-  detection and stops retirement in that cycle. The flush is broadcast one
-  cycle later. Its fault event pulse is
-  registered and comes one cycle after its cause.
+  error report arrives, two cycles after the detection, and stops retirement
+  in that cycle. The flush is broadcast one cycle later, in the same cycle as
+  its registered fault event pulse.
 - Error reports are registered in each unit, so they arrive one cycle after
   the detection. Rename registers the lookup results of rename 2 and the
   retirement's free-list checks before it picks the error to report, so its
