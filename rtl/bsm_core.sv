@@ -310,6 +310,7 @@ module bsm_core
       .wfi_wake_i         (wfi_wake),
       .sq_drained_i       (sq_drained),
       .performed_pending_i(performed_pending),
+      .performing_i       (performing),
       .retire_stop_i      (retire_stop),
       .irq_block_i        (irq_block),
       .tflush_req_o       (tflush_req),

@@ -33,6 +33,7 @@ module bsm_rob
     input  logic          [ NUM_THREADS-1:0]                                 wfi_wake_i,
     input  logic          [ NUM_THREADS-1:0]                                 sq_drained_i,
     input  logic          [ NUM_THREADS-1:0]                                 performed_pending_i,
+    input  logic          [ NUM_THREADS-1:0]                                 performing_i,
     input  logic          [ NUM_THREADS-1:0]                                 retire_stop_i,
     input  logic          [ NUM_THREADS-1:0]                                 irq_block_i,
     output tflush_req_t   [ NUM_THREADS-1:0]                                 tflush_req_o,
@@ -96,7 +97,10 @@ module bsm_rob
   logic [GROUP_WIDTH-1:0] pair_ok_cm2_q;
   logic [GROUP_WIDTH-1:0] pair_diverge_cm2_q;
   logic [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_cm2_q;
+  // Unread, because a pair takes its interrupt whatever the completeness of its two heads
+  // verilator lint_off UNUSEDSIGNAL
   logic head_complete_differs_cm2_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic pair_valid_cm2;
   logic [GROUP_WIDTH-1:0] pair_clean_cm2;
   logic [GROUP_WIDTH-1:0] pair_ok_cm2;
@@ -170,6 +174,8 @@ module bsm_rob
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0] parity_error_cm2_q;
   rob_read_t [NUM_THREADS-1:0][GROUP_WIDTH-1:0] slot_cm2;
   logic [NUM_THREADS-1:0] irq_take_cm2;
+  logic [NUM_THREADS-1:0] pc_moving;
+  logic [NUM_THREADS-1:0] irq_hold;
   logic [NUM_THREADS-1:0] select_cm2;
   logic last_thread_q;
   logic [NUM_THREADS-1:0][GROUP_CNT_W-1:0] retire_count;
@@ -214,11 +220,9 @@ module bsm_rob
   endfunction
 
   // Choose the retiring threads. A pair retires only together, apart from an event that one
-  // copy handles alone at its head, and takes an interrupt only when both copies stand at the
-  // same point.
+  // copy handles alone at its head, and takes an interrupt in both copies at once.
   function automatic choice_t choose_threads(choice_in_t in, head_t [NUM_THREADS-1:0] state,
-                                             logic pair_mode, logic complete_differs,
-                                             logic last_thread);
+                                             logic pair_mode, logic last_thread);
     choice_t choice;
     logic [NUM_THREADS-1:0] irq_allowed;
     logic [NUM_THREADS-1:0] fence_hold;
@@ -237,7 +241,7 @@ module bsm_rob
       // Owe the decision to the next cycle for any interrupt that mip and mie hold, because the
       // retiring access is itself the performed access, and a CSR write or mret may enable it
       if (pair_mode) begin
-        choice.irq_take[t] = &in.irq_pending && &irq_allowed && !complete_differs;
+        choice.irq_take[t] = &in.irq_pending && &irq_allowed;
         choice.irq_owe[t]  = (&in.irq_pending || &in.wfi_wake) && !(|in.irq_block);
         choice.owed_irq[t] = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
       end else begin
@@ -425,8 +429,7 @@ module bsm_rob
           slot_cm2_q[t][0].entry.info.fu == FU_SYSTEM;
       head[t].wfi = slot_cm2_q[t][0].entry.info.op == OP_W'(SYS_WFI);
       head[t].fence = slot_cm2_q[t][0].entry.info.op inside {OP_W'(SYS_FENCE), OP_W'(SYS_FENCE_I)};
-      // Hold interrupts behind an incomplete atomic at the head, because its request may be
-      // accepted in this very cycle, one cycle before performed_pending_i shows it
+      // Hold interrupts behind an incomplete atomic at the head
       head[t].atomic = slot_cm2_q[t][0].valid && slot_cm2_q[t][0].entry.info.fu == FU_AMO &&
           !slot_cm2_q[t][0].entry.result.complete;
     end
@@ -442,18 +445,14 @@ module bsm_rob
           sq_drained: sq_drained_i,
           wfi_legal: wfi_legal_i
       };
-  assign choice_cm2 = choose_threads(
-      choice_in, head, pair, head_complete_differs_cm2_q, last_thread_q
-  );
+  assign choice_cm2 = choose_threads(choice_in, head, pair, last_thread_q);
   assign select_cm2 = choice_cm2.select;
   assign irq_take_cm2 = choice_cm2.irq_take;
   assign wfi_sleep = choice_cm2.wfi_sleep;
 
   // Guess the choice from the inputs of the cycle before, to steer the read. No input of this
   // cycle then reaches the read pointer, and a wrong guess costs the bubble of a reread.
-  assign guess_cm2 = choose_threads(
-      choice_in_q, head, pair, head_complete_differs_cm2_q, last_thread_q
-  );
+  assign guess_cm2 = choose_threads(choice_in_q, head, pair, last_thread_q);
   assign ahead_cm2 = guess_cm2.select;
 
   // Find the bank of each window slot from the head's registered bank. The slot three entries
@@ -544,6 +543,19 @@ module bsm_rob
     end
   end
 
+  // Hold the interrupt of a thread that performs an access in this cycle, or whose
+  // architectural PC a broadcast moves, from the trap request alone. Both arrive late, and
+  // gating only the trap keeps them off the thread choice and the path to err_o. A pair holds
+  // both copies.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pc_moving[t] = flush_all[t] && flush_i[t].redirect && !flush_keep_i[t];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      irq_hold[t] = pair ? |performing_i || |pc_moving : performing_i[t] || pc_moving[t];
+    end
+  end
+
   // Retirement decision per thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_retire
     bsm_rob_retire u_retire (
@@ -558,6 +570,7 @@ module bsm_rob
         .priv_i             (priv[t]),
         .wfi_legal_i        (wfi_legal[t]),
         .irq_take_i         (irq_take_cm2[t]),
+        .irq_hold_i         (irq_hold[t]),
         .irq_owe_i          (choice_cm2.irq_owe[t]),
         .owed_i             (owed_q[t] || choice_cm2.idle_irq[t]),
         .kept_i             (kept_q[t]),
@@ -848,7 +861,7 @@ module bsm_rob
       owed_head_q     <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (flush_all[t] && flush_i[t].redirect && !flush_keep_i[t]) begin
+        if (pc_moving[t]) begin
           arch_pc_q[t]       <= flush_i[t].target;
           arch_pc_known_q[t] <= 1'b1;
         end else if (arch_pc_we[t]) begin

@@ -15,6 +15,7 @@ module bsm_rob_retire
     input  priv_e                                            priv_i,
     input  logic                                             wfi_legal_i,
     input  logic                                             irq_take_i,
+    input  logic                                             irq_hold_i,
     input  logic                                             irq_owe_i,
     input  logic                                             owed_i,
     input  logic                                             kept_i,
@@ -70,6 +71,7 @@ module bsm_rob_retire
   logic      [GROUP_WIDTH-1:0]           retire_slot;
   rob_slot_t [GROUP_WIDTH-1:0]           entry;
   logic                                  head_valid;
+  logic                                  head_done;
   logic                                  head_wfi;
   logic                                  store_taken;
   logic                                  check_next;
@@ -98,6 +100,10 @@ module bsm_rob_retire
   end
 
   assign head_valid = selected_i && slot_i[0].valid;
+
+  // Count a pair's head as done only when both copies are complete and agree, so that both
+  // copies make the same interrupt decision
+  assign head_done = done[0] && pair_slot_ok[0];
   assign head_wfi = pair_slot_ok[0] && entry[0].info.fu == FU_SYSTEM &&
       entry[0].info.op == OP_W'(SYS_WFI) &&
       entry[0].result.complete && !entry[0].result.exc_valid && wfi_legal_i;
@@ -144,11 +150,11 @@ module bsm_rob_retire
     if (selected_i && owed_i) begin
       // Take the interrupt that the last retirement left to this cycle, or else its refetch
       if (owed_irq_i) begin
-        trap_req_o.valid = 1'b1;
+        trap_req_o.valid = !irq_hold_i;
         trap_req_o.is_interrupt = 1'b1;
         trap_req_o.cause = irq_cause_i;
         trap_req_o.epc = arch_pc_i;
-        arch_pc_we_o = 1'b1;
+        arch_pc_we_o = !irq_hold_i;
         arch_pc_o = trap_vector_i;
       end else begin
         tflush_req_o.valid  = 1'b1;
@@ -183,22 +189,25 @@ module bsm_rob_retire
         trap_req_o.epc = entry[0].next_pc;
         arch_pc_we_o = 1'b1;
         arch_pc_o = trap_vector_i;
-      end else if (irq_take_i && (!done[0] || entry[0].result.exc_valid || refetch[0])) begin
-        trap_req_o.valid = 1'b1;
+      end else if (irq_take_i && (!head_done || entry[0].result.exc_valid || refetch[0])) begin
+        // Apply the late hold only to an interrupt that retires nothing. A head that retires is
+        // complete, so it is not the access performed now, and no broadcast moves the PC of a
+        // thread that retires.
+        trap_req_o.valid = !irq_hold_i;
         trap_req_o.is_interrupt = 1'b1;
         trap_req_o.cause = irq_cause_i;
         trap_req_o.epc = arch_pc_known_i ? arch_pc_i : entry[0].info.pc;
-        arch_pc_we_o = 1'b1;
+        arch_pc_we_o = !irq_hold_i;
         arch_pc_o = trap_vector_i;
       end else if (irq_take_i && !(entry[0].info.fu inside {FU_SYSTEM, FU_CSR})) begin
         // Retire a completed head before the interrupt, because it may have performed an
-        // access that must not repeat. A pair whose store views are not ready waits.
-        retire_slot[0] = pair_slot_ok[0];
-        trap_req_o.valid = pair_slot_ok[0];
+        // access that must not repeat
+        retire_slot[0] = 1'b1;
+        trap_req_o.valid = 1'b1;
         trap_req_o.is_interrupt = 1'b1;
         trap_req_o.cause = irq_cause_i;
         trap_req_o.epc = entry[0].next_pc;
-        arch_pc_we_o = pair_slot_ok[0];
+        arch_pc_we_o = 1'b1;
         arch_pc_o = trap_vector_i;
       end else if (!done[0] || !pair_slot_ok[0]) begin
         retire_slot = '0;
