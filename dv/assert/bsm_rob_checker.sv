@@ -14,6 +14,8 @@ module bsm_rob_checker
     input complete_t     [NUM_COMPLETE-1:0]                                 complete_i,
     input store_view_t   [ NUM_THREADS-1:0][STORE_VIEWS-1:0]                store_view_i,
     input flush_t        [ NUM_THREADS-1:0]                                 flush_i,
+    input logic          [ NUM_THREADS-1:0]                                 flush_keep_i,
+    input logic          [ NUM_THREADS-1:0]                                 performing_i,
     input retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     input trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
     input tflush_req_t   [ NUM_THREADS-1:0]                                 tflush_req_o,
@@ -22,6 +24,8 @@ module bsm_rob_checker
     input logic          [ NUM_THREADS-1:0]                                 arch_pc_known,
     input logic          [ NUM_THREADS-1:0][ ROB_BANK_W-1:0]                head_bank,
     input logic          [ NUM_THREADS-1:0][  ROB_IDX_W-1:0]                window_head,
+    input logic          [ NUM_THREADS-1:0]                                 head_valid,
+    input logic          [ NUM_THREADS-1:0]                                 head_complete,
     input logic          [ ROB_ENTRIES-1:0]                                 entry_valid,
     input refetch_t                                                         refetch_i,
     input br_clear_t     [             1:0]                                 br_clear_i,
@@ -266,6 +270,53 @@ module bsm_rob_checker
       trap_req_o[0].is_interrupt == trap_req_o[1].is_interrupt)
   else $error("pair trap raised in one copy or with two causes");
 
+  a_pair_trap_epc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i == CFG_REDUNDANT && trap_req_o[0].valid && trap_req_o[1].valid |->
+      trap_req_o[0].epc == trap_req_o[1].epc)
+  else $error("pair trap with epc %h and %h", trap_req_o[0].epc, trap_req_o[1].epc);
+
+  // Cover a pair interrupt taken while one copy of the head is still incomplete
+  c_pair_irq_complete_differs :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i == CFG_REDUNDANT && trap_req_o[0].valid && trap_req_o[0].is_interrupt &&
+      &head_valid && head_complete[0] != head_complete[1]);
+
+  // Find the threads that perform an access now, and those whose architectural PC a broadcast
+  // moves. A pair counts both copies for either.
+  logic [NUM_THREADS-1:0] pc_moving;
+  logic [NUM_THREADS-1:0] performing_now;
+  logic [NUM_THREADS-1:0] moving_now;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pc_moving[t] = flush_i[t].valid && flush_i[t].kill_all && flush_i[t].redirect &&
+          !flush_keep_i[t];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      performing_now[t] = cfg_i == CFG_REDUNDANT ? |performing_i : performing_i[t];
+      moving_now[t] = cfg_i == CFG_REDUNDANT ? |pc_moving : pc_moving[t];
+    end
+  end
+
+  // Check no interrupt meets a performed access or a moving architectural PC
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_irq_hold
+    a_irq_performing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        performing_now[t] |-> !(trap_req_o[t].valid && trap_req_o[t].is_interrupt))
+    else $error("thread %0d took an interrupt in the cycle its access was performed", t);
+
+    a_irq_pc_moving :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        moving_now[t] |-> !(trap_req_o[t].valid && trap_req_o[t].is_interrupt))
+    else $error("thread %0d took an interrupt while a broadcast moved its architectural pc", t);
+
+    a_pc_moving_no_retire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pc_moving[t] |-> !retire_o[t][0].valid)
+    else $error("thread %0d retired while a broadcast moved its architectural pc", t);
+  end
+
   // Check nothing retires from a divergence report until the next flush
   assign any_flush = (flush_i[0].valid && flush_i[0].kind != FLUSH_BRANCH) ||
       (flush_i[1].valid && flush_i[1].kind != FLUSH_BRANCH);
@@ -398,6 +449,8 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .complete_i,
     .store_view_i,
     .flush_i,
+    .flush_keep_i,
+    .performing_i,
     .retire_o,
     .trap_req_o,
     .tflush_req_o,
@@ -409,6 +462,8 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .arch_pc_known(arch_pc_known_q),
     .head_bank    (head_bank_q),
     .window_head  ({window_q[1][0], window_q[0][0]}),
+    .head_valid   ({slot_cm2[1][0].valid, slot_cm2[0][0].valid}),
+    .head_complete({slot_cm2_q[1][0].entry.result.complete, slot_cm2_q[0][0].entry.result.complete}),
     .entry_valid  (u_array.valid),
     .refetch_i,
     .br_clear_i,
