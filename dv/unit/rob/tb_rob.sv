@@ -2520,6 +2520,167 @@ module tb_rob;
     priv[0] = PRIV_M;
   endtask
 
+  // Raise an interrupt in the cycle in which the load at the head is performed, as a device load
+  // is, and expect it to wait until the load has retired
+  task automatic performing_case(bit pair);
+    model_instr_t group[$];
+    logic [NUM_THREADS-1:0] owners;
+    int unsigned n;
+    int unsigned seen;
+    $display("test: interrupt in the cycle a device load is performed, %s",
+             pair ? "redundant mode" : "split mode");
+    if (pair) begin
+      reset_pair();
+      dispatch_plain_pairs(2, 1'b1);
+      group.push_back(make_pair(FU_LOAD, '0, 1'b0));
+      dispatch_pairs(group, group);
+    end else begin
+      do_reset(CFG_SPLIT_PARKED);
+      dispatch_plain(0, 2, 1'b1);
+      group.push_back(make_instr(0, FU_LOAD, '0, 1'b0));
+      dispatch_group(0, group);
+    end
+    owners = pair ? 2'b11 : 2'b01;
+    n = 0;
+    while (retired_total[0] < 2 && n < 200) begin
+      step();
+      n++;
+    end
+    step(2);
+    check(model_q[0].size() == 1 && model_q[0][0].fu == FU_LOAD, "load at the head");
+
+    // Perform the load in the cycle in which the interrupt appears, then keep it performed
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      irq_cause[t] = IRQ_M_EXTERNAL;
+      expect_irq[t] = owners[t];
+      expect_irq_epc[t] = group[0].pc + 4;
+    end
+    irq_pending = owners;
+    performing = owners;
+    step();
+    performing = '0;
+    performed_pending = owners;
+    step($urandom_range(2, 8));
+    check(trap_count[0] == 0 && trap_count[1] == 0 && tflush_count[0] == 0,
+          "no interrupt while the load is performed");
+
+    // Complete each copy in a cycle of its own, and end the access with its retirement
+    complete_copy(0, 0, 0);
+    if (pair) complete_copy(1, 0, 0);
+    n = 0;
+    while (retired_total[0] < 3 && n < 200) begin
+      step();
+      n++;
+    end
+    check(retired_total[0] == 3 && trap_count[0] == 0, "the performed load retired");
+    seen = tflush_count[0];
+    performed_pending = '0;
+    wait_tflush(0, seen);
+    irq_pending = '0;
+    check(
+        trap_count[0] == 1 && last_trap[0].is_interrupt && last_trap[0].epc == group[0].pc + 4 &&
+          (!pair || (trap_count[1] == 1 && last_trap[1].epc == group[0].pc + 4)),
+        "interrupt taken after the load");
+    if (pair) flush_pair(FLUSH_THREAD, VECTOR);
+    else answer_tflush(0);
+    expect_irq = '{default: 1'b0};
+    irq_cause = '0;
+  endtask
+
+  task automatic test_performing_interrupt();
+    performing_case(1'b0);
+    performing_case(1'b1);
+  endtask
+
+  // Lower the interrupt block in the cycle of a broadcast that moves the architectural PC of an
+  // empty thread or pair, as the resume of a mode switch does, and expect the interrupt at the
+  // new PC
+  task automatic moving_pc_case(bit pair);
+    logic [XLEN-1:0] target;
+    logic [NUM_THREADS-1:0] owners;
+    int unsigned seen;
+    int unsigned owner;
+    $display("test: interrupt pending through a broadcast that moves the PC, %s",
+             pair ? "into redundant mode" : "split mode");
+    do_reset(CFG_SPLIT_BOTH);
+    dispatch_plain(0, 7, 1'b1);
+    dispatch_plain(1, 5, 1'b1);
+    wait_drained(0);
+    wait_drained(1);
+    irq_block = '1;
+    if (pair) begin
+      cfg = CFG_REDUNDANT;
+      for (int t = 0; t < NUM_THREADS; t++) model_tail[t] = part_base(t);
+      target = arch_pc[0];
+      owners = 2'b11;
+    end else begin
+      target = 64'h3_0000;
+      owners = 2'b10;
+    end
+    owner = pair ? 0 : 1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      irq_cause[t] = IRQ_M_TIMER;
+      expect_irq[t] = owners[t];
+      expect_irq_epc[t] = target;
+    end
+    irq_pending = owners;
+    step(3);
+    check(trap_count[0] == 0 && trap_count[1] == 0, "no interrupt while blocked");
+    seen = tflush_count[owner];
+    irq_block = '0;
+    if (pair) flush_pair(FLUSH_THREAD, target);
+    else do_flush(1, FLUSH_THREAD, 0, target);
+    wait_tflush(owner, seen);
+    irq_pending = '0;
+    check(
+        trap_count[owner] == 1 && last_trap[owner].is_interrupt && last_trap[owner].epc == target &&
+          (!pair || (trap_count[1] == 1 && last_trap[1].epc == target)),
+        "interrupt taken at the PC of the broadcast");
+    if (pair) flush_pair(FLUSH_THREAD, VECTOR);
+    else answer_tflush(1);
+    expect_irq = '{default: 1'b0};
+    irq_cause = '0;
+  endtask
+
+  task automatic test_moving_pc_interrupt();
+    moving_pc_case(1'b0);
+    moving_pc_case(1'b1);
+  endtask
+
+  // Take a pair's interrupt while only one copy of the head is complete
+  task automatic test_pair_incomplete_interrupt();
+    int unsigned seen;
+    int unsigned raised;
+    for (int complete = 0; complete < NUM_THREADS; complete++) begin
+      $display("test: pair interrupt with only copy %0d of the head complete", complete);
+      reset_pair();
+      auto_on = 1'b0;
+      dispatch_plain_pairs(3, 1'b0);
+      complete_copy(complete, 0, 2);
+      step(4);
+      check(retired_total[0] == 0 && retired_total[1] == 0, "nothing retires from one copy");
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        irq_cause[t] = IRQ_M_TIMER;
+        expect_irq[t] = 1'b1;
+        expect_irq_epc[t] = model_q[0][0].pc;
+      end
+      seen = tflush_count[0];
+      raised = cycle;
+      irq_pending = '1;
+      wait_tflush(0, seen);
+      irq_pending = '0;
+      check(
+          trap_count[0] == 1 && trap_count[1] == 1 && last_trap[0].epc == last_trap[1].epc &&
+            last_trap[0].cause == last_trap[1].cause && retired_total[0] == 0 &&
+            retired_total[1] == 0 && cycle - raised <= 3,
+          "both copies take the interrupt at the head at once");
+      flush_pair(FLUSH_THREAD, VECTOR);
+      expect_irq = '{default: 1'b0};
+      irq_cause = '0;
+      auto_on = 1'b1;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2577,6 +2738,9 @@ module tb_rob;
     test_pair_config_change();
     test_kept_access();
     test_user_wfi();
+    test_performing_interrupt();
+    test_moving_pc_interrupt();
+    test_pair_incomplete_interrupt();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
