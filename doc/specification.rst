@@ -336,7 +336,9 @@ the proofs, keeps a single bank.
 Exceptions and interrupts are taken at the head. An instruction that traps
 does not retire. Interrupts are taken only at a retirement boundary, never
 while an AMO, SC or device access of the thread waits for its response, and
-with external before software before timer.
+with external before software before timer. The wait starts in the cycle in
+which the access is performed, so an interrupt that becomes pending in that
+cycle is taken after the access has retired.
 
 CSR instructions, AMOs, LR, SC, ``fence``, ``fence.i``, ``ecall``,
 ``ebreak``, ``mret``, ``wfi`` and every device-region access execute only at
@@ -366,6 +368,12 @@ in flight still fits. A thread that holds no instruction, as while the fetch
 of a refetch misses, takes a pending and enabled interrupt at its
 architectural PC. In redundant mode the pair takes the interrupt at the same
 instruction, and an empty pair only when both copies are empty.
+
+No interrupt is taken for a thread in a cycle in which a flush broadcast
+writes its architectural PC, and none for a pair when a broadcast writes the
+PC of either copy. This covers the resume of a mode switch, a recovery
+restart and every thread flush. The interrupt is taken in the next cycle, at
+the PC that the broadcast wrote.
 
 Privilege and CSRs
 ------------------
@@ -546,9 +554,14 @@ Traps, interrupts, ``mret``, ``wfi``, ``fence``, ``fence.i`` and the refetch
 after a CSR instruction or atomic are decided once for the pair, with thread
 0's privilege and interrupt cause, and raised for both threads in the same
 cycle with the same cause. An interrupt is taken only when both contexts have
-it pending, and never while the two copies of the head differ in whether they
-are complete. A ``wfi`` pair waits until both contexts wake, and both threads
-report the wait. A ``fence`` pair waits until both store queues are drained.
+it pending, and it is decided once at the head pair. A head pair that is
+complete in both copies and agrees is treated as the head of one thread in
+split mode. Otherwise neither copy retires, and both trap at the
+architectural PC with the same ``mepc``. A pair whose copies differ in
+completeness, such as two divides that wait for the one divider, therefore
+does not delay the interrupt. A ``wfi`` pair waits until both contexts wake,
+and both threads report the wait. A ``fence`` pair waits until both store
+queues are drained.
 
 A copy whose oldest entry carries a refetch mark takes a thread flush of its
 own to its architectural PC, while the other copy waits. Neither a divergence
@@ -860,7 +873,8 @@ The configuration changes in exactly one cycle. ``mode_redundant_o``, the
 ``STATUS`` mode bits and the ``mode_switch`` pulse all change in it, and
 no store is released between the end of the drain and that cycle, because
 the store queues are empty. Interrupts that became pending during the switch
-are taken afterwards by the thread that owns them in the new configuration.
+are taken afterwards by the thread that owns them in the new configuration,
+at the PC at which the resume restarts it.
 
 =================================  ============  ============================================
 Switch                             ``t1_init``   Work after the drain

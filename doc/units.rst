@@ -520,9 +520,11 @@ Signal                      From                    To                   Meaning
                                                                          cycle of a new configuration, with the
                                                                          state that thread 1 takes
                                                                          (``t1_init_e``)
-``performing``              ``bsm_lsu``             ``bsm_redundancy``   The access that the load/store unit
-                                                                         performs in this cycle, by thread. The
-                                                                         switch's stop step waits while it is set
+``performing``              ``bsm_lsu``             ``bsm_redundancy``,  The access that the load/store unit
+                                                    ``bsm_rob``          performs in this cycle, by thread. The
+                                                                         switch's stop step waits while it is
+                                                                         set, and the reorder buffer takes no
+                                                                         interrupt of the thread
 ``flush[t].clear_predictor`` ``bsm_redundancy``     fetch                Restart of a thread after a switch:
                                                                          clear its global history and return
                                                                          stack
@@ -728,7 +730,18 @@ on them.
   same broadcast kills read it.
 - ``performed_pending`` is set from the cycle after the request of an AMO,
   SC or device access enters the port register until the access retires. The reorder
-  buffer takes no interrupt while an incomplete AMO is at its head.
+  buffer takes no interrupt while an incomplete AMO is at its head, and none
+  for a thread whose ``performing_i`` is set.
+- ``performing_i`` does not leave a flop. The load/store unit decides it
+  from the data port's ready input and the load of its port register. The
+  reorder buffer holds an interrupt on it, and on a flush broadcast that
+  writes the thread's architectural PC, without feeding either into the
+  thread choice, whose path from ``performed_pending_i`` to ``err_o`` is the
+  unit's worst. Both gate only the trap request of an interrupt that retires
+  nothing, so neither reaches ``retire_o`` or ``err_o``. The path that they
+  add ends at ``trap_req_o`` and ``tflush_req_o``, which the CSR unit's trap
+  state and the flush arbiter register, and at the reorder buffer's
+  architectural PC and stop registers.
 - ``fence``, ``fence.i``, every CSR instruction and every AMO, LR and SC
   retire with a refetch of the next instruction, whether or not ``aq`` is set,
   unless an interrupt is taken in its place or a recovery kept the access.
