@@ -101,6 +101,7 @@ module bsm_rob
   logic [GROUP_WIDTH-1:0] pair_clean_cm2;
   logic [GROUP_WIDTH-1:0] pair_ok_cm2;
   logic [GROUP_WIDTH-1:0] pair_diverge_cm2;
+  logic head_diverge_cm2;
   store_outcome_t [STORE_VIEWS-1:0] store_outcome_cm2_q;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] slot_rob_idx_cm2;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] slot_sq_idx_cm2;
@@ -388,6 +389,10 @@ module bsm_rob
   assign pair_ok_cm2 = pair_ok_cm2_q & pair_clean_cm2;
   assign pair_diverge_cm2 = pair_diverge_cm2_q & pair_clean_cm2;
 
+  // Select a divergent head pair even when a copy is not ready to retire, because a copy whose
+  // head waits in its unit, in wfi or behind a fence would otherwise hold the report back
+  assign head_diverge_cm2 = pair && pair_diverge_cm2[0] && !(|retire_stop_i) && !(|flush_wait_q);
+
   // Take a store comparison only for the pair of stores that it names. A slot whose store has
   // no such outcome waits for one, and never diverges.
   always_comb begin
@@ -549,7 +554,7 @@ module bsm_rob
     bsm_rob_retire u_retire (
         .thread_i           (1'(t)),
         .pair_i             (pair),
-        .selected_i         (select_cm2[t]),
+        .selected_i         (select_cm2[t] || head_diverge_cm2),
         .slot_i             (slot_cm2[t]),
         .slot_refetch_i     (refetch_cm2_q[t]),
         .slot_parity_error_i(parity_error_cm2_q[t]),

@@ -16,10 +16,12 @@ module bsm_rob_compare
     output store_outcome_t [STORE_VIEWS-1:0]                  store_outcome_o
 );
 
+  logic           [GROUP_WIDTH-1:0]                  both_present;
   logic           [GROUP_WIDTH-1:0]                  both_checked;
   logic           [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] diff;
   logic           [GROUP_WIDTH-1:0]                  pair_ok;
   logic           [GROUP_WIDTH-1:0]                  pair_diverge;
+  logic                                              head_differs;
   logic                                              head_complete_differs;
   store_outcome_t [STORE_VIEWS-1:0]                  store_outcome;
 
@@ -35,11 +37,12 @@ module bsm_rob_compare
       first = read_i[0][j].entry;
       second = read_i[1][j].entry;
 
-      // Take only slots that are complete and unmarked in both copies. The parity check runs
-      // beside this comparison and qualifies its flags in the retire stage.
-      both_checked[j] = read_i[0][j].valid && read_i[1][j].valid &&
-          first.result.complete && second.result.complete &&
+      // Take only slots that are unmarked in both copies, and for the full comparison complete
+      // in both. The parity check runs beside this comparison and qualifies its flags in the
+      // retire stage.
+      both_present[j] = read_i[0][j].valid && read_i[1][j].valid &&
           !(first.result.refetch || refetch_i[0][j]) && !(second.result.refetch || refetch_i[1][j]);
+      both_checked[j] = both_present[j] && first.result.complete && second.result.complete;
 
       // Ignore the value of an instruction that writes no register and does not trap, because
       // units may leave it undefined
@@ -57,6 +60,17 @@ module bsm_rob_compare
 
       pair_ok[j] = both_checked[j] && diff[j] == '0;
       pair_diverge[j] = both_checked[j] && diff[j] != '0;
+    end
+
+    // Compare the head pair on its instruction group before completion too. A pair operation
+    // that waits in its unit in one copy never meets the other copy there when the other copy
+    // holds a different instruction, so the pair would wait for ever. The other groups are final
+    // only once both copies complete, so they stay out of the syndrome.
+    head_differs = diff[0][PAIR_DIFF_PC];
+    if (!both_checked[0]) begin
+      diff[0] = '0;
+      diff[0][PAIR_DIFF_PC] = head_differs;
+      pair_diverge[0] = both_present[0] && head_differs;
     end
 
     head_complete_differs = read_i[0][0].valid && read_i[1][0].valid &&
