@@ -36,7 +36,9 @@ module bsm_rob_checker
     input store_outcome_t [STORE_VIEWS-1:0]                                 store_outcome,
     input logic          [ GROUP_WIDTH-1:0][STORE_VIEWS-1:0]                store_match,
     input logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] slot_rob_idx,
-    input logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ SQ_IDX_W-1:0] slot_sq_idx
+    input logic          [ NUM_THREADS-1:0][GROUP_WIDTH-1:0][ SQ_IDX_W-1:0] slot_sq_idx,
+    input logic          [ NUM_THREADS-1:0]                                 kept,
+    input logic          [ NUM_THREADS-1:0]                                 retire_stop
 );
 
   logic [ROB_ENTRIES-1:0] retired_q;
@@ -289,6 +291,41 @@ module bsm_rob_checker
       !retire_o[1][err_o.syndrome[SYND_DIV_SLOT_LSB+:2]].valid)
   else $error("a divergent pair retired");
 
+  // Find a pair whose valid, unmarked and parity-clean heads differ in PC or instruction word.
+  // A kept head retires from its copy and is left out.
+  localparam int unsigned HEAD_DIFF_CYCLES = 8;
+  logic [NUM_THREADS-1:0] head_clean;
+  logic heads_differ;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_entry_t head;
+      head = entries[window_head[t]];
+      head_clean[t] = entry_valid[window_head[t]] && !kept[t] && !head.result.refetch &&
+          !(refetch_i.valid && refetch_i.thread == t[0] && refetch_i.rob_idx == window_head[t]) &&
+          !(^{head.info.retire, head.info_parity}) && !(^{head.info.br_mask, head.br_mask_parity}) &&
+          !(^{head.next_pc, head.next_pc_parity}) && !(^{head.result, head.result_parity});
+    end
+    heads_differ = cfg_q == CFG_REDUNDANT && &head_clean &&
+        (entries[window_head[0]].info.retire.pc != entries[window_head[1]].info.retire.pc ||
+         entries[window_head[0]].info.retire.instr != entries[window_head[1]].info.retire.instr);
+  end
+
+  // Check such a pair is flushed within a few cycles, complete or not, unless retirement is
+  // stopped. The bound covers the compare and retire stages, a reread bubble, the recovery
+  // request and its broadcast.
+  a_head_pair_differs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      heads_differ |-> ##[1:HEAD_DIFF_CYCLES] !heads_differ || |retire_stop)
+  else
+    $error("pair heads %0d and %0d differ in pc or word and were not flushed", window_head[0],
+           window_head[1]);
+
+  c_head_pair_differs_incomplete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      heads_differ && entries[window_head[0]].result.complete !=
+      entries[window_head[1]].result.complete);
+
   // Check dispatch takes the reported indices
   for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_dispatch
     a_dispatch_index :
@@ -423,5 +460,7 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .store_outcome (store_outcome_cm2_q),
     .store_match,
     .slot_rob_idx  (slot_rob_idx_cm2),
-    .slot_sq_idx   (slot_sq_idx_cm2)
+    .slot_sq_idx   (slot_sq_idx_cm2),
+    .kept          (kept_q),
+    .retire_stop   (retire_stop_i)
 );
