@@ -502,8 +502,10 @@ registered with the indices of the four entries that it names. The retire
 stage (``_cm2``) combines the slot flags with the store outcome that names
 both copies' entries of the slot, and with no other. A slot is compared only
 when both copies are complete, carry no refetch mark and pass their parity
-check. The fields fall into the groups below, which the divergence syndrome
-names.
+check. The head pair is also compared on its instruction group as soon as both
+copies hold a valid head entry that carries no refetch mark and passes its
+parity check, whether or not either copy is complete. The fields fall into the
+groups below, which the divergence syndrome names.
 
 =================  ==============================================================
 Field group        Fields compared
@@ -522,9 +524,10 @@ Store              Address, size and data of the slot's store in both copies,
 Both copies retire a pair group in the same cycle with the same count, up to
 three pairs with at most one store pair, and ``retire_o[0][j]`` and
 ``retire_o[1][j]`` are the two copies of one instruction. Both copies' commit
-traces are valid for every retired pair. A pair that is complete in one copy
-only waits. A store pair waits until a store outcome names both its entries,
-and a store pair that no outcome names is never a divergence. The look-ahead
+traces are valid for every retired pair. A pair that agrees on PC and
+instruction word and is complete in one copy only waits for the other copy. A
+store pair waits until a store outcome names both its entries, and a store
+pair that no outcome names is never a divergence. The look-ahead
 read and the reread with one bubble work for pairs as in split mode, so three
 pairs can retire every cycle, and a store pair that heads the group after a
 store pair retires in the next cycle.
@@ -541,6 +544,15 @@ agreeing pairs ahead of it in its group retire, the divergent pair and
 everything behind it do not, and the reorder buffer reports ``ERR_DIVERGENCE``
 on thread 0 and retires nothing more in either copy until the recovery flush
 arrives. The replay therefore restarts at the divergent instruction.
+
+A head pair whose PC or instruction word differs is reported in the same way
+while one or both copies are still incomplete, and its syndrome names the
+instruction group alone. The report does not wait for the thread choice, so
+a copy whose head waits in ``wfi``, behind a ``fence`` or as a pair operation
+in the load/store unit cannot hold it back. Such a pair operation would
+otherwise never meet its other copy in the unit, because the other copy holds
+a different instruction. Only a retirement stop or a flush that is already
+requested delays the report.
 
 Traps, interrupts, ``mret``, ``wfi``, ``fence``, ``fence.i`` and the refetch
 after a CSR instruction or atomic are decided once for the pair, with thread

@@ -431,6 +431,9 @@ it. A divergence is reported on ``err_o`` with ``ERR_DIVERGENCE`` and thread
 0, with the syndrome given in the specification, and neither copy retires
 until the recovery flush arrives. The comparator flags come from flops
 (``bsm_rob_compare``), so redundant mode adds no wide comparison to ``_cm2``.
+The bound checker asserts that two valid heads of a pair that carry no refetch
+mark, pass their parity check and differ in PC or word are flushed within
+eight cycles unless retirement is stopped.
 
 Store comparison
 ----------------
