@@ -249,6 +249,25 @@ module bsm_tb_top;
       .loss_counts_i    (dut.u_loss_monitor.counts)
   );
 
+  bsm_irq_access_monitor u_irq_access (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cycle_i       (cycle),
+      .req_valid_i   (dmem_req_valid),
+      .req_ready_i   (dmem_req_ready),
+      .req_id_i      (dmem_req_id),
+      .req_op_i      (dmem_req_op),
+      .req_hart_i    (dmem_req_hart),
+      .req_device_i  (dmem_req_device),
+      .req_addr_i    (dmem_req_addr),
+      .req_wdata_i   (dmem_req_wdata),
+      .rsp_valid_i   (dmem_rsp_valid),
+      .rsp_id_i      (dmem_rsp_id),
+      .irq_level_i   (irq_level[2:0]),
+      .trap_trace_i  (dut.trap_trace[0]),
+      .commit_trace_i(dut.commit_trace[0])
+  );
+
   // Drive the interrupt wires from the device control register
   for (genvar h = 0; h < NUM_THREADS; h++) begin : g_irq
     assign irq_timer[h] = irq_level[3*h];
@@ -969,6 +988,7 @@ module bsm_tb_top;
     failures += dut.u_upset_inject.kept_report();
     failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
+    failures += u_irq_access.report();
     bsm_ref_pkg::sb.final_report();
 
     if (failures == 0) begin

@@ -607,6 +607,122 @@ module tb_redundancy;
     apb_expect(REG_FATAL_CAUSE, 32'(ERR_STORE_RELEASE), "FATAL_CAUSE of a release error");
   endtask
 
+  // W1C writes of ERR_STATUS against error reports
+  //
+  // A report that reaches the controller in cycle R is taken to be recorded
+  // at the end of R, at the edge that starts its event pulse. The interface
+  // gives no cycle for it, so the first two cases of each kind check this
+  // with reads whose access phase is R and R + 1. The interface does not say
+  // either whether a write takes effect at the end of its setup or of its
+  // access phase. A write whose setup phase is R - 1 therefore takes effect
+  // before the report or in its cycle, and the bit must stay set. One whose
+  // setup phase is R + 1 comes after the report and clears it. One whose
+  // setup phase is R may do either, so only its outcome is printed. The
+  // watchdog reports in the cycle in which its count reaches the limit, the
+  // last of MEET_WATCHDOG_LIMIT cycles with work.
+  localparam int unsigned MEET_WATCHDOG_LIMIT = 20;
+  localparam int unsigned MEET_REPORT_STEP = 2;
+
+  function automatic int unsigned meet_report_step(input err_kind_e kind);
+    return kind == ERR_WATCHDOG ? MEET_WATCHDOG_LIMIT - 1 : MEET_REPORT_STEP;
+  endfunction
+
+  // Drive the report of one kind for one cycle
+  task automatic meet_drive_report(input err_kind_e kind);
+    err_t report;
+    report = error(kind, 1'b0, 16'h005a);
+    case (kind)
+      ERR_MAP_CORRECTED, ERR_MAP_SPECULATIVE, ERR_MAP_COMMITTED, ERR_FREELIST, ERR_ALLOCATION:
+      rename_err = report;
+      ERR_IQ_PARITY: iq_err[IQ_M] = report;
+      ERR_STORE_RESPONSE, ERR_STORE_RELEASE: begin
+        lsu_err = report;
+        store_err_addr = 64'h2000_005a;
+      end
+      default: rob_err = report;
+    endcase
+  endtask
+
+  // One report and one transfer of ERR_STATUS whose setup phase is offset
+  // cycles from the report's cycle, with the transfer's read data
+  task automatic meet_run(input err_kind_e kind, input logic write, input int offset,
+                          output logic [APB_DATA_W-1:0] read_data);
+    int unsigned report_step;
+    int unsigned setup_step;
+    report_step = meet_report_step(kind);
+    setup_step  = int'(report_step) + offset;
+    do_reset();
+    if (kind == ERR_WATCHDOG) apb_write(REG_WATCHDOG, MEET_WATCHDOG_LIMIT);
+    apb_expect(REG_ERR_STATUS, 32'd0, $sformatf("%s: ERR_STATUS before the report", kind.name()));
+    read_data = '0;
+    for (int unsigned step = 0; step <= report_step + 4; step++) begin
+      @(negedge clk);
+      idle_inputs();
+      if (kind == ERR_WATCHDOG && step <= report_step) has_work = 2'b01;
+      if (kind != ERR_WATCHDOG && step == report_step) meet_drive_report(kind);
+
+      // Setup phase, then access phase
+      psel = step == setup_step || step == setup_step + 1;
+      penable = step == setup_step + 1;
+      pwrite = write;
+      paddr = REG_ERR_STATUS;
+      pwdata = write ? 32'd1 << kind : '0;
+      pstrb = write ? 4'hf : 4'h0;
+      pprot = apb_prot;
+      if (step == setup_step + 1) begin
+        #1;
+        check(pready && !pslverr, $sformatf("%s: ERR_STATUS %s answered", kind.name(),
+                                            write ? "write" : "read"));
+        read_data = prdata;
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic test_status_clear_meets();
+    $display("test: ERR_STATUS clear against reports");
+    for (int k = int'(ERR_MAP_CORRECTED); k <= int'(ERR_STORE_RELEASE); k++) begin
+      err_kind_e kind;
+      logic [APB_DATA_W-1:0] data;
+      logic [APB_DATA_W-1:0] mask;
+      kind = err_kind_e'(k);
+      mask = 32'd1 << k;
+
+      // The assumed recording cycle
+      meet_run(kind, 1'b0, -1, data);
+      check((data & mask) == '0, $sformatf("%s: a read in the report's cycle shows no report",
+                                           kind.name()));
+      meet_run(kind, 1'b0, 0, data);
+      check((data & mask) == mask, $sformatf(
+            "%s: a read in the cycle after the report shows it (assumed recording cycle)",
+            kind.name()));
+
+      // Writes around the report
+      meet_run(kind, 1'b1, -1, data);
+      apb(1'b0, REG_ERR_STATUS, '0, '0, 1'b0, data);
+      check((data & mask) == mask, $sformatf(
+            "%s: write set up one cycle before the report leaves the bit set, ERR_STATUS %h",
+            kind.name(), data));
+      apb_expect(REG_ERR_SYNDROME, 32'h8000_0000 | (32'(k) << 16) |
+                 (kind == ERR_WATCHDOG ? 32'd0 : 32'h005a),
+                 $sformatf("%s: ERR_SYNDROME after the write", kind.name()));
+      meet_run(kind, 1'b1, 0, data);
+      apb(1'b0, REG_ERR_STATUS, '0, '0, 1'b0, data);
+      $display("%s: write set up in the report's cycle leaves bit %0d at %0d", kind.name(), k,
+               data[k]);
+      meet_run(kind, 1'b1, 1, data);
+      apb(1'b0, REG_ERR_STATUS, '0, '0, 1'b0, data);
+      check((data & mask) == '0, $sformatf(
+            "%s: write set up one cycle after the report clears the bit, ERR_STATUS %h",
+            kind.name(), data));
+    end
+    do_reset();
+  endtask
+
   // Every register from reset
   task automatic test_registers();
     logic [APB_DATA_W-1:0] data;
@@ -1255,6 +1371,7 @@ module tb_redundancy;
     test_switch_divergence_fatal();
     test_watchdog_pair();
     test_event_count_carries();
+    test_status_clear_meets();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("redundancy unit test failed");
     $finish;
