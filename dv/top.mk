@@ -893,6 +893,50 @@ $(foreach kind,$(TOP_IRQ_KINDS),$(eval TOP_ARGS_irq_refetch_$(kind)_red := $(TOP
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_KIND_TESTS)))
 
+# Interrupts against a performed access, in split and redundant mode. Each
+# round arms the external interrupt one cycle later than the last, across
+# the cycle in which a device load, a device store, an AMO or an SC enters
+# the data port, and the access answers 30 cycles after acceptance. Every
+# access must reach the port once, and an interrupt that meets it must wait
+# for its retirement (+IRQ_ACCESS).
+TOP_IRQ_ACCESS_SPLIT := irq_device irq_device_store irq_device_amo irq_device_sc
+TOP_IRQ_ACCESS := $(foreach run,$(TOP_IRQ_ACCESS_SPLIT),$(run) $(run)_red)
+TOP_TESTS += $(TOP_IRQ_ACCESS)
+
+TOP_IRQ_ACCESS_FLAGS_irq_device :=
+TOP_IRQ_ACCESS_FLAGS_irq_device_store := -DACCESS_STORE
+TOP_IRQ_ACCESS_FLAGS_irq_device_amo := -DACCESS_AMO
+TOP_IRQ_ACCESS_FLAGS_irq_device_sc := -DACCESS_SC
+$(foreach run,$(TOP_IRQ_ACCESS_SPLIT),$(eval TOP_IRQ_ACCESS_FLAGS_$(run)_red := -DREDUNDANT \
+  $(TOP_IRQ_ACCESS_FLAGS_$(run))))
+
+$(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(TOP_IRQ_ACCESS))): $(TOP_BUILD)/prog/%.elf: \
+    $(TOP_CASES)/irq_device.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_IRQ_ACCESS_FLAGS_$*) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_IRQ_ACCESS)) \
+    $(addsuffix .elf,$(TOP_IRQ_ACCESS)))
+
+# The doubleword that each access reaches, which answers late for hart 0
+TOP_IRQ_ACCESS_TARGET_irq_device = 10000010
+TOP_IRQ_ACCESS_TARGET_irq_device_store = 10000048
+TOP_IRQ_ACCESS_TARGET_irq_device_amo = $(call top_symbol,$(1),access_target)
+TOP_IRQ_ACCESS_TARGET_irq_device_sc = $(call top_symbol,$(1),access_target)
+TOP_IRQ_ACCESS_ARGS = +DSLOW=0:$(2) \
+                      +IRQ_ACCESS=$(call top_symbol,$(1),raced_access):$(2) \
+                      +IRQ_ACCESS_COUNT=$(call top_symbol,$(1),access_counts)
+$(foreach run,$(TOP_IRQ_ACCESS_SPLIT),$(eval TOP_ARGS_$(run) = \
+  $$(call TOP_IRQ_ACCESS_ARGS,$(run),$$(call TOP_IRQ_ACCESS_TARGET_$(run),$(run)))))
+$(foreach run,$(TOP_IRQ_ACCESS_SPLIT),$(eval TOP_ARGS_$(run)_red = \
+  $$(call TOP_IRQ_ACCESS_ARGS,$(run)_red,$$(call TOP_IRQ_ACCESS_TARGET_$(run),$(run)_red))))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_ACCESS)))
+
+# An interrupt taken as the device access's request enters the port (README,
+# Known issues)
+TOP_KNOWN_ISSUES += irq_device irq_device_red irq_device_store
+
 # Corner cover points that these runs reach, required from now on, so that
 # make test-top and the coverage set both check them. The coverage set keeps
 # upset_map_both for the map point, because the rename checker, bound in
