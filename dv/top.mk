@@ -933,10 +933,6 @@ $(foreach run,$(TOP_IRQ_ACCESS_SPLIT),$(eval TOP_ARGS_$(run)_red = \
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_ACCESS)))
 
-# An interrupt taken as the device access's request enters the port (README,
-# Known issues)
-TOP_KNOWN_ISSUES += irq_device irq_device_red irq_device_store
-
 # Corner cover points that these runs reach, required from now on, so that
 # make test-top and the coverage set both check them. The coverage set keeps
 # upset_map_both for the map point, because the rename checker, bound in

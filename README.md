@@ -327,12 +327,6 @@ rules and run times of the protocol models are given in the specification
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- An interrupt that becomes pending in the cycle in which a device access's
-  request enters the data port's register is taken at the access, although
-  the request is still sent. The response then completes a freed
-  reorder-buffer entry and the access is sent again after `mret`.
-  `irq_device`, `irq_device_red` and `irq_device_store` fail on it and are
-  listed in `TOP_KNOWN_ISSUES`. The AMO and SC variants pass.
 - A W1C write of an `ERR_STATUS` bit whose setup phase is one cycle before the
   cycle in which an error report of that kind reaches the controller clears
   the bit that the report sets, where the interface requires that it stays
