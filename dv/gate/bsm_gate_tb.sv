@@ -163,7 +163,8 @@ module bsm_gate_tb;
       .exit_valid_o(exit_valid),
       .exit_code_o (exit_code),
       .mark_valid_o(mark_valid),
-      .irq_level_o (irq_level)
+      .irq_level_o (irq_level),
+      .irq_raise_i ('0)
   );
 
   for (genvar h = 0; h < NUM_THREADS; h++) begin : g_irq

@@ -25,7 +25,9 @@ module bsm_dmem_model
     output logic      [  NUM_THREADS-1:0]           exit_valid_o,
     output logic      [  NUM_THREADS-1:0][XLEN-1:0] exit_code_o,
     output logic      [  NUM_THREADS-1:0]           mark_valid_o,
-    output logic      [3*NUM_THREADS-1:0]           irq_level_o
+    output logic      [3*NUM_THREADS-1:0]           irq_level_o,
+    // Interrupt lines that the testbench raises, applied at the next edge
+    input  logic      [3*NUM_THREADS-1:0]           irq_raise_i
 );
 
   localparam int unsigned NUM_MISS_REGS = 4;
@@ -511,14 +513,13 @@ module bsm_dmem_model
         end
       end
 
-      // Apply a delayed interrupt control write
-      if (irq_update_pending) begin
-        if (irq_delay == 0) begin
-          irq_level_o <= irq_pending_level;
-          irq_update_pending = 1'b0;
-        end else begin
-          irq_delay--;
-        end
+      // Apply a delayed interrupt control write and the raised lines
+      if (irq_update_pending && irq_delay == 0) begin
+        irq_level_o <= irq_pending_level | irq_raise_i;
+        irq_update_pending = 1'b0;
+      end else begin
+        if (irq_update_pending) irq_delay--;
+        if (irq_raise_i != '0) irq_level_o <= irq_level_o | irq_raise_i;
       end
 
       // Take a request

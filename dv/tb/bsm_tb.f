@@ -26,4 +26,5 @@ dv/tb/bsm_dmem_model.sv
 dv/tb/bsm_flush_cover.sv
 dv/tb/bsm_corner_cover.sv
 dv/tb/bsm_window_monitor.sv
+dv/tb/bsm_irq_monitor.sv
 dv/tb/bsm_tb_top.sv

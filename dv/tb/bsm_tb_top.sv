@@ -74,6 +74,7 @@ module bsm_tb_top;
   logic [NUM_THREADS-1:0] exit_valid;
   logic [NUM_THREADS-1:0][XLEN-1:0] exit_code;
   logic [NUM_THREADS-1:0] mark_valid;
+  logic [3*NUM_THREADS-1:0] irq_raise;
 
   // Settings
   string image_path;
@@ -208,7 +209,24 @@ module bsm_tb_top;
       .exit_valid_o(exit_valid),
       .exit_code_o (exit_code),
       .mark_valid_o(mark_valid),
-      .irq_level_o (irq_level)
+      .irq_level_o (irq_level),
+      .irq_raise_i (irq_raise)
+  );
+
+  bsm_irq_monitor u_irq_monitor (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .irq_level_i        (irq_level),
+      .ifetch_req_valid_i (ifetch_req_valid),
+      .ifetch_req_addr_i  (ifetch_req_addr),
+      .ifetch_req_id_i    (ifetch_req_id),
+      .mode_redundant_i   (mode_redundant),
+      .fault_fatal_i      (fault_fatal),
+      .fault_event_valid_i(fault_event_valid),
+      .fault_event_class_i(fault_event_class),
+      .mark_valid_i       (mark_valid),
+      .trap_trace_i       (dut.trap_trace),
+      .irq_raise_o        (irq_raise)
   );
 
   bsm_flush_cover u_flush_cover (
@@ -966,6 +984,7 @@ module bsm_tb_top;
     failures += dut.u_restart_monitor.report();
     failures += dut.u_fetch_stream_monitor.report();
     failures += dut.u_irq_head_monitor.report();
+    failures += u_irq_monitor.report();
     failures += dut.u_upset_inject.kept_report();
     failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
