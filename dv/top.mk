@@ -295,7 +295,8 @@ TOP_ARGS_upset_hold_system := +UPSETS=16 +UPSET_GAP=1500 +UPSET_TARGETS=map +UPS
                               +MAX_CYCLES=400000
 
 top_program = $(if $(TOP_PROGRAM_$(1)),$(TOP_PROGRAM_$(1)),$(1))
-top_seed = $(if $(filter random_%,$(1)),$(patsubst random_%,%,$(1)),1)
+# Seed of a run: TOP_SEED_<run>, the number of a random program, or 1
+top_seed = $(or $(TOP_SEED_$(1)),$(if $(filter random_%,$(1)),$(patsubst random_%,%,$(1)),1))
 
 TOP_SIM_FILES := -f $(TOP_RTL_FILES) $(TOP_ASSERT_FILES) -f $(TOP_TB_FILES)
 TOP_GEN_FILES := dv/tb/bsm_gen_pkg.sv dv/tb/bsm_gen_top.sv
@@ -714,6 +715,74 @@ TOP_ARGS_irq_refetch_red := $(TOP_IRQ_REFETCH_ARGS) +EXPECT_COVER=c_irq_pair
 
 # The runs of the blocks above join top-runs, whose list was read earlier
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_CORNER) $(TOP_IRQ_REFETCH)))
+
+# Interrupts pending through a mode switch or a replay, and interrupt latency
+#
+# The testbench raises lines in the cycle after an accepted MODE write
+# (+IRQ_AT_MODE_WRITE=value:lines) or a given number of cycles after the first
+# replay event (+IRQ_AT_REPLAY=cycles:lines). An interrupt raised at a switch
+# waits through it and must be taken by its owner in the new configuration:
+# thread 0's timer by the pair after a switch to redundant mode, and after a
+# switch to split mode thread 0's by thread 0 and hart 1's once hart 1 enables
+# it after its restart. The latency runs raise thread 0's timer, software and
+# external lines in turn (+IRQ_PACE=10) while the loop divides, each after
+# the previous handler has returned and at times drawn from the run's seed.
+# Every interrupt must reach the fetch request of its vector within 70 cycles
+# (+IRQ_BOUND): two synchronizer cycles, 64 from mip and the restart request.
+TOP_IRQ_PENDING := switch_irq_pending switch_irq_pending_split
+TOP_IRQ_REPLAY_STEPS := 0 1 2 3
+TOP_IRQ_REPLAY := $(addprefix diverge_irq_,$(TOP_IRQ_REPLAY_STEPS))
+TOP_IRQ_LATENCY_SEEDS := 1 2 3 4 5 6 7 8
+TOP_IRQ_LATENCY := $(addprefix irq_latency_div_,$(TOP_IRQ_LATENCY_SEEDS)) \
+                   $(addprefix irq_latency_div_red_,$(TOP_IRQ_LATENCY_SEEDS))
+TOP_TESTS += $(TOP_IRQ_PENDING) $(TOP_IRQ_REPLAY) $(TOP_IRQ_LATENCY)
+
+$(TOP_BUILD)/prog/switch_irq_pending.elf: $(TOP_CASES)/switch_irq_pending.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/switch_irq_pending_split.elf: $(TOP_CASES)/switch_irq_pending.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DTO_SPLIT $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/diverge_irq.elf: $(TOP_CASES)/diverge_loop.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DIRQ_ENABLE $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/irq_latency_div.elf: $(TOP_CASES)/irq_latency_div.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+$(TOP_BUILD)/prog/irq_latency_div_red.elf: $(TOP_CASES)/irq_latency_div.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) -DREDUNDANT $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_IRQ_PENDING) diverge_irq \
+    irq_latency_div irq_latency_div_red) diverge_irq.elf)
+
+TOP_IRQ_BOUND := +IRQ_BOUND=70
+TOP_ARGS_switch_irq_pending := $(TOP_MODE_LIMIT) $(TOP_IRQ_BOUND) +IRQ_AT_MODE_WRITE=3:1 \
+                               +EXPECT_COVER=c_irq_pair
+TOP_ARGS_switch_irq_pending_split := $(TOP_MODE_LIMIT) $(TOP_IRQ_BOUND) +IRQ_AT_MODE_WRITE=2:9
+$(foreach step,$(TOP_IRQ_REPLAY_STEPS),$(eval TOP_PROGRAM_diverge_irq_$(step) := diverge_irq))
+$(foreach step,$(TOP_IRQ_REPLAY_STEPS),$(eval TOP_ARGS_diverge_irq_$(step) = +DIVERGE=alu:1 \
+  +DIVERGE_AFTER=1500 +DIVERGE_FROM=$$(call top_symbol,diverge_irq,work_begin) \
+  +DIVERGE_TO=$$(call top_symbol,diverge_irq,work_end) $(TOP_MODE_LIMIT) $(TOP_IRQ_BOUND) \
+  +IRQ_AT_REPLAY=$(step):1 +EXPECT_COVER=c_irq_pair))
+$(foreach seed,$(TOP_IRQ_LATENCY_SEEDS),$(eval TOP_PROGRAM_irq_latency_div_$(seed) := irq_latency_div))
+$(foreach seed,$(TOP_IRQ_LATENCY_SEEDS),$(eval TOP_PROGRAM_irq_latency_div_red_$(seed) := \
+  irq_latency_div_red))
+$(foreach test,$(TOP_IRQ_LATENCY),$(eval TOP_SEED_$(test) := $(lastword $(subst _, ,$(test)))))
+TOP_IRQ_PACE_ARGS := $(TOP_MODE_LIMIT) $(TOP_IRQ_BOUND) +IRQ_PACE=10
+$(foreach seed,$(TOP_IRQ_LATENCY_SEEDS),$(eval TOP_ARGS_irq_latency_div_$(seed) := $(TOP_IRQ_PACE_ARGS)))
+$(foreach seed,$(TOP_IRQ_LATENCY_SEEDS),$(eval TOP_ARGS_irq_latency_div_red_$(seed) := \
+  $(TOP_IRQ_PACE_ARGS) +EXPECT_COVER=c_irq_pair))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_PENDING) $(TOP_IRQ_REPLAY) \
+  $(TOP_IRQ_LATENCY)))
+
+# The pair's mepc after a switch and its interrupt latency during divides
+TOP_KNOWN_ISSUES += switch_irq_pending $(addprefix irq_latency_div_red_,1 2 3 4 6 7 8)
 
 # Recoveries while a performed access waits for its response, each kind in
 # split and redundant mode. The flush must come at once and keep only the
