@@ -44,12 +44,12 @@ exercise it (`dv/README.rst` describes every run).
 | Split mode with two harts, each with its own M and U modes, CSRs and interrupts | `smt_sort_crc`, `smt_matmul_listwalk`, `random_1` to `random_12`, `shared_mp`, `shared_corr`, `shared_lrsc`, `interrupts_hart1` |
 | Split mode with thread 1 parked, thread 0 taking every resource | `parked_sort`, `parked_crc`, `parked_matmul`, `parked_listwalk`, `rob_cap_parked` |
 | Redundant mode: both threads run one program as two copies with their own mappings and physical registers | `red_sort`, `red_crc`, `red_matmul`, `red_listwalk`, `red_random_1` to `red_random_4`, `red_order`, `privilege_red`, `lrsc_refetch_red` |
-| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal` |
+| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `diverge_irq_0` to `diverge_irq_3` |
 | Store comparison from registers: the views of each thread's two oldest unretired stores are compared in `_cm1`, and an outcome is used only for the store it names | `red_store_pairs`, `diverge_store_pairs` |
 | Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order` |
-| Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost and no store sent twice | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11` |
+| Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost and no store sent twice | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_irq_pending`, `switch_irq_pending_split`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11` |
 | Decoupled front end: a predictor (512-entry BTB, gshare with a 12-bit history per thread trained from the latest counter value, 8-entry return stacks) runs ahead into a 32-block target queue per thread. A request stage picks by ICOUNT and drives the fetch port from a register, with up to four sequential requests outstanding per thread besides its restart identifiers, responses in any order delivered in request order, and a 32-instruction fetch queue per thread | `imiss_sort_crc`, `imiss_matmul_listwalk`, `imiss_red_sort`, `imiss_red_random`, `recover_fetch_full`, `recover_fetch_full_red`, `recover_flush_miss`, `recover_flush_miss_red`, `flush_branches`, the window runs of `make throughput` |
-| Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs |
+| Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs, `irq_latency_div_1` to `irq_latency_div_8`, `irq_latency_div_red_1` to `irq_latency_div_red_8` |
 | Duplicated rename map tables with SECDED on every entry and copy comparison, free lists with parity and allocated bits, six checkpoints per thread, and a rebuild engine that recovers both threads. A thread retires nothing behind an erroneous lookup until the recovery flush | `upset_map_both`, `upset_map_both_red`, `upset_map_both_double`, `upset_hold_system`, `upset_map_fatal`, `upset_map_fatal_red`, `recover_restart_ids`, `recover_restart_busy`, and the campaigns of `make upsets` |
 | Three 16-entry issue queues with single-cycle wakeup and select and a speculative load wakeup, 128 x 64-bit register file with eight read and four write ports, two ALUs, a four-stage multiplier and a radix-2 divider | `sort`, `crc`, `matmul`, `listwalk`, `random_1` to `random_12`, `sort_stall` |
 | Load/store unit with a 24-entry load queue, a 16-entry store queue, store-to-load forwarding, ordering-violation replay, LR/SC and AMOs on the data port, and a device region whose accesses are sent once | `atomics`, `store_amo`, `store_amo_stall`, `device`, `store_error`, `shared_mp`, `shared_lrsc` |
@@ -321,6 +321,14 @@ rules and run times of the protocol models are given in the specification
   `ROB_BANKS` equals that value, so it is equivalent by reasoning. An
   equivalence proof of the array did not finish in 500 seconds. M32 has no
   equivalence proof.
+- An interrupt that is pending when a switch to redundant mode resumes is
+  taken by the pair with thread 1's `mepc` at thread 1's PC from before the
+  switch, so the copies diverge and the core stops fatal
+  (`switch_irq_pending`, Top-level testbench, Known issues).
+- In redundant mode an interrupt that rises during a chain of divides reaches
+  its vector up to 179 cycles after the line's rise, above the bound of 64
+  cycles from `mip` that the interface gives (`irq_latency_div_red_<n>`, 7 of
+  8 seeds fail). Split mode takes 5 or 6 cycles.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
