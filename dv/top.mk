@@ -781,9 +781,6 @@ $(foreach seed,$(TOP_IRQ_LATENCY_SEEDS),$(eval TOP_ARGS_irq_latency_div_red_$(se
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_PENDING) $(TOP_IRQ_REPLAY) \
   $(TOP_IRQ_LATENCY)))
 
-# The pair's mepc after a switch and its interrupt latency during divides
-TOP_KNOWN_ISSUES += switch_irq_pending $(addprefix irq_latency_div_red_,1 2 3 4 6 7 8)
-
 # Recoveries while a performed access waits for its response, each kind in
 # split and redundant mode. The flush must come at once and keep only the
 # access, fetch restarts behind it within the replay bound, and the rebuild

@@ -321,14 +321,6 @@ rules and run times of the protocol models are given in the specification
   `ROB_BANKS` equals that value, so it is equivalent by reasoning. An
   equivalence proof of the array did not finish in 500 seconds. M32 has no
   equivalence proof.
-- An interrupt that is pending when a switch to redundant mode resumes is
-  taken by the pair with thread 1's `mepc` at thread 1's PC from before the
-  switch, so the copies diverge and the core stops fatal
-  (`switch_irq_pending`, Top-level testbench, Known issues).
-- In redundant mode an interrupt that rises during a chain of divides reaches
-  its vector up to 179 cycles after the line's rise, above the bound of 64
-  cycles from `mip` that the interface gives (`irq_latency_div_red_<n>`, 7 of
-  8 seeds fail). Split mode takes 5 or 6 cycles.
 - The BTB update queue keeps every update in every run (checker assertion
   `a_btb_kept`), which is not proved. A long burst of more than one net push
   per cycle could still fill its 8 entries.
