@@ -70,6 +70,16 @@ module bsm_imem_model
   int unsigned protocol_errors;
   int unsigned model_errors;
 
+  // Patched word of one thread's answers, armed by the testbench
+  logic patch_given;
+  logic patch_once;
+  logic patch_enabled;
+  logic patch_ended;
+  int patch_thread;
+  logic [XLEN-1:0] patch_addr;
+  logic [31:0] patch_word;
+  longint unsigned patch_hits;
+
   // Read knobs
   initial begin
     miss_permille = 20;
@@ -116,6 +126,8 @@ module bsm_imem_model
       sequential_full[t]   = 0;
     end
 
+    read_patch();
+
     // Refuse settings that break the port's latency limit
     if (miss_latency + miss_spread > LONGEST_ANSWER) begin
       model_errors++;
@@ -128,6 +140,57 @@ module bsm_imem_model
         thread_miss_permille[1], hit_latency, miss_latency, miss_latency + miss_spread, FETCH_IDS,
         SEQUENTIAL_SLOTS);
   end
+
+  // Read +IFETCH_PATCH=thread:address:word[:once], address and word in hex
+  function automatic void read_patch();
+    string text;
+    string fields[$];
+    int start;
+    patch_given = 1'b0;
+    patch_once = 1'b0;
+    patch_enabled = 1'b0;
+    patch_ended = 1'b0;
+    patch_hits = 0;
+    if (!$value$plusargs("IFETCH_PATCH=%s", text)) return;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ":") begin
+        fields.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    if (fields.size() < 3 || fields.size() > 4 || fields.size() == 4 && fields[3] != "once") begin
+      $fatal(1, "+IFETCH_PATCH=%s is not thread:address:word[:once]", text);
+    end
+    patch_thread = fields[0].atoi();
+    void'($sscanf(fields[1], "%h", patch_addr));
+    void'($sscanf(fields[2], "%h", patch_word));
+    patch_once = fields.size() == 4;
+    patch_given = 1'b1;
+    if (patch_thread >= NUM_THREADS || patch_addr[1:0] != 2'b00) begin
+      $fatal(1, "+IFETCH_PATCH=%s names no thread or no instruction", text);
+    end
+    $display("imem: thread %0d answers at %h patched with %h, %s", patch_thread, patch_addr,
+             patch_word, patch_once ? "until a replay" : "every time");
+  endfunction
+
+  function automatic logic patched(int thread, logic [XLEN-1:0] addr);
+    return patch_given && patch_enabled && !patch_ended && thread == patch_thread &&
+        addr[XLEN-1:OFFSET_W] == patch_addr[XLEN-1:OFFSET_W];
+  endfunction
+
+  // Arm the patch, which the testbench does in redundant mode only
+  function automatic void patch_enable(logic enable);
+    patch_enabled = enable;
+  endfunction
+
+  // End a patch given once at the first replay after a patched answer
+  function automatic void patch_replayed();
+    if (patch_once && patch_hits != 0 && !patch_ended) begin
+      patch_ended = 1'b1;
+      $display("imem %0d: patch at %h ended by the replay", cycle, patch_addr);
+    end
+  endfunction
 
   function automatic logic fetch_error(logic [XLEN-1:0] addr);
     return !is_ram(addr) || !is_ram(addr + XLEN'(FETCH_BYTES - 1));
@@ -310,6 +373,10 @@ module bsm_imem_model
         check_accept();
         thread = $isunknown(req_id_i) ? 0 : id_thread(req_id_i);
         miss = $urandom_range(999) < thread_miss_permille[thread];
+
+        // Serve a patched block as a miss. Its answer to the restart then
+        // comes well after the replay event, which ends a patch given once.
+        if (patched(thread, req_addr_i)) miss = 1'b1;
         latency = miss ? miss_latency + $urandom_range(miss_spread) : hit_latency;
         at = book(latency);
         scheduled[at] = '{addr: req_addr_i, id: req_id_i, accepted: cycle, thread: thread};
@@ -357,6 +424,14 @@ module bsm_imem_model
         rsp_error_o <= fetch_error(head.addr);
         if (fetch_error(head.addr)) begin
           rsp_data_o <= '0;
+        end else if (patched(head.thread, head.addr)) begin
+          logic [FETCH_DATA_W-1:0] data;
+          data = {read_dword(head.addr + 8), read_dword(head.addr)};
+          data[32*patch_addr[OFFSET_W-1:2]+:32] = patch_word;
+          rsp_data_o <= data;
+          patch_hits++;
+          $display("imem %0d: thread %0d answer id %b at %h patched with %h", cycle, head.thread,
+                   head.id, patch_addr, patch_word);
         end else begin
           rsp_data_o <= {read_dword(head.addr + 8), read_dword(head.addr)};
         end
@@ -384,6 +459,15 @@ module bsm_imem_model
     end
     $display("imem: longest answer %0d cycles, limit %0d, %0d protocol errors", longest,
              LONGEST_ANSWER, protocol_errors);
+    if (patch_given) begin
+      $display("imem: %0d answers of thread %0d patched at %h", patch_hits, patch_thread,
+               patch_addr);
+      if (patch_hits == 0) begin
+        $display("CHECK FAILED: no answer of thread %0d was patched at %h", patch_thread,
+                 patch_addr);
+        model_errors++;
+      end
+    end
     return protocol_errors + model_errors;
   endfunction
 

@@ -12,6 +12,7 @@ module bsm_tb_top;
   localparam int unsigned FATAL_SETTLE_CYCLES = 200;
   localparam int unsigned STATUS_POLL_PERIOD = 8;
   localparam int unsigned MAX_MODE_WRITES = 16;
+  localparam int unsigned PATCH_REPLAY_BOUND = 300;
 
   // Clock and reset
   logic clk;
@@ -120,6 +121,16 @@ module bsm_tb_top;
   logic mode_seen;
   longint unsigned fatal_cycle;
   logic [XLEN-1:0] t1_vector;
+  longint unsigned last_retire_cycle;
+
+  // Patched fetch answers and the replays that they cause
+  logic [15:0] patch_syndrome_bits;
+  longint unsigned patch_hits_seen;
+  logic patch_waiting;
+  longint unsigned patch_cycle;
+  longint unsigned patch_accesses;
+  int unsigned patch_replays;
+  int unsigned patch_syndromes;
 
   // Clock
   initial clk = 1'b0;
@@ -427,6 +438,7 @@ module bsm_tb_top;
   function automatic void clear_run_state();
     cycle  = 0;
     exited = '0;
+    last_retire_cycle = 0;
     for (int h = 0; h < NUM_THREADS; h++) begin
       retired[h] = 0;
       for (int w = 0; w <= GROUP_WIDTH; w++) retire_width[h][w] = 0;
@@ -478,6 +490,12 @@ module bsm_tb_top;
     void'($value$plusargs("EXPECT_EVENTS=%h", expect_events));
     expect_triple = 0;
     void'($value$plusargs("EXPECT_TRIPLE=%d", expect_triple));
+    patch_syndrome_bits = '0;
+    void'($value$plusargs("PATCH_SYNDROME=%h", patch_syndrome_bits));
+    patch_hits_seen = 0;
+    patch_waiting = 1'b0;
+    patch_replays = 0;
+    patch_syndromes = 0;
     read_mode_writes();
     boot_addr[0] = 64'h8000_0000;
     boot_addr[1] = 64'h8040_0000;
@@ -541,6 +559,7 @@ module bsm_tb_top;
         end
         retired[t] += longint'(width);
         retire_width[t][width]++;
+        if (width != 0) last_retire_cycle = cycle;
       end
     end
   end
@@ -620,6 +639,75 @@ module bsm_tb_top;
           bsm_ref_pkg::sb.recovery();
         if (fault_event_class == EVENT_REPLAY) bsm_mode_model_pkg::model.replay_seen(cycle);
         $display("fault event class %s at cycle %0d", fault_event_class.name(), cycle);
+      end
+    end
+  end
+
+  // Arm the fetch patch in redundant mode and follow each patched answer to
+  // its replay, or to the fatal stop of a patch given every time
+  always @(posedge clk) begin
+    if (rst_n && u_imem.patch_given) begin
+      u_imem.patch_enable(mode_redundant === 1'b1);
+
+      // Tell the mode model of the divergence at the first patched answer
+      if (u_imem.patch_hits != patch_hits_seen) begin
+        if (patch_hits_seen == 0) begin
+          bsm_mode_model_pkg::model.fault(u_imem.patch_once ? bsm_mode_model_pkg::FAULT_TRANSIENT :
+                                              bsm_mode_model_pkg::FAULT_PERSISTENT,
+                                          u_imem.patch_addr);
+          bsm_mode_model_pkg::model.injections++;
+        end
+        patch_hits_seen = u_imem.patch_hits;
+        patch_waiting = 1'b1;
+        patch_cycle = cycle;
+        patch_accesses = u_dmem.accesses;
+      end
+
+      if (fault_event_valid === 1'b1 && fault_event_class == EVENT_REPLAY) begin
+        patch_replays++;
+        if (patch_waiting) begin
+          $display("patch: replay at cycle %0d, %0d cycles after the patched answer", cycle,
+                   cycle - patch_cycle);
+        end
+        patch_waiting = 1'b0;
+        u_imem.patch_replayed();
+      end
+      if (patch_waiting && fatal_seen) begin
+        $display("patch: fatal stop at cycle %0d, %0d cycles after the patched answer",
+                 fatal_cycle, fatal_cycle - patch_cycle);
+        patch_waiting = 1'b0;
+      end
+
+      // Fail a patched answer that no replay followed, and show the hang
+      if (patch_waiting && cycle > patch_cycle + PATCH_REPLAY_BOUND) begin
+        check_failed($sformatf({"no replay within %0d cycles of the patched answer at cycle %0d ",
+                                "(last retirement at cycle %0d, %0d data requests since)"},
+                               PATCH_REPLAY_BOUND, patch_cycle, last_retire_cycle,
+                               u_dmem.accesses - patch_accesses));
+        patch_waiting = 1'b0;
+      end
+    end
+  end
+
+  // Check the syndrome of each replay of a patched run. The read waits for
+  // the bus, so no replay goes unchecked.
+  initial begin
+    logic [APB_DATA_W-1:0] syndrome;
+    logic error;
+    forever begin
+      @(posedge clk);
+      if (rst_n && u_imem.patch_given && fault_event_valid === 1'b1 &&
+          fault_event_class == EVENT_REPLAY) begin
+        apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
+        patch_syndromes++;
+        $display("patch: ERR_SYNDROME %h at cycle %0d", syndrome, cycle);
+        if (error !== 1'b0 || syndrome[31] !== 1'b1 || syndrome[19:16] !== ERR_DIVERGENCE ||
+            syndrome[20] !== 1'b0 || (syndrome[15:0] & patch_syndrome_bits) !== patch_syndrome_bits)
+        begin
+          check_failed($sformatf(
+                       "ERR_SYNDROME %h after a patched replay, expected a valid divergence of thread 0 with bits %h",
+                       syndrome, patch_syndrome_bits));
+        end
       end
     end
   end
@@ -886,6 +974,15 @@ module bsm_tb_top;
     if ($test$plusargs("DIVERGE=") && bsm_mode_model_pkg::model.injections == 0) begin
       $display("CHECK FAILED: the requested divergence was never injected");
       failures++;
+    end
+
+    if (u_imem.patch_given) begin
+      $display("patch: %0d patched answers, %0d replays, %0d syndromes read, last retirement at cycle %0d",
+               u_imem.patch_hits, patch_replays, patch_syndromes, last_retire_cycle);
+      if (patch_syndromes != patch_replays) begin
+        $display("CHECK FAILED: %0d of %0d replay syndromes read", patch_syndromes, patch_replays);
+        failures++;
+      end
     end
 
     sb_errors = prior_errors + bsm_ref_pkg::sb.errors();
