@@ -237,6 +237,68 @@ TOP_ARGS_red_order := $(TOP_MODE_LIMIT) +DMISS=0 +MARKS_ONLY=0 \
 
 top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER) privilege_red))
 
+# Pair operations whose fetch answer differs between the copies
+# (+IFETCH_PATCH). The program turns the watchdog off, so only the comparator
+# can end a wait. In a _t<n> run copy n holds an addi where the other copy
+# holds the pair operation. The patch ends at the first replay, except in the
+# _persistent runs, which end fatal.
+TOP_PATCH_SITES := device_store device_load amo lr
+TOP_PATCH := patch_pairops $(foreach site,$(TOP_PATCH_SITES),patch_$(site)_t0 patch_$(site)_t1) \
+             patch_fence patch_fence_i patch_csr_write patch_ecall patch_amo_or patch_amo_persistent \
+             patch_fence_persistent
+TOP_TESTS += $(TOP_PATCH)
+
+$(TOP_BUILD)/prog/patch_pairops.elf: $(TOP_CASES)/patch_pairops.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(TOP_BUILD)/prog/patch_pairops.hex
+
+# Words of the other copy: addi t2, t2, 1, fence, fence.i, csrw mepc, zero,
+# ecall and amoor.d s3, s2, (s1)
+TOP_PATCH_ADDI := 00138393
+TOP_PATCH_FENCE := 0ff0000f
+TOP_PATCH_FENCE_I := 0000100f
+TOP_PATCH_CSR_WRITE := 34101073
+TOP_PATCH_ECALL := 00000073
+TOP_PATCH_AMOOR := 4124b9af
+
+# Patch of thread, site, word and, for a patch that ends at the replay, once
+top_patch = +IFETCH_PATCH=$(1):$(call top_symbol,patch_pairops,site_$(2)):$(3)$(if $(4),:$(4))
+
+# Only the comparator sees an addi against another instruction, so the
+# syndrome must name the instruction group (bit 12)
+TOP_PATCH_ARGS := $(TOP_MODE_LIMIT) +RESTART_BOUND
+TOP_PATCH_GROUP := $(TOP_PATCH_ARGS) +PATCH_SYNDROME=1000
+$(foreach test,$(filter-out patch_pairops,$(TOP_PATCH)),$(eval TOP_PROGRAM_$(test) := patch_pairops))
+TOP_ARGS_patch_pairops := $(TOP_MODE_LIMIT)
+TOP_ARGS_patch_device_store_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_store,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_device_store_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_store,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_device_load_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_load,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_device_load_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_load,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_amo_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,amo,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_amo_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_lr_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,lr,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_lr_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,lr,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_fence := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_FENCE),once)
+TOP_ARGS_patch_fence_i := $(TOP_PATCH_GROUP) $(call top_patch,0,plain,$(TOP_PATCH_FENCE_I),once)
+TOP_ARGS_patch_csr_write := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_CSR_WRITE),once)
+TOP_ARGS_patch_ecall := $(TOP_PATCH_GROUP) $(call top_patch,0,plain,$(TOP_PATCH_ECALL),once)
+
+# The load/store unit can find two AMOs that differ before the comparator,
+# and the specification gives no syndrome of its own for that report
+TOP_ARGS_patch_amo_or := $(TOP_PATCH_ARGS) $(call top_patch,1,amo,$(TOP_PATCH_AMOOR),once)
+
+# Patches given every time, which end fatal after two replays
+TOP_ARGS_patch_amo_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_ADDI)) \
+                                 +MODE_AFTER_FATAL=2
+TOP_ARGS_patch_fence_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_FENCE)) \
+                                   +MODE_AFTER_FATAL=2
+
+# A pair operation in one copy only hangs the pair (README, known issues)
+TOP_KNOWN_ISSUES += $(foreach site,$(TOP_PATCH_SITES),patch_$(site)_t0 patch_$(site)_t1) \
+                    patch_amo_persistent
+
 # Recoveries raised in the cycle in which an AMO or an error device load is
 # accepted. The _held runs count the replay bound from the response, which a
 # restart ahead of the response meets at once.
@@ -420,7 +482,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 
 # Runs that fail for a reason in the README's known issues. A failure of one
 # of them is printed and counted apart, and does not fail test-top.
-TOP_KNOWN_ISSUES :=
+TOP_KNOWN_ISSUES +=
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
