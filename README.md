@@ -44,9 +44,9 @@ exercise it (`dv/README.rst` describes every run).
 | Split mode with two harts, each with its own M and U modes, CSRs and interrupts | `smt_sort_crc`, `smt_matmul_listwalk`, `random_1` to `random_12`, `shared_mp`, `shared_corr`, `shared_lrsc`, `interrupts_hart1` |
 | Split mode with thread 1 parked, thread 0 taking every resource | `parked_sort`, `parked_crc`, `parked_matmul`, `parked_listwalk`, `rob_cap_parked` |
 | Redundant mode: both threads run one program as two copies with their own mappings and physical registers | `red_sort`, `red_crc`, `red_matmul`, `red_listwalk`, `red_random_1` to `red_random_4`, `red_order`, `privilege_red`, `lrsc_refetch_red` |
-| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal` |
+| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `patch_pairops`, the eight `patch_<site>_t<n>` runs (known issue), `patch_fence`, `patch_fence_i`, `patch_csr_write`, `patch_ecall`, `patch_amo_persistent` (known issue), `patch_fence_persistent` |
 | Store comparison from registers: the views of each thread's two oldest unretired stores are compared in `_cm1`, and an outcome is used only for the store it names | `red_store_pairs`, `diverge_store_pairs` |
-| Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order` |
+| Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order`, `patch_amo_or` |
 | Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost and no store sent twice | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11` |
 | Decoupled front end: a predictor (512-entry BTB, gshare with a 12-bit history per thread trained from the latest counter value, 8-entry return stacks) runs ahead into a 32-block target queue per thread. A request stage picks by ICOUNT and drives the fetch port from a register, with up to four sequential requests outstanding per thread besides its restart identifiers, responses in any order delivered in request order, and a 32-instruction fetch queue per thread | `imiss_sort_crc`, `imiss_matmul_listwalk`, `imiss_red_sort`, `imiss_red_random`, `recover_fetch_full`, `recover_fetch_full_red`, `recover_flush_miss`, `recover_flush_miss_red`, `flush_branches`, the window runs of `make throughput` |
 | Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs |
@@ -118,7 +118,9 @@ layouts, the synthesis, the netlist simulation, the upset campaigns and the
 window runs of `make throughput`, `make ipc` and `make red-ipc` ran on
 earlier commits whose files in `rtl/` equal the release's (`syn/README.rst`
 and `dv/README.rst` name them). The constraints, port delays, clock and
-layout settings in `syn/` are unchanged from the tree before this release.
+layout settings in `syn/` are unchanged from the tree before this release. The
+`patch_` runs of `make test-top` were added after the release and are not
+counted in its figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -183,6 +185,12 @@ rules and run times of the protocol models are given in the specification
   repair the core misses by 1,162.0 ps (`make synth`, 22,304 failing
   endpoints), a figure that times ideal clocks and wires from fan-out and
   moves by 100 ps or more between runs of nearly the same tree.
+- In redundant mode, a pair operation (device store, device load, AMO or LR)
+  that only one copy holds, because the two copies' fetches of its block
+  were answered with different words, hangs the pair instead of being
+  replayed. With the watchdog off nothing ends the wait. The eight
+  `patch_<site>_t<n>` runs and `patch_amo_persistent` show it and are listed
+  as known issues of `make test-top` (Top-level testbench, Known issues).
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
