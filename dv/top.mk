@@ -295,10 +295,6 @@ TOP_ARGS_patch_amo_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP
 TOP_ARGS_patch_fence_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_FENCE)) \
                                    +MODE_AFTER_FATAL=2
 
-# A pair operation in one copy only hangs the pair (README, known issues)
-TOP_KNOWN_ISSUES += $(foreach site,$(TOP_PATCH_SITES),patch_$(site)_t0 patch_$(site)_t1) \
-                    patch_amo_persistent
-
 # Recoveries raised in the cycle in which an AMO or an error device load is
 # accepted. The _held runs count the replay bound from the response, which a
 # restart ahead of the response meets at once.

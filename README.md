@@ -118,9 +118,7 @@ layouts, the synthesis, the netlist simulation, the upset campaigns and the
 window runs of `make throughput`, `make ipc` and `make red-ipc` ran on
 earlier commits whose files in `rtl/` equal the release's (`syn/README.rst`
 and `dv/README.rst` name them). The constraints, port delays, clock and
-layout settings in `syn/` are unchanged from the tree before this release. The
-`patch_` runs of `make test-top` were added after the release and are not
-counted in its figures.
+layout settings in `syn/` are unchanged from the tree before this release.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -185,12 +183,6 @@ rules and run times of the protocol models are given in the specification
   repair the core misses by 1,162.0 ps (`make synth`, 22,304 failing
   endpoints), a figure that times ideal clocks and wires from fan-out and
   moves by 100 ps or more between runs of nearly the same tree.
-- In redundant mode, a pair operation (device store, device load, AMO or LR)
-  that only one copy holds, because the two copies' fetches of its block
-  were answered with different words, hangs the pair instead of being
-  replayed. With the watchdog off nothing ends the wait. The eight
-  `patch_<site>_t<n>` runs and `patch_amo_persistent` show it and are listed
-  as known issues of `make test-top` (Top-level testbench, Known issues).
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
