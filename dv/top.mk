@@ -479,7 +479,7 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 
 # Runs that fail for a reason in the README's known issues. A failure of one
 # of them is printed and counted apart, and does not fail test-top.
-TOP_KNOWN_ISSUES +=
+TOP_KNOWN_ISSUES :=
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
