@@ -262,12 +262,17 @@ module bsm_apb_regs
       err_status_q <= '0;
     end else begin
       logic [NUM_ERR_KINDS-1:0] clear;
+      logic [NUM_ERR_KINDS-1:0] report;
       clear = '0;
       if (write && (paddr_i == REG_ERR_STATUS)) begin
         clear = NUM_ERR_KINDS'(merge('0, pwdata_i, pstrb_i));
       end
-      clear[ERR_NONE] = 1'b1;
-      err_status_q <= (err_status_q | err_seen_i) & ~clear;
+      report = err_seen_i;
+      report[ERR_NONE] = 1'b0;
+
+      // A report wins over a clear of its bit in the same cycle, so that a
+      // W1C write never hides an error that it did not see
+      err_status_q <= (err_status_q & ~clear) | report;
     end
   end
 

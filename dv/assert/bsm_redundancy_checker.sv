@@ -25,6 +25,9 @@ module bsm_redundancy_checker
     input logic      [ APB_DATA_W-1:0]                  prdata_o,
     input logic                                         pready_o,
     input logic                                         pslverr_o,
+    input logic      [(1<<$bits(err_kind_e))-1:0]       err_seen,
+    input logic      [(1<<$bits(err_kind_e))-1:0]       err_status,
+    input logic                                         err_status_write,
     input logic                                         recovery_pending,
     input config_e                                      cfg_o,
     input logic                                         mode_redundant_o,
@@ -36,6 +39,8 @@ module bsm_redundancy_checker
     input logic                                         drain_flush,
     input logic                                         switching
 );
+
+  localparam int unsigned NUM_ERR_KINDS = 1 << $bits(err_kind_e);
 
   logic retiring;
 
@@ -123,6 +128,12 @@ module bsm_redundancy_checker
   assert property (@(posedge clk_i) pslverr_o |-> pready_o);
   assert property (@(posedge clk_i) (prdata_o != '0) |-> pready_o);
 
+  // An error report sets its ERR_STATUS bit, even beside a W1C clear of it
+  for (genvar k = 1; k < NUM_ERR_KINDS; k++) begin : g_err_status
+    assert property (@(posedge clk_i) disable iff (!rst_ni) err_seen[k] |=> err_status[k]);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !err_status[ERR_NONE]);
+
   // Cover the meeting points
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   flush_o[0].valid && flush_o[1].valid && (flush_o[0].kind == FLUSH_BRANCH)
@@ -133,6 +144,7 @@ module bsm_redundancy_checker
                   br_clear_o[0].valid && flush_o[br_clear_o[0].thread].valid);
   cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(fault_fatal_o));
   cover property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_status_write && (err_seen != '0));
   cover property (@(posedge clk_i) disable iff (!rst_ni)
                   switch_o.valid && (switch_o.t1_init == T1_COPY));
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -166,6 +178,9 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .prdata_o,
     .pready_o,
     .pslverr_o,
+    .err_seen        (u_apb_regs.err_seen_i),
+    .err_status      (u_apb_regs.err_status_q),
+    .err_status_write(u_apb_regs.write && (u_apb_regs.paddr_i == REG_ERR_STATUS)),
     .recovery_pending(u_replay.pending_q),
     .cfg_o,
     .mode_redundant_o,
