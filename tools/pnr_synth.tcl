@@ -25,6 +25,12 @@ set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # with the reference register by register.
 set_design_rules -same_polarity
 
+# Keep every register that logic reads, equal and constant ones included. The
+# default policy joins the map copies and the fatal rails, which are equal or
+# complementary from reset on, and the equivalence check cannot tell.
+set_register_policy keep
+set_keep_registers
+
 set sources [list]
 foreach line [split [read [open $file_list]] "\n"] {
   set line [string trim $line]
@@ -42,4 +48,5 @@ report_worst_slack -max > $out_dir/worst_slack.rpt
 report_checks -path_delay max -group_count 10 > $out_dir/timing_max.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
+write_register_record $out_dir/registers.rpt
 write_verilog $out_dir/$top.v

@@ -15,11 +15,27 @@ equiv_wall=${EQUIV_WALL:-3600}
 start=$(date +%s)
 
 # Start from an empty folder, so that no report of an earlier run is read
-rm -rf "$out"/synth "$out"/flow "$out"/eq "$out"/reports
+rm -rf "$out"/synth "$out"/flow "$out"/eq "$out"/reports "$out"/registers.log
 mkdir -p "$out"/reports
 
 step() {
   echo "pnr: $unit: $1 ($(( $(date +%s) - start )) s)"
+}
+
+finish() {
+  echo "seconds $(( $(date +%s) - start ))" > "$out"/reports/time.rpt
+}
+
+# Check that every safety register has a flop of its own in a netlist:
+# netlist, log
+check_registers() {
+  python3 tools/register_record.py syn/safety_registers.txt "$out"/synth/registers.rpt \
+    --unit "$unit" --netlist "$1" > "$2" 2>&1
+  local status=$?
+  echo "exit $status" > "$out"/reports/registers.rpt
+  { grep -E "failed:" "$2" | head -n 10; grep -E "bits checked|not checked:" "$2"; } |
+    sed 's/^/  /'
+  return $status
 }
 
 # Synthesize the unit
@@ -31,6 +47,13 @@ if ! gatesyn tools/pnr_synth.tcl "$top" rtl/bsm_core.f syn/bsm_core.sdc "$out"/s
   exit 1
 fi
 grep -E "\\[FLOW-040\\]" "$out"/synth.log | sed 's/^/  /'
+
+step "register check of the synthesized netlist"
+if ! check_registers "$out/synth/$top.v" "$out"/synth/registers.log; then
+  echo "pnr: $unit: register check failed"
+  finish
+  exit 1
+fi
 
 # Place and route with the router under the flow scripts
 step "layout"
@@ -47,9 +70,13 @@ done
 if [ $layout_status -ne 0 ] || [ ! -f "$results"/6_final.v ]; then
   tail -n 20 "$out"/layout.log
   echo "pnr: $unit: layout failed"
-  echo "seconds $(( $(date +%s) - start ))" > "$out"/reports/time.rpt
+  finish
   exit 1
 fi
+
+step "register check of the routed netlist"
+check_registers "$results"/6_final.v "$out"/registers.log
+register_status=$?
 
 # Prove the routed netlist equal to the RTL, macros compared at their pins.
 # The checker refuses links and inputs in its own folder, so the inputs are
@@ -84,5 +111,9 @@ equiv_status=$?
 grep -E "Verdict" "$out"/eq/eq.log | sed 's/^.*Verdict: /  /'
 echo "exit $equiv_status" > "$out"/reports/equivalence.rpt
 
-echo "seconds $(( $(date +%s) - start ))" > "$out"/reports/time.rpt
+finish
 step "done"
+if [ $register_status -ne 0 ]; then
+  echo "pnr: $unit: register check of the routed netlist failed"
+  exit 1
+fi

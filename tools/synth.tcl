@@ -31,6 +31,11 @@ foreach define $defines { lappend define_args -define $define }
 # Keep every module as a group of cells for the per-unit counts. Logic is
 # still optimised across the module borders.
 set_keep_hierarchy -all -across
+
+# Keep every register that logic reads, as pnr_synth.tcl does
+set_register_policy keep
+set_keep_registers
+
 read_rtl -top $top {*}$define_args {*}$sources
 link_design $top
 read_sdc $constraints
@@ -42,4 +47,5 @@ report_checks -path_delay max -group_count 10 > $out_dir/timing_max.rpt
 report_checks -path_delay max -group_count 100000 -slack_max 0 -format end > $out_dir/failing_endpoints.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt
+write_register_record $out_dir/registers.rpt
 write_verilog $out_dir/$top.v

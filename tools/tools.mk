@@ -43,5 +43,9 @@ SYNTH_RUN      ?= $(SYNTH) tools/synth.tcl
 # unit and the worst distinct paths of the layout estimate
 SYNTH_REPORT   ?= python3 tools/synth_report.py
 
+# Check of the safety registers in the register record of a synthesis: list,
+# record. Fails where a listed register was joined with another or dropped.
+REGISTER_CHECK ?= python3 tools/register_record.py
+
 # Random start state of one module's flops: seed, module
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
