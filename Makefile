@@ -180,6 +180,9 @@ synth:
 	@cat $(BUILD)/synth/units.rpt
 	@$(SYNTH_REPORT) $(BUILD)/synth
 	@cat $(BUILD)/synth/failing_units.rpt $(BUILD)/synth/estimate_paths.rpt
+	@$(REGISTER_CHECK) syn/safety_registers.txt $(BUILD)/synth/registers.rpt > $(BUILD)/synth/registers.log; \
+	status=$$?; tail -n 1 $(BUILD)/synth/registers.log; \
+	if [ $$status -ne 0 ]; then grep "failed:\|not checked" $(BUILD)/synth/registers.log | head -n 20; exit 1; fi
 
 # Layout unit by unit, the equivalence of each routed unit, the netlist
 # simulation of the synthesized core and the sign-off table

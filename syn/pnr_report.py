@@ -11,6 +11,7 @@ SIGNOFF_LINE = re.compile(
     r"^(?:(cells|unrouted) (\d+)|(area) (\d+(?:\.\d+)?)|(setup|hold) (\w+) (-?\d+(?:\.\d+)?))$")
 NUMBER_LINE = {
     "equivalence.rpt": re.compile(r"^exit (\d+)$"),
+    "registers.rpt": re.compile(r"^exit (\d+)$"),
     "time.rpt": re.compile(r"^seconds (\d+)$"),
 }
 
@@ -74,6 +75,7 @@ def check_unit(folder):
     row = read_signoff(os.path.join(reports, "signoff.rpt"))
     row["drc"] = count_drc(os.path.join(reports, "5_route_drc.rpt"))
     row["equivalence"] = read_number(os.path.join(reports, "equivalence.rpt"))
+    row["registers"] = read_number(os.path.join(reports, "registers.rpt"))
     row["seconds"] = read_number(os.path.join(reports, "time.rpt"))
     failed = []
     for corner in CORNERS:
@@ -86,6 +88,8 @@ def check_unit(folder):
         failed.append("unrouted nets")
     if row["equivalence"]:
         failed.append(f"equivalence (exit {row['equivalence']})")
+    if row["registers"]:
+        failed.append("safety registers joined or missing")
     return row, failed
 
 
@@ -97,7 +101,7 @@ def main():
 
     header = (f"{'Unit':14} {'Cells':>8} {'Area um2':>10} {'Setup WC':>9} {'Hold WC':>8} "
               f"{'Setup BC':>9} {'Hold BC':>8} {'DRC':>5} {'Unrouted':>9} {'Equivalence':>12} "
-              f"{'Minutes':>8}")
+              f"{'Registers':>10} {'Minutes':>8}")
     print(header)
     failures = 0
     for unit in args.units:
@@ -108,9 +112,11 @@ def main():
             failures += 1
             continue
         equivalence = "pass" if row["equivalence"] == 0 else f"exit {row['equivalence']}"
+        registers = "pass" if row["registers"] == 0 else "fail"
         print(f"{unit:14} {row['cells']:8d} {row['area']:10.1f} {row[('setup', 'WC')]:9.1f} "
               f"{row[('hold', 'WC')]:8.1f} {row[('setup', 'BC')]:9.1f} {row[('hold', 'BC')]:8.1f} "
-              f"{row['drc']:5d} {row['unrouted']:9d} {equivalence:>12} {row['seconds'] / 60:8.1f}")
+              f"{row['drc']:5d} {row['unrouted']:9d} {equivalence:>12} {registers:>10} "
+              f"{row['seconds'] / 60:8.1f}")
         if failed:
             print(f"{'':14} failed: {', '.join(failed)}")
             failures += 1
