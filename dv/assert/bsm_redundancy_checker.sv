@@ -180,7 +180,7 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .pslverr_o,
     .err_seen        (u_apb_regs.err_seen_i),
     .err_status      (u_apb_regs.err_status_q),
-    .err_status_write(u_apb_regs.write && (u_apb_regs.paddr_i == REG_ERR_STATUS)),
+    .err_status_write(u_apb_regs.write && (u_apb_regs.paddr_i == bsm_pkg::REG_ERR_STATUS)),
     .recovery_pending(u_replay.pending_q),
     .cfg_o,
     .mode_redundant_o,
