@@ -37,5 +37,6 @@ export SETUP_SLACK_MARGIN = 20
 
 # Hooks
 export PRE_FLOORPLAN_TCL    = $(dir $(DESIGN_CONFIG))floorplan.tcl
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 export PRE_CTS_TCL          = $(dir $(DESIGN_CONFIG))tree_timing.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
