@@ -151,6 +151,18 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
+- The figures of `make synth`, `make gate-sim` and the unit layouts under
+  Measured results come from release 1.0, whose synthesis joined registers
+  that the safety mechanisms duplicate: 111 bits of copy B of thread 1's
+  committed map went into copy A, and the fatal stop's complement rail into
+  its true rail, so that `fault_fatal_o` and `fault_fatal_n_o` came from one
+  flop. Synthesis now keeps every register that logic reads, and the layout
+  fails when a listed safety register is joined or dropped (`syn/README.rst`,
+  Safety registers). Under this policy the 12 units other than the reorder
+  buffer have been laid out again, and each has every net routed, no router
+  DRC violation, no negative slack at WC and BC and a passing equivalence
+  check. The reorder buffer, `make synth` and `make gate-sim` have not been
+  run again.
 - Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
   of 1.5 (`make throughput`). Two attempts were made on the decoupled front
   end: the front end itself, which left this pair at 1.371, and predictor
