@@ -151,6 +151,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   performed_pending;
   logic          [    NUM_THREADS-1:0]                                   performed_next;
   logic          [    NUM_THREADS-1:0]                                   performing;
+  logic          [    NUM_THREADS-1:0]                                   pair_wait;
   logic          [    NUM_THREADS-1:0]                                   flush_keep;
   logic                                                                  rebuild_start;
   logic          [    NUM_THREADS-1:0]                                   rob_kept;
@@ -311,6 +312,7 @@ module bsm_core
       .sq_drained_i       (sq_drained),
       .performed_pending_i(performed_pending),
       .performing_i       (performing),
+      .pair_wait_i        (pair_wait),
       .retire_stop_i      (retire_stop),
       .irq_block_i        (irq_block),
       .tflush_req_o       (tflush_req),
@@ -534,6 +536,7 @@ module bsm_core
       .performed_pending_o  (performed_pending),
       .performed_next_o     (performed_next),
       .performing_o         (performing),
+      .pair_wait_o          (pair_wait),
       .pending_preg_o       (pending_preg),
       .store_view_o         (store_view),
       .store_err_addr_o     (store_err_addr),

@@ -34,6 +34,7 @@ module bsm_lsu
     output logic          [NUM_THREADS-1:0]                                performed_pending_o,
     output logic          [NUM_THREADS-1:0]                                performed_next_o,
     output logic          [NUM_THREADS-1:0]                                performing_o,
+    output logic          [NUM_THREADS-1:0]                                pair_wait_o,
     output pending_preg_t [NUM_THREADS-1:0]                                pending_preg_o,
     output store_view_t   [NUM_THREADS-1:0][STORE_VIEWS-1:0]               store_view_o,
     output logic          [       XLEN-1:0]                                store_err_addr_o,
@@ -390,6 +391,7 @@ module bsm_lsu
       .head_is_sq_o     (head_is_sq),
       .sc_fail_o        (pair_sc_check),
       .release_ready_o  (release_ready),
+      .pair_wait_o,
       .err_o
   );
 

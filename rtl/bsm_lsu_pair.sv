@@ -28,6 +28,7 @@ module bsm_lsu_pair
     output logic                                      head_is_sq_o,
     output logic                                      sc_fail_o,
     output logic      [NUM_THREADS-1:0]               release_ready_o,
+    output logic      [NUM_THREADS-1:0]               pair_wait_o,
     output err_t                                      err_o
 );
 
@@ -49,6 +50,7 @@ module bsm_lsu_pair
   logic release_mismatch;
   logic pair_fault_q;
   logic release_fault_q;
+  logic [NUM_THREADS-1:0] pair_wait_q;
   err_t own_err_q, own_err_d;
 
   // Check each head access against the architectural PC
@@ -119,6 +121,17 @@ module bsm_lsu_pair
       sq_idx_q <= sq_device_idx_i;
     end
   end
+
+  // Tell the reorder buffer which copies hold a pair operation at the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_wait_q <= '0;
+    end else begin
+      pair_wait_q <= present & {NUM_THREADS{redundant_i}};
+    end
+  end
+
+  assign pair_wait_o = pair_wait_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin

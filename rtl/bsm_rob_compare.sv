@@ -9,6 +9,9 @@ module bsm_rob_compare
     input  rob_read_t      [NUM_THREADS-1:0][GROUP_WIDTH-1:0] read_i,
     input  logic           [NUM_THREADS-1:0][GROUP_WIDTH-1:0] refetch_i,
     input  store_view_t    [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_i,
+    input  logic           [NUM_THREADS-1:0]                  kept_i,
+    input  logic           [NUM_THREADS-1:0]                  pair_wait_i,
+    input  logic           [NUM_THREADS-1:0]                  performed_pending_i,
     output logic           [GROUP_WIDTH-1:0]                  pair_ok_o,
     output logic           [GROUP_WIDTH-1:0]                  pair_diverge_o,
     output logic           [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_o,
@@ -22,11 +25,14 @@ module bsm_rob_compare
   logic           [GROUP_WIDTH-1:0]                  pair_ok;
   logic           [GROUP_WIDTH-1:0]                  pair_diverge;
   logic                                              head_differs;
+  logic                                              head_waits_alone;
+  logic                                              kept_pair;
   logic                                              head_complete_differs;
   store_outcome_t [STORE_VIEWS-1:0]                  store_outcome;
 
   // Compare each slot of the two copies
   always_comb begin
+    kept_pair = &kept_i;
     for (int j = 0; j < GROUP_WIDTH; j++) begin
       // Fields that retirement alone uses are not compared
       // verilator lint_off UNUSEDSIGNAL
@@ -58,6 +64,10 @@ module bsm_rob_compare
       diff[j][PAIR_DIFF_EXCEPTION] = first.result.exc_valid != second.result.exc_valid ||
           (first.result.exc_valid && first.result.exc_cause != second.result.exc_cause);
 
+      // Leave a kept pair uncompared. The load/store unit compared it before sending it, and
+      // it retires from its protected copies, which its entries no longer back.
+      if (j == 0 && kept_pair) diff[j] = '0;
+
       pair_ok[j] = both_checked[j] && diff[j] == '0;
       pair_diverge[j] = both_checked[j] && diff[j] != '0;
     end
@@ -67,10 +77,21 @@ module bsm_rob_compare
     // holds a different instruction, so the pair would wait for ever. The other groups are final
     // only once both copies complete, so they stay out of the syndrome.
     head_differs = diff[0][PAIR_DIFF_PC];
+
+    // Find a head that waits as a pair operation while its other copy is already complete. The
+    // copies took different kinds of access, such as a device read against an ordinary one, and
+    // the waiting copy would never meet its twin. A performed pair completes its two copies a
+    // cycle apart, so nothing is found while an access is performed.
+    head_waits_alone = both_present[0] && !kept_pair && !(|performed_pending_i) &&
+        ((read_i[0][0].entry.result.complete && !read_i[1][0].entry.result.complete &&
+          pair_wait_i[1]) ||
+         (read_i[1][0].entry.result.complete && !read_i[0][0].entry.result.complete &&
+          pair_wait_i[0]));
+
     if (!both_checked[0]) begin
       diff[0] = '0;
       diff[0][PAIR_DIFF_PC] = head_differs;
-      pair_diverge[0] = both_present[0] && head_differs;
+      pair_diverge[0] = both_present[0] && (head_differs || head_waits_alone);
     end
 
     head_complete_differs = read_i[0][0].valid && read_i[1][0].valid &&

@@ -25,6 +25,7 @@ module bsm_retire_order_formal
     input logic          [ NUM_THREADS-1:0]                  sq_drained_i,
     input logic          [ NUM_THREADS-1:0]                  performed_pending_i,
     input logic          [ NUM_THREADS-1:0]                  performing_i,
+    input logic          [ NUM_THREADS-1:0]                  pair_wait_i,
     input logic          [ NUM_THREADS-1:0]                  retire_stop_i,
     input logic          [ NUM_THREADS-1:0]                  irq_block_i
 );
@@ -81,6 +82,7 @@ module bsm_retire_order_formal
       .sq_drained_i,
       .performed_pending_i,
       .performing_i,
+      .pair_wait_i,
       .retire_stop_i,
       .irq_block_i,
       .tflush_req_o       (),

@@ -101,6 +101,7 @@ module tb_lsu;
   logic [NUM_THREADS-1:0] performed_pending_o;
   logic [NUM_THREADS-1:0] performed_next_o;
   logic [NUM_THREADS-1:0] performing_o;
+  logic [NUM_THREADS-1:0] pair_wait_o;
   pending_preg_t [NUM_THREADS-1:0] pending_preg_o;
   store_view_t [NUM_THREADS-1:0][STORE_VIEWS-1:0] store_view_o;
   logic [XLEN-1:0] store_err_addr_o;

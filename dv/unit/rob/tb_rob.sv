@@ -73,6 +73,7 @@ module tb_rob;
   logic [NUM_THREADS-1:0] sq_drained;
   logic [NUM_THREADS-1:0] performed_pending;
   logic [NUM_THREADS-1:0] performing;
+  logic [NUM_THREADS-1:0] pair_wait;
   logic [NUM_THREADS-1:0] flush_keep;
   logic [NUM_THREADS-1:0] retire_stop;
   logic [NUM_THREADS-1:0] irq_block;
@@ -114,6 +115,7 @@ module tb_rob;
       .sq_drained_i       (sq_drained),
       .performed_pending_i(performed_pending),
       .performing_i       (performing),
+      .pair_wait_i        (pair_wait),
       .retire_stop_i      (retire_stop),
       .irq_block_i        (irq_block),
       .tflush_req_o       (tflush_req),
@@ -2704,6 +2706,7 @@ module tb_rob;
       sq_drained[t] = 1'b1;
       performed_pending[t] = 1'b0;
       performing[t] = 1'b0;
+      pair_wait[t] = 1'b0;
       flush_keep[t] = 1'b0;
       retire_stop[t] = 1'b0;
       irq_block[t] = 1'b0;
