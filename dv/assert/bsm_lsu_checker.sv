@@ -54,7 +54,9 @@ module bsm_lsu_checker
     input logic                                          port_held,
     input id_entry_t                                     port_entry,
     input logic                                          late_valid,
-    input id_entry_t                                     late_entry
+    input id_entry_t                                     late_entry,
+    input logic          [NUM_THREADS-1:0]               pair_wait_o,
+    input logic          [NUM_THREADS-1:0]               head_present
 );
 
   localparam int MarkValid = LQ_IDX_W;
@@ -363,7 +365,23 @@ module bsm_lsu_checker
     a_pending_with_search :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      order_searching[t] |=> mark_pending_o[t] && order_pending[t]);
+
+    // Report a waiting pair operation from a flop, in redundant mode only
+    a_pair_wait_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ##1 pair_wait_o[t] == $past(cfg_i == CFG_REDUNDANT && head_present[t]))
+    else $error("thread %0d pair wait %b does not follow the head of the cycle before", t,
+                pair_wait_o[t]);
   end
+
+  // Check no pair is sent while only one copy waits
+  a_pair_sent_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_accept |-> &head_present)
+  else $error("pair operation sent while only one copy waited");
+
+  c_pair_wait_one_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $onehot(pair_wait_o));
 
 endmodule
 
@@ -416,5 +434,7 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .port_held(u_port.req_q.valid),
     .port_entry(id_alloc_entry),
     .late_valid(u_wb.late_valid_q),
-    .late_entry(u_wb.late_entry_q)
+    .late_entry(u_wb.late_entry_q),
+    .pair_wait_o,
+    .head_present(u_pair.present)
 );

@@ -16,6 +16,8 @@ module bsm_rob_checker
     input flush_t        [ NUM_THREADS-1:0]                                 flush_i,
     input logic          [ NUM_THREADS-1:0]                                 flush_keep_i,
     input logic          [ NUM_THREADS-1:0]                                 performing_i,
+    input logic          [ NUM_THREADS-1:0]                                 performed_pending_i,
+    input logic          [ NUM_THREADS-1:0]                                 pair_wait_i,
     input retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     input trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
     input tflush_req_t   [ NUM_THREADS-1:0]                                 tflush_req_o,
@@ -377,6 +379,36 @@ module bsm_rob_checker
       heads_differ && entries[window_head[0]].result.complete !=
       entries[window_head[1]].result.complete);
 
+  // Find a pair whose heads agree on PC and word while one copy is complete and the other waits
+  // in the load/store unit as a pair operation that is not performed
+  logic head_waits_alone;
+
+  always_comb begin
+    logic [NUM_THREADS-1:0] complete;
+    for (int t = 0; t < NUM_THREADS; t++) complete[t] = entries[window_head[t]].result.complete;
+    head_waits_alone = cfg_q == CFG_REDUNDANT && &head_clean && !heads_differ &&
+        !(|performed_pending_i) &&
+        ((complete[0] && !complete[1] && pair_wait_i[1]) ||
+         (complete[1] && !complete[0] && pair_wait_i[0]));
+  end
+
+  // Check such a pair is flushed within the same bound as a pair that differs
+  a_head_pair_waits_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_waits_alone |-> ##[1:HEAD_DIFF_CYCLES] !head_waits_alone || |retire_stop)
+  else
+    $error("pair heads %0d and %0d: one copy complete, the other waits as a pair operation",
+           window_head[0], window_head[1]);
+
+  c_head_pair_waits_alone :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) head_waits_alone);
+
+  // Check a kept pair is never reported as divergent, because it retires from its copies
+  a_kept_pair_not_compared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_q == CFG_REDUNDANT && &kept |-> !(err_o.valid && err_o.kind == ERR_DIVERGENCE))
+  else $error("kept pair reported as divergent");
+
   // Check dispatch takes the reported indices
   for (genvar k = 0; k < GROUP_WIDTH; k++) begin : g_dispatch
     a_dispatch_index :
@@ -488,6 +520,8 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .flush_i,
     .flush_keep_i,
     .performing_i,
+    .performed_pending_i,
+    .pair_wait_i,
     .retire_o,
     .trap_req_o,
     .tflush_req_o,
