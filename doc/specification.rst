@@ -534,7 +534,8 @@ Both copies retire a pair group in the same cycle with the same count, up to
 three pairs with at most one store pair, and ``retire_o[0][j]`` and
 ``retire_o[1][j]`` are the two copies of one instruction. Both copies' commit
 traces are valid for every retired pair. A pair that agrees on PC and
-instruction word and is complete in one copy only waits for the other copy. A
+instruction word and is complete in one copy only waits for the other copy,
+unless the other copy waits as a pair operation, as described below. A
 store pair waits until a store outcome names both its entries, and a store
 pair that no outcome names is never a divergence. The look-ahead
 read and the reread with one bubble work for pairs as in split mode, so three
@@ -562,6 +563,21 @@ in the load/store unit cannot hold it back. Such a pair operation would
 otherwise never meet its other copy in the unit, because the other copy holds
 a different instruction. Only a retirement stop or a flush that is already
 requested delays the report.
+
+Copies that agree on PC and word can still differ in whether the access is a
+pair operation, for example when an upset changes one copy's address register
+after its producer retired, so that one copy reads the device region and the
+other ordinary memory. The copy whose access is ordinary completes, or
+completes with an exception, while the other copy waits for it in the
+load/store unit. A head pair is therefore also a divergence when one copy is
+complete and the other copy's head waits in the load/store unit as a pair
+operation that is not performed. It is reported in the same way, with no field
+group set in its syndrome. The load/store unit tells the reorder buffer on
+``pair_wait`` which copies hold a waiting pair operation, and the rule is not
+applied while either thread has a performed access pending, because the
+response of a performed pair completes copy 0 one cycle before copy 1. A pair
+operation whose other copy has not reached the unit yet is not a divergence,
+because that copy is incomplete too.
 
 Traps, interrupts, ``mret``, ``wfi``, ``fence``, ``fence.i`` and the refetch
 after a CSR instruction or atomic are decided once for the pair, with thread
@@ -738,7 +754,11 @@ codeword (Hamming over the fields plus an overall parity bit). A head that
 is sent is therefore copied already, or at its first clean read after the
 send. A kept head retires from its copy, and its own entry
 is no longer checked for the copied fields, so an upset of the entry after the
-copy cannot reach the committed maps or the free list.
+copy cannot reach the committed maps or the free list. In redundant mode the
+comparator does not compare a kept pair again, neither early nor once both
+copies are complete. The load/store unit compared the pair before sending it,
+with both PCs equal to the architectural PC, and the pair retires from its two
+copies when its response has completed both entries.
 
 =====================  ==========================================================
 Copied field           Use at the retirement of a kept access
@@ -856,7 +876,10 @@ Divergence                  6:0       Pair entry (index in partition 0)
                                       agree)
                             11:10     Slot in the retire group
                             12 to 15  Field groups that differ: instruction,
-                                      next PC, destination, exception
+                                      next PC, destination, exception (all 0
+                                      with bit 9 clear: one copy waits as a
+                                      pair operation while the other is
+                                      complete)
 ==========================  ========  ==========================================
 
 The rebuild takes 190 cycles at full size: 62 to scrub both committed maps,

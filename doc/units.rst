@@ -419,6 +419,9 @@ Input                      Use in redundant mode
 ``store_view_i``           Compared in ``_cm1``, and the registered outcome that
                            names the slot's stores decides in ``_cm2``
 ``retire_stop_i``          Either thread's bit stops the pair
+``pair_wait_i``            A copy whose bit is set while the other copy's head
+                           is complete diverges, unless a bit of
+                           ``performed_pending_i`` is set
 =========================  ====================================================
 
 Traps, interrupts, ``mret`` and the refetch after a serializing instruction
@@ -431,9 +434,14 @@ it. A divergence is reported on ``err_o`` with ``ERR_DIVERGENCE`` and thread
 0, with the syndrome given in the specification, and neither copy retires
 until the recovery flush arrives. The comparator flags come from flops
 (``bsm_rob_compare``), so redundant mode adds no wide comparison to ``_cm2``.
-The bound checker asserts that two valid heads of a pair that carry no refetch
-mark, pass their parity check and differ in PC or word are flushed within
-eight cycles unless retirement is stopped.
+The comparison of ``pair_wait_i`` is made in ``_cm1`` and registered with
+the other flags. A kept pair is not compared, and retires from its copies once
+both entries are complete. The bound checker asserts that two valid heads of a
+pair that carry no refetch mark, pass their parity check and differ in PC or
+word are flushed within eight cycles unless retirement is stopped, that the
+same holds for a pair that agrees while one copy is complete and the other
+waits as a pair operation, and that a kept pair is never reported as
+divergent.
 
 Store comparison
 ----------------
@@ -538,6 +546,10 @@ Signal                      From                    To                   Meaning
 ``arch_pc``                 ``bsm_rob``             ``bsm_lsu``          Architectural PC, checked before a
                                                                          performed access leaves
 ``csr_err``                 ``bsm_csr``             ``bsm_redundancy``   Operands of a paired CSR access differ
+``pair_wait``               ``bsm_lsu``             ``bsm_rob``          In redundant mode, an AMO, LR, SC or
+                                                                         device access of the thread waits at
+                                                                         its head for the other copy. From a
+                                                                         flop, one cycle after the head state
 ``performed_next``          ``bsm_lsu``             ``bsm_redundancy``   ``performed_pending`` of the next cycle
 ``flush_keep``              ``bsm_redundancy``      rename, ROB          With a recovery broadcast: the thread's
                                                                          performed access stays at its head, and
