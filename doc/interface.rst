@@ -243,13 +243,18 @@ Each interrupt input is synchronized by two flops before it is seen in
 sensitive: software must clear the source. An interrupt is taken at an
 instruction boundary when it is pending in ``mip``, enabled in ``mie`` and
 globally enabled (``mstatus.MIE`` in M mode, always in U mode). External has
-priority over software, and software over timer. No interrupt is taken while
-an AMO, SC or device access of the thread waits for its response.
+priority over software, and software over timer. No interrupt is taken from
+the cycle in which an AMO, SC or device access of the thread (or an LR of a
+redundant pair) is performed, when its request enters the data port's
+register, until the access retires.
 
 An interrupt that is pending in ``mip`` and enabled is taken within 64 cycles
 of the cycle in which it appears in ``mip``, except while a mode switch or a
-fatal stop holds interrupts. The bound covers a
-30-cycle data miss of an AMO, SC or device access. In redundant mode the pair
+fatal stop holds interrupts. The bound covers one 30-cycle data miss of an
+AMO, SC or device access. Device loads and stores retire without a refetch,
+so a run of them holds a pending interrupt for each access in turn, and two
+or more missing device accesses in a row can take it past the bound. In
+redundant mode the pair
 takes an interrupt on thread 0's lines, both copies at the same instruction.
 A mode switch holds interrupts from the cycle after the access phase of its
 ``MODE`` write, in which ``STATUS`` bit 2 is set, until bit 2 clears, except

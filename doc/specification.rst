@@ -334,11 +334,11 @@ build whose partitions are not multiples of three, such as the small build of
 the proofs, keeps a single bank.
 
 Exceptions and interrupts are taken at the head. An instruction that traps
-does not retire. Interrupts are taken only at a retirement boundary, never
-while an AMO, SC or device access of the thread waits for its response, and
-with external before software before timer. The wait starts in the cycle in
-which the access is performed, so an interrupt that becomes pending in that
-cycle is taken after the access has retired.
+does not retire. Interrupts are taken only at a retirement boundary, with
+external before software before timer, and never from the cycle in which an
+AMO, SC or device access of the thread (or an LR of a redundant pair) is
+performed until the access retires. An interrupt that becomes pending in the
+performing cycle is therefore taken after the access has retired.
 
 CSR instructions, AMOs, LR, SC, ``fence``, ``fence.i``, ``ecall``,
 ``ebreak``, ``mret``, ``wfi`` and every device-region access execute only at
