@@ -339,10 +339,9 @@ rules and run times of the protocol models are given in the specification
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- A W1C write of an `ERR_STATUS` bit whose setup phase is one cycle before the
-  cycle in which an error report of that kind reaches the controller clears
-  the bit that the report sets, where the interface requires that it stays
-  set. The redundancy unit testbench fails 12 checks on it, one for each
-  kind, so `make unit-tests` fails, and every redundancy mutant counts as
-  killed until it is mended. `make coverage`, which runs the same testbench,
-  was not run on this change.
+- Device loads and stores retire without a refetch, so a run of them holds a
+  pending interrupt for each access in turn. Two or more device accesses in
+  a row that each wait for a 30-cycle answer can take an interrupt past the
+  bound of 64 cycles from `mip`, which the interface states. No run measures
+  it. The load/store unit could instead leave a head device access unsent
+  while its thread has an interrupt to take, which was not built.
