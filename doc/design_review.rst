@@ -11,7 +11,11 @@ FE-1 on the reorder buffer and FE-2 to FE-5 on the front end. TS-1 is the
 clock miss that those revisions address. The corner cases that the
 requirements name are listed as CC-1 to
 CC-6 with the runs that reach them, and IR-1 is the fault that the runs of
-CC-5 found in the built rule.
+CC-5 found in the built rule. The rule changes after release 1.0 (the
+interrupt hold in the performing cycle and at a moving architectural PC, the
+pair interrupt at a head that differs in completeness, and the comparison of
+the head pair before it completes) were reviewed in the same way and added
+PR-1 to PR-5.
 
 The table gives the fix that the specification now contains and the test or
 run that covers it. Where a case is covered only in part, or a covering run
@@ -620,3 +624,61 @@ too.
        the redirect block queued 4 cycles after the kill, and a guess killed
        with its target on the port 6 cycles after the kill when the redirect
        block exits taken).
+   * - PR-1
+     - The interrupt hold was written as lasting while the access waits for
+       its response. Between the response and the access's retirement an
+       interrupt would then trap at the complete access, and a device load
+       or SC would be sent a second time after ``mret``.
+     - High
+     - The hold lasts from the performing cycle until the access retires
+       (``performed_pending`` is cleared by the retirement), and the
+       interface and the specification now say so.
+     - ``irq_device``, ``irq_device_store``, ``irq_device_amo`` and
+       ``irq_device_sc`` in both modes, whose access monitor fails an
+       interrupt between the request and the retirement.
+   * - PR-2
+     - Device stores S1 and S2 in a row, each answered after 30 cycles. The
+       interrupt that appears in ``mip`` as S1 is performed waits for S1 and
+       then for S2, which the unit chooses in the first cycle in which the
+       reorder buffer could take the interrupt, and is taken about 68 cycles
+       after it appeared.
+     - Medium
+     - None built. The interface states that the bound covers one such
+       access and that a run of them can exceed it. A fix would let the
+       load/store unit leave a head device access unsent while its thread has
+       an interrupt to take. Listed in the README's known issues.
+     - No run.
+   * - PR-3
+     - The interrupt hold named AMOs, SCs and device accesses, but a paired
+       LR is performed too, and a trap decided in its performing cycle would
+       have removed a pair whose response still writes both copies.
+     - High
+     - The hold covers every access that sets ``performed_pending``, the
+       paired LR included, and the documents name it.
+     - ``irq_device_sc_red`` (LR and SC of a pair under the interrupt sweep)
+       and the reorder-buffer checker's ``a_irq_performing`` in every
+       top-level run.
+   * - PR-4
+     - Copies that agree on PC and word differ in whether a load is a device
+       access, because an upset changed one copy's address register. The
+       device copy waits for its other copy, the ordinary copy completes, and
+       the pair waits until the watchdog, or for ever with ``WATCHDOG`` at 0.
+     - High
+     - The load/store unit reports from a flop which copy waits at its head
+       as a pair operation. A head pair that agrees on PC and word, is
+       complete in one copy and waits as a pair operation in the other is a
+       divergence.
+     - The ``addr_device_*`` runs, which flip one copy's base address of a
+       device load or store, and the reorder-buffer checker's
+       ``a_head_pair_waits_alone``.
+   * - PR-5
+     - An upset of the PC of one copy's kept entry, after a recovery kept a
+       performed pair, would be reported as a divergence before the rebuild,
+       start no recovery, and leave the kept pair unretired for ever.
+     - Medium
+     - A kept pair is not compared again, because the load/store unit
+       compared it before it was sent, and it retires from its protected
+       copies.
+     - The reorder-buffer checker's ``a_kept_pair_not_compared`` in every
+       top-level run, and ``upset_kept_amo_red``. The upset was not
+       reproduced as a hang on the tree before the change.
