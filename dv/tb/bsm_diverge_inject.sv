@@ -32,6 +32,7 @@ module bsm_diverge_inject
     UNIT_BRANCH,
     UNIT_STORE,
     UNIT_STORE_DATA,
+    UNIT_ADDRESS,
     UNIT_MISPREDICT
   } unit_e;
 
@@ -71,6 +72,15 @@ module bsm_diverge_inject
   int unsigned store_divergences;
   int unsigned other_divergences;
 
+  // Address faults, the divergence reports they gave and the longest wait
+  // from a hit to its replay or to the fatal stop
+  localparam int unsigned ADDRESS_WAIT_BOUND = 300;
+  int unsigned wait_divergences;
+  int unsigned field_divergences;
+  logic address_waiting;
+  longint unsigned address_cycle;
+  longint unsigned longest_wait;
+
   // Store under corruption
   logic store_active;
   int unsigned store_index;
@@ -106,6 +116,11 @@ module bsm_diverge_inject
     store_active = 1'b0;
     store_divergences = 0;
     other_divergences = 0;
+    wait_divergences = 0;
+    field_divergences = 0;
+    address_waiting = 1'b0;
+    address_cycle = 0;
+    longest_wait = 0;
     if ($value$plusargs("DIVERGE=%s", text)) begin
       position = 0;
       for (int i = 0; i <= text.len(); i++) begin
@@ -124,6 +139,7 @@ module bsm_diverge_inject
         "branch": unit = UNIT_BRANCH;
         "store": unit = UNIT_STORE;
         "storedata": unit = UNIT_STORE_DATA;
+        "address": unit = UNIT_ADDRESS;
         "mispredict": unit = UNIT_MISPREDICT;
         default: $fatal(1, "+DIVERGE unit %s is not known", fields[0]);
       endcase
@@ -206,8 +222,10 @@ module bsm_diverge_inject
     end
   end
 
-  // Fail a run whose +EXPECT_MEET thread never met a divergence report, or a
-  // store-data run whose fault the comparator did not report as a store
+  // Fail a run whose +EXPECT_MEET thread never met a divergence report, a
+  // store-data run whose fault the comparator did not report as a store, or
+  // an address run whose fault was not reported as a waiting pair operation
+  // in time
   function automatic int unsigned report();
     int thread;
     if (unit == UNIT_STORE_DATA) begin
@@ -218,6 +236,21 @@ module bsm_diverge_inject
       end
       $display("diverge: %0d store-data hits gave %0d store divergence reports", hits,
                store_divergences);
+    end
+    if (unit == UNIT_ADDRESS) begin
+      if (hits == 0 || wait_divergences == 0 || field_divergences != 0) begin
+        $display("CHECK FAILED: %0d address hits gave %0d pair-wait and %0d other divergence reports",
+                 hits, wait_divergences, field_divergences);
+        return 1;
+      end
+      if (address_waiting || longest_wait > ADDRESS_WAIT_BOUND) begin
+        $display("CHECK FAILED: an address fault waited %0d cycles for its replay, bound %0d%s",
+                 address_waiting ? cycle - address_cycle : longest_wait, ADDRESS_WAIT_BOUND,
+                 address_waiting ? ", and never ended" : "");
+        return 1;
+      end
+      $display("diverge: %0d address hits gave %0d pair-wait divergence reports, longest wait %0d cycles",
+               hits, wait_divergences, longest_wait);
     end
     if (!$value$plusargs("EXPECT_MEET=%d", thread)) return 0;
     if (thread < 0 || thread >= NUM_THREADS || thread_meets[thread] == 0) begin
@@ -457,6 +490,78 @@ module bsm_diverge_inject
         @(posedge clk_i);
         #1;
         ->exec_release;
+      end
+    end
+  end
+
+  // Wrong base address of one copy's load or store, flipped on the load/store
+  // port's operand as the access enters address generation
+  always @(negedge clk_i) begin
+    if (armed() && unit == UNIT_ADDRESS) begin
+      exec_t [NUM_ISSUE_PORTS-1:0] issued;
+      logic [XLEN-1:0] pc;
+      issued = exec_i;
+      pc = issued[STORE_PORT].payload.pc;
+      if (issued[STORE_PORT].valid === 1'b1 && issued[STORE_PORT].payload.thread === target_thread &&
+          issued[STORE_PORT].payload.fu inside {FU_LOAD, FU_STORE} && (!pc_given || pc == target_pc) &&
+          (!range_given || (pc >= range_low && pc < range_high)) &&
+          (hits == 0 || pc == target_pc)) begin
+        issued[STORE_PORT].src1 = issued[STORE_PORT].src1 ^ flip_mask;
+        if (hits == 0) begin
+          target_pc = pc;
+          bsm_mode_model_pkg::model.fault(
+              persistent ? bsm_mode_model_pkg::FAULT_PERSISTENT :
+                                          bsm_mode_model_pkg::FAULT_TRANSIENT,
+              pc);
+        end
+        hits++;
+        bsm_mode_model_pkg::model.injections++;
+        address_waiting = 1'b1;
+        address_cycle = cycle;
+        $display("diverge %0d: thread %0d %s pc %h entry %0d base %h flipped, hit %0d", cycle,
+                 target_thread, issued[STORE_PORT].payload.fu == FU_STORE ? "store" : "load", pc,
+                 issued[STORE_PORT].payload.rob_idx, issued[STORE_PORT].src1, hits);
+        exec_value = issued;
+        ->exec_force;
+        @(posedge clk_i);
+        #1;
+        ->exec_release;
+      end
+    end
+  end
+
+  // Time each address fault to its replay or to the fatal stop
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && unit == UNIT_ADDRESS && address_waiting &&
+        ((fault_event_valid_i === 1'b1 && fault_event_class_i == EVENT_REPLAY) ||
+         fault_fatal_i === 1'b1)) begin
+      address_waiting = 1'b0;
+      if (cycle - address_cycle > longest_wait) longest_wait = cycle - address_cycle;
+      $display("diverge %0d: %s %0d cycles after the address fault", cycle,
+               fault_fatal_i === 1'b1 ? "fatal stop" : "replay", cycle - address_cycle);
+    end
+  end
+
+  // Sort the divergence reports of an address fault. A copy that waits as a
+  // pair operation against a complete copy is reported by the reorder buffer
+  // with syndrome bits 15:12 and 9 clear. Any other report counts against it.
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && unit == UNIT_ADDRESS) begin
+      if (rob_err_i.valid === 1'b1 && rob_err_i.kind == ERR_DIVERGENCE) begin
+        if (rob_err_i.syndrome[15:12] == '0 && !rob_err_i.syndrome[9]) begin
+          wait_divergences++;
+          $display("diverge %0d: pair-wait divergence reported, syndrome %h", cycle,
+                   rob_err_i.syndrome);
+        end else begin
+          field_divergences++;
+          $display("diverge %0d: divergence reported with a field group, syndrome %h", cycle,
+                   rob_err_i.syndrome);
+        end
+      end
+      if ((lsu_err_i.valid === 1'b1 && lsu_err_i.kind == ERR_DIVERGENCE) ||
+          (csr_err_i.valid === 1'b1 && csr_err_i.kind == ERR_DIVERGENCE)) begin
+        field_divergences++;
+        $display("diverge %0d: divergence reported outside the reorder buffer", cycle);
       end
     end
   end

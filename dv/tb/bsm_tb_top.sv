@@ -133,6 +133,10 @@ module bsm_tb_top;
   int unsigned patch_replays;
   int unsigned patch_syndromes;
 
+  // Syndrome bits that must be clear after every replay
+  logic [15:0] replay_clear_bits;
+  logic replay_clear_given;
+
   // Clock
   initial clk = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
@@ -533,6 +537,8 @@ module bsm_tb_top;
     patch_waiting = 1'b0;
     patch_replays = 0;
     patch_syndromes = 0;
+    replay_clear_bits = '0;
+    replay_clear_given = $value$plusargs("SYNDROME_CLEAR=%h", replay_clear_bits);
     read_mode_writes();
     boot_addr[0] = 64'h8000_0000;
     boot_addr[1] = 64'h8040_0000;
@@ -726,24 +732,27 @@ module bsm_tb_top;
     end
   end
 
-  // Check the syndrome of each replay of a patched run. The read waits for
-  // the bus, so no replay goes unchecked.
+  // Check the syndrome of each replay of a patched run, or of a run that
+  // names syndrome bits to be clear. The read waits for the bus, so no replay
+  // goes unchecked.
   initial begin
     logic [APB_DATA_W-1:0] syndrome;
     logic error;
     forever begin
       @(posedge clk);
-      if (rst_n && u_imem.patch_given && fault_event_valid === 1'b1 &&
+      if (rst_n && (u_imem.patch_given || replay_clear_given) && fault_event_valid === 1'b1 &&
           fault_event_class == EVENT_REPLAY) begin
         apb_transfer(1'b0, REG_ERR_SYNDROME, '0, syndrome, error);
         patch_syndromes++;
-        $display("patch: ERR_SYNDROME %h at cycle %0d", syndrome, cycle);
+        $display("%s: ERR_SYNDROME %h at cycle %0d", u_imem.patch_given ? "patch" : "replay", syndrome,
+                 cycle);
         if (error !== 1'b0 || syndrome[31] !== 1'b1 || syndrome[19:16] !== ERR_DIVERGENCE ||
-            syndrome[20] !== 1'b0 || (syndrome[15:0] & patch_syndrome_bits) !== patch_syndrome_bits)
+            syndrome[20] !== 1'b0 || (syndrome[15:0] & patch_syndrome_bits) !== patch_syndrome_bits ||
+            (syndrome[15:0] & replay_clear_bits) !== '0)
         begin
-          check_failed($sformatf(
-                       "ERR_SYNDROME %h after a patched replay, expected a valid divergence of thread 0 with bits %h",
-                       syndrome, patch_syndrome_bits));
+          check_failed($sformatf({"ERR_SYNDROME %h after a replay, expected a valid divergence of ",
+                                  "thread 0 with bits %h set and bits %h clear"},
+                                 syndrome, patch_syndrome_bits, replay_clear_bits));
         end
       end
     end
@@ -1013,6 +1022,11 @@ module bsm_tb_top;
       failures++;
     end
 
+    if (replay_clear_given && patch_syndromes != fault_events[EVENT_REPLAY]) begin
+      $display("CHECK FAILED: %0d of %0d replay syndromes read", patch_syndromes,
+               fault_events[EVENT_REPLAY]);
+      failures++;
+    end
     if (u_imem.patch_given) begin
       $display("patch: %0d patched answers, %0d replays, %0d syndromes read, last retirement at cycle %0d",
                u_imem.patch_hits, patch_replays, patch_syndromes, last_retire_cycle);
