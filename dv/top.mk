@@ -295,6 +295,27 @@ TOP_ARGS_patch_amo_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP
 TOP_ARGS_patch_fence_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_FENCE)) \
                                    +MODE_AFTER_FATAL=2
 
+# Device accesses of patch_pairops whose base address is flipped in one copy
+# as it enters address generation (+DIVERGE=address). Bits 31 and 28 and 21
+# move DEVICE_BASE into the data region of hart 0, so the flipped copy's
+# access is ordinary and completes while the other copy waits as a pair
+# operation. The watchdog is off, so only the pair-wait rule ends the wait,
+# and its syndrome names no field group and not the store views.
+TOP_ADDRESS_SITES := device_load device_store
+TOP_ADDRESS := $(foreach site,$(TOP_ADDRESS_SITES),addr_$(site)_t0 addr_$(site)_t1) \
+               addr_device_load_persistent
+TOP_TESTS += $(TOP_ADDRESS)
+
+TOP_ADDRESS_MASK := 90200000
+top_address = +DIVERGE=address:$(1) +DIVERGE_MASK=$(TOP_ADDRESS_MASK) \
+              +DIVERGE_PC=$(call top_symbol,patch_pairops,site_$(2))
+TOP_ADDRESS_ARGS := $(TOP_MODE_LIMIT) +RESTART_BOUND +SYNDROME_CLEAR=f200
+$(foreach test,$(TOP_ADDRESS),$(eval TOP_PROGRAM_$(test) := patch_pairops))
+$(foreach site,$(TOP_ADDRESS_SITES),$(foreach thread,0 1,$(eval TOP_ARGS_addr_$(site)_t$(thread) = \
+  $$(TOP_ADDRESS_ARGS) $$(call top_address,$(thread),$(site)))))
+TOP_ARGS_addr_device_load_persistent = $(TOP_ADDRESS_ARGS) \
+                                       $(call top_address,1:persistent,device_load) +MODE_AFTER_FATAL=2
+
 # Recoveries raised in the cycle in which an AMO or an error device load is
 # accepted. The _held runs count the replay bound from the response, which a
 # restart ahead of the response meets at once.

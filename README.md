@@ -44,7 +44,7 @@ exercise it (`dv/README.rst` describes every run).
 | Split mode with two harts, each with its own M and U modes, CSRs and interrupts | `smt_sort_crc`, `smt_matmul_listwalk`, `random_1` to `random_12`, `shared_mp`, `shared_corr`, `shared_lrsc`, `interrupts_hart1` |
 | Split mode with thread 1 parked, thread 0 taking every resource | `parked_sort`, `parked_crc`, `parked_matmul`, `parked_listwalk`, `rob_cap_parked` |
 | Redundant mode: both threads run one program as two copies with their own mappings and physical registers | `red_sort`, `red_crc`, `red_matmul`, `red_listwalk`, `red_random_1` to `red_random_4`, `red_order`, `privilege_red`, `lrsc_refetch_red` |
-| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `diverge_irq_0` to `diverge_irq_3`, `patch_pairops`, the eight `patch_<site>_t<n>` runs, `patch_fence`, `patch_fence_i`, `patch_csr_write`, `patch_ecall`, `patch_amo_persistent`, `patch_fence_persistent` |
+| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `diverge_irq_0` to `diverge_irq_3`, `patch_pairops`, the eight `patch_<site>_t<n>` runs, `patch_fence`, `patch_fence_i`, `patch_csr_write`, `patch_ecall`, `patch_amo_persistent`, `patch_fence_persistent`, `addr_device_load_t0`, `addr_device_load_t1`, `addr_device_store_t0`, `addr_device_store_t1`, `addr_device_load_persistent` |
 | Store comparison from registers: the views of each thread's two oldest unretired stores are compared in `_cm1`, and an outcome is used only for the store it names | `red_store_pairs`, `diverge_store_pairs` |
 | Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order`, `patch_amo_or` |
 | Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost and no store sent twice | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_irq_pending`, `switch_irq_pending_split`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11` |
