@@ -8,8 +8,9 @@ redundant pair whose results a commit comparator checks before they retire,
 and software switches between the two through an APB register without a
 reset.
 
-This is release 1.0. The figures below were measured on its tree, and the
-known issues at the end list every target that it misses.
+This is release 1.0 with the mends listed under Changes since release 1.0.
+The figures below were measured on this tree, and the known issues at the
+end list every target that it misses.
 
 ```
             +-------------------------- bsm_core ---------------------------+
@@ -113,56 +114,76 @@ must fail. The product never contains them.
 
 Each figure was measured with the make target named beside it, on the
 full-size build. The rows that `.ci/run` measures come from its run on
-release 1.0 (commit `7de9e10`), and the later commits change documents only. The
-layouts, the synthesis, the netlist simulation, the upset campaigns and the
-window runs of `make throughput`, `make ipc` and `make red-ipc` ran on
-earlier commits whose files in `rtl/` equal the release's (`syn/README.rst`
-and `dv/README.rst` name them). The constraints, port delays, clock and
-layout settings in `syn/` are unchanged from the tree before this release.
+commit `e7801c1`, and the later commits change documents only. The layouts,
+the synthesis, the netlist simulation, the upset campaigns and the window
+runs of `make throughput`, `make ipc` and `make red-ipc` ran on commits whose
+files in `rtl/` equal this tree's (`syn/README.rst` and `dv/README.rst` name
+them). The protocol models were run on release 1.0 and not again, because
+nothing that they model changed. The constraints, port delays and clock in
+`syn/` are those of release 1.0, and the layout adds one hook that moves the
+fetch unit's counter table macro off the M5 tracks (`syn/README.rst`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
-| Unit testbenches | all pass | 12 of 12 pass in `.ci/run`, the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
+| Unit testbenches | all pass 12 of 12 pass in `.ci/run` (19 runs), the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant | all pass | 170 of 170 pass in `.ci/run` | `make test-top` |
+| Top-level programs, split and redundant | all pass | 221 of 221 pass in `.ci/run` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.540 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.821, 1.105, 0.958, 0.689 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,400 detected, 599 masked, 21 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,379 detected, 640 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run, and no upset is on either miss list | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles for the first thread in both modes, and 7 for the later one in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,241 in redundant mode, 20 of each with every fetch missing | `make upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -18.4 ps (missed), from a fetch queue's head register through thread select's pop back into it (see Known issues) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -1,162.0 ps, 22,304 failing endpoints | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 766,317 and 126,835 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13. The least setup slack at WC is 54.0 ps (load/store unit) and the least hold slack at BC 15.2 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles from the error report at the redundancy controller to the first thread's request, which is one cycle after the `RECOVERY` or `REPLAY` pulse, in both modes, and 7 to the later thread's in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,241 in redundant mode, 20 of each with every fetch missing. The report comes one cycle after the detection, or two for an error that rename finds, so the first request comes at most 5 cycles after the detection | `make upsets` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -172.0 ps (missed), from the store queue's head to rename's free-list count, with every register kept (see Known issues) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -3,712.0 ps, 29,265 failing endpoints | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 770,638 and 130,879 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no safety register joined or dropped. The least setup slack at WC is 26.0 ps (load/store unit) and the least hold slack at BC 15.1 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,712 of 3,730) and 98.0% of branches (1,350 of 1,377), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 27 of the 28 cover points of the checkers are hit | `make coverage` |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,722 of 3,740) and 98.1% of branches (1,358 of 1,385), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
-| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6 | `make formal` |
+| Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6, in `.ci/run` | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted: `release_protocol` (13,106 states) and `retire_pipeline` (43,343 states) end with no error, and the faulted copies report a marked load retired and a compare group not at the head, each within 5 seconds | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 13.2 minutes on eight cores and 53.2 minutes held to two cores (`taskset -c 2,3`), within CI's limit of 120 minutes, each with every suite passing (368 passed, 0 failed). The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 14.0 minutes on eight cores, every suite passing (419 passed, 0 failed), with 109.7 minutes of processor time. It was not held to two cores on this tree, where release 1.0 took 53.2 minutes for 105.5 minutes of processor time. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
 rules and run times of the protocol models are given in the specification
 (Protocol models).
 
+## Changes since release 1.0
+
+- An interrupt is held in the cycle in which an AMO, SC or device access is
+  performed, not only from the next cycle on, so a device access is never
+  flushed after its request has entered the data port's register
+  (`irq_device` and its variants).
+- No interrupt is taken in a cycle in which a flush broadcast moves the
+  thread's or the pair's architectural PC, so a pair that takes an interrupt
+  pending through a switch to redundant mode gets thread 0's PC as `mepc` in
+  both contexts (`switch_irq_pending`).
+- A redundant pair takes an interrupt at its head pair as one decision, also
+  while its copies differ in completeness, so two divides that share the
+  divider no longer delay it past the bound (`irq_latency_div_red_1` to
+  `_8`).
+- The head pair is compared on PC and instruction word before it completes,
+  and a head pair that agrees on both but waits as a pair operation in one
+  copy only is a divergence, so a pair operation that one copy alone holds
+  is replayed instead of waiting for ever (`patch_*` and `addr_device_*`).
+  A pair kept by a recovery is not compared again.
+- An error report wins over a W1C clear of its `ERR_STATUS` bit in the same
+  cycle (redundancy unit testbench).
+- Synthesis keeps every register that logic reads, so both map copies, the
+  free-list and checkpoint registers and both rails of the fatal output stay
+  separate flops, and `make pnr` and `make synth` fail when a listed safety
+  register is joined or dropped (`syn/README.rst`, Safety registers).
+- The interface and the specification place the recovery, the kept access,
+  the APB write, the error report and the switch's interrupt hold in cycles,
+  and state the SC status, the data memory's reset, the exception codes of
+  LR, the unnamed register bits and `STATUS` after reset.
+
 ## Known issues
 
-- The figures of `make synth`, `make gate-sim` and the unit layouts under
-  Measured results come from release 1.0, whose synthesis joined registers
-  that the safety mechanisms duplicate: 111 bits of copy B of thread 1's
-  committed map went into copy A, and the fatal stop's complement rail into
-  its true rail, so that `fault_fatal_o` and `fault_fatal_n_o` came from one
-  flop. Synthesis now keeps every register that logic reads, and the layout
-  fails when a listed safety register is joined or dropped (`syn/README.rst`,
-  Safety registers). Under this policy the 12 units other than the reorder
-  buffer have been laid out again, and each has every net routed, no router
-  DRC violation, no negative slack at WC and BC and a passing equivalence
-  check. The reorder buffer, `make synth` and `make gate-sim` have not been
-  run again.
 - Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
   of 1.5 (`make throughput`). Two attempts were made on the decoupled front
   end: the front end itself, which left this pair at 1.371, and predictor
@@ -184,17 +205,21 @@ rules and run times of the protocol models are given in the specification
   raised parked matmul from 1.064 to 1.201 and redundant matmul only from
   0.738 to 0.781. Why redundant mode gains less was not measured.
 - The synthesis estimate of the layout of the whole core misses 425 MHz by
-  18.4 ps (`make synth`), after two attempts. The failing paths are the loop
-  from a fetch queue's head register through thread select's pop back into
-  the head's multiplexers (-18.4 ps and -13.3 ps for its two halves), and the
-  target queue's count and index ports (-9.4, -8.2 and -0.4 ps). Every unit
-  layout meets the clock at both corners, the fetch unit's with 254.2 ps of
-  setup slack at WC, so the miss is in the estimate's budget between the
-  fetch unit and thread select. The table and the candidate that was tried
-  and not kept are in `syn/README.rst` (Synthesis of the whole core). Before
-  repair the core misses by 1,162.0 ps (`make synth`, 22,304 failing
-  endpoints), a figure that times ideal clocks and wires from fan-out and
-  moves by 100 ps or more between runs of nearly the same tree.
+  172.0 ps (`make synth`). Synthesis now keeps every register that logic
+  reads, so that the registers that the safety mechanisms duplicate stay
+  apart, and the same tree without the two keep settings gave -25.6 ps. The
+  four worst paths run from the store queue's head to rename's free-list
+  count, from the fetch slots into the fetch queue, from the load/store
+  writeback into the multiplier, and inside the reorder buffer from
+  `flush_wait_q` to `parity_error_cm2_q`. Two attempts were made for release
+  1.0 at the fetch queue's loop, which then failed by 18.4 ps, and none at
+  the paths that the register policy adds. Every unit layout meets the clock
+  at both corners, the reorder buffer's with 114.0 ps of setup slack at WC,
+  so only the estimate of the whole core shows these paths. The
+  tables are in `syn/README.rst` (Synthesis of the whole core). Before repair
+  the core misses by 3,712.0 ps (`make synth`, 29,265 failing endpoints), a
+  figure that times ideal clocks and wires from fan-out and moves by 100 ps
+  or more between runs of nearly the same tree.
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
@@ -306,10 +331,14 @@ rules and run times of the protocol models are given in the specification
   the cycle in which a performed access moved the start of the bound
   (`make upsets`, `run_8`). The figure is printed only, and no check reads
   it.
-- One checker cover point is never hit in `make coverage`: line 240 of
-  `bsm_replay_restart_checker.sv`, a trap flush meeting a waiting restart,
-  which `recover_trap_restart` reaches in the simulator but which is not a
-  coverage run.
+- Three checker cover points are never hit in `make coverage`, because the
+  runs built to reach them are not coverage runs, and the simulator reports
+  no cover hits of its own: line 240 of
+  `bsm_replay_restart_checker.sv`, a trap flush meeting a waiting restart
+  (`recover_trap_restart`), and lines 378 and 404 of `bsm_rob_checker.sv`, a
+  head pair that differs in its word while one copy is incomplete (the
+  `patch_*` runs) and one that waits alone as a pair operation (the
+  `addr_device_*` runs).
 - The core keeps `menvcfg.FIOM` writable and makes `hpmcounter3` to `31`
   illegal in U mode, where Spike keeps FIOM at 0 and lets `mcounteren`
   enable those counters. The architecture leaves both open, so `privilege`,
