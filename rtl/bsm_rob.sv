@@ -98,10 +98,6 @@ module bsm_rob
   logic [GROUP_WIDTH-1:0] pair_ok_cm2_q;
   logic [GROUP_WIDTH-1:0] pair_diverge_cm2_q;
   logic [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_cm2_q;
-  // Unread, because a pair takes its interrupt whatever the completeness of its two heads
-  // verilator lint_off UNUSEDSIGNAL
-  logic head_complete_differs_cm2_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic pair_valid_cm2;
   logic [GROUP_WIDTH-1:0] pair_clean_cm2;
   logic [GROUP_WIDTH-1:0] pair_ok_cm2;
@@ -538,7 +534,6 @@ module bsm_rob
       .pair_ok_o              (pair_ok_cm2_q),
       .pair_diverge_o         (pair_diverge_cm2_q),
       .pair_diff_o            (pair_diff_cm2_q),
-      .head_complete_differs_o(head_complete_differs_cm2_q),
       .store_outcome_o        (store_outcome_cm2_q)
   );
 

@@ -15,7 +15,6 @@ module bsm_rob_compare
     output logic           [GROUP_WIDTH-1:0]                  pair_ok_o,
     output logic           [GROUP_WIDTH-1:0]                  pair_diverge_o,
     output logic           [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_o,
-    output logic                                              head_complete_differs_o,
     output store_outcome_t [STORE_VIEWS-1:0]                  store_outcome_o
 );
 
@@ -27,7 +26,6 @@ module bsm_rob_compare
   logic                                              head_differs;
   logic                                              head_waits_alone;
   logic                                              kept_pair;
-  logic                                              head_complete_differs;
   store_outcome_t [STORE_VIEWS-1:0]                  store_outcome;
 
   // Compare each slot of the two copies
@@ -93,9 +91,6 @@ module bsm_rob_compare
       diff[0][PAIR_DIFF_PC] = head_differs;
       pair_diverge[0] = both_present[0] && (head_differs || head_waits_alone);
     end
-
-    head_complete_differs = read_i[0][0].valid && read_i[1][0].valid &&
-        read_i[0][0].entry.result.complete != read_i[1][0].entry.result.complete;
   end
 
   // Compare the store views of both copies and register each outcome with the entries it
@@ -118,17 +113,15 @@ module bsm_rob_compare
   // Register the flags for the retire stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_ok_o               <= '0;
-      pair_diverge_o          <= '0;
-      pair_diff_o             <= '0;
-      head_complete_differs_o <= 1'b0;
-      store_outcome_o         <= '0;
+      pair_ok_o       <= '0;
+      pair_diverge_o  <= '0;
+      pair_diff_o     <= '0;
+      store_outcome_o <= '0;
     end else begin
-      pair_ok_o               <= pair_ok;
-      pair_diverge_o          <= pair_diverge;
-      pair_diff_o             <= diff;
-      head_complete_differs_o <= head_complete_differs;
-      store_outcome_o         <= store_outcome;
+      pair_ok_o       <= pair_ok;
+      pair_diverge_o  <= pair_diverge;
+      pair_diff_o     <= diff;
+      store_outcome_o <= store_outcome;
     end
   end
 
