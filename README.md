@@ -114,11 +114,12 @@ must fail. The product never contains them.
 
 Each figure was measured with the make target named beside it, on the
 full-size build. The rows that `.ci/run` measures come from its run on
-commit `e7801c1`, and the later commits change documents only. The layouts,
-the synthesis, the netlist simulation, the upset campaigns and the window
-runs of `make throughput`, `make ipc` and `make red-ipc` ran on commits whose
-files in `rtl/` equal this tree's (`syn/README.rst` and `dv/README.rst` name
-them). The protocol models were run on release 1.0 and not again, because
+commit `2248609`, and the later commits change documents only. The layouts,
+the synthesis and the netlist simulation ran on commits whose files in
+`rtl/` equal this tree's (`syn/README.rst` names them). The upset campaigns
+and the window runs of `make throughput`, `make ipc` and `make red-ipc` ran
+on commit `59ec5d4`, whose RTL differs from this tree's only by a flag of
+the reorder buffer that nothing read and a later commit removed. The protocol models were run on release 1.0 and not again, because
 nothing that they model changed. The constraints, port delays and clock in
 `syn/` are those of release 1.0, and the layout adds one hook that moves the
 fetch unit's counter table macro off the M5 tracks (`syn/README.rst`).
@@ -207,7 +208,7 @@ rules and run times of the protocol models are given in the specification
 - The synthesis estimate of the layout of the whole core misses 425 MHz by
   172.0 ps (`make synth`). Synthesis now keeps every register that logic
   reads, so that the registers that the safety mechanisms duplicate stay
-  apart, and the same tree without the two keep settings gave -25.6 ps. The
+  apart, and commit `59ec5d4` without the two keep settings gave -25.6 ps. The
   four worst paths run from the store queue's head to rename's free-list
   count, from the fetch slots into the fetch queue, from the load/store
   writeback into the multiplier, and inside the reorder buffer from
