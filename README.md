@@ -141,12 +141,12 @@ fetch unit's counter table macro off the M5 tracks (`syn/README.rst`).
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no safety register joined or dropped. The least setup slack at WC is 26.0 ps (load/store unit) and the least hold slack at BC 15.1 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,722 of 3,740) and 98.1% of branches (1,358 of 1,385), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,721 of 3,739) and 98.1% of branches (1,358 of 1,385), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6, in `.ci/run` | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted: `release_protocol` (13,106 states) and `retire_pipeline` (43,343 states) end with no error, and the faulted copies report a marked load retired and a compare group not at the head, each within 5 seconds | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 14.0 minutes on eight cores, every suite passing (419 passed, 0 failed), with 109.7 minutes of processor time. It was not held to two cores on this tree, where release 1.0 took 53.2 minutes for 105.5 minutes of processor time. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 16.1 minutes on eight cores, every suite passing (419 passed, 0 failed), with 120.5 minutes of processor time. It was not held to two cores on this tree, where release 1.0 took 53.2 minutes for 105.5 minutes of processor time. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
