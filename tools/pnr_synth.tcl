@@ -25,12 +25,6 @@ set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # with the reference register by register.
 set_design_rules -same_polarity
 
-# Keep every register that logic reads, equal and constant ones included. The
-# default policy joins the map copies and the fatal rails, which are equal or
-# complementary from reset on, and the equivalence check cannot tell.
-set_register_policy keep
-set_keep_registers
-
 set sources [list]
 foreach line [split [read [open $file_list]] "\n"] {
   set line [string trim $line]
@@ -39,6 +33,12 @@ foreach line [split [read [open $file_list]] "\n"] {
 read_rtl -top $top -define BSM_ASAP7_MACROS {*}$sources
 link_design $top
 read_sdc $constraints
+
+# Keep the unit's safety registers apart. Synthesis would otherwise join the
+# map copies and the fatal rails, which are equal or complementary from reset
+# on, and the equivalence check cannot tell.
+source [file join [file dirname [info script]] safety_keep.tcl]
+keep_safety_registers syn/safety_registers.txt [string range $top 4 end]
 
 # Write the reference for the equivalence check
 write_reference -findings $out_dir/ref.findings $out_dir/ref.v

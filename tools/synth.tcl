@@ -32,13 +32,13 @@ foreach define $defines { lappend define_args -define $define }
 # still optimised across the module borders.
 set_keep_hierarchy -all -across
 
-# Keep every register that logic reads, as pnr_synth.tcl does
-set_register_policy keep
-set_keep_registers
-
 read_rtl -top $top {*}$define_args {*}$sources
 link_design $top
 read_sdc $constraints
+
+# Keep the safety registers of every unit apart, as pnr_synth.tcl does
+source [file join [file dirname [info script]] safety_keep.tcl]
+keep_safety_registers syn/safety_registers.txt ""
 
 synthesize
 report_worst_slack -max > $out_dir/worst_slack.rpt
