@@ -45,6 +45,7 @@ module bsm_lsu_pair
   logic [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_idx_q;
   logic [NUM_THREADS-1:0] checked;
   logic pair_go;
+  logic pair_flushed;
   logic pair_mismatch;
   logic release_match;
   logic release_mismatch;
@@ -133,6 +134,11 @@ module bsm_lsu_pair
 
   assign pair_wait_o = pair_wait_q;
 
+  // Drop the pair checks of a cycle whose flush removes a copy. What they
+  // compared is gone, and a fault latched then would hold the refetched pair
+  // for ever.
+  assign pair_flushed = cfg_change_i || flush_i[0].kill_all || flush_i[1].kill_all;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       checked[t] = present[t] && pc_ok_q[t] && lq_head_valid_i[t] == lq_valid_q[t] &&
@@ -140,7 +146,7 @@ module bsm_lsu_pair
           sq_device_idx_i[t] == sq_idx_q[t];
     end
     pair_go = redundant_i && &checked && !pair_fault_q;
-    pair_mismatch = pair_go && !pair_match_q;
+    pair_mismatch = pair_go && !pair_match_q && !pair_flushed;
   end
 
   // Choose the head access that may take the port
@@ -150,7 +156,7 @@ module bsm_lsu_pair
     head_is_sq_o  = 1'b0;
     sc_fail_o     = 1'b0;
     if (redundant_i) begin
-      sc_fail_o = pair_go && pair_match_q && sc_uncovered_q;
+      sc_fail_o = pair_go && pair_match_q && sc_uncovered_q && !pair_flushed;
       head_ready_o[0] = pair_go && pair_match_q && !sc_uncovered_q && &sq_drained_i;
       head_is_sq_o = !lq_head_valid_i[0];
     end else begin
@@ -188,10 +194,8 @@ module bsm_lsu_pair
       pair_fault_q <= 1'b0;
       release_fault_q <= 1'b0;
     end else begin
-      if (pair_mismatch) pair_fault_q <= 1'b1;
-      else if (cfg_change_i || flush_i[0].kill_all || flush_i[1].kill_all) begin
-        pair_fault_q <= 1'b0;
-      end
+      if (pair_flushed) pair_fault_q <= 1'b0;
+      else if (pair_mismatch) pair_fault_q <= 1'b1;
       if (release_mismatch) release_fault_q <= 1'b1;
     end
   end
