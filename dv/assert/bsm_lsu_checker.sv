@@ -56,7 +56,10 @@ module bsm_lsu_checker
     input logic                                          late_valid,
     input id_entry_t                                     late_entry,
     input logic          [NUM_THREADS-1:0]               pair_wait_o,
-    input logic          [NUM_THREADS-1:0]               head_present
+    input logic          [NUM_THREADS-1:0]               head_present,
+    input logic                                          cfg_change,
+    input logic                                          pair_fault,
+    input err_t                                          pair_report
 );
 
   localparam int MarkValid = LQ_IDX_W;
@@ -73,6 +76,8 @@ module bsm_lsu_checker
   logic [NUM_THREADS-1:0] idle_now;
   logic [LQ_ENTRIES-1:0] lq_answered;
   logic [NUM_THREADS-1:0][LQ_CNT_W-1:0] lq_valid_count;
+  logic pair_flush;
+  logic pair_diverged;
 
   assign any_flush = flush_i[0].valid || flush_i[1].valid;
 
@@ -380,6 +385,20 @@ module bsm_lsu_checker
       pair_accept |-> &head_present)
   else $error("pair operation sent while only one copy waited");
 
+  // Clear the pair fault with every flush that removes a copy, and raise no
+  // divergence report from a pair check of that cycle
+  assign pair_flush = cfg_change || flush_i[0].kill_all || flush_i[1].kill_all;
+  assign pair_diverged = pair_report.valid && pair_report.kind == ERR_DIVERGENCE;
+
+  a_pair_fault_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_flush |=> !pair_fault)
+  else $error("pair fault held across a flush that removed a copy");
+
+  a_pair_report_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_flush && !pair_diverged |=> !pair_diverged)
+  else $error("divergence reported from a pair check that a flush removed");
+
   c_pair_wait_one_copy :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $onehot(pair_wait_o));
 
@@ -436,5 +455,8 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .late_valid(u_wb.late_valid_q),
     .late_entry(u_wb.late_entry_q),
     .pair_wait_o,
-    .head_present(u_pair.present)
+    .head_present(u_pair.present),
+    .cfg_change,
+    .pair_fault(u_pair.pair_fault_q),
+    .pair_report(u_pair.own_err_q)
 );

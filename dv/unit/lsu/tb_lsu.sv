@@ -1977,6 +1977,101 @@ module tb_lsu;
     d_finish();
   endtask
 
+  // Issue both copies of a device store pair at slot 0, a cycle apart
+  task automatic d_device_store_pair(logic [NUM_THREADS-1:0] issue,
+                                     logic [NUM_THREADS-1:0][XLEN-1:0] addr,
+                                     logic [NUM_THREADS-1:0][XLEN-1:0] data,
+                                     ref int index[NUM_THREADS]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (issue[t]) d_dispatch(t, 0, OP_STORE, SIZE_D, '0, index[t]);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (issue[t]) begin
+        d_exec(t, 0, OP_STORE, AMO_ADD, index[t], addr[t], data[t], SIZE_D, '0, 0);
+        d_step();
+      end
+    end
+  endtask
+
+  // A flush broadcast in the cycle of the unit's own check of a differing pair
+  // removes what was compared. Neither a fault nor a report may outlive it,
+  // and the agreeing pair that follows must go out once.
+  task automatic d_case_mismatch_flush();
+    int index[NUM_THREADS];
+    int check_step;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [NUM_THREADS-1:0] flushed;
+    logic [NUM_THREADS-1:0][XLEN-1:0] good_addr;
+    logic [NUM_THREADS-1:0][XLEN-1:0] good_data;
+    logic [NUM_THREADS-1:0][XLEN-1:0] bad_addr;
+    logic [NUM_THREADS-1:0][XLEN-1:0] bad_data;
+    good_addr = {DEVICE_BASE + 64'h410, DEVICE_BASE + 64'h410};
+    good_data = {64'd5, 64'd5};
+    bad_addr = {DEVICE_BASE + 64'h418, DEVICE_BASE + 64'h410};
+    bad_data = {64'd5, 64'd9};
+
+    // Find the cycle of the check from the report of a run without a flush
+    d_start("device store pair mismatch", CFG_REDUNDANT);
+    d_device_store_pair('1, bad_addr, good_data, index);
+    check_step = -1;
+    for (int s = 0; s < 20 && check_step < 0; s++) begin
+      d_step();
+      if (d_count_errors(ERR_DIVERGENCE) != 0) check_step = s - 1;
+    end
+    check(check_step >= 0, "no divergence report for device stores whose addresses differ");
+    $display("[%0d] directed %s: checked %0d cycles after the second copy", cycle, d_name,
+             check_step);
+    check(d_requests.size() == 0, "a device store pair whose addresses differ was sent");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_RECOVERY;
+    end
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+    if (check_step < 0) return;
+
+    // Flush both copies, then copy 0 alone, then copy 1 alone, in that cycle
+    for (int variant = 0; variant < 3; variant++) begin
+      flushed = variant == 0 ? 2'b11 : variant == 1 ? 2'b01 : 2'b10;
+      d_start($sformatf("pair check in the cycle of a flush of t%s",
+                        variant == 0 ? "0 and t1" : variant == 1 ? "0" : "1"), CFG_REDUNDANT);
+      if (variant == 1) d_device_store_pair('1, good_addr, bad_data, index);
+      else d_device_store_pair('1, bad_addr, good_data, index);
+      d_steps(check_step);
+      check(d_errors.size() == 0, "divergence reported before the flush cycle");
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flush_i[t].valid = flushed[t];
+        flush_i[t].kind  = variant == 0 ? FLUSH_RECOVERY : FLUSH_THREAD;
+      end
+      d_step();
+      d_steps(6);
+      check(d_errors.size() == 0, $sformatf(
+            "%0d reports of a check whose copies the flush removed", d_errors.size()));
+      check(d_requests.size() == 0, "a store left from a pair that disagreed");
+
+      // Refetch the flushed copies with the agreeing store
+      d_device_store_pair(flushed, good_addr, good_data, index);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_wait_completion(t, 0, 40, found, value);
+        check(found, $sformatf("t%0d copy of the agreeing pair did not complete", t));
+      end
+      check(d_requests.size() == 1 && d_requests[0].op == DOP_STORE && !d_requests[0].hart &&
+            d_requests[0].device && d_requests[0].addr == good_addr[0] &&
+            d_requests[0].wdata == good_data[0], $sformatf(
+            "the agreeing pair sent %0d requests, not one store of thread 0", d_requests.size()));
+      check(d_errors.size() == 0, "a divergence was reported during the case");
+      for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 0, OP_STORE, index[t]);
+      d_step();
+      d_steps(3);
+      d_check_empty();
+      d_finish();
+    end
+  endtask
+
   // A flush removes a waiting copy, and the pair forms again with its refetch
   task automatic d_case_flush_before();
     int index[NUM_THREADS];
@@ -2678,6 +2773,7 @@ module tb_lsu;
     d_case_release();
     d_case_pairs();
     d_case_mismatch();
+    d_case_mismatch_flush();
     d_case_flush_before();
     d_case_flush_after();
     d_case_pc_check();
