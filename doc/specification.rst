@@ -610,9 +610,10 @@ agrees is sent once, as thread 0's access, and its response writes both
 destination registers and completes both reorder-buffer entries, one copy per
 cycle on the load/store writeback port. A pair that disagrees is not sent,
 and ``err_o`` reports ``ERR_DIVERGENCE`` for thread 0 once, until the next
-thread or recovery flush. The LR reservation of the pair is thread 0's, and a
-paired SC that thread 0's reservation does not cover fails in both copies
-without a request.
+thread, recovery or drain flush. A comparison made in the cycle of such a
+flush is dropped without a report, because the flush removes what it
+compared. The LR reservation of the pair is thread 0's, and a paired SC that
+thread 0's reservation does not cover fails in both copies without a request.
 
 A flush removes the waiting copy of its own thread only. The other copy keeps
 waiting, and the pair forms again when the refetched copy arrives. From the
