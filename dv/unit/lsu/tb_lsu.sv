@@ -2072,6 +2072,65 @@ module tb_lsu;
     end
   endtask
 
+  // A thread flush of one copy in the cycle of the check that fails an
+  // uncovered SC pair leaves the other copy waiting, and the pair fails
+  // together once the flushed copy comes back
+  task automatic d_case_sc_fail_flush();
+    int index[NUM_THREADS];
+    int check_step;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] addr;
+    addr = REGION_BASE + 64'h158;
+    for (int gone = 0; gone < NUM_THREADS; gone++) begin
+      d_start($sformatf("sc pair check in the cycle of a flush of t%0d", gone), CFG_REDUNDANT);
+      for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_SC, SIZE_D, '0, index[t]);
+      for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_exec(t, 0, OP_SC, AMO_SC, index[t], addr, 64'h31, SIZE_D, '0, 10 + t);
+        d_step();
+      end
+
+      // Stop in the cycle of the check
+      check_step = -1;
+      for (int s = 0; s < 20 && check_step < 0; s++) begin
+        if (dut.u_pair.sc_fail_o) check_step = s;
+        else d_step();
+      end
+      check(check_step >= 0, "the uncovered SC pair was never checked");
+      flush_i[gone].valid = 1'b1;
+      flush_i[gone].kind  = FLUSH_THREAD;
+      d_step();
+      d_steps(8);
+      check(d_completions.size() == 0, $sformatf(
+            "t%0d copy completed while its twin was flushed", 1 - gone));
+
+      // Bring the flushed copy back, after which both copies fail alike
+      d_dispatch(gone, 0, OP_SC, SIZE_D, '0, index[gone]);
+      d_exec(gone, 0, OP_SC, AMO_SC, index[gone], addr, 64'h31, SIZE_D, '0, 10 + gone);
+      d_step();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_wait_completion(t, 0, 40, found, value);
+        check(found && value == XLEN'(1), $sformatf(
+              "t%0d copy: found %0d value %h", t, found, value));
+        check(d_count_completions(t, 0) == 1, $sformatf(
+              "t%0d copy completed %0d times", t, d_count_completions(t, 0)));
+      end
+      check(d_requests.size() == 0 && d_errors.size() == 0, $sformatf(
+            "%0d requests and %0d reports for an uncovered SC pair", d_requests.size(),
+            d_errors.size()));
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        d_retire(t, 0, OP_SC, index[t]);
+        flush_i[t].valid = 1'b1;
+        flush_i[t].kind  = FLUSH_THREAD;
+      end
+      d_step();
+      d_steps(3);
+      d_check_empty();
+      d_finish();
+    end
+  endtask
+
   // A flush removes a waiting copy, and the pair forms again with its refetch
   task automatic d_case_flush_before();
     int index[NUM_THREADS];
@@ -2774,6 +2833,7 @@ module tb_lsu;
     d_case_pairs();
     d_case_mismatch();
     d_case_mismatch_flush();
+    d_case_sc_fail_flush();
     d_case_flush_before();
     d_case_flush_after();
     d_case_pc_check();
