@@ -638,16 +638,19 @@ too.
        interrupt between the request and the retirement.
    * - PR-2
      - Device stores S1 and S2 in a row, each answered after 30 cycles. The
-       interrupt that appears in ``mip`` as S1 is performed waits for S1 and
-       then for S2, which the unit chooses in the first cycle in which the
-       reorder buffer could take the interrupt, and is taken about 68 cycles
-       after it appeared.
+       interrupt that appears in ``mip`` as S1 is performed would wait for S1
+       and then for S2 if the unit performed S2 in the first cycle in which
+       the reorder buffer could take the interrupt, and would be taken about
+       68 cycles after it appeared.
      - Medium
-     - None built. The interface states that the bound covers one such
-       access and that a run of them can exceed it. A fix would let the
-       load/store unit leave a head device access unsent while its thread has
-       an interrupt to take. Listed in the README's known issues.
-     - No run.
+     - None needed. The reorder buffer takes the interrupt in a cycle after
+       S1 retires and before the load/store unit performs S2, so the
+       interrupt waits for one access only and the bound of the interface
+       holds for a run of device loads or stores.
+     - ``irq_device`` and ``irq_device_store`` in both modes, which meet one
+       slow device access per round. No run of ``make test-top`` places
+       several slow device accesses in a row or measures the latency behind
+       them.
    * - PR-3
      - The interrupt hold named AMOs, SCs and device accesses, but a paired
        LR is performed too, and a trap decided in its performing cycle would

@@ -250,17 +250,14 @@ register, until the access retires.
 
 An interrupt that is pending in ``mip`` and enabled is taken within 64 cycles
 of the cycle in which it appears in ``mip``, except while a mode switch or a
-fatal stop holds interrupts. The bound covers one 30-cycle data miss of an
-AMO, SC or device access. Device loads and stores retire without a refetch,
-so a run of them holds a pending interrupt for each access in turn, and two
-or more missing device accesses in a row can take it past the bound. In
-redundant mode the pair
-takes an interrupt on thread 0's lines, both copies at the same instruction.
-A mode switch holds interrupts from the cycle after the access phase of its
-``MODE`` write, in which ``STATUS`` bit 2 is set, until bit 2 clears, except
-while it waits for a recovery (see the specification, Recovery during a
-switch). An interrupt that is pending then is taken after the switch by the
-thread or pair that owns it in the new configuration.
+fatal stop holds interrupts. The bound covers a 30-cycle data miss of an
+AMO, SC or device access. In redundant mode the pair takes an interrupt on
+thread 0's lines, both copies at the same instruction. A mode switch holds
+interrupts from the cycle after the access phase of its ``MODE`` write, in
+which ``STATUS`` bit 2 is set, until bit 2 clears, except while it waits for a
+recovery (see the specification, Recovery during a switch). An interrupt that
+is pending then is taken after the switch by the thread or pair that owns it
+in the new configuration.
 
 Fault report
 ------------

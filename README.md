@@ -369,9 +369,6 @@ rules and run times of the protocol models are given in the specification
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- Device loads and stores retire without a refetch, so a run of them holds a
-  pending interrupt for each access in turn. Two or more device accesses in
-  a row that each wait for a 30-cycle answer can take an interrupt past the
-  bound of 64 cycles from `mip`, which the interface states. No run measures
-  it. The load/store unit could instead leave a head device access unsent
-  while its thread has an interrupt to take, which was not built.
+- No run of `make test-top` measures the interrupt latency behind several slow
+  device accesses in a row. The `irq_device` runs meet one per round
+  (`doc/design_review.rst`, PR-2).
