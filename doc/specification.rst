@@ -460,6 +460,22 @@ Bits   Content
 15     Write flag differs
 =====  ==========================================
 
+Copies whose instruction words differ (another CSR address, operation, source
+register or immediate) are reported first by the comparator (see Redundant
+mode), and the recovery flush normally drops the record before the second
+copy arrives. Where the words agree, the address, operation and write flag
+agree too, so this report shows a source register whose value differs
+(bit 14).
+
+The CSR unit reports a pair whose words differ as well when the first copy
+issued before the second copy was dispatched and the second copy issues in
+the cycle after its dispatch. The comparator reports the pair two cycles
+after that dispatch, and the second copy reaches the unit in the next cycle,
+in which the recovery is decided, one cycle before the flush. The unit's
+report then comes two cycles after the comparator's. The recovery is started
+once, by the comparator's report, but ``ERR_SYNDROME`` keeps the later report
+and shows this syndrome.
+
 A mode switch sets context 1 in the cycle in which the new configuration takes
 effect. Context 0 is never changed.
 
