@@ -8,7 +8,6 @@ redundant pair whose results a commit comparator checks before they retire,
 and software switches between the two through an APB register without a
 reset.
 
-This is release 1.0 with the mends listed under Changes since release 1.0.
 The figures below were measured on this tree, and the known issues at the
 end list every target that it misses.
 
@@ -152,36 +151,6 @@ The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
 rules and run times of the protocol models are given in the specification
 (Protocol models).
-
-## Changes since release 1.0
-
-- An interrupt is held in the cycle in which an AMO, SC or device access is
-  performed, not only from the next cycle on, so a device access is never
-  flushed after its request has entered the data port's register
-  (`irq_device` and its variants).
-- No interrupt is taken in a cycle in which a flush broadcast moves the
-  thread's or the pair's architectural PC, so a pair that takes an interrupt
-  pending through a switch to redundant mode gets thread 0's PC as `mepc` in
-  both contexts (`switch_irq_pending`).
-- A redundant pair takes an interrupt at its head pair as one decision, also
-  while its copies differ in completeness, so two divides that share the
-  divider no longer delay it past the bound (`irq_latency_div_red_1` to
-  `_8`).
-- The head pair is compared on PC and instruction word before it completes,
-  and a head pair that agrees on both but waits as a pair operation in one
-  copy only is a divergence, so a pair operation that one copy alone holds
-  is replayed instead of waiting for ever (`patch_*` and `addr_device_*`).
-  A pair kept by a recovery is not compared again.
-- An error report wins over a W1C clear of its `ERR_STATUS` bit in the same
-  cycle (redundancy unit testbench).
-- Synthesis keeps every register that logic reads, so both map copies, the
-  free-list and checkpoint registers and both rails of the fatal output stay
-  separate flops, and `make pnr` and `make synth` fail when a listed safety
-  register is joined or dropped (`syn/README.rst`, Safety registers).
-- The interface and the specification place the recovery, the kept access,
-  the APB write, the error report and the switch's interrupt hold in cycles,
-  and state the SC status, the data memory's reset, the exception codes of
-  LR, the unnamed register bits and `STATUS` after reset.
 
 ## Known issues
 
