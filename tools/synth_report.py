@@ -22,6 +22,10 @@ ESTIMATE_LINES = [
 ]
 
 
+SUMMARY = re.compile(r"^Note: \[FLOW-040\] .*the clock of (\d+) ps is ([^,;]+), by an estimate of the layout")
+LATEST = re.compile(r"^Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+), ")
+
+
 class ReportError(Exception):
     pass
 
@@ -80,6 +84,19 @@ def read_estimate(path):
     return paths
 
 
+def read_summary(path):
+    """Clock figure of the run's closing note, which prices long wires in full."""
+    summary = latest = None
+    for line in read_lines(path):
+        if SUMMARY.match(line):
+            summary = SUMMARY.match(line).group(2)
+        elif LATEST.match(line):
+            latest = LATEST.match(line).groups()
+    if summary is None:
+        raise ReportError(f"{path}: no clock figure in the closing note")
+    return summary, latest
+
+
 def worst_distinct(paths, count):
     worst = {}
     for slack, start, end in paths:
@@ -99,6 +116,7 @@ def main():
         worst = read_worst(os.path.join(args.synth_dir, "worst_slack.rpt"))
         failing = read_failing(os.path.join(args.synth_dir, "failing_endpoints.rpt"))
         estimate = read_estimate(os.path.join(args.synth_dir, "estimate.rpt"))
+        summary, latest = read_summary(os.path.join(args.synth_dir, "synth.log"))
     except ReportError as error:
         print(f"synth: {error}")
         return 1
@@ -124,6 +142,11 @@ def main():
         table.write(f"{'Slack ps':>9}  {'From':50} To\n")
         for slack, start, end in rows:
             table.write(f"{slack:9.1f}  {start:50} {end}\n")
+
+    # Closing note of the run, whose wires are longer than the report's
+    print(f"synth: closing note of the run: the clock is {summary}")
+    if latest:
+        print(f"synth: its latest path runs from {register_name(latest[0])} to {register_name(latest[1])}")
     return 0
 
 
