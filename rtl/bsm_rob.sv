@@ -150,6 +150,7 @@ module bsm_rob
     logic [NUM_THREADS-1:0] select;
     logic [NUM_THREADS-1:0] irq_take;
     logic [NUM_THREADS-1:0] irq_owe;
+    logic [NUM_THREADS-1:0] access_owe;
     logic [NUM_THREADS-1:0] owed_irq;
     logic [NUM_THREADS-1:0] idle_irq;
     logic [NUM_THREADS-1:0] wfi_sleep;
@@ -236,16 +237,20 @@ module bsm_rob
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      // Owe the decision to the next cycle for any interrupt that mip and mie hold, because the
-      // retiring access is itself the performed access, and a CSR write or mret may enable it
+      // Owe the decision to the next cycle, when the retired access no longer counts as
+      // performed and a CSR write or mret is in effect. A CSR access or mret owes any interrupt
+      // that mip and mie hold, because it may enable one. A performed load or store owes only an
+      // enabled one, so that a device polling loop with interrupts masked runs without refetches.
       if (pair_mode) begin
-        choice.irq_take[t] = &in.irq_pending && &irq_allowed;
-        choice.irq_owe[t]  = (&in.irq_pending || &in.wfi_wake) && !(|in.irq_block);
-        choice.owed_irq[t] = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
+        choice.irq_take[t]   = &in.irq_pending && &irq_allowed;
+        choice.irq_owe[t]    = (&in.irq_pending || &in.wfi_wake) && !(|in.irq_block);
+        choice.access_owe[t] = &in.irq_pending && !(|in.irq_block) && |in.performed_pending;
+        choice.owed_irq[t]   = &in.irq_pending && !(|in.irq_block) && !(|in.performed_pending);
       end else begin
-        choice.irq_take[t] = in.irq_pending[t] && irq_allowed[t];
-        choice.irq_owe[t]  = (in.irq_pending[t] || in.wfi_wake[t]) && !in.irq_block[t];
-        choice.owed_irq[t] = in.irq_pending[t] && !in.irq_block[t] && !in.performed_pending[t];
+        choice.irq_take[t]   = in.irq_pending[t] && irq_allowed[t];
+        choice.irq_owe[t]    = (in.irq_pending[t] || in.wfi_wake[t]) && !in.irq_block[t];
+        choice.access_owe[t] = in.irq_pending[t] && !in.irq_block[t] && in.performed_pending[t];
+        choice.owed_irq[t]   = in.irq_pending[t] && !in.irq_block[t] && !in.performed_pending[t];
       end
       // Take an interrupt in a thread that holds nothing, such as one that waits for the fetch
       // of its refetch. A pair does so only when both copies are empty.
@@ -576,6 +581,7 @@ module bsm_rob
         .irq_take_i         (irq_take_cm2[t]),
         .irq_hold_i         (irq_hold[t]),
         .irq_owe_i          (choice_cm2.irq_owe[t]),
+        .access_owe_i       (choice_cm2.access_owe[t]),
         .owed_i             (owed_q[t] || choice_cm2.idle_irq[t]),
         .kept_i             (kept_q[t]),
         .owed_irq_i         (choice_cm2.owed_irq[t]),

@@ -17,6 +17,7 @@ module bsm_rob_retire
     input  logic                                             irq_take_i,
     input  logic                                             irq_hold_i,
     input  logic                                             irq_owe_i,
+    input  logic                                             access_owe_i,
     input  logic                                             owed_i,
     input  logic                                             kept_i,
     input  logic                                             owed_irq_i,
@@ -311,10 +312,14 @@ module bsm_rob_retire
         arch_pc_we_o = 1'b1;
         arch_pc_o = entry[0].next_pc;
       end else begin
+        // Retire a performed access alone and leave a pending interrupt to the next cycle. The
+        // owed head then hides the next access from the load/store unit, which would otherwise
+        // perform it before a new group reaches this stage, and hold the interrupt again.
         retire_slot[0] = 1'b1;
+        owe_o = access_owe_i;
         arch_pc_we_o = 1'b1;
         arch_pc_o = entry[0].next_pc;
-        check_next = !entry[0].info.head_only;
+        check_next = !entry[0].info.head_only && !access_owe_i;
       end
 
       // Extend a plain group while the slots allow, one store at most
