@@ -2683,6 +2683,135 @@ module tb_rob;
     end
   endtask
 
+  // Run two device loads back to back with an interrupt pending from the first one's access. The
+  // load/store unit model performs the second load in the first cycle in which the head names it,
+  // which is as early as any unit can. The interrupt must come between the two loads, and a
+  // masked one must cost no refetch.
+  task automatic device_run_case(bit pair, bit masked);
+    model_instr_t group[$];
+    logic [NUM_THREADS-1:0] owners;
+    int unsigned second_idx[NUM_THREADS];
+    int unsigned n;
+    int unsigned seen;
+    int unsigned retired_at;
+    int unsigned trap_at;
+    bit second_performed;
+    bit at_second;
+    $display("test: interrupt between two device loads, %s%s", pair ? "redundant mode" : "split mode",
+             masked ? ", interrupts masked" : "");
+
+    // Queue two loads with plain instructions behind them
+    if (pair) begin
+      reset_pair();
+      dispatch_plain_pairs(2, 1'b1);
+      group.push_back(make_pair(FU_LOAD, '0, 1'b0));
+      group.push_back(make_pair(FU_LOAD, '0, 1'b0));
+      dispatch_pairs(group, group);
+      dispatch_plain_pairs(2, 1'b1);
+    end else begin
+      do_reset(CFG_SPLIT_PARKED);
+      dispatch_plain(0, 2, 1'b1);
+      group.push_back(make_instr(0, FU_LOAD, '0, 1'b0));
+      group.push_back(make_instr(0, FU_LOAD, '0, 1'b0));
+      dispatch_group(0, group);
+      dispatch_plain(0, 2, 1'b1);
+    end
+    owners = pair ? 2'b11 : 2'b01;
+    n = 0;
+    while (retired_total[0] < 2 && n < 200) begin
+      step();
+      n++;
+    end
+    step(2);
+    check(model_q[0].size() == 4 && model_q[0][0].fu == FU_LOAD, "first load at the head");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (owners[t]) second_idx[t] = model_q[t][1].idx;
+    end
+
+    // Perform the first load with the interrupt pending, or with it held by mstatus.MIE alone
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      irq_cause[t] = IRQ_M_EXTERNAL;
+      expect_irq[t] = owners[t] && !masked;
+      expect_irq_epc[t] = group[1].pc;
+    end
+    if (masked) wfi_wake = owners;
+    else irq_pending = owners;
+    performing = owners;
+    step();
+    performing = '0;
+    performed_pending = owners;
+    step($urandom_range(2, 6));
+    seen = tflush_count[0];
+    complete_copy(0, 0, 0);
+    if (pair) complete_copy(1, 0, 0);
+    n = 0;
+    while (retired_total[0] < 3 && n < 200) begin
+      step();
+      n++;
+    end
+    retired_at = cycle;
+    check(retired_total[0] == 3 && tflush_count[0] == seen, "the first load retired on its own");
+
+    // End the first access, and perform the second once the head names it
+    performed_pending = '0;
+    second_performed = 1'b0;
+    trap_at = 0;
+    n = 0;
+    while (tflush_count[0] == seen && n < 24) begin
+      at_second = 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (owners[t] && head_idx[t] != ROB_IDX_W'(second_idx[t])) at_second = 1'b0;
+      end
+      if (second_performed) begin
+        performing = '0;
+        performed_pending = owners;
+      end else if (at_second) begin
+        performing = owners;
+        second_performed = 1'b1;
+      end
+      step();
+      n++;
+    end
+    performing = '0;
+    if (tflush_count[0] != seen) trap_at = cycle;
+
+    if (masked) begin
+      check(second_performed && tflush_count[0] == seen && trap_count[0] == 0,
+            "a masked interrupt leaves the run of loads alone");
+      complete_copy(0, 0, 0);
+      if (pair) complete_copy(1, 0, 0);
+      n = 0;
+      while (retired_total[0] < 4 && n < 200) begin
+        step();
+        n++;
+      end
+      performed_pending = '0;
+      wfi_wake = '0;
+      wait_drained(0);
+      if (pair) wait_drained(1);
+      check(retired_total[0] == 6 && tflush_count[0] == seen, "the loads retired without a refetch");
+    end else begin
+      check(
+          !second_performed && trap_count[0] == 1 && last_trap[0].is_interrupt &&
+            last_trap[0].epc == group[1].pc && trap_at - retired_at <= 2 &&
+            (!pair || (trap_count[1] == 1 && last_trap[1].epc == group[1].pc)),
+          "interrupt taken between the two loads");
+      performed_pending = '0;
+      irq_pending = '0;
+      if (pair) flush_pair(FLUSH_THREAD, VECTOR);
+      else do_flush(0, FLUSH_THREAD, 0, VECTOR);
+    end
+    expect_irq = '{default: 1'b0};
+    irq_cause = '0;
+  endtask
+
+  task automatic test_device_run_interrupt();
+    device_run_case(1'b0, 1'b0);
+    device_run_case(1'b1, 1'b0);
+    device_run_case(1'b0, 1'b1);
+    device_run_case(1'b1, 1'b1);
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2744,6 +2873,7 @@ module tb_rob;
     test_performing_interrupt();
     test_moving_pc_interrupt();
     test_pair_incomplete_interrupt();
+    test_device_run_interrupt();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
