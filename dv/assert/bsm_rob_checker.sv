@@ -17,6 +17,8 @@ module bsm_rob_checker
     input logic          [ NUM_THREADS-1:0]                                 flush_keep_i,
     input logic          [ NUM_THREADS-1:0]                                 performing_i,
     input logic          [ NUM_THREADS-1:0]                                 performed_pending_i,
+    input logic          [ NUM_THREADS-1:0]                                 irq_pending_i,
+    input logic          [ NUM_THREADS-1:0]                                 irq_block_i,
     input logic          [ NUM_THREADS-1:0]                                 pair_wait_i,
     input retire_t       [ NUM_THREADS-1:0][GROUP_WIDTH-1:0]                retire_o,
     input trap_req_t     [ NUM_THREADS-1:0]                                 trap_req_o,
@@ -321,6 +323,32 @@ module bsm_rob_checker
     else $error("thread %0d retired while a broadcast moved its architectural pc", t);
   end
 
+  // Find the retirements of a performed access that meet an interrupt pending and enabled. A
+  // kept AMO is left out, because it retires without a refetch to leave to the next cycle.
+  logic [NUM_THREADS-1:0] kill_now;
+  logic [NUM_THREADS-1:0] access_irq;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_now[t] = flush_i[t].valid && flush_i[t].kill_all;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      access_irq[t] = retire_o[t][0].valid && !(kept[t] && retire_o[t][0].fu == FU_AMO) &&
+          (cfg_q == CFG_REDUNDANT ?
+           |performed_pending_i && &irq_pending_i && !(|irq_block_i) && !(|kill_now) :
+           performed_pending_i[t] && irq_pending_i[t] && !irq_block_i[t] && !kill_now[t]);
+    end
+  end
+
+  // Check the head stays on a performed access that retired with an interrupt pending, so that
+  // the load/store unit starts no younger access before the interrupt is decided
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_irq_access
+    a_irq_after_access :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        access_irq[t] && cfg_i == cfg_q |=> head_idx_o[t] == $past(retire_o[t][0].rob_idx))
+    else $error("thread %0d moved its head past a performed access with an interrupt pending", t);
+  end
+
   // Check nothing retires from a divergence report until the next flush
   assign any_flush = (flush_i[0].valid && flush_i[0].kind != FLUSH_BRANCH) ||
       (flush_i[1].valid && flush_i[1].kind != FLUSH_BRANCH);
@@ -521,6 +549,8 @@ bind bsm_rob bsm_rob_checker u_rob_checker (
     .flush_keep_i,
     .performing_i,
     .performed_pending_i,
+    .irq_pending_i,
+    .irq_block_i,
     .pair_wait_i,
     .retire_o,
     .trap_req_o,
