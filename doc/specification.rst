@@ -361,14 +361,17 @@ cycle of the retirement. After a CSR instruction, an AMO, LR, SC or ``mret``
 the decision is left to the next cycle in which the thread may retire, when
 the CSR write or the enable restored by ``mret`` is in effect and the access
 no longer counts as outstanding. It is left there whenever ``mip`` and ``mie``
-hold an interrupt, even one that ``mstatus.MIE`` still masks. If the interrupt
-is then not pending and enabled, the refetch is made instead. Until then the
-reorder buffer reports the retired instruction as its head and keeps its
-entry out of the free count, so nothing younger starts and a group already
-in flight still fits. A thread that holds no instruction, as while the fetch
-of a refetch misses, takes a pending and enabled interrupt at its
-architectural PC. In redundant mode the pair takes the interrupt at the same
-instruction, and an empty pair only when both copies are empty.
+hold an interrupt, even one that ``mstatus.MIE`` still masks. A device load or
+store, which retires without a refetch, leaves the decision to the next cycle
+in the same way when an interrupt is pending and enabled at its retirement,
+and then retires alone. If the interrupt is then not pending and enabled, a
+refetch of the next instruction is made instead. Until then the reorder
+buffer reports the retired instruction as its head and keeps its entry out of
+the free count, so nothing younger starts and a group already in flight still
+fits. A thread that holds no instruction, as while the fetch of a refetch
+misses, takes a pending and enabled interrupt at its architectural PC. In
+redundant mode the pair takes the interrupt at the same instruction, and an
+empty pair only when both copies are empty.
 
 No interrupt is taken for a thread in a cycle in which a flush broadcast
 writes its architectural PC, and none for a pair when a broadcast writes the

@@ -502,14 +502,15 @@ completes, and retires, with its response. ``fence``, ``fence.i``, an atomic or 
 every CSR instruction, SC and ``mret`` retire with a thread flush that
 refetches the next instruction, so that no younger instruction has executed
 before them. An interrupt pending at their retirement replaces that refetch,
-as the specification states. After a CSR instruction or ``mret`` the
-interrupt or the refetch is raised from the next cycle on, and until then
-``head_idx_o`` holds the retired entry and ``free_count_o`` of the thread is
-zero. The CSR unit tells the reorder buffer on ``wfi_legal`` whether a
-thread may run ``wfi``, which it may in M mode, and in U mode while
-``mstatus.TW`` is clear. A ``wfi`` that may not run is an illegal instruction.
-One that may run waits at the head until an interrupt is pending in ``mip``
-and enabled in ``mie``, whatever ``mstatus.MIE`` says, and then retires.
+as the specification states. After a CSR instruction or ``mret``, and after a
+device access that retires alone because an interrupt is pending and enabled,
+the interrupt or the refetch is raised from the next cycle on, and until then
+``head_idx_o`` holds the retired entry and ``free_count_o`` leaves it out. The
+CSR unit tells the reorder buffer on ``wfi_legal`` whether a thread may run
+``wfi``, which it may in M mode, and in U mode while ``mstatus.TW`` is clear.
+A ``wfi`` that may not run is an illegal instruction. One that may run waits
+at the head until an interrupt is pending in ``mip`` and enabled in ``mie``,
+whatever ``mstatus.MIE`` says, and then retires.
 
 Errors
 ------
