@@ -41,6 +41,8 @@ module bsm_dmem_model
     logic error;
     longint unsigned due;
     logic fixed;
+    logic steered;
+    longint unsigned accepted;
   } response_t;
 
   typedef struct {
@@ -57,6 +59,7 @@ module bsm_dmem_model
   int unsigned miss_latency;
   int unsigned tick_period;
   logic trace;
+  logic slow_exact;
 
   longint unsigned cycle;
   int unsigned seed;
@@ -83,6 +86,9 @@ module bsm_dmem_model
   longint unsigned misses;
   longint unsigned merges;
   longint unsigned hart_accesses[NUM_THREADS];
+  longint unsigned steered_answers;
+  longint unsigned steered_late;
+  longint unsigned steered_longest;
 
   // Throughput window, opened by the first mark of the last running hart
   typedef enum int {
@@ -118,6 +124,7 @@ module bsm_dmem_model
     void'($value$plusargs("DMISS_LATENCY=%d", miss_latency));
     void'($value$plusargs("TICK=%d", tick_period));
     trace = $test$plusargs("DMEM_TRACE");
+    slow_exact = $test$plusargs("DSLOW_EXACT");
     if (miss_latency <= DMEM_HIT_LATENCY) miss_latency = DMEM_HIT_LATENCY + 1;
     if (tick_period == 0) tick_period = 1;
     read_slow_accesses();
@@ -129,6 +136,9 @@ module bsm_dmem_model
     misses = 0;
     merges = 0;
     for (int h = 0; h < NUM_THREADS; h++) hart_accesses[h] = 0;
+    steered_answers = 0;
+    steered_late = 0;
+    steered_longest = 0;
     other_writes = 0;
     window_cycles = 0;
     window_harts = '1;
@@ -167,6 +177,33 @@ module bsm_dmem_model
       if (slow_hart[i] == hart && slow_dword[i] == (addr >> 3)) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic logic slot_held(longint unsigned due);
+    foreach (pending[i]) if (pending[i].fixed && pending[i].due == due) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Count a steered answer that goes on the port in the next cycle. With
+  // +DSLOW_EXACT one that comes later than its latency fails the run.
+  function automatic void count_steered(response_t response);
+    longint unsigned latency;
+    latency = cycle + 1 - response.accepted;
+    steered_answers++;
+    if (latency > steered_longest) steered_longest = latency;
+    if (cycle + 1 > response.due) begin
+      steered_late++;
+      if (slow_exact) begin
+        $display("CHECK FAILED at cycle %0d: dmem: steered answer id %0d came %0d cycles %s",
+                 cycle + 1, response.id, latency, "after acceptance, later than its latency");
+      end
+    end
+  endfunction
+
+  function automatic int unsigned report();
+    $display("dmem: %0d steered answers, %0d late, longest %0d cycles after acceptance",
+             steered_answers, steered_late, steered_longest);
+    return slow_exact ? int'(steered_late) : 0;
   endfunction
 
   function automatic logic [DMEM_STRB_W-1:0] size_strb(logic [XLEN-1:0] addr, mem_size_e size);
@@ -534,6 +571,8 @@ module bsm_dmem_model
         hart_accesses[req_hart_i]++;
         response.id = req_id_i;
         response.fixed = 1'b1;
+        response.steered = slow_access(req_hart_i, req_addr_i);
+        response.accepted = cycle;
         response.due = cycle + 64'(DMEM_HIT_LATENCY);
         id_busy[req_id_i] = 1'b1;
 
@@ -593,6 +632,14 @@ module bsm_dmem_model
             end
           end
         end
+
+        // Keep a steered answer's cycle with +DSLOW_EXACT. A hit due in a
+        // cycle that a steered answer holds waits for the next free cycle.
+        if (slow_exact && response.steered) begin
+          response.fixed = 1'b1;
+        end else if (slow_exact && response.fixed && slot_held(response.due)) begin
+          response.fixed = 1'b0;
+        end
         pending.push_back(response);
         if (trace) begin
           $display("dmem %0d: accept id %0d %s %s hart %0d addr %h size %0d wdata %h strb %b",
@@ -619,6 +666,7 @@ module bsm_dmem_model
           end
         end
         if (chosen >= 0) begin
+          if (pending[chosen].steered) count_steered(pending[chosen]);
           rsp_valid_o <= 1'b1;
           rsp_id_o <= pending[chosen].id;
           rsp_rdata_o <= pending[chosen].rdata;

@@ -1103,6 +1103,7 @@ module bsm_tb_top;
     end
     $display("fetch: %0d responses ahead of an older request", u_imem.overtakes);
     failures += u_imem.report();
+    failures += u_dmem.report();
     $display("fault events: corrected %0d, recovery %0d, replay %0d, store error %0d",
              fault_events[EVENT_CORRECTED], fault_events[EVENT_RECOVERY],
              fault_events[EVENT_REPLAY], fault_events[EVENT_STORE_ERROR]);
