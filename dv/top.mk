@@ -502,6 +502,10 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 # of them is printed and counted apart, and does not fail test-top.
 TOP_KNOWN_ISSUES :=
 
+# An interrupt waits past the bound behind device loads that miss in a row
+TOP_KNOWN_ISSUES += irq_device_run_red_2 irq_device_run_steer_16 irq_device_run_steer_red_6 \
+                    irq_device_run_steer_red_16
+
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
 # to the same folder can run beside it.
@@ -1077,6 +1081,49 @@ $(foreach run,$(TOP_IRQ_ACCESS_SPLIT),$(eval TOP_ARGS_$(run)_red = \
   $$(call TOP_IRQ_ACCESS_ARGS,$(run)_red,$$(call TOP_IRQ_ACCESS_TARGET_$(run),$(run)_red))))
 
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_ACCESS)))
+
+# Interrupt latency behind runs of device accesses, in split and redundant
+# mode: four counter loads, four stores and five loads whose indirect jumps
+# mispredict on every pass (MISPREDICT). Every access answers exactly 30
+# cycles after acceptance (+DSLOW_EXACT), and each of the eight interrupts
+# raised at random cycles must reach the fetch of its vector within the bound.
+TOP_IRQ_RUN_PROGRAMS := irq_device_run irq_device_run_store irq_device_run_steer
+TOP_IRQ_RUN_PROGRAMS += $(addsuffix _red,$(TOP_IRQ_RUN_PROGRAMS))
+TOP_IRQ_RUN_SEEDS := 2 6 16
+TOP_IRQ_RUN := $(foreach program,$(TOP_IRQ_RUN_PROGRAMS),$(addprefix $(program)_,$(TOP_IRQ_RUN_SEEDS)))
+TOP_TESTS += $(TOP_IRQ_RUN)
+
+# The pair's divide chains of the jumps are one and two additions longer
+TOP_IRQ_RUN_FLAGS_irq_device_run :=
+TOP_IRQ_RUN_FLAGS_irq_device_run_store := -DACCESS_STORE
+TOP_IRQ_RUN_FLAGS_irq_device_run_steer := -DMISPREDICT
+TOP_IRQ_RUN_FLAGS_irq_device_run_red := -DREDUNDANT
+TOP_IRQ_RUN_FLAGS_irq_device_run_store_red := -DREDUNDANT -DACCESS_STORE
+TOP_IRQ_RUN_FLAGS_irq_device_run_steer_red := -DREDUNDANT -DMISPREDICT -DCHAIN_A=1 -DCHAIN_B=2
+
+$(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(TOP_IRQ_RUN_PROGRAMS))): $(TOP_BUILD)/prog/%.elf: \
+    $(TOP_CASES)/irq_device_run.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_IRQ_RUN_FLAGS_$*) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_IRQ_RUN_PROGRAMS)))
+
+# The doubleword that the accesses reach, late for both harts
+TOP_IRQ_RUN_TARGET_irq_device_run := 10000010
+TOP_IRQ_RUN_TARGET_irq_device_run_store := 10000048
+TOP_IRQ_RUN_TARGET_irq_device_run_steer := 10000010
+TOP_IRQ_RUN_ARGS = $(TOP_MODE_LIMIT) $(TOP_IRQ_BOUND) +IRQ_PACE=8 +DMISS_LATENCY=30 +DSLOW_EXACT \
+                   +DSLOW=0:$(1),1:$(1)
+$(foreach program,$(TOP_IRQ_RUN_PROGRAMS),$(foreach seed,$(TOP_IRQ_RUN_SEEDS),$(eval \
+  TOP_PROGRAM_$(program)_$(seed) := $(program))))
+$(foreach test,$(TOP_IRQ_RUN),$(eval TOP_SEED_$(test) := $(lastword $(subst _, ,$(test)))))
+$(foreach program,$(filter-out %_red,$(TOP_IRQ_RUN_PROGRAMS)),$(foreach seed,$(TOP_IRQ_RUN_SEEDS),$(eval \
+  TOP_ARGS_$(program)_$(seed) := $(call TOP_IRQ_RUN_ARGS,$(TOP_IRQ_RUN_TARGET_$(program))))))
+$(foreach program,$(filter-out %_red,$(TOP_IRQ_RUN_PROGRAMS)),$(foreach seed,$(TOP_IRQ_RUN_SEEDS),$(eval \
+  TOP_ARGS_$(program)_red_$(seed) := $(call TOP_IRQ_RUN_ARGS,$(TOP_IRQ_RUN_TARGET_$(program))) \
+  +EXPECT_COVER=c_irq_pair)))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_IRQ_RUN)))
 
 # Corner cover points that these runs reach, required from now on, so that
 # make test-top and the coverage set both check them. The coverage set keeps
