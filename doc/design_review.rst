@@ -637,20 +637,21 @@ too.
        ``irq_device_sc`` in both modes, whose access monitor fails an
        interrupt between the request and the retirement.
    * - PR-2
-     - Device stores S1 and S2 in a row, each answered after 30 cycles. The
-       interrupt that appears in ``mip`` as S1 is performed would wait for S1
-       and then for S2 if the unit performed S2 in the first cycle in which
-       the reorder buffer could take the interrupt, and would be taken about
-       68 cycles after it appeared.
+     - Device loads L1 and L2 in a row, each answered after 30 cycles. The
+       interrupt that appears in ``mip`` as L1 is performed could be taken
+       only in the one cycle after L1 retires, before the load/store unit
+       performs L2. A branch kill of either copy in that cycle closed the
+       window, so the interrupt waited for L2 as well, and for every later
+       access whose window closed the same way (156 cycles behind five
+       loads).
      - Medium
-     - None needed. The reorder buffer takes the interrupt in a cycle after
-       S1 retires and before the load/store unit performs S2, so the
-       interrupt waits for one access only and the bound of the interface
-       holds for a run of device loads or stores.
-     - ``irq_device`` and ``irq_device_store`` in both modes, which meet one
-       slow device access per round. No run of ``make test-top`` places
-       several slow device accesses in a row or measures the latency behind
-       them.
+     - Fixed. An access that retires while its thread has an interrupt to
+       take retires alone and owes the interrupt to the next cycle, in which
+       it is taken at the next PC without a read of the head. The next access
+       stays hidden from the load/store unit until then.
+     - ``irq_device_run`` and its ``_store``, ``_steer`` and ``_red``
+       variants on seeds 2, 6 and 16, four of which failed before the fix,
+       and the reorder buffer unit testbench (two device loads in a row).
    * - PR-3
      - The interrupt hold named AMOs, SCs and device accesses, but a paired
        LR is performed too, and a trap decided in its performing cycle would

@@ -502,10 +502,6 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 # of them is printed and counted apart, and does not fail test-top.
 TOP_KNOWN_ISSUES :=
 
-# An interrupt waits past the bound behind device loads that miss in a row
-TOP_KNOWN_ISSUES += irq_device_run_red_2 irq_device_run_steer_16 irq_device_run_steer_red_6 \
-                    irq_device_run_steer_red_16
-
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
 # to the same folder can run beside it.

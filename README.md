@@ -338,6 +338,3 @@ rules and run times of the protocol models are given in the specification
 - The split of the load/store unit and of rename has no finished equivalence
   proof. The unit test logs and the cycle counts of every top-level run were
   the same as before the split.
-- No run of `make test-top` measures the interrupt latency behind several slow
-  device accesses in a row. The `irq_device` runs meet one per round
-  (`doc/design_review.rst`, PR-2).
