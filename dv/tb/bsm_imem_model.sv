@@ -27,6 +27,7 @@ module bsm_imem_model
     logic [IFETCH_ID_W-1:0] id;
     longint unsigned accepted;
     int thread;
+    logic patch;
   } fetch_t;
 
   // Settings
@@ -73,6 +74,8 @@ module bsm_imem_model
   // Patched word of one thread's answers, armed by the testbench
   logic patch_given;
   logic patch_once;
+  logic patch_first;
+  logic patch_claimed;
   logic patch_enabled;
   logic patch_ended;
   int patch_thread;
@@ -141,13 +144,16 @@ module bsm_imem_model
         SEQUENTIAL_SLOTS);
   end
 
-  // Read +IFETCH_PATCH=thread:address:word[:once], address and word in hex
+  // Read +IFETCH_PATCH=thread:address:word[:once|:first], address and word in
+  // hex
   function automatic void read_patch();
     string text;
     string fields[$];
     int start;
     patch_given = 1'b0;
     patch_once = 1'b0;
+    patch_first = 1'b0;
+    patch_claimed = 1'b0;
     patch_enabled = 1'b0;
     patch_ended = 1'b0;
     patch_hits = 0;
@@ -159,24 +165,27 @@ module bsm_imem_model
         start = i + 1;
       end
     end
-    if (fields.size() < 3 || fields.size() > 4 || fields.size() == 4 && fields[3] != "once") begin
-      $fatal(1, "+IFETCH_PATCH=%s is not thread:address:word[:once]", text);
+    if (fields.size() < 3 || fields.size() > 4 ||
+        fields.size() == 4 && fields[3] != "once" && fields[3] != "first") begin
+      $fatal(1, "+IFETCH_PATCH=%s is not thread:address:word[:once|:first]", text);
     end
     patch_thread = fields[0].atoi();
     void'($sscanf(fields[1], "%h", patch_addr));
     void'($sscanf(fields[2], "%h", patch_word));
     patch_once = fields.size() == 4;
+    patch_first = fields.size() == 4 && fields[3] == "first";
     patch_given = 1'b1;
     if (patch_thread >= NUM_THREADS || patch_addr[1:0] != 2'b00) begin
       $fatal(1, "+IFETCH_PATCH=%s names no thread or no instruction", text);
     end
     $display("imem: thread %0d answers at %h patched with %h, %s", patch_thread, patch_addr,
-             patch_word, patch_once ? "until a replay" : "every time");
+             patch_word, patch_first ? "at the first fetch of the block only" :
+             patch_once ? "until a replay" : "every time");
   endfunction
 
   function automatic logic patched(int thread, logic [XLEN-1:0] addr);
-    return patch_given && patch_enabled && !patch_ended && thread == patch_thread &&
-        addr[XLEN-1:OFFSET_W] == patch_addr[XLEN-1:OFFSET_W];
+    return patch_given && patch_enabled && !patch_ended && !patch_claimed &&
+        thread == patch_thread && addr[XLEN-1:OFFSET_W] == patch_addr[XLEN-1:OFFSET_W];
   endfunction
 
   // Arm the patch, which the testbench does in redundant mode only
@@ -367,6 +376,7 @@ module bsm_imem_model
       // Take a request
       if (req_valid_i === 1'b1 && req_ready_o) begin
         logic miss;
+        logic patch;
         int thread;
         int unsigned latency;
         longint unsigned at;
@@ -376,10 +386,24 @@ module bsm_imem_model
 
         // Serve a patched block as a miss. Its answer to the restart then
         // comes well after the replay event, which ends a patch given once.
-        if (patched(thread, req_addr_i)) miss = 1'b1;
+        // A patch given at the first fetch is claimed by this request, and
+        // later requests for the block are answered as usual.
+        patch = patched(thread, req_addr_i);
+        if (patch) miss = 1'b1;
+        if (patch && patch_first) begin
+          patch_claimed = 1'b1;
+          $display("imem %0d: thread %0d request id %b at %h takes the patch", cycle, thread,
+                   req_id_i, req_addr_i);
+        end
         latency = miss ? miss_latency + $urandom_range(miss_spread) : hit_latency;
         at = book(latency);
-        scheduled[at] = '{addr: req_addr_i, id: req_id_i, accepted: cycle, thread: thread};
+        scheduled[at] = '{
+            addr: req_addr_i,
+            id: req_id_i,
+            accepted: cycle,
+            thread: thread,
+            patch: patch
+        };
         requests++;
         if (miss) misses++;
         thread_requests[thread]++;
@@ -424,7 +448,7 @@ module bsm_imem_model
         rsp_error_o <= fetch_error(head.addr);
         if (fetch_error(head.addr)) begin
           rsp_data_o <= '0;
-        end else if (patched(head.thread, head.addr)) begin
+        end else if (patch_first ? head.patch : patched(head.thread, head.addr)) begin
           logic [FETCH_DATA_W-1:0] data;
           data = {read_dword(head.addr + 8), read_dword(head.addr)};
           data[32*patch_addr[OFFSET_W-1:2]+:32] = patch_word;
