@@ -34,6 +34,9 @@ module bsm_irq_access_monitor
   } state_e;
 
   logic enabled;
+  logic without_irq;
+  logic data_given;
+  logic [XLEN-1:0] access_data;
   logic [XLEN-1:0] access_pc;
   logic [XLEN-1:0] access_dword;
   logic [XLEN-1:0] count_addr;
@@ -55,7 +58,8 @@ module bsm_irq_access_monitor
   int unsigned early;
   int unsigned failures;
 
-  // Read +IRQ_ACCESS=pc:addr and +IRQ_ACCESS_COUNT=addr, in hex
+  // Read +IRQ_ACCESS=pc:addr, +IRQ_ACCESS_COUNT=addr and +IRQ_ACCESS_DATA=data,
+  // in hex
   initial begin
     string text;
     int colon;
@@ -73,6 +77,10 @@ module bsm_irq_access_monitor
       $display("irq access: watching the access at %h to %h, counts at %h", access_pc,
                access_dword << 3, count_addr);
     end
+    without_irq = $test$plusargs("IRQ_ACCESS_NO_IRQ");
+    data_given  = $value$plusargs("IRQ_ACCESS_DATA=%h", access_data);
+    if (enabled && without_irq) $display("irq access: no interrupts, requests counted only");
+    if (enabled && data_given) $display("irq access: every store must write %h", access_data);
     state = IDLE;
     rise_cycle = 0;
     high_cycles = 0;
@@ -175,7 +183,17 @@ module bsm_irq_access_monitor
         state = ACCEPTED;
         access_id = req_id_i;
         accept_cycle = cycle;
+      end
+
+      // Count every accepted request, so that one sent again before its
+      // retirement is counted as well
+      if (req_valid_i && req_ready_i &&
+          watched(req_addr_i, req_op_i, req_hart_i, req_device_i)) begin
         requests++;
+        if (data_given && req_op_i == DOP_STORE && req_wdata_i != access_data) begin
+          fail($sformatf("store to %h writes %h, expected %h", req_addr_i, req_wdata_i,
+                         access_data));
+        end
       end
       if (state == ACCEPTED && rsp_valid_i && rsp_id_i == access_id) begin
         state = ANSWERED;
@@ -227,9 +245,15 @@ module bsm_irq_access_monitor
              expected_requests, arming_stores, expected_rounds);
     $display("irq access: %0d interrupts before the access was sent, %0d requests sent and %0d %s",
              early, raced, met, "accesses retired with one pending");
-    if (expected_rounds == 0) fail("the program recorded no round");
     if (requests != expected_requests) fail("requests differ from the program's count");
     if (arming_stores != expected_rounds) fail("arming stores differ from the program's rounds");
+
+    // Check the interrupt races only in runs that raise interrupts
+    if (without_irq) begin
+      if (expected_requests == 0) fail("the program recorded no access");
+      return failures;
+    end
+    if (expected_rounds == 0) fail("the program recorded no round");
     if (expect_next) fail("no interrupt followed the last access met");
     if (met == 0) fail("no access retired with an interrupt pending");
     if (early == 0) fail("no interrupt was taken before an access was sent");
