@@ -316,6 +316,44 @@ $(foreach site,$(TOP_ADDRESS_SITES),$(foreach thread,0 1,$(eval TOP_ARGS_addr_$(
 TOP_ARGS_addr_device_load_persistent = $(TOP_ADDRESS_ARGS) \
                                        $(call top_address,1:persistent,device_load) +MODE_AFTER_FATAL=2
 
+# A device store at the start of a fetch block whose first fetch by one copy
+# is answered with another store (+IFETCH_PATCH with :first). In the _offset
+# runs copy 1 stores at offset 0x18 instead of 0x10, in the _data runs copy 0
+# stores s2 instead of t1. The pair must replay once and then send the store
+# once with the data 5, which the access monitor counts against the program.
+# The seed sets the cycle of the replay and the field groups in its syndrome.
+# Most seeds replay on the instruction group (syndrome 0x1029), and each list
+# keeps seeds whose replay comes later with syndrome 0x0410.
+TOP_BLOCK_KINDS := offset data
+TOP_BLOCK_SEEDS_offset := 1 13 61 92
+TOP_BLOCK_SEEDS_data := 1 2 3 77
+TOP_BLOCK := $(foreach kind,$(TOP_BLOCK_KINDS),\
+               $(addprefix patch_block_$(kind)_,$(TOP_BLOCK_SEEDS_$(kind))))
+TOP_TESTS += $(TOP_BLOCK)
+
+$(TOP_BUILD)/prog/patch_store_block.elf: $(TOP_CASES)/patch_store_block.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(TOP_BUILD)/prog/patch_store_block.hex
+
+# Copy and word of each patch: sd t1, 0x18(s6) and sd s2, 0x10(s6)
+TOP_BLOCK_THREAD_offset := 1
+TOP_BLOCK_THREAD_data := 0
+TOP_BLOCK_WORD_offset := 006b3c23
+TOP_BLOCK_WORD_data := 012b3823
+TOP_BLOCK_SITE = $(call top_symbol,patch_store_block,site_block_store)
+TOP_BLOCK_ARGS = $(TOP_PATCH_ARGS) \
+                 +IFETCH_PATCH=$(TOP_BLOCK_THREAD_$(1)):$(TOP_BLOCK_SITE):$(TOP_BLOCK_WORD_$(1)):first \
+                 +IRQ_ACCESS=$(TOP_BLOCK_SITE):10000410 +IRQ_ACCESS_DATA=5 +IRQ_ACCESS_NO_IRQ \
+                 +IRQ_ACCESS_COUNT=$(call top_symbol,patch_store_block,access_counts)
+$(foreach test,$(TOP_BLOCK),$(eval TOP_PROGRAM_$(test) := patch_store_block))
+$(foreach test,$(TOP_BLOCK),$(eval TOP_SEED_$(test) := $(lastword $(subst _, ,$(test)))))
+$(foreach kind,$(TOP_BLOCK_KINDS),$(foreach seed,$(TOP_BLOCK_SEEDS_$(kind)),$(eval \
+  TOP_ARGS_patch_block_$(kind)_$(seed) = $$(call TOP_BLOCK_ARGS,$(kind)))))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_BLOCK)))
+
 # Recoveries raised in the cycle in which an AMO or an error device load is
 # accepted. The _held runs count the replay bound from the response, which a
 # restart ahead of the response meets at once.
