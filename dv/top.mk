@@ -1205,3 +1205,4 @@ TOP_PROGRAM_diverge_store_pairs := red_store_pairs
 TOP_ARGS_diverge_store_pairs := $(TOP_MODE_LIMIT) +STORE_PAIRS_B2B=500 \
                                 +DIVERGE=storedata:1 +DIVERGE_AFTER=3000 \
                                 +DIVERGE_PC=$(call top_symbol,red_store_pairs,second_store)
+include dv/race.mk

@@ -792,9 +792,10 @@ module bsm_tb_top;
     end
   end
 
-  // Write T1_VECTOR after reset, then MODE at the planned cycles
+  // Write T1_VECTOR and WATCHDOG after reset, then MODE at the planned cycles
   initial begin
     logic [APB_DATA_W-1:0] rdata;
+    logic [APB_DATA_W-1:0] watchdog;
     logic [XLEN-1:0] vector;
     logic error;
     wait (rst_n === 1'b0);
@@ -806,6 +807,14 @@ module bsm_tb_top;
       apb_transfer(1'b1, REG_T1_VECTOR_HI, vector[63:32], rdata, error);
       apb_write_seen(REG_T1_VECTOR_HI, vector[63:32], error);
       if (error !== 1'b0) check_failed("T1_VECTOR write refused");
+    end
+
+    // Set the retirement watchdog limit, 0 to turn it off
+    if ($value$plusargs("WATCHDOG=%h", watchdog)) begin
+      @(posedge clk);
+      apb_transfer(1'b1, REG_WATCHDOG, watchdog, rdata, error);
+      $display("testbench %0d: WATCHDOG write %h, pslverr %b", cycle, watchdog, error);
+      if (error !== 1'b0) check_failed("WATCHDOG write refused");
     end
     for (int i = 0; i < int'(mode_write_count); i++) begin
       while (cycle < mode_write_cycle[i]) @(posedge clk);
