@@ -22,23 +22,6 @@ $(foreach base,$(RACE_BASES),$(foreach seed,$(RACE_SEEDS),$(eval \
 $(foreach base,$(RACE_BASES),$(foreach seed,$(RACE_SEEDS),$(eval \
   TOP_ARGS_race_$(base)_s$(seed) = $$(call race_args,$(base)))))
 
-.PHONY: race-sweep
-
-race-sweep:
-	@rm -f $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(RACE_TESTS)))
-	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) top-programs
-	@$(MAKE) --no-print-directory $(call sub_jobs,$(TOP_JOBS)) -k \
-	  $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(RACE_TESTS))) || true
-	@passed=0; failed=0; \
-	echo "race sweep summary:"; \
-	for test in $(RACE_TESTS); do \
-	  result=$$(cat $(TOP_BUILD)/run/$$test.result 2>/dev/null || echo FAIL); \
-	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); \
-	    printf "  %-44s %s\n" $$test $$result; fi; \
-	done; \
-	echo "race sweep: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
-
 # Programs whose sites start RACE_PAD words into their fetch block
 RACE_PADS ?= 0 1 2 3
 RACE_PROGRAMS := $(addprefix race_pairops_p,$(RACE_PADS))
@@ -99,7 +82,8 @@ RACE_NEAR_SITES := device_store device_load amo lr sc csr_write csr_read fence f
 RACE_POINTS += $(foreach site,$(RACE_NEAR_SITES),$(site)_before:site_$(site):-4:$(RACE_ADDI) \
                  $(site)_after:site_$(site):4:$(RACE_ADDI))
 
-# Runs race_<point>_t<thread>_p<pad>_s<seed>
+# Runs race_<point>_t<thread>_p<pad>_s<seed>. The injections below take the
+# same seeds.
 RACE_PATCH_SEEDS ?= 1 2
 RACE_THREADS := 0 1
 race_field = $(word $(2),$(subst :, ,$(1)))
@@ -145,16 +129,18 @@ RACE_INJECT_TESTS :=
 $(foreach point,$(RACE_INJECTIONS),$(foreach thread,$(RACE_THREADS),$(foreach pad,$(RACE_PADS), \
   $(foreach seed,$(RACE_PATCH_SEEDS),$(eval $(call race_inject_run,$(point),$(thread),$(pad),$(seed)))))))
 
-# Switches to split mode written 0 to 11 cycles after a patched answer, for
-# the pair operations that wait in the load/store unit
+# Switches to split mode written 0 to 11 cycles after an operand of a pair
+# operation or plain store is flipped. The drain flush may remove the pair
+# before its compare, so these runs take no restart bound.
 RACE_SWITCH_STEPS ?= 0 1 2 3 4 5 6 7 8 9 10 11
-RACE_SWITCH_POINTS := device_store_offset device_load_offset amo_source sc_source csr_write_source
+RACE_SWITCH_POINTS := operand_device_store operand_amo operand_sc operand_csr operand_store
+race_switch_args = $(filter-out +RESTART_BOUND,$(call race_inject_args,$(1),$(2),$(3))) \
+  +MODE_AFTER_INJECTION=$(4):2
 
 define race_switch_run
 RACE_SWITCH_TESTS += race_switch_$(1)_$(2)_t$(3)_p$(4)
 TOP_PROGRAM_race_switch_$(1)_$(2)_t$(3)_p$(4) := race_pairops_p$(4)
-TOP_ARGS_race_switch_$(1)_$(2)_t$(3)_p$(4) = $$(call race_patch_args,$(filter $(1):%,$(RACE_POINTS)),$(3),$(4)) \
-  +MODE_AFTER_INJECTION=$(2):2
+TOP_ARGS_race_switch_$(1)_$(2)_t$(3)_p$(4) = $$(call race_switch_args,$(filter $(1):%,$(RACE_INJECTIONS)),$(3),$(4),$(2))
 endef
 
 RACE_SWITCH_TESTS :=
@@ -178,7 +164,10 @@ define race_summary
 	[ $$failed -eq 0 ]
 endef
 
-.PHONY: race-patch race-inject race-switch race-programs
+.PHONY: race-sweep race-patch race-inject race-switch race-programs
+
+race-sweep:
+	$(call race_summary,race sweep,$(RACE_TESTS))
 
 race-patch:
 	$(call race_summary,race patch,$(RACE_PATCH_TESTS))
