@@ -1730,6 +1730,8 @@ package bsm_ref_pkg;
         $display("[ref] redundant mode from cycle %0d, hart 1 copies hart 0 at pc %h", model.cycle,
                  model.pc[0]);
       end else begin
+        // A switch clears the LR reservation, so an SC after it fails
+        model.resv_valid[0] = 1'b0;
         model.set_boot(1, t1_vector);
         $display("[ref] split mode from cycle %0d, hart 1 restarts at %h", model.cycle, t1_vector);
       end
