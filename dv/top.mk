@@ -316,6 +316,44 @@ $(foreach site,$(TOP_ADDRESS_SITES),$(foreach thread,0 1,$(eval TOP_ARGS_addr_$(
 TOP_ARGS_addr_device_load_persistent = $(TOP_ADDRESS_ARGS) \
                                        $(call top_address,1:persistent,device_load) +MODE_AFTER_FATAL=2
 
+# Sites of race_pairops whose word differs in one copy by a register, offset,
+# CSR, order or size, with the watchdog off. The _p<n> build starts each site
+# n words into its fetch block (dv/race.mk). In patch_device_load_dest_t<n>
+# the copies differ only in rd, which the load/store unit does not compare, so
+# the pair can be sent before the comparator reports the instruction word.
+# In patch_device_store_offset_t0 (seed 5) and patch_device_load_offset_t0
+# (seed 3) the load/store unit's compare of the device access falls in the
+# cycle of the recovery flush.
+TOP_PAIR_PATCH :=
+top-programs: race-programs
+
+# Run patch_<point>_t<thread> on the build with the given pad: point, thread, pad
+define top_pair_patch
+TOP_PAIR_PATCH += patch_$(1)_t$(2)
+TOP_PROGRAM_patch_$(1)_t$(2) := race_pairops_p$(3)
+TOP_ARGS_patch_$(1)_t$(2) = $$(call race_patch_args,$$(filter $(1):%,$$(RACE_POINTS)),$(2),$(3))
+endef
+
+$(eval $(call top_pair_patch,device_load_dest,0,1))
+$(eval $(call top_pair_patch,device_load_dest,1,2))
+$(eval $(call top_pair_patch,device_store_offset,0,0))
+$(eval $(call top_pair_patch,device_store_data,1,2))
+$(eval $(call top_pair_patch,device_load_offset,0,2))
+$(eval $(call top_pair_patch,amo_dest,1,1))
+$(eval $(call top_pair_patch,lr_word,0,2))
+$(eval $(call top_pair_patch,sc_source,1,0))
+$(eval $(call top_pair_patch,csr_write_source,0,3))
+$(eval $(call top_pair_patch,csr_read_number,1,2))
+$(eval $(call top_pair_patch,counter_number,0,1))
+$(eval $(call top_pair_patch,fence_order,1,0))
+$(eval $(call top_pair_patch,fence_i_fence,0,3))
+$(eval $(call top_pair_patch,ecall_ebreak,1,1))
+$(eval $(call top_pair_patch,store_data,0,2))
+$(eval $(call top_pair_patch,load_offset,1,3))
+TOP_SEED_patch_device_store_offset_t0 := 5
+TOP_SEED_patch_device_load_offset_t0 := 3
+TOP_TESTS += $(TOP_PAIR_PATCH)
+
 # Recoveries raised in the cycle in which an AMO or an error device load is
 # accepted. The _held runs count the replay bound from the response, which a
 # restart ahead of the response meets at once.
