@@ -154,6 +154,15 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
+- In redundant mode a pair operation can be performed before the comparator
+  has compared the head pair's instruction words, because the load/store
+  unit's own compare of the pair covers the address, size, strobes, data and
+  operation but not the destination register. A device load whose copies
+  differ only in `rd` is then sent, kept by the recovery that the
+  comparator's report starts, and retired unequal, and the pair ends in a
+  fatal stop after two more replays instead of recovering. No store leaves
+  and no wrong value is retired unseen. `patch_device_load_dest_t0` and
+  `patch_device_load_dest_t1` fail for this reason (`make test-top`).
 - Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
   of 1.5 (`make throughput`). Two attempts were made on the decoupled front
   end: the front end itself, which left this pair at 1.371, and predictor
