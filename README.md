@@ -160,8 +160,9 @@ rules and run times of the protocol models are given in the specification
   operation but not the destination register. A device load whose copies
   differ only in `rd` is then sent, kept by the recovery that the
   comparator's report starts, and retired unequal, and the pair ends in a
-  fatal stop after two more replays instead of recovering. No store leaves
-  and no wrong value is retired unseen. `patch_device_load_dest_t0` and
+  fatal stop after two more replays instead of recovering. Until then the
+  copies' registers differ, and a store that depends on them does not leave,
+  because every store is compared before its release. `patch_device_load_dest_t0` and
   `patch_device_load_dest_t1` fail for this reason (`make test-top`).
 - Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
   of 1.5 (`make throughput`). Two attempts were made on the decoupled front
