@@ -44,12 +44,12 @@ exercise it (`dv/README.rst` describes every run).
 | Split mode with two harts, each with its own M and U modes, CSRs and interrupts | `smt_sort_crc`, `smt_matmul_listwalk`, `random_1` to `random_12`, `shared_mp`, `shared_corr`, `shared_lrsc`, `interrupts_hart1` |
 | Split mode with thread 1 parked, thread 0 taking every resource | `parked_sort`, `parked_crc`, `parked_matmul`, `parked_listwalk`, `rob_cap_parked` |
 | Redundant mode: both threads run one program as two copies with their own mappings and physical registers | `red_sort`, `red_crc`, `red_matmul`, `red_listwalk`, `red_random_1` to `red_random_4`, `red_order`, `privilege_red`, `lrsc_refetch_red` |
-| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `diverge_irq_0` to `diverge_irq_3`, `patch_pairops`, the eight `patch_<site>_t<n>` runs, `patch_fence`, `patch_fence_i`, `patch_csr_write`, `patch_ecall`, `patch_amo_persistent`, `patch_fence_persistent`, `addr_device_load_t0`, `addr_device_load_t1`, `addr_device_store_t0`, `addr_device_store_t1`, `addr_device_load_persistent` |
+| Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `diverge_irq_0` to `diverge_irq_3`, `patch_pairops`, the eight `patch_<site>_t<n>` runs, `patch_fence`, `patch_fence_i`, `patch_csr_write`, `patch_ecall`, `patch_amo_persistent`, `patch_fence_persistent`, `addr_device_load_t0`, `addr_device_load_t1`, `addr_device_store_t0`, `addr_device_store_t1`, `addr_device_load_persistent`, `patch_block_offset_<seed>` and `patch_block_data_<seed>` (four seeds each), and the sixteen `patch_<site>_<change>_t<n>` runs of `race_pairops` with the watchdog off |
 | Store comparison from registers: the views of each thread's two oldest unretired stores are compared in `_cm1`, and an outcome is used only for the store it names | `red_store_pairs`, `diverge_store_pairs` |
 | Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order`, `patch_amo_or` |
 | Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost and no store sent twice | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_irq_pending`, `switch_irq_pending_split`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11` |
 | Decoupled front end: a predictor (512-entry BTB, gshare with a 12-bit history per thread trained from the latest counter value, 8-entry return stacks) runs ahead into a 32-block target queue per thread. A request stage picks by ICOUNT and drives the fetch port from a register, with up to four sequential requests outstanding per thread besides its restart identifiers, responses in any order delivered in request order, and a 32-instruction fetch queue per thread | `imiss_sort_crc`, `imiss_matmul_listwalk`, `imiss_red_sort`, `imiss_red_random`, `recover_fetch_full`, `recover_fetch_full_red`, `recover_flush_miss`, `recover_flush_miss_red`, `flush_branches`, the window runs of `make throughput` |
-| Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs, `irq_device`, `irq_device_red`, `irq_device_store`, `irq_device_store_red`, `irq_device_amo`, `irq_device_amo_red`, `irq_device_sc`, `irq_device_sc_red`, `irq_latency_div_1` to `irq_latency_div_8`, `irq_latency_div_red_1` to `irq_latency_div_red_8` |
+| Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs, `irq_device`, `irq_device_red`, `irq_device_store`, `irq_device_store_red`, `irq_device_amo`, `irq_device_amo_red`, `irq_device_sc`, `irq_device_sc_red`, `irq_latency_div_1` to `irq_latency_div_8`, `irq_latency_div_red_1` to `irq_latency_div_red_8`, `irq_device_run`, `irq_device_run_store` and `irq_device_run_steer` in both modes on seeds 2, 6 and 16 |
 | Duplicated rename map tables with SECDED on every entry and copy comparison, free lists with parity and allocated bits, six checkpoints per thread, and a rebuild engine that recovers both threads. A thread retires nothing behind an erroneous lookup until the recovery flush | `upset_map_both`, `upset_map_both_red`, `upset_map_both_double`, `upset_hold_system`, `upset_map_fatal`, `upset_map_fatal_red`, `recover_restart_ids`, `recover_restart_busy`, and the campaigns of `make upsets` |
 | Three 16-entry issue queues with single-cycle wakeup and select and a speculative load wakeup, 128 x 64-bit register file with eight read and four write ports, two ALUs, a four-stage multiplier and a radix-2 divider | `sort`, `crc`, `matmul`, `listwalk`, `random_1` to `random_12`, `sort_stall` |
 | Load/store unit with a 24-entry load queue, a 16-entry store queue, store-to-load forwarding, ordering-violation replay, LR/SC and AMOs on the data port, and a device region whose accesses are sent once | `atomics`, `store_amo`, `store_amo_stall`, `device`, `store_error`, `shared_mp`, `shared_lrsc` |
@@ -134,10 +134,10 @@ fetch unit's counter table macro off the M5 tracks (`syn/README.rst`).
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,400 detected, 599 masked, 21 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,379 detected, 640 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run, and no upset is on either miss list | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles from the error report at the redundancy controller to the first thread's request, which is one cycle after the `RECOVERY` or `REPLAY` pulse, in both modes, and 7 to the later thread's in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,241 in redundant mode, 20 of each with every fetch missing. The report comes one cycle after the detection, or two for an error that rename finds, so the first request comes at most 5 cycles after the detection | `make upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -172.0 ps (missed), from the store queue's head to rename's free-list count, with every register kept (see Known issues) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -3,712.0 ps, 29,265 failing endpoints | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 770,638 and 130,879 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no safety register joined or dropped. The least setup slack at WC is 26.0 ps (load/store unit) and the least hold slack at BC 15.1 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -17.2 ps (missed), inside the fetch unit's queues. The run's closing note, which counts long wires in full, gives -415 ps inside the load/store unit (see Known issues) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -812.6 ps, 19,662 failing endpoints | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 820,639 and 126,863 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no listed safety register joined or dropped. The least setup slack at WC is 71.7 ps (load/store unit) and the least hold slack at BC 15.2 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,721 of 3,739) and 98.1% of branches (1,358 of 1,385), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
@@ -185,21 +185,19 @@ rules and run times of the protocol models are given in the specification
   raised parked matmul from 1.064 to 1.201 and redundant matmul only from
   0.738 to 0.781. Why redundant mode gains less was not measured.
 - The synthesis estimate of the layout of the whole core misses 425 MHz by
-  172.0 ps (`make synth`). Synthesis now keeps every register that logic
-  reads, so that the registers that the safety mechanisms duplicate stay
-  apart, and commit `59ec5d4` without the two keep settings gave -25.6 ps. The
-  four worst paths run from the store queue's head to rename's free-list
-  count, from the fetch slots into the fetch queue, from the load/store
-  writeback into the multiplier, and inside the reorder buffer from
-  `flush_wait_q` to `parity_error_cm2_q`. Two attempts were made for release
-  1.0 at the fetch queue's loop, which then failed by 18.4 ps, and none at
-  the paths that the register policy adds. Every unit layout meets the clock
-  at both corners, the reorder buffer's with 114.0 ps of setup slack at WC,
-  so only the estimate of the whole core shows these paths. The
-  tables are in `syn/README.rst` (Synthesis of the whole core). Before repair
-  the core misses by 3,712.0 ps (`make synth`, 29,265 failing endpoints), a
-  figure that times ideal clocks and wires from fan-out and moves by 100 ps
-  or more between runs of nearly the same tree.
+  17.2 ps (`make synth`), on paths inside the fetch unit's fetch and target
+  queues. Two attempts were made for release 1.0 at the fetch queue's loop,
+  which then failed by 18.4 ps. The closing note of the same synthesis run,
+  which counts the wires of the estimate in full, misses the clock by 415 ps
+  on a path inside the load/store unit (from `u_wb/wb_slot_q` to
+  `u_sq/view_q`), which the estimate's report does not hold. `make synth`
+  prints both figures. Every unit layout meets the clock at both corners, the
+  load/store unit's with 71.7 ps of setup slack at WC, so only the timing of
+  the whole core shows these paths. The tables are in `syn/README.rst`
+  (Synthesis of the whole core). Before repair the core misses by 812.6 ps
+  (`make synth`, 19,662 failing endpoints), a figure that times ideal clocks
+  and wires from fan-out and moves by 100 ps or more between runs of nearly
+  the same tree.
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
