@@ -42,6 +42,7 @@ module bsm_rob
     output logic          [ NUM_THREADS-1:0]                                 wfi_wait_o,
     output logic          [ NUM_THREADS-1:0]                                 has_work_o,
     output logic          [ NUM_THREADS-1:0]                                 kept_o,
+    output logic                                                             head_words_agree_o,
     output err_t                                                             err_o
 );
 
@@ -103,6 +104,8 @@ module bsm_rob
   logic [GROUP_WIDTH-1:0] pair_ok_cm2;
   logic [GROUP_WIDTH-1:0] pair_diverge_cm2;
   logic head_diverge_cm2;
+  logic head_same_cm2_q;
+  logic head_words_agree_q;
   store_outcome_t [STORE_VIEWS-1:0] store_outcome_cm2_q;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][ROB_IDX_W-1:0] slot_rob_idx_cm2;
   logic [NUM_THREADS-1:0][GROUP_WIDTH-1:0][SQ_IDX_W-1:0] slot_sq_idx_cm2;
@@ -539,6 +542,7 @@ module bsm_rob
       .pair_ok_o              (pair_ok_cm2_q),
       .pair_diverge_o         (pair_diverge_cm2_q),
       .pair_diff_o            (pair_diff_cm2_q),
+      .head_same_o            (head_same_cm2_q),
       .store_outcome_o        (store_outcome_cm2_q)
   );
 
@@ -907,6 +911,21 @@ module bsm_rob
       end
     end
   end
+
+  // Tell the load/store unit that the head pair agrees on PC and word. Clear the
+  // flag for the cycle after any retirement or flush of either copy, because the
+  // compare it would take then belongs to the heads that moved.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_words_agree_q <= 1'b0;
+    end else begin
+      head_words_agree_q <= pair && head_same_cm2_q && pair_clean_cm2[0] &&
+          retire_count[0] == '0 && retire_count[1] == '0 &&
+          !flush_i[0].valid && !flush_i[1].valid && !reinit;
+    end
+  end
+
+  assign head_words_agree_o = head_words_agree_q;
 
   // Let a pair wait in WFI only when both copies do
   assign wfi_pause  = pair ? {NUM_THREADS{&wfi_sleep}} : wfi_sleep;

@@ -15,6 +15,7 @@ module bsm_rob_compare
     output logic           [GROUP_WIDTH-1:0]                  pair_ok_o,
     output logic           [GROUP_WIDTH-1:0]                  pair_diverge_o,
     output logic           [GROUP_WIDTH-1:0][PAIR_DIFF_W-1:0] pair_diff_o,
+    output logic                                              head_same_o,
     output store_outcome_t [STORE_VIEWS-1:0]                  store_outcome_o
 );
 
@@ -24,6 +25,7 @@ module bsm_rob_compare
   logic           [GROUP_WIDTH-1:0]                  pair_ok;
   logic           [GROUP_WIDTH-1:0]                  pair_diverge;
   logic                                              head_differs;
+  logic                                              head_same;
   logic                                              head_waits_alone;
   logic                                              kept_pair;
   store_outcome_t [STORE_VIEWS-1:0]                  store_outcome;
@@ -31,6 +33,7 @@ module bsm_rob_compare
   // Compare each slot of the two copies
   always_comb begin
     kept_pair = &kept_i;
+    head_same = 1'b0;
     for (int j = 0; j < GROUP_WIDTH; j++) begin
       // Fields that retirement alone uses are not compared
       // verilator lint_off UNUSEDSIGNAL
@@ -61,6 +64,7 @@ module bsm_rob_compare
           (value_used && first.result.value != second.result.value);
       diff[j][PAIR_DIFF_EXCEPTION] = first.result.exc_valid != second.result.exc_valid ||
           (first.result.exc_valid && first.result.exc_cause != second.result.exc_cause);
+      if (j == 0) head_same = both_present[0] && !diff[0][PAIR_DIFF_PC];
 
       // Leave a kept pair uncompared. The load/store unit compared it before sending it, and
       // it retires from its protected copies, which its entries no longer back.
@@ -116,11 +120,13 @@ module bsm_rob_compare
       pair_ok_o       <= '0;
       pair_diverge_o  <= '0;
       pair_diff_o     <= '0;
+      head_same_o     <= 1'b0;
       store_outcome_o <= '0;
     end else begin
       pair_ok_o       <= pair_ok;
       pair_diverge_o  <= pair_diverge;
       pair_diff_o     <= diff;
+      head_same_o     <= head_same;
       store_outcome_o <= store_outcome;
     end
   end

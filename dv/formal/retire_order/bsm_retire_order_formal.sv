@@ -90,6 +90,7 @@ module bsm_retire_order_formal
       .wfi_wait_o         (),
       .has_work_o         (),
       .kept_o             (),
+      .head_words_agree_o (),
       .err_o              ()
   );
 

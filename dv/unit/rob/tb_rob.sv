@@ -82,6 +82,7 @@ module tb_rob;
   logic [NUM_THREADS-1:0] wfi_wait;
   logic [NUM_THREADS-1:0] has_work;
   logic [NUM_THREADS-1:0] mark_pending;
+  logic head_words_agree;
   err_t err;
 
   bsm_rob dut (
@@ -123,6 +124,7 @@ module tb_rob;
       .wfi_wait_o         (wfi_wait),
       .has_work_o         (has_work),
       .kept_o             (),
+      .head_words_agree_o (head_words_agree),
       .err_o              (err)
   );
 
@@ -1751,6 +1753,61 @@ module tb_rob;
     auto_on = 1'b1;
   endtask
 
+  // The head word flag rises once the head pair is compared equal, falls in the cycle after a
+  // retirement, and never rises for a pair whose words differ
+  task automatic test_head_words_agree();
+    model_instr_t first[$];
+    model_instr_t second[$];
+    int unsigned seen;
+    int unsigned raised;
+    bit retired_before;
+    $display("test: head word flag of the pair");
+    reset_pair();
+    auto_on = 1'b0;
+    check(!head_words_agree, "head word flag set with no head");
+    dispatch_plain_pairs(2, 1'b0);
+    raised = cycle;
+    while (!head_words_agree && cycle - raised < 10) step();
+    check(head_words_agree && cycle - raised <= 4, $sformatf(
+          "head word flag of an incomplete pair rose after %0d cycles", cycle - raised));
+
+    // Drop the flag after each retirement
+    complete_copy(0, 0, 0);
+    complete_copy(1, 0, 1);
+    retired_before = 1'b0;
+    for (int c = 0; c < 10; c++) begin
+      if (retired_before) check(!head_words_agree, "head word flag held across a retirement");
+      retired_before = retire[0][0].valid || retire[1][0].valid;
+      step();
+    end
+    check(retired_total[0] == 1 && retired_total[1] == 1, "the first pair retired alone");
+    check(head_words_agree, "head word flag of the second pair did not rise");
+    complete_copy(0, 0, 0);
+    wait_drained(0);
+    wait_drained(1);
+    step(2);
+    check(!head_words_agree, "head word flag set with no head");
+
+    // Keep the flag low for words that differ only in the destination
+    first.push_back(make_pair(FU_LOAD, '0, 1'b0));
+    second = first;
+    second[0].rd = first[0].rd == AREG_W'(19) ? AREG_W'(20) : AREG_W'(19);
+    expect_divergence = 1'b1;
+    seen = err_count;
+    dispatch_pairs(first, second);
+    for (int c = 0; c < 5; c++) begin
+      check(!head_words_agree, "head word flag set for differing words");
+      step();
+    end
+    check(err_count == seen + 1 && last_err.kind == ERR_DIVERGENCE,
+          "differing head words were not reported");
+    flush_pair(FLUSH_RECOVERY, first[0].pc);
+    expect_divergence = 1'b0;
+    step(2);
+    check(!head_words_agree, "head word flag set after the recovery");
+    auto_on = 1'b1;
+  endtask
+
   // Disagree in one slot of an aligned group and expect a report with only the pairs ahead of
   // it retired
   task automatic divergence_case(diverge_kind_e kind, int slot);
@@ -2874,6 +2931,7 @@ module tb_rob;
     test_moving_pc_interrupt();
     test_pair_incomplete_interrupt();
     test_device_run_interrupt();
+    test_head_words_agree();
     check(pair_violations == 0, $sformatf("%0d pair rule violations", pair_violations));
     check(monitor_errors == 0, $sformatf("monitor found %0d mismatches", monitor_errors));
     $display("%0d passed, %0d failed", passed, failed);
