@@ -152,6 +152,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   performed_next;
   logic          [    NUM_THREADS-1:0]                                   performing;
   logic          [    NUM_THREADS-1:0]                                   pair_wait;
+  logic                                                                  head_words_agree;
   logic          [    NUM_THREADS-1:0]                                   flush_keep;
   logic                                                                  rebuild_start;
   logic          [    NUM_THREADS-1:0]                                   rob_kept;
@@ -320,6 +321,7 @@ module bsm_core
       .wfi_wait_o         (wfi_wait),
       .has_work_o         (has_work),
       .kept_o             (rob_kept),
+      .head_words_agree_o (head_words_agree),
       .err_o              (rob_err)
   );
 
@@ -528,6 +530,7 @@ module bsm_core
       .flush_i              (flush),
       .br_clear_i           (br_clear),
       .store_release_allow_i(store_release_allow),
+      .head_words_agree_i   (head_words_agree),
       .halted_i             (fault_fatal_o),
       .dev_base_i           (dev_base),
       .dev_mask_i           (dev_mask),

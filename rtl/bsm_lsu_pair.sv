@@ -11,6 +11,7 @@ module bsm_lsu_pair
     input  flush_t    [NUM_THREADS-1:0]               flush_i,
     input  logic      [NUM_THREADS-1:0][    XLEN-1:0] arch_pc_i,
     input  logic      [NUM_THREADS-1:0]               sq_drained_i,
+    input  logic                                      head_words_agree_i,
     input  logic      [NUM_THREADS-1:0]               lq_head_valid_i,
     input  logic      [NUM_THREADS-1:0][LQ_IDX_W-1:0] lq_head_idx_i,
     input  lq_entry_t [NUM_THREADS-1:0]               lq_head_i,
@@ -145,7 +146,9 @@ module bsm_lsu_pair
           sq_device_valid_i[t] == sq_valid_q[t] && lq_head_idx_i[t] == lq_idx_q[t] &&
           sq_device_idx_i[t] == sq_idx_q[t];
     end
-    pair_go = redundant_i && &checked && !pair_fault_q;
+    // Hold the pair until the reorder buffer has found its two words equal,
+    // because the operands compared here leave out fields such as the destination
+    pair_go = redundant_i && head_words_agree_i && &checked && !pair_fault_q;
     pair_mismatch = pair_go && !pair_match_q && !pair_flushed;
   end
 

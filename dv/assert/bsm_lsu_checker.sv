@@ -35,6 +35,8 @@ module bsm_lsu_checker
     // verilator lint_on UNUSEDSIGNAL
     input logic          [NUM_THREADS-1:0]               mark_pending_o,
     input logic                                          pair_accept,
+    input logic                                          pair_sc_fail,
+    input logic                                          head_words_agree_i,
     input logic                                          pair_from_sq,
     input logic                                          done_waiting,
     input logic                                          load_sent,
@@ -385,6 +387,12 @@ module bsm_lsu_checker
       pair_accept |-> &head_present)
   else $error("pair operation sent while only one copy waited");
 
+  // Check no pair is sent or failed before the reorder buffer found its words equal
+  a_pair_words_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_accept || pair_sc_fail |-> head_words_agree_i)
+  else $error("pair operation performed before its head words were found equal");
+
   // Clear the pair fault with every flush that removes a copy, and raise no
   // divergence report from a pair check of that cycle
   assign pair_flush = cfg_change || flush_i[0].kill_all || flush_i[1].kill_all;
@@ -434,6 +442,8 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .head_sq_entry,
     .mark_pending_o,
     .pair_accept(perform_valid && perform_pair),
+    .pair_sc_fail(u_pair.sc_fail_o),
+    .head_words_agree_i,
     .pair_from_sq(sq_device_accept),
     .done_waiting(u_load.done_q.valid),
     .load_sent(load_sent),

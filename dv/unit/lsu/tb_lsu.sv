@@ -94,6 +94,7 @@ module tb_lsu;
   flush_t [NUM_THREADS-1:0] flush_i;
   br_clear_t [1:0] br_clear_i;
   logic [NUM_THREADS-1:0] store_release_allow_i;
+  logic head_words_agree_i;
   logic [XLEN-1:0] dev_base_i;
   logic [XLEN-1:0] dev_mask_i;
   logic [NUM_THREADS-1:0] sq_drained_o;
@@ -1612,6 +1613,7 @@ module tb_lsu;
     cfg_i = config_value;
     dmem_req_ready_i = 1'b1;
     store_release_allow_i = '1;
+    head_words_agree_i = 1'b1;
     arch_pc_i = '0;
     rob_head_i = '0;
     d_requests.delete();
@@ -2311,6 +2313,67 @@ module tb_lsu;
     d_finish();
   endtask
 
+  // A pair waits for the reorder buffer to find its two words equal, because
+  // the unit does not compare the destination
+  task automatic d_case_words_agree();
+    int index[NUM_THREADS];
+    logic found;
+    logic [XLEN-1:0] value;
+    d_start("pair device load waits for the head words", CFG_REDUNDANT);
+    d_device[DEVICE_BASE+64'h40] = 64'd7;
+    head_words_agree_i = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_LOAD, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_exec(t, 0, OP_LOAD, AMO_ADD, index[t], DEVICE_BASE + 64'h40, '0, SIZE_D, '0, 10 + t);
+      d_step();
+    end
+    d_steps(12);
+    check(d_requests.size() == 0 && d_completions.size() == 0 && d_errors.size() == 0,
+          "a device pair left before its head words were found equal");
+    check(pair_wait_o == '1, "the waiting pair is not shown on pair_wait");
+
+    // Let the pair go, once
+    head_words_agree_i = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_wait_completion(t, 0, 30, found, value);
+      check(found && value == 64'd7, $sformatf("t%0d copy: found %0d value %h", t, found, value));
+    end
+    check(d_requests.size() == 1 && d_requests[0].device && !d_requests[0].hart,
+          "the device pair did not leave exactly once as thread 0's read");
+    for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 0, OP_LOAD, index[t]);
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+
+    d_start("pair operand check waits for the head words", CFG_REDUNDANT);
+    head_words_agree_i = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_AMO, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_exec(t, 0, OP_AMO, AMO_ADD, index[t], REGION_BASE + 64'ha0, 64'(t + 1), SIZE_D, '0,
+             10 + t);
+      d_step();
+    end
+    d_steps(12);
+    check(d_errors.size() == 0, "the unit compared a pair before its head words were equal");
+
+    // Report the data mismatch once the words agree
+    head_words_agree_i = 1'b1;
+    d_steps(6);
+    check(d_requests.size() == 0 && d_count_errors(ERR_DIVERGENCE) == 1,
+          "the mismatched pair was not reported once after its head words agreed");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_RECOVERY;
+    end
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
   // Ordering marks of both threads take turns
   task automatic d_case_marks();
     int amo_index;
@@ -2837,6 +2900,7 @@ module tb_lsu;
     d_case_flush_before();
     d_case_flush_after();
     d_case_pc_check();
+    d_case_words_agree();
     d_case_marks();
     d_case_mark_at_head();
     d_case_wrong_path();
@@ -2870,6 +2934,7 @@ module tb_lsu;
     flush_i = '0;
     br_clear_i = '0;
     store_release_allow_i = '1;
+    head_words_agree_i = 1'b1;
     arch_pc_i = '0;
     dmem_req_ready_i = 1'b1;
     dmem_rsp_valid_i = 1'b0;
