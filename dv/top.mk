@@ -244,6 +244,7 @@ top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER)
 # _persistent runs, which end fatal.
 TOP_PATCH_SITES := device_store device_load amo lr
 TOP_PATCH := patch_pairops $(foreach site,$(TOP_PATCH_SITES),patch_$(site)_t0 patch_$(site)_t1) \
+             patch_device_load_dest_t0 patch_device_load_dest_t1 \
              patch_fence patch_fence_i patch_csr_write patch_ecall patch_amo_or patch_amo_persistent \
              patch_fence_persistent
 TOP_TESTS += $(TOP_PATCH)
@@ -255,13 +256,14 @@ $(TOP_BUILD)/prog/patch_pairops.elf: $(TOP_CASES)/patch_pairops.S $(TOP_MODE_STA
 top-programs: $(TOP_BUILD)/prog/patch_pairops.hex
 
 # Words of the other copy: addi t2, t2, 1, fence, fence.i, csrw mepc, zero,
-# ecall and amoor.d s3, s2, (s1)
+# ecall, amoor.d s3, s2, (s1) and ld s4, 16(s1)
 TOP_PATCH_ADDI := 00138393
 TOP_PATCH_FENCE := 0ff0000f
 TOP_PATCH_FENCE_I := 0000100f
 TOP_PATCH_CSR_WRITE := 34101073
 TOP_PATCH_ECALL := 00000073
 TOP_PATCH_AMOOR := 4124b9af
+TOP_PATCH_LD_S4 := 0104ba03
 
 # Patch of thread, site, word and, for a patch that ends at the replay, once
 top_patch = +IFETCH_PATCH=$(1):$(call top_symbol,patch_pairops,site_$(2)):$(3)$(if $(4),:$(4))
@@ -276,6 +278,8 @@ TOP_ARGS_patch_device_store_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_s
 TOP_ARGS_patch_device_store_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_store,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_device_load_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_load,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_device_load_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_load,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_device_load_dest_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_load,$(TOP_PATCH_LD_S4),once)
+TOP_ARGS_patch_device_load_dest_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_load,$(TOP_PATCH_LD_S4),once)
 TOP_ARGS_patch_amo_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,amo,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_amo_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_lr_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,lr,$(TOP_PATCH_ADDI),once)
