@@ -624,15 +624,17 @@ entry, so queue M keeps issuing while the first copy waits, and the copies may
 arrive any number of cycles apart and in either order. When both copies are at
 the head of their partitions, both store queues are drained and each copy's PC
 equals the architectural PC of its thread, the unit compares the address,
-size, operation, byte strobes and write data of the two copies. A pair that
-agrees is sent once, as thread 0's access, and its response writes both
-destination registers and completes both reorder-buffer entries, one copy per
-cycle on the load/store writeback port. A pair that disagrees is not sent,
+size, operation, byte strobes and write data of the two copies. These fields
+do not include the destination register, so the comparison is made only once
+the comparator has found the head pair equal on PC and instruction word. A
+pair that agrees is sent once, as thread 0's access, and its response writes
+both destination registers and completes both reorder-buffer entries, one copy
+per cycle on the load/store writeback port. A pair that disagrees is not sent,
 and ``err_o`` reports ``ERR_DIVERGENCE`` for thread 0 once, until the next
 thread, recovery or drain flush. A comparison made in the cycle of such a
-flush is dropped without a report, because the flush removes what it
-compared. The LR reservation of the pair is thread 0's, and a paired SC that
-thread 0's reservation does not cover fails in both copies without a request.
+flush is dropped without a report, because the flush removes what it compared.
+The LR reservation of the pair is thread 0's, and a paired SC that thread 0's
+reservation does not cover fails in both copies without a request.
 
 A flush removes the waiting copy of its own thread only. The other copy keeps
 waiting, and the pair forms again when the refetched copy arrives. From the

@@ -434,14 +434,18 @@ it. A divergence is reported on ``err_o`` with ``ERR_DIVERGENCE`` and thread
 0, with the syndrome given in the specification, and neither copy retires
 until the recovery flush arrives. The comparator flags come from flops
 (``bsm_rob_compare``), so redundant mode adds no wide comparison to ``_cm2``.
-The comparison of ``pair_wait_i`` is made in ``_cm1`` and registered with
-the other flags. A kept pair is not compared, and retires from its copies once
-both entries are complete. The bound checker asserts that two valid heads of a
-pair that carry no refetch mark, pass their parity check and differ in PC or
-word are flushed within eight cycles unless retirement is stopped, that the
-same holds for a pair that agrees while one copy is complete and the other
-waits as a pair operation, and that a kept pair is never reported as
-divergent.
+The comparison of ``pair_wait_i`` is made in ``_cm1`` and registered with the
+other flags. The head pair's instruction group is registered on its own as
+well, and ``head_words_agree_o`` is set from it in the next cycle, so the
+load/store unit can take it straight into its port choice. The load/store
+unit's bound checker asserts that no pair operation is sent or failed while
+the flag is clear. A kept pair is not compared, and retires from its copies
+once both entries are complete. The reorder buffer's bound checker asserts
+that two valid heads of a pair that carry no refetch mark, pass their parity
+check and differ in PC or word are flushed within eight cycles unless
+retirement is stopped, that the same holds for a pair that agrees while one
+copy is complete and the other waits as a pair operation, and that a kept pair
+is never reported as divergent.
 
 Store comparison
 ----------------
@@ -551,6 +555,12 @@ Signal                      From                    To                   Meaning
                                                                          device access of the thread waits at
                                                                          its head for the other copy. From a
                                                                          flop, one cycle after the head state
+``head_words_agree``        ``bsm_rob``             ``bsm_lsu``          In redundant mode, the head pair was
+                                                                         compared equal on PC and instruction
+                                                                         word. From a flop, clear in the cycle
+                                                                         after a retirement or flush of either
+                                                                         copy. No pair operation is sent or
+                                                                         failed while it is clear
 ``performed_next``          ``bsm_lsu``             ``bsm_redundancy``   ``performed_pending`` of the next cycle
 ``flush_keep``              ``bsm_redundancy``      rename, ROB          With a recovery broadcast: the thread's
                                                                          performed access stays at its head, and
