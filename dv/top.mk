@@ -289,9 +289,9 @@ TOP_ARGS_patch_fence_i := $(TOP_PATCH_GROUP) $(call top_patch,0,plain,$(TOP_PATC
 TOP_ARGS_patch_csr_write := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_CSR_WRITE),once)
 TOP_ARGS_patch_ecall := $(TOP_PATCH_GROUP) $(call top_patch,0,plain,$(TOP_PATCH_ECALL),once)
 
-# The load/store unit can find two AMOs that differ before the comparator,
-# and the specification gives no syndrome of its own for that report
-TOP_ARGS_patch_amo_or := $(TOP_PATCH_ARGS) $(call top_patch,1,amo,$(TOP_PATCH_AMOOR),once)
+# The load/store unit holds both AMOs until the comparator has the words, so
+# only the comparator can report them
+TOP_ARGS_patch_amo_or := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_AMOOR),once)
 
 # Patches given every time, which end fatal after two replays
 TOP_ARGS_patch_amo_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_ADDI)) \
