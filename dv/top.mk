@@ -244,6 +244,7 @@ top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_CORNER)
 # _persistent runs, which end fatal.
 TOP_PATCH_SITES := device_store device_load amo lr
 TOP_PATCH := patch_pairops $(foreach site,$(TOP_PATCH_SITES),patch_$(site)_t0 patch_$(site)_t1) \
+             patch_device_load_rd_t0 patch_device_load_rd_t1 \
              patch_fence patch_fence_i patch_csr_write patch_ecall patch_amo_or patch_amo_persistent \
              patch_fence_persistent
 TOP_TESTS += $(TOP_PATCH)
@@ -255,13 +256,14 @@ $(TOP_BUILD)/prog/patch_pairops.elf: $(TOP_CASES)/patch_pairops.S $(TOP_MODE_STA
 top-programs: $(TOP_BUILD)/prog/patch_pairops.hex
 
 # Words of the other copy: addi t2, t2, 1, fence, fence.i, csrw mepc, zero,
-# ecall and amoor.d s3, s2, (s1)
+# ecall, amoor.d s3, s2, (s1) and ld s4, 16(s1)
 TOP_PATCH_ADDI := 00138393
 TOP_PATCH_FENCE := 0ff0000f
 TOP_PATCH_FENCE_I := 0000100f
 TOP_PATCH_CSR_WRITE := 34101073
 TOP_PATCH_ECALL := 00000073
 TOP_PATCH_AMOOR := 4124b9af
+TOP_PATCH_LD_S4 := 0104ba03
 
 # Patch of thread, site, word and, for a patch that ends at the replay, once
 top_patch = +IFETCH_PATCH=$(1):$(call top_symbol,patch_pairops,site_$(2)):$(3)$(if $(4),:$(4))
@@ -276,6 +278,8 @@ TOP_ARGS_patch_device_store_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_s
 TOP_ARGS_patch_device_store_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_store,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_device_load_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_load,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_device_load_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_load,$(TOP_PATCH_ADDI),once)
+TOP_ARGS_patch_device_load_rd_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,device_load,$(TOP_PATCH_LD_S4),once)
+TOP_ARGS_patch_device_load_rd_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,device_load,$(TOP_PATCH_LD_S4),once)
 TOP_ARGS_patch_amo_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,amo,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_amo_t1 := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_ADDI),once)
 TOP_ARGS_patch_lr_t0 := $(TOP_PATCH_GROUP) $(call top_patch,0,lr,$(TOP_PATCH_ADDI),once)
@@ -285,9 +289,9 @@ TOP_ARGS_patch_fence_i := $(TOP_PATCH_GROUP) $(call top_patch,0,plain,$(TOP_PATC
 TOP_ARGS_patch_csr_write := $(TOP_PATCH_GROUP) $(call top_patch,1,plain,$(TOP_PATCH_CSR_WRITE),once)
 TOP_ARGS_patch_ecall := $(TOP_PATCH_GROUP) $(call top_patch,0,plain,$(TOP_PATCH_ECALL),once)
 
-# The load/store unit can find two AMOs that differ before the comparator,
-# and the specification gives no syndrome of its own for that report
-TOP_ARGS_patch_amo_or := $(TOP_PATCH_ARGS) $(call top_patch,1,amo,$(TOP_PATCH_AMOOR),once)
+# The load/store unit holds both AMOs until the comparator has the words, so
+# only the comparator can report them
+TOP_ARGS_patch_amo_or := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_AMOOR),once)
 
 # Patches given every time, which end fatal after two replays
 TOP_ARGS_patch_amo_persistent := $(TOP_PATCH_GROUP) $(call top_patch,1,amo,$(TOP_PATCH_ADDI)) \
@@ -357,8 +361,8 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_BLOCK)))
 # Sites of race_pairops whose word differs in one copy by a register, offset,
 # CSR, order or size, with the watchdog off. The _p<n> build starts each site
 # n words into its fetch block (dv/race.mk). In patch_device_load_dest_t<n>
-# the copies differ only in rd, which the load/store unit does not compare, so
-# the pair can be sent before the comparator reports the instruction word.
+# the copies differ only in rd, which the load/store unit leaves to the
+# comparator, so the pair must wait until the head words agree.
 # In patch_device_store_offset_t0 (seed 5) and patch_device_load_offset_t0
 # (seed 3) the load/store unit's compare of the device access falls in the
 # cycle of the recovery flush.
@@ -577,10 +581,6 @@ top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_TESTS)))
 # Runs that fail for a reason in the README's known issues. A failure of one
 # of them is printed and counted apart, and does not fail test-top.
 TOP_KNOWN_ISSUES :=
-
-# A device load pair whose copies differ only in rd is sent before the
-# comparator reports the words, kept by the recovery and retired unequal
-TOP_KNOWN_ISSUES += patch_device_load_dest_t0 patch_device_load_dest_t1
 
 # Every directed program, kernel and random seed, then a summary
 # Only this target's results are removed, because other targets that write
