@@ -1663,10 +1663,19 @@ module tb_rob;
   // Complete entries of one copy with every model field, oldest first
   task automatic complete_copy(int t, int first, int last);
     int port;
-    port = 0;
+    int first_port;
+    // Keep to the last port while random completion runs. A directed completion on any other
+    // port would displace a random one that the model already counts as complete.
+    first_port = auto_on ? NUM_COMPLETE - 1 : 0;
+    port = first_port;
     complete_manual = '0;
     for (int i = first; i <= last && i < model_q[t].size(); i++) begin
       if (model_q[t][i].completed) continue;
+      if (port == NUM_COMPLETE) begin
+        step();
+        complete_manual = '0;
+        port = first_port;
+      end
       complete_manual[port].valid = 1'b1;
       complete_manual[port].thread = t[0];
       complete_manual[port].rob_idx = ROB_IDX_W'(model_q[t][i].idx);
@@ -1677,11 +1686,6 @@ module tb_rob;
       complete_manual[port].next_pc = model_q[t][i].next_pc;
       model_q[t][i].completed = 1'b1;
       port++;
-      if (port == NUM_COMPLETE) begin
-        step();
-        complete_manual = '0;
-        port = 0;
-      end
     end
     step();
     complete_manual = '0;
