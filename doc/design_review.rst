@@ -15,7 +15,10 @@ CC-5 found in the built rule. The rule changes after release 1.0 (the
 interrupt hold in the performing cycle and at a moving architectural PC, the
 pair interrupt at a head that differs in completeness, and the comparison of
 the head pair before it completes) were reviewed in the same way and added
-PR-1 to PR-5.
+PR-1 to PR-5. PF-1 and PF-2 are faults that top-level runs with one copy's
+instruction word changed at its first fetch found in those rules. PR-2 was
+corrected for what runs of device accesses in a row showed, and PR-5 for
+PF-2.
 
 The table gives the fix that the specification now contains and the test or
 run that covers it. Where a case is covered only in part, or a covering run
@@ -680,9 +683,38 @@ too.
        performed pair, would be reported as a divergence before the rebuild,
        start no recovery, and leave the kept pair unretired for ever.
      - Medium
-     - A kept pair is not compared again, because the load/store unit
-       compared it before it was sent, and it retires from its protected
-       copies.
+     - A kept pair is not compared again, because the comparator found its
+       words equal and the load/store unit compared its operands before it
+       was sent (PF-2), and it retires from its protected copies.
      - The reorder-buffer checker's ``a_kept_pair_not_compared`` in every
        top-level run, and ``upset_kept_amo_red``. The upset was not
        reproduced as a hang on the tree before the change.
+   * - PF-1
+     - One copy of a device store pair is fetched with another offset. The
+       comparator reports the head pair's words, and the load/store unit's
+       own compare of the same pair falls in the cycle of the recovery
+       broadcast. Its fault flag, set with priority over the flush, outlives
+       the flush, and the replayed pair is never sent.
+     - High
+     - A flush that removes a copy (either thread's ``kill_all``, or a
+       configuration change) wins over the pair checks of its cycle. They
+       set no fault flag, raise no report and fail no SC.
+     - ``patch_block_offset_<seed>`` and ``patch_block_data_<seed>``,
+       ``patch_device_store_offset_t0`` and ``patch_device_load_offset_t0``,
+       which hung on the tree before the fix, the load/store unit testbench's
+       cases of a pair check in the cycle of a flush, and the checker's
+       ``a_pair_fault_flushed`` and ``a_pair_report_flushed``.
+   * - PF-2
+     - The copies of a device load differ only in ``rd``. The load/store
+       unit compares address, size, strobes, data and operation, finds the
+       pair equal and sends it before the comparator reports the words. The
+       recovery keeps the performed pair, which retires unequal, and two more
+       replays end in a fatal stop.
+     - High
+     - The load/store unit sends a pair operation only while the reorder
+       buffer's flag ``head_words_agree`` shows that the comparator has found
+       the head pair equal on PC and word.
+     - ``patch_device_load_dest_t0`` and ``_t1`` and
+       ``patch_device_load_rd_t0`` and ``_t1``, which ended fatal on the tree
+       before the fix, and the load/store unit and reorder buffer testbench
+       cases of the flag.
