@@ -113,39 +113,41 @@ must fail. The product never contains them.
 
 Each figure was measured with the make target named beside it, on the
 full-size build. The rows that `.ci/run` measures come from its run on
-commit `2248609`, and the later commits change documents only. The layouts,
-the synthesis and the netlist simulation ran on commits whose files in
-`rtl/` equal this tree's (`syn/README.rst` names them). The upset campaigns
-and the window runs of `make throughput`, `make ipc` and `make red-ipc` ran
-on commit `59ec5d4`, whose RTL differs from this tree's only by a flag of
-the reorder buffer that nothing read and a later commit removed. The protocol models were run on release 1.0 and not again, because
-nothing that they model changed. The constraints, port delays and clock in
-`syn/` are those of release 1.0, and the layout adds one hook that moves the
-fetch unit's counter table macro off the M5 tracks (`syn/README.rst`).
+commit `2c6b7ed`, and the later commits change documents only. The upset
+campaigns, the synthesis and the netlist simulation ran on the same commit,
+and the layouts on commits whose files that each unit reads equal this
+tree's (`syn/README.rst` names them). The window runs of `make red-ipc` ran on commit `f54f8e1`, whose RTL
+equals this tree's, and those of `make ipc` on commit `64eb8ac`, whose RTL
+lacks two changes that act in redundant mode only (the pair checks in the
+cycle of a flush and the wait for the head words). The protocol models were run on
+release 1.0 and not again, because nothing that they model changed. The
+constraints, port delays and clock in `syn/` are those of release 1.0. The
+layout has one hook more, which moves a macro whose pins lie on the M5
+tracks and moves none in these layouts (`syn/README.rst`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass 12 of 12 pass in `.ci/run` (19 runs), the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant | all pass | 221 of 221 pass in `.ci/run` | `make test-top` |
+| Top-level programs, split and redundant | all pass | 265 of 265 pass in `.ci/run` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.540 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.821, 1.105, 0.958, 0.689 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
-| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,400 detected, 599 masked, 21 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,379 detected, 640 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run, and no upset is on either miss list | `make upsets`, `make upsets UPSET_MODE=redundant` |
-| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles from the error report at the redundancy controller to the first thread's request, which is one cycle after the `RECOVERY` or `REPLAY` pulse, in both modes, and 7 to the later thread's in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,241 in redundant mode, 20 of each with every fetch missing. The report comes one cycle after the detection, or two for an error that rename finds, so the first request comes at most 5 cycles after the detection | `make upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -17.2 ps (missed), inside the fetch unit's queues. The run's closing note, which counts long wires in full, gives -415 ps inside the load/store unit (see Known issues) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -812.6 ps, 19,662 failing endpoints | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 820,639 and 126,863 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no listed safety register joined or dropped. The least setup slack at WC is 71.7 ps (load/store unit) and the least hold slack at BC 15.2 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
+| Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,400 detected, 599 masked, 21 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,377 detected, 642 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run, and no upset is on either miss list | `make upsets`, `make upsets UPSET_MODE=redundant` |
+| Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles from the error report at the redundancy controller to the first thread's request, which is one cycle after the `RECOVERY` or `REPLAY` pulse, in both modes, and 7 to the later thread's in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,240 in redundant mode, 20 of each with every fetch missing. The report comes one cycle after the detection, or two for an error that rename finds, so the first request comes at most 5 cycles after the detection | `make upsets` |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -73.9 ps (missed), inside the fetch unit. The run's closing note, which counts long wires in full, gives -626 ps from the load/store unit to the reorder buffer (see Known issues) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -1,514.6 ps, 21,674 failing endpoints | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 823,665 and 126,865 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no listed safety register joined or dropped. The least setup slack at WC is 48.9 ps (load/store unit) and the least hold slack at BC 15.2 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,721 of 3,739) and 98.1% of branches (1,358 of 1,385), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,724 of 3,742) and 98.1% of branches (1,363 of 1,389), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6, in `.ci/run` | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted: `release_protocol` (13,106 states) and `retire_pipeline` (43,343 states) end with no error, and the faulted copies report a marked load retired and a compare group not at the head, each within 5 seconds | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 16.1 minutes on eight cores, every suite passing (419 passed, 0 failed), with 120.5 minutes of processor time. It was not held to two cores on this tree, where release 1.0 took 53.2 minutes for 105.5 minutes of processor time. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 15.6 minutes on eight cores, every suite passing (463 passed, 0 failed), with 118.9 minutes of processor time. It was not held to two cores on this tree, where release 1.0 took 53.2 minutes for 105.5 minutes of processor time. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
@@ -154,6 +156,13 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
+- `make race-sweep`, which runs outside CI, fails nine of its runs on the
+  testbench's own check that a patched fetch answer is followed by a replay
+  within 300 cycles (for example `race_store_addi_t0_p0_s2` and
+  `race_ecall_after_t0_p0_s2`). In these runs the patched block is fetched
+  well ahead of its use, and the one replay comes about 400 cycles after the
+  answer. Each run otherwise ends with one replay and matching state. The
+  check, not the core, needs the change.
 - Split-mode throughput of sort with listwalk (1.397 IPC) misses the target
   of 1.5 (`make throughput`). Two attempts were made on the decoupled front
   end: the front end itself, which left this pair at 1.371, and predictor
@@ -175,19 +184,25 @@ rules and run times of the protocol models are given in the specification
   raised parked matmul from 1.064 to 1.201 and redundant matmul only from
   0.738 to 0.781. Why redundant mode gains less was not measured.
 - The synthesis estimate of the layout of the whole core misses 425 MHz by
-  17.2 ps (`make synth`), on paths inside the fetch unit's fetch and target
-  queues. Two attempts were made for release 1.0 at the fetch queue's loop,
-  which then failed by 18.4 ps. The closing note of the same synthesis run,
-  which counts the wires of the estimate in full, misses the clock by 415 ps
-  on a path inside the load/store unit (from `u_wb/wb_slot_q` to
-  `u_sq/view_q`), which the estimate's report does not hold. `make synth`
-  prints both figures. Every unit layout meets the clock at both corners, the
-  load/store unit's with 71.7 ps of setup slack at WC, so only the timing of
-  the whole core shows these paths. The tables are in `syn/README.rst`
-  (Synthesis of the whole core). Before repair the core misses by 812.6 ps
-  (`make synth`, 19,662 failing endpoints), a figure that times ideal clocks
-  and wires from fan-out and moves by 100 ps or more between runs of nearly
-  the same tree.
+  73.9 ps (`make synth`), on a path from the fetch unit's request register
+  into the fetch queue's write port, where one bit drives 115 loads. The
+  fetch unit's files did not change between this tree and commits `fe5621c`
+  and `aaa4b2e`, on which the same target gave -16.8 ps and -17.2 ps, so the
+  figure moves by tens of picoseconds with changes in other units. Two
+  attempts were made for release 1.0 at the fetch queue's loop, which then
+  failed by 18.4 ps, and one since, which kept only the listed safety
+  registers apart and brought the estimate from -172.0 ps to -16.8 ps on
+  commit `fe5621c`. The closing note of the same synthesis run, which counts
+  the wires of the estimate in full, misses the clock by 626 ps on a path from
+  the store queue's head to the reorder buffer's `next_group_q`, which the
+  estimate's report does not hold. `make synth` prints both figures. Every
+  unit layout meets the clock at both corners, so only the timing of the
+  whole core shows these paths, and a path between two units is timed in
+  full only there. The tables are in `syn/README.rst` (Synthesis of the
+  whole core). Before repair the core misses by 1,514.6 ps (`make synth`,
+  21,674 failing endpoints), a figure that times ideal clocks and wires from
+  fan-out and moves by hundreds of picoseconds between runs of nearly the
+  same tree.
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
