@@ -116,10 +116,8 @@ full-size build. The rows that `.ci/run` measures come from its run on
 commit `2c6b7ed`, and the later commits change documents only. The upset
 campaigns, the synthesis and the netlist simulation ran on the same commit,
 and the layouts on commits whose files that each unit reads equal this
-tree's (`syn/README.rst` names them). The window runs of `make red-ipc` ran on commit `f54f8e1`, whose RTL
-equals this tree's, and those of `make ipc` on commit `64eb8ac`, whose RTL
-lacks two changes that act in redundant mode only (the pair checks in the
-cycle of a flush and the wait for the head words). The protocol models were run on
+tree's (`syn/README.rst` names them). The window runs of `make ipc` and `make red-ipc` ran on commit `2c6b7ed`
+too. The protocol models were run on
 release 1.0 and not again, because nothing that they model changed. The
 constraints, port delays and clock in `syn/` are those of release 1.0. The
 layout has one hook more, which moves a macro whose pins lie on the M5
