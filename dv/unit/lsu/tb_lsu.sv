@@ -1905,6 +1905,22 @@ module tb_lsu;
     end
   endtask
 
+  // Retire both copies of a pair, with the thread flush that follows an AMO or
+  // SC when asked, and end the case with empty queues
+  task automatic d_retire_pair(op_kind_e kind, int index[NUM_THREADS], logic flush);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_retire(t, 0, kind, index[t]);
+      if (flush) begin
+        flush_i[t].valid = 1'b1;
+        flush_i[t].kind  = FLUSH_THREAD;
+      end
+    end
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
   task automatic d_case_pairs();
     d_start("pair amo, thread 0 first", CFG_REDUNDANT);
     d_pair_run(OP_AMO, AMO_ADD, REGION_BASE + 64'h40, 64'd5, 0, 12, 0);
@@ -2066,11 +2082,7 @@ module tb_lsu;
             d_requests[0].wdata == good_data[0], $sformatf(
             "the agreeing pair sent %0d requests, not one store of thread 0", d_requests.size()));
       check(d_errors.size() == 0, "a divergence was reported during the case");
-      for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 0, OP_STORE, index[t]);
-      d_step();
-      d_steps(3);
-      d_check_empty();
-      d_finish();
+      d_retire_pair(OP_STORE, index, 1'b0);
     end
   endtask
 
@@ -2121,15 +2133,7 @@ module tb_lsu;
       check(d_requests.size() == 0 && d_errors.size() == 0, $sformatf(
             "%0d requests and %0d reports for an uncovered SC pair", d_requests.size(),
             d_errors.size()));
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        d_retire(t, 0, OP_SC, index[t]);
-        flush_i[t].valid = 1'b1;
-        flush_i[t].kind  = FLUSH_THREAD;
-      end
-      d_step();
-      d_steps(3);
-      d_check_empty();
-      d_finish();
+      d_retire_pair(OP_SC, index, 1'b1);
     end
   endtask
 
@@ -2168,15 +2172,7 @@ module tb_lsu;
       end
       check(d_count_requests(DOP_AMO) == 1, "the pair did not go out exactly once");
       check(d_read(REGION_BASE + 64'h68) == expected + 3, "memory not updated exactly once");
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        d_retire(t, 0, OP_AMO, index[t]);
-        flush_i[t].valid = 1'b1;
-        flush_i[t].kind  = FLUSH_THREAD;
-      end
-      d_step();
-      d_steps(3);
-      d_check_empty();
-      d_finish();
+      d_retire_pair(OP_AMO, index, 1'b1);
     end
   endtask
 
@@ -2302,15 +2298,7 @@ module tb_lsu;
       check(found, $sformatf("t%0d copy of the pair did not complete", t));
     end
     check(d_count_requests(DOP_AMO) == 1, "the pair did not leave exactly once");
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      d_retire(t, 0, OP_AMO, index[t]);
-      flush_i[t].valid = 1'b1;
-      flush_i[t].kind  = FLUSH_THREAD;
-    end
-    d_step();
-    d_steps(3);
-    d_check_empty();
-    d_finish();
+    d_retire_pair(OP_AMO, index, 1'b1);
   endtask
 
   // A pair waits for the reorder buffer to find its two words equal, because
@@ -2341,11 +2329,7 @@ module tb_lsu;
     end
     check(d_requests.size() == 1 && d_requests[0].device && !d_requests[0].hart,
           "the device pair did not leave exactly once as thread 0's read");
-    for (int t = 0; t < NUM_THREADS; t++) d_retire(t, 0, OP_LOAD, index[t]);
-    d_step();
-    d_steps(3);
-    d_check_empty();
-    d_finish();
+    d_retire_pair(OP_LOAD, index, 1'b0);
 
     d_start("pair operand check waits for the head words", CFG_REDUNDANT);
     head_words_agree_i = 1'b0;
