@@ -151,6 +151,7 @@ module bsm_core
   logic          [    NUM_THREADS-1:0]                                   performed_pending;
   logic          [    NUM_THREADS-1:0]                                   performed_next;
   logic          [    NUM_THREADS-1:0]                                   performing;
+  logic                                                                  access_stop;
   logic          [    NUM_THREADS-1:0]                                   pair_wait;
   logic                                                                  head_words_agree;
   logic          [    NUM_THREADS-1:0]                                   flush_keep;
@@ -532,6 +533,7 @@ module bsm_core
       .store_release_allow_i(store_release_allow),
       .head_words_agree_i   (head_words_agree),
       .halted_i             (fault_fatal_o),
+      .access_stop_i        (access_stop),
       .dev_base_i           (dev_base),
       .dev_mask_i           (dev_mask),
       .sq_drained_o         (sq_drained),
@@ -572,7 +574,6 @@ module bsm_core
       .arch_pc_i            (arch_pc),
       .performed_pending_i  (performed_pending),
       .performed_next_i     (performed_next),
-      .performing_i         (performing),
       .flush_o              (flush),
       .flush_keep_o         (flush_keep),
       .br_clear_o           (br_clear),
@@ -593,6 +594,7 @@ module bsm_core
       .fetch_stop_o         (fetch_stop),
       .dispatch_stop_o      (dispatch_stop),
       .retire_stop_o        (retire_stop),
+      .access_stop_o        (access_stop),
       .irq_block_o          (irq_block),
       .store_release_allow_o(store_release_allow),
       .dev_base_o           (dev_base),

@@ -7,6 +7,7 @@ module bsm_lsu_port
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          redundant_i,
+    input  logic                                          access_stop_i,
     input  flush_t        [NUM_THREADS-1:0]               flush_i,
     input  br_clear_t     [            1:0]               br_clear_i,
     input  logic                                          ex_wants_port_i,
@@ -162,7 +163,7 @@ module bsm_lsu_port
     // In split mode the store behind one that leaves now may follow at once
     store_follow = req_accept && req_q.src == SRC_STORE && req_q.thread == store_thread &&
         !redundant_i && release_next_valid_i[store_thread];
-    head_go = head_ready_i[head_thread_i] && head_free[head_thread_i];
+    head_go = head_ready_i[head_thread_i] && head_free[head_thread_i] && !access_stop_i;
     store_ready = release_ready_i[store_thread] && store_release_allow_i[store_thread] &&
         (!store_held[store_thread] || store_follow);
     head_entry = head_lq_entry_i[head_thread_i];
@@ -293,8 +294,10 @@ module bsm_lsu_port
 
   // Load the port register. The address stage goes first, then the choice of
   // the unit itself. A flush of this cycle keeps a request out of the register.
+  // The access stop turns away an atomic that the address stage would perform,
+  // which then waits at the head like one that finds the register busy.
   always_comb begin
-    exec_go = ex_wants_port_i;
+    exec_go = ex_wants_port_i && !(access_stop_i && exec_req.performed);
     pick_go = pick.valid && !pick_killed;
     req_d = req_q;
     req_d.br_mask = mask_cleared(br_clear_i, req_q.thread, req_q.br_mask);

@@ -12,7 +12,6 @@ module bsm_redundancy
     input  logic         [NUM_THREADS-1:0][       XLEN-1:0] arch_pc_i,
     input  logic         [NUM_THREADS-1:0]                  performed_pending_i,
     input  logic         [NUM_THREADS-1:0]                  performed_next_i,
-    input  logic         [NUM_THREADS-1:0]                  performing_i,
     output flush_t       [NUM_THREADS-1:0]                  flush_o,
     output logic         [NUM_THREADS-1:0]                  flush_keep_o,
     output br_clear_t    [            1:0]                  br_clear_o,
@@ -33,6 +32,7 @@ module bsm_redundancy
     output logic         [NUM_THREADS-1:0]                  fetch_stop_o,
     output logic         [NUM_THREADS-1:0]                  dispatch_stop_o,
     output logic         [NUM_THREADS-1:0]                  retire_stop_o,
+    output logic                                            access_stop_o,
     output logic         [NUM_THREADS-1:0]                  irq_block_o,
     output logic         [NUM_THREADS-1:0]                  store_release_allow_o,
     output logic         [       XLEN-1:0]                  dev_base_o,
@@ -302,7 +302,6 @@ module bsm_redundancy
       .request_i        (mode_request),
       .request_cfg_i    (mode_request_cfg),
       .performed_pending_i,
-      .performing_i,
       .sq_drained_i,
       .lsu_idle_i,
       .recovery_active_i(recovery_active),
@@ -320,6 +319,7 @@ module bsm_redundancy
       .dispatch_stop_o  (switch_dispatch_stop),
       .retire_stop_o    (switch_retire_stop),
       .drain_flush_o    (drain_flush),
+      .access_stop_o,
       .resume_o         (resume),
       .resume_pc_o      (resume_pc)
   );

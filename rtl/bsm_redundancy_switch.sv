@@ -8,7 +8,6 @@ module bsm_redundancy_switch
     input  logic                                request_i,
     input  config_e                             request_cfg_i,
     input  logic    [NUM_THREADS-1:0]           performed_pending_i,
-    input  logic    [NUM_THREADS-1:0]           performing_i,
     input  logic    [NUM_THREADS-1:0]           sq_drained_i,
     input  logic    [NUM_THREADS-1:0]           lsu_idle_i,
     input  logic                                recovery_active_i,
@@ -26,6 +25,7 @@ module bsm_redundancy_switch
     output logic                                dispatch_stop_o,
     output logic                                retire_stop_o,
     output logic                                drain_flush_o,
+    output logic                                access_stop_o,
     output logic                                resume_o,
     output logic    [NUM_THREADS-1:0][XLEN-1:0] resume_pc_o
 );
@@ -57,14 +57,12 @@ module bsm_redundancy_switch
   logic settle_q;
 
   logic performed_any;
-  logic performed_soon;
   logic drained;
   logic apply;
   logic stopped;
 
   always_comb begin
     performed_any = |performed_pending_i;
-    performed_soon = performed_any || (|performing_i);
     drained = (&sq_drained_i) && (&lsu_idle_i) && !performed_any;
   end
 
@@ -89,10 +87,11 @@ module bsm_redundancy_switch
       SWITCH_STOP: begin
         if (recovery_active_i) begin
           state_d = SWITCH_REPLAY;
-        end else if (!performed_soon) begin
-          // Wait for an access performed in this cycle too. The drain flush
-          // would free its pair, and its response would then complete a free
-          // entry while performed_pending never clears.
+        end else if (!performed_any) begin
+          // The access stop holds every head access in this step, so none is
+          // performed in the cycle of the drain flush. The flush would free
+          // the pair of such an access, and its response would then complete
+          // a free entry while performed_pending never clears.
           state_d = SWITCH_FLUSH;
           drain_flush_o = 1'b1;
         end
@@ -171,6 +170,7 @@ module bsm_redundancy_switch
     irq_block_o = stopped;
     dispatch_stop_o = stopped || settle_q;
     retire_stop_o = drain_flush_o || (state_q == SWITCH_FLUSH);
+    access_stop_o = state_q inside {SWITCH_STOP, SWITCH_FLUSH, SWITCH_DRAIN};
     resume_o = (state_q == SWITCH_RESUME) && !fatal_i;
     resume_pc_o[0] = t0_arch_pc_i;
     for (int t = 1; t < NUM_THREADS; t++) begin

@@ -7,7 +7,6 @@ module bsm_redundancy_checker
     input logic                                         rst_ni,
     input logic      [NUM_THREADS-1:0][       XLEN-1:0] arch_pc_i,
     input logic      [NUM_THREADS-1:0]                  performed_pending_i,
-    input logic      [NUM_THREADS-1:0]                  performing_i,
     input flush_t    [NUM_THREADS-1:0]                  flush_o,
     input br_clear_t [            1:0]                  br_clear_o,
     input retire_t   [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
@@ -116,7 +115,7 @@ module bsm_redundancy_checker
                    switch_o.valid |-> (switch_o.t1_init != T1_KEEP));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    drain_flush |-> (&retire_stop_o) && (&fetch_stop_o) && (&irq_block_o)
-                                   && (performed_pending_i == '0) && (performing_i == '0)
+                                   && (performed_pending_i == '0)
                                    && !fault_fatal_o);
 
   // Nothing is released after the fatal stop
@@ -160,7 +159,6 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .rst_ni,
     .arch_pc_i,
     .performed_pending_i,
-    .performing_i,
     .flush_o,
     .br_clear_o,
     .retire_i,

@@ -126,6 +126,7 @@ module tb_lsu;
   // Leave the fatal stop to the top-level runs
   logic halted_i;
   assign halted_i = 1'b0;
+  logic access_stop_i;
 
   bsm_lsu dut (
       .flush_i   ({decode_flush(flush_i[1]), decode_flush(flush_i[0])}),
@@ -1611,6 +1612,7 @@ module tb_lsu;
     rst_ni = 1'b0;
     d_idle();
     cfg_i = config_value;
+    access_stop_i = 1'b0;
     dmem_req_ready_i = 1'b1;
     store_release_allow_i = '1;
     head_words_agree_i = 1'b1;
@@ -2912,6 +2914,7 @@ module tb_lsu;
     dev_base_i = DEVICE_BASE;
     dev_mask_i = DEVICE_MASK;
     cfg_i = CFG_SPLIT_BOTH;
+    access_stop_i = 1'b0;
     dispatch_i = '0;
     exec_i = '0;
     retire_i = '0;

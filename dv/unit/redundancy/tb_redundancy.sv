@@ -30,6 +30,7 @@ module tb_redundancy;
   logic [NUM_THREADS-1:0] fetch_stop;
   logic [NUM_THREADS-1:0] dispatch_stop;
   logic [NUM_THREADS-1:0] retire_stop;
+  logic access_stop;
   logic [NUM_THREADS-1:0] irq_block;
   logic [NUM_THREADS-1:0] store_release_allow;
   logic [XLEN-1:0] dev_base;
@@ -72,7 +73,6 @@ module tb_redundancy;
       .arch_pc_i            (arch_pc),
       .performed_pending_i  (performed_pending),
       .performed_next_i     (performed_pending),
-      .performing_i         ('0),
       .flush_o              (flush),
       .flush_keep_o         (flush_keep),
       .br_clear_o           (br_clear),
@@ -93,6 +93,7 @@ module tb_redundancy;
       .fetch_stop_o         (fetch_stop),
       .dispatch_stop_o      (dispatch_stop),
       .retire_stop_o        (retire_stop),
+      .access_stop_o        (access_stop),
       .irq_block_o          (irq_block),
       .store_release_allow_o(store_release_allow),
       .dev_base_o           (dev_base),
