@@ -20,6 +20,8 @@ module bsm_lsu_checker
     input logic                                          dmem_req_device_o,
     input logic                                          dmem_rsp_valid_i,
     input logic          [  DMEM_ID_W-1:0]               dmem_rsp_id_i,
+    input logic                                          access_stop_i,
+    input logic          [NUM_THREADS-1:0]               performing_o,
     input logic                                          sq_release_accept,
     input logic                                          sq_release_thread,
     input logic          [NUM_THREADS-1:0][SQ_IDX_W-1:0] sq_head,
@@ -127,6 +129,12 @@ module bsm_lsu_checker
   a_response_not_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dmem_rsp_valid_i |-> age_q[dmem_rsp_id_i] == AGE_W'(DMEM_HIT_LATENCY));
+
+  // Perform no access while the mode switch holds them
+  a_no_access_in_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_stop_i |-> performing_o == '0)
+  else $error("access performed by thread mask %b while the access stop is set",
+                $sampled(performing_o));
 
   // In redundant mode only thread 0 writes memory or reaches a device
   a_redundant_once :
@@ -429,6 +437,8 @@ bind bsm_lsu bsm_lsu_checker u_checker (
     .dmem_req_device_o,
     .dmem_rsp_valid_i,
     .dmem_rsp_id_i,
+    .access_stop_i,
+    .performing_o,
     .sq_release_accept,
     .sq_release_thread,
     .sq_head,

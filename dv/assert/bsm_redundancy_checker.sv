@@ -17,6 +17,7 @@ module bsm_redundancy_checker
     input logic      [NUM_THREADS-1:0]                  fetch_stop_o,
     input logic      [NUM_THREADS-1:0]                  dispatch_stop_o,
     input logic      [NUM_THREADS-1:0]                  retire_stop_o,
+    input logic                                         access_stop_o,
     input logic                                         fault_fatal_o,
     input logic                                         fault_fatal_n_o,
     input logic                                         psel_i,
@@ -115,8 +116,19 @@ module bsm_redundancy_checker
                    switch_o.valid |-> (switch_o.t1_init != T1_KEEP));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    drain_flush |-> (&retire_stop_o) && (&fetch_stop_o) && (&irq_block_o)
-                                   && (performed_pending_i == '0)
                                    && !fault_fatal_o);
+
+  // Request the drain flush only with no access performed, and with every
+  // head access held, so that none becomes performed in that cycle
+  a_drain_none_performed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_flush |-> performed_pending_i == '0)
+  else
+    $error("drain flush requested while performed_pending is %b", $sampled(performed_pending_i));
+
+  a_drain_accesses_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_flush |-> access_stop_o)
+  else $error("drain flush requested while the access stop is clear");
 
   // Nothing is released after the fatal stop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -169,6 +181,7 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .fetch_stop_o,
     .dispatch_stop_o,
     .retire_stop_o,
+    .access_stop_o,
     .fault_fatal_o,
     .fault_fatal_n_o,
     .psel_i,

@@ -2689,6 +2689,243 @@ module tb_lsu;
     d_finish();
   endtask
 
+  // Count the requests of one kind that reached the device region
+  function automatic int d_count_device(dmem_op_e op);
+    int count;
+    count = 0;
+    foreach (d_requests[i]) if (d_requests[i].op == op && d_requests[i].device) count++;
+    return count;
+  endfunction
+
+  // The access stop of a mode switch holds a device load and an AMO at their
+  // heads, while a plain load still leaves. Both go out once the stop clears.
+  task automatic d_case_stop_heads();
+    int index_device;
+    int index_load;
+    int index_amo;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected_load;
+    logic [XLEN-1:0] expected_amo;
+    d_start("access stop holds a device load and an amo at the head", CFG_SPLIT_BOTH);
+    d_device[DEVICE_BASE+64'h40] = 64'd7;
+    expected_load = d_read(REGION_BASE + 64'h308);
+    expected_amo = d_read(REGION_BASE + 64'h300);
+    access_stop_i = 1'b1;
+    d_dispatch(0, 0, OP_LOAD, SIZE_D, '0, index_device);
+    d_dispatch(0, 1, OP_LOAD, SIZE_D, '0, index_load);
+    d_dispatch(1, 0, OP_AMO, SIZE_D, '0, index_amo);
+    d_head(0, 0);
+    d_head(1, 0);
+
+    // Keep the AMO off its architectural PC in its address stage, so that it waits at the head
+    arch_pc_i[1] = pc_of(5);
+    d_exec(0, 0, OP_LOAD, AMO_ADD, index_device, DEVICE_BASE + 64'h40, '0, SIZE_D, '0, 20);
+    d_step();
+    d_exec(1, 0, OP_AMO, AMO_ADD, index_amo, REGION_BASE + 64'h300, 64'd3, SIZE_D, '0, 21);
+    d_step();
+    d_exec(0, 1, OP_LOAD, AMO_ADD, index_load, REGION_BASE + 64'h308, '0, SIZE_D, '0, 22);
+    d_step();
+    arch_pc_i[1] = pc_of(0);
+    d_steps(12);
+    check(d_count_device(DOP_LOAD) == 0 && d_count_requests(DOP_AMO) == 0,
+          "a head access left while the access stop was set");
+    check(performed_pending_o == '0, "an access is pending while the access stop was set");
+    check(d_count_completions(0, 0) == 0 && d_count_completions(1, 0) == 0,
+          "a held head access completed");
+    check(d_requests.size() == 1 && d_requests[0].op == DOP_LOAD && !d_requests[0].device &&
+          d_requests[0].addr == REGION_BASE + 64'h308,
+          $sformatf("%0d requests during the stop, not the one plain load", d_requests.size()));
+    d_wait_completion(0, 1, 10, found, value);
+    check(found && value == expected_load,
+          $sformatf("the plain load behind the held device load completed with %h", value));
+
+    // Release the stop
+    access_stop_i = 1'b0;
+    d_wait_completion(0, 0, 40, found, value);
+    check(found && value == 64'd7, $sformatf("the released device load completed with %h", value));
+    d_wait_completion(1, 0, 40, found, value);
+    check(found && value == expected_amo, $sformatf("the released AMO completed with %h", value));
+    check(d_count_device(DOP_LOAD) == 1 && d_device[DEVICE_BASE+64'h40] == 64'd8,
+          "the device load was not sent exactly once");
+    check(d_count_requests(DOP_AMO) == 1 && d_read(REGION_BASE + 64'h300) == expected_amo + 3,
+          "the AMO was not sent exactly once");
+    check(d_requests.size() == 3, $sformatf("%0d requests for three accesses", d_requests.size()));
+    d_retire(0, 0, OP_LOAD, index_device);
+    d_retire(1, 0, OP_AMO, index_amo);
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind  = FLUSH_THREAD;
+    d_step();
+    d_head(0, 1);
+    d_retire(0, 1, OP_LOAD, index_load);
+    d_step();
+    d_steps(3);
+    check(performed_pending_o == '0, "a retired access is still pending");
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // The access stop turns away an AMO and an SC that the address stage would
+  // send. Each waits at its head and leaves once the stop clears.
+  task automatic d_case_stop_exec();
+    int index;
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
+    d_start("access stop holds an amo and an sc of the address stage", CFG_SPLIT_BOTH);
+    d_dispatch(0, 0, OP_AMO, SIZE_D, '0, index);
+    d_head(0, 0);
+    expected = d_read(REGION_BASE + 64'h310);
+    access_stop_i = 1'b1;
+    d_exec(0, 0, OP_AMO, AMO_ADD, index, REGION_BASE + 64'h310, 64'd5, SIZE_D, '0, 23);
+    d_step();
+    d_steps(10);
+    check(d_requests.size() == 0, "the address stage sent an AMO while the access stop was set");
+    check(performed_pending_o == '0 && d_count_completions(0, 0) == 0,
+          "an AMO turned away by the access stop is pending or complete");
+    access_stop_i = 1'b0;
+    d_wait_completion(0, 0, 40, found, value);
+    check(found && value == expected, $sformatf("the released AMO completed with %h", value));
+    check(d_count_requests(DOP_AMO) == 1 && d_read(REGION_BASE + 64'h310) == expected + 5,
+          "the released AMO was not sent exactly once");
+    d_retire(0, 0, OP_AMO, index);
+    flush_i[0].valid = 1'b1;
+    flush_i[0].kind  = FLUSH_THREAD;
+    d_step();
+    d_steps(3);
+    d_check_empty();
+
+    // Take a reservation with the stop clear, then hold the SC that uses it
+    d_dispatch(1, 1, OP_LR, SIZE_D, '0, index);
+    d_head(1, 1);
+    d_exec(1, 1, OP_LR, AMO_LR, index, REGION_BASE + 64'h318, '0, SIZE_D, '0, 24);
+    d_step();
+    d_wait_completion(1, 1, 40, found, value);
+    check(found && d_count_requests(DOP_LR) == 1, "the LR did not complete");
+    d_retire(1, 1, OP_LR, index);
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind  = FLUSH_THREAD;
+    d_step();
+    d_steps(2);
+    d_dispatch(1, 2, OP_SC, SIZE_D, '0, index);
+    d_head(1, 2);
+    access_stop_i = 1'b1;
+    d_exec(1, 2, OP_SC, AMO_SC, index, REGION_BASE + 64'h318, 64'h5c, SIZE_D, '0, 25);
+    d_step();
+    d_steps(10);
+    check(d_count_requests(DOP_SC) == 0, "the address stage sent an SC while the access stop was set");
+    check(performed_pending_o == '0 && d_count_completions(1, 2) == 0,
+          "an SC turned away by the access stop is pending or complete");
+    access_stop_i = 1'b0;
+    d_wait_completion(1, 2, 40, found, value);
+    check(found && value == '0, $sformatf("the released SC completed with %h", value));
+    check(d_count_requests(DOP_SC) == 1 && d_read(REGION_BASE + 64'h318) == 64'h5c,
+          "the released SC was not sent exactly once");
+    d_retire(1, 2, OP_SC, index);
+    flush_i[1].valid = 1'b1;
+    flush_i[1].kind  = FLUSH_THREAD;
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
+  // The access stop holds both copies of a pair, an AMO and a device store
+  task automatic d_case_stop_pair();
+    int index[NUM_THREADS];
+    logic found;
+    logic [XLEN-1:0] value;
+    logic [XLEN-1:0] expected;
+    logic [NUM_THREADS-1:0][XLEN-1:0] store_addr;
+    logic [NUM_THREADS-1:0][XLEN-1:0] store_data;
+    d_start("access stop holds an amo pair", CFG_REDUNDANT);
+    expected = d_read(REGION_BASE + 64'h320);
+    access_stop_i = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) d_dispatch(t, 0, OP_AMO, SIZE_D, '0, index[t]);
+    for (int t = 0; t < NUM_THREADS; t++) d_head(t, 0);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_exec(t, 0, OP_AMO, AMO_ADD, index[t], REGION_BASE + 64'h320, 64'd4, SIZE_D, '0, 10 + t);
+      d_step();
+    end
+    d_steps(12);
+    check(d_requests.size() == 0 && d_errors.size() == 0,
+          "an AMO pair left, or diverged, while the access stop was set");
+    check(performed_pending_o == '0, "an AMO pair is pending while the access stop was set");
+    access_stop_i = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_wait_completion(t, 0, 40, found, value);
+      check(found && value == expected, $sformatf(
+            "t%0d copy of the released pair completed with %h", t, value));
+    end
+    check(d_count_requests(DOP_AMO) == 1 && d_read(REGION_BASE + 64'h320) == expected + 4,
+          "the released AMO pair was not sent exactly once");
+    d_retire_pair(OP_AMO, index, 1'b1);
+
+    d_start("access stop holds a device store pair", CFG_REDUNDANT);
+    store_addr = {DEVICE_BASE + 64'h420, DEVICE_BASE + 64'h420};
+    store_data = {64'd6, 64'd6};
+    access_stop_i = 1'b1;
+    d_device_store_pair('1, store_addr, store_data, index);
+    d_steps(12);
+    check(d_requests.size() == 0 && d_errors.size() == 0,
+          "a device store pair left, or diverged, while the access stop was set");
+    check(performed_pending_o == '0, "a device store pair is pending while the access stop was set");
+    access_stop_i = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d_wait_completion(t, 0, 40, found, value);
+      check(found, $sformatf("t%0d copy of the released device store did not complete", t));
+    end
+    check(d_requests.size() == 1 && d_requests[0].op == DOP_STORE && d_requests[0].device &&
+          !d_requests[0].hart && d_requests[0].addr == store_addr[0] &&
+          d_requests[0].wdata == store_data[0],
+          $sformatf("the released device store pair sent %0d requests, not one", d_requests.size()));
+    d_retire_pair(OP_STORE, index, 1'b0);
+  endtask
+
+  // The drain flush removes a held access, which sends nothing and leaves
+  // nothing pending, and the access runs once when it comes back
+  task automatic d_case_stop_drain();
+    int index;
+    logic found;
+    logic [XLEN-1:0] value;
+    d_start("drain flush removes an access the stop holds", CFG_SPLIT_BOTH);
+    d_device[DEVICE_BASE+64'h48] = 64'd30;
+    access_stop_i = 1'b1;
+    d_dispatch(1, 0, OP_LOAD, SIZE_D, '0, index);
+    d_head(1, 0);
+    d_exec(1, 0, OP_LOAD, AMO_ADD, index, DEVICE_BASE + 64'h48, '0, SIZE_D, '0, 26);
+    d_step();
+    d_steps(6);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_i[t].valid = 1'b1;
+      flush_i[t].kind  = FLUSH_THREAD;
+    end
+    d_step();
+    d_steps(4);
+    check(d_requests.size() == 0 && performed_pending_o == '0,
+          "the drain flush left a request or a pending access");
+    check(idle_o == '1 && sq_drained_o == '1, "the unit is not idle after the drain flush");
+    d_check_empty();
+    access_stop_i = 1'b0;
+    d_steps(4);
+    check(d_requests.size() == 0, "a removed access was sent after the stop cleared");
+
+    // Run the access again after the resume
+    d_dispatch(1, 0, OP_LOAD, SIZE_D, '0, index);
+    d_head(1, 0);
+    d_exec(1, 0, OP_LOAD, AMO_ADD, index, DEVICE_BASE + 64'h48, '0, SIZE_D, '0, 26);
+    d_step();
+    d_wait_completion(1, 0, 40, found, value);
+    check(found && value == 64'd30, $sformatf("the device load after the resume read %h", value));
+    check(d_count_device(DOP_LOAD) == 1 && d_device[DEVICE_BASE+64'h48] == 64'd31,
+          "the device load was not sent exactly once");
+    d_retire(1, 0, OP_LOAD, index);
+    d_step();
+    d_steps(3);
+    d_check_empty();
+    d_finish();
+  endtask
+
   // Loads from consecutive address stages, with the port always ready and
   // with a port that refuses every second cycle
   task automatic d_case_back_to_back();
@@ -2894,6 +3131,10 @@ module tb_lsu;
     d_case_send_timing();
     d_case_back_to_back();
     d_case_trap();
+    d_case_stop_heads();
+    d_case_stop_exec();
+    d_case_stop_pair();
+    d_case_stop_drain();
   endtask
 
   initial begin

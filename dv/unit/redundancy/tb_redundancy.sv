@@ -905,6 +905,7 @@ module tb_redundancy;
   int accept_cycle;
   int drain_log[$];
   int apply_log[$];
+  int stop_log[$];
   int resume_log[$];
   int fetch_gaps;
   int irq_gaps;
@@ -931,6 +932,10 @@ module tb_redundancy;
       if (cfg != cfg_previous) begin
         apply_log.push_back(cycle_number);
         init_seen = mode_switch.t1_init;
+      end
+      if (access_stop) begin
+        stop_log.push_back(cycle_number);
+        if (!window) check(1'b0, "access stop only while a switch runs");
       end
       if (u_dut.u_flush.drain_flush_i) begin
         drain_log.push_back(cycle_number);
@@ -962,6 +967,7 @@ module tb_redundancy;
   task automatic clear_switch_log();
     drain_log.delete();
     apply_log.delete();
+    stop_log.delete();
     resume_log.delete();
     fetch_gaps = 0;
     irq_gaps = 0;
@@ -989,6 +995,17 @@ module tb_redundancy;
     check(!u_dut.switching && dispatch_stop == '0, {what, ": switch finished"});
   endtask
 
+  // Check the access stop of one switch: every cycle from the first stop
+  // cycle to the last drain cycle, and neither the apply nor the resume cycle
+  task automatic check_stop_span(input int first_stop, input string what);
+    logic span;
+    span = apply_log.size() == 1 && stop_log.size() == apply_log[0] - first_stop;
+    if (span) span = stop_log[0] == first_stop && stop_log[$] == apply_log[0] - 1;
+    check(span, $sformatf("%s: access stop in %0d cycles from %0d, apply at %0d", what,
+                          stop_log.size(), stop_log.size() > 0 ? stop_log[0] : -1,
+                          apply_log.size() > 0 ? apply_log[0] : -1));
+  endtask
+
   // One complete switch with its order and timing checked
   task automatic run_switch(input logic [APB_DATA_W-1:0] written, input config_e expected,
                             input t1_init_e expected_init, input string what);
@@ -1007,6 +1024,8 @@ module tb_redundancy;
       check(apply_log[0] == drain_log[0] + 3, {what, ": cfg changes once the drain is seen"});
       check(resume_log[0] == apply_log[0] + 1, {what, ": resume in the cycle after the change"});
     end
+    check_stop_span(accept_cycle + 1, what);
+    check(!access_stop, {what, ": access stop released"});
     check(init_seen == expected_init, $sformatf("%s: t1_init %s", what, init_seen.name()));
     check(resume_pc_seen[0] == arch_pc[0], {what, ": thread 0 resumes at its PC"});
     check(resume_pc_seen[1] == ((expected == CFG_REDUNDANT) ? arch_pc[0] : u_dut.t1_vector), {
@@ -1057,6 +1076,7 @@ module tb_redundancy;
       #1;
       check(fetch_stop == '1 && irq_block == '1 && retire_stop == '0,
             "fetch and interrupts stop while a performed access waits");
+      check(access_stop, "head accesses held while a performed access waits");
     end
     check(drain_log.size() == 0, "no drain while an access is performed");
     sq_drained[0] = 1'b0;
@@ -1067,6 +1087,7 @@ module tb_redundancy;
     repeat (10) @(negedge clk);
     check(apply_log.size() == 0 && cfg == CFG_SPLIT_BOTH,
           "no change before the store queue drains");
+    check(access_stop, "head accesses held while the store queue drains");
     status = 32'h0000_0006;
     apb_expect(REG_STATUS, status, "STATUS while draining");
     apb_expect(REG_MODE, 32'h3, "MODE shows the requested configuration");
@@ -1088,15 +1109,18 @@ module tb_redundancy;
     #1;
     check(cfg == CFG_REDUNDANT && mode_redundant, "change in the cycle after the last wait");
     check(mode_switch.valid && mode_switch.t1_init == T1_COPY, "switch pulse with the copy");
+    check(!access_stop, "head accesses released in the cycle of the change");
     @(negedge clk);
     #1;
     check(u_dut.u_flush.resume_i && fetch_stop == '1,
           "resume in the next cycle, fetch still stopped");
+    check(!access_stop, "head accesses released at the resume");
     @(negedge clk);
     #1;
     check(fetch_stop == '0 && irq_block == '0 && dispatch_stop == '1,
           "dispatch waits for the rebuild");
     wait_switch_done(40, "waits");
+    check_stop_span(accept_cycle + 1, "waits");
   endtask
 
   // A recovery during the drain goes first, then the drain starts again
@@ -1119,7 +1143,10 @@ module tb_redundancy;
     #1;
     check(fetch_stop == '0 && irq_block == '0, "the replay runs with fetch and interrupts");
     check(u_dut.switching && cfg == CFG_SPLIT_BOTH, "switch pending in the old configuration");
+    check(!access_stop, "head accesses run for the replay");
     repeat (20) @(negedge clk);
+    #1;
+    check(!access_stop, "head accesses run while the replayed instruction waits");
     check(drain_log.size() == 1 && apply_log.size() == 0,
           "no drain before the replayed retirement");
     retire_one(1'b0);
@@ -1138,6 +1165,7 @@ module tb_redundancy;
       @(negedge clk);
       #1;
       check(fetch_stop == '0, "fetch runs for the replay");
+      check(!access_stop, "head accesses run while the switch waits for the replay");
     end
     check(drain_log.size() == 0, "no drain while the replayed instruction waits");
     retire_one(1'b0);
@@ -1190,6 +1218,7 @@ module tb_redundancy;
     check(cfg == CFG_REDUNDANT && mode_redundant && apply_log.size() == 0,
           "the switch never took effect");
     check(!u_dut.switching, "switch abandoned at the fatal stop");
+    check(!access_stop, "head accesses released when the switch is abandoned");
     check(store_release_allow == '0, "stores held after the fatal stop");
     apb_expect(REG_FATAL_CAUSE, 32'h0000_0020 | 32'(ERR_DIVERGENCE), "FATAL_CAUSE replay limit");
     apb_expect(REG_CNT_REPLAY, 32'd2, "two replays counted");
