@@ -922,8 +922,11 @@ cycle of the resume.
 Step        Work                                                            Leaves when
 ==========  ==============================================================  ===========================
 Stop        Fetch and interrupts of both threads are stopped from the       No AMO, SC or device access
-            cycle after the access phase of the ``MODE`` write.             waits for its response or
-            Instructions already in the pipeline keep retiring.             is performed in that cycle
+            cycle after the access phase of the ``MODE`` write. From the    waits for its response
+            same cycle no AMO, SC or device access (or LR of a redundant
+            pair) is performed until the apply step, or until the
+            sequencer waits for a recovery. Instructions keep retiring
+            up to the first such access.
 Flush       Retirement is stopped in the request cycle and in the next      Next cycle
             cycle, and the drain flush removes everything unretired of
             both threads, including a waiting ``wfi``
@@ -936,6 +939,11 @@ Resume      The resume redirects each running thread and clears its         Next
             predictor history. Fetch and interrupts run again from the
             next cycle, and dispatch waits until rename has rebuilt
 ==========  ==============================================================  ===========================
+
+An access that the stop holds waits at its head, and the drain flush removes
+it with everything else unretired. It runs after the resume, in the new
+configuration. Loads and committed stores are still sent during the stop, so
+the store queues drain as usual.
 
 The configuration changes in exactly one cycle. ``mode_redundant_o``, the
 ``STATUS`` mode bits and the ``mode_switch`` pulse all change in it, and

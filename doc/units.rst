@@ -536,11 +536,15 @@ Signal                      From                    To                   Meaning
                                                                          cycle of a new configuration, with the
                                                                          state that thread 1 takes
                                                                          (``t1_init_e``)
-``performing``              ``bsm_lsu``             ``bsm_redundancy``,  The access that the load/store unit
-                                                    ``bsm_rob``          performs in this cycle, by thread. The
-                                                                         switch's stop step waits while it is
-                                                                         set, and the reorder buffer takes no
-                                                                         interrupt of the thread
+``performing``              ``bsm_lsu``             ``bsm_rob``          The access that the load/store unit
+                                                                         performs in this cycle, by thread. The
+                                                                         reorder buffer takes no interrupt of
+                                                                         the thread while it is set
+``access_stop``             ``bsm_redundancy``      ``bsm_lsu``          Set in the stop, flush and drain steps
+                                                                         of a switch, from the sequencer's state
+                                                                         register. The data port then takes no
+                                                                         head operation and no AMO or SC of the
+                                                                         address stage, which waits at its head
 ``flush[t].clear_predictor`` ``bsm_redundancy``     fetch                Restart of a thread after a switch:
                                                                          clear its global history and return
                                                                          stack
