@@ -16,7 +16,7 @@ module bsm_multiplier
     output logic [XLEN-1:0] result_ex4_o
 );
 
-  localparam int unsigned DIGIT_W = 16;
+  localparam int unsigned DIGIT_W = 8;
   localparam int unsigned NUM_DIGITS = XLEN / DIGIT_W;
   localparam int unsigned NUM_PARTIALS = NUM_DIGITS * NUM_DIGITS;
   localparam int unsigned PARTIAL_W = 2 * DIGIT_W;
@@ -94,7 +94,7 @@ module bsm_multiplier
     return {generate_bits[XLEN-1], half_sum ^ {generate_bits[XLEN-2:0], carry_in}};
   endfunction
 
-  // Form 16 x 16 partial products
+  // Form 8 x 8 partial products
   always_comb begin
     for (int row = 0; row < NUM_DIGITS; row++) begin
       for (int col = 0; col < NUM_DIGITS; col++) begin
