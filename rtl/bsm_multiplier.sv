@@ -68,7 +68,7 @@ module bsm_multiplier
   logic                                                  word_ex4_q;
 
   logic [NUM_PARTIALS-1:0][PARTIAL_W-1:0]                partial_ex1;
-  logic [   TREE_LEVELS:0][NUM_TERMS-1:0][PRODUCT_W-1:0] tree;
+  logic [   NUM_TERMS-1:0][PRODUCT_W-1:0]                terms_ex2;
   logic [          XLEN:0]                               low_sum_ex3;
   // The carry out of the product's top bit is dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -117,45 +117,49 @@ module bsm_multiplier
   // Place the terms. A signed operand's top bit weighs -2^63, so the other
   // operand times 2^64 is subtracted from the unsigned product.
   always_comb begin
-    tree[0] = '0;
+    for (int term = 0; term < NUM_TERMS; term++) terms_ex2[term] = '0;
     for (int row = 0; row < NUM_DIGITS; row++) begin
       for (int col = 0; col < NUM_DIGITS; col++) begin
-        tree[0][row*NUM_DIGITS+col] = PRODUCT_W'(partial_ex2_q[row*NUM_DIGITS+col]) <<
+        terms_ex2[row*NUM_DIGITS+col] = PRODUCT_W'(partial_ex2_q[row*NUM_DIGITS+col]) <<
             ((row + col) * DIGIT_W);
       end
     end
-    tree[0][NUM_PARTIALS]   = {~correct_a_ex2_q, {XLEN{1'b0}}};
-    tree[0][NUM_PARTIALS+1] = {~correct_b_ex2_q, {XLEN{1'b0}}};
-    tree[0][NUM_PARTIALS+2] = PRODUCT_W'(2) << XLEN;
+    terms_ex2[NUM_PARTIALS]   = {~correct_a_ex2_q, {XLEN{1'b0}}};
+    terms_ex2[NUM_PARTIALS+1] = {~correct_b_ex2_q, {XLEN{1'b0}}};
+    terms_ex2[NUM_PARTIALS+2] = PRODUCT_W'(2) << XLEN;
   end
 
-  // Reduce the terms to two with carry-save adders
+  // Reduce the terms to two with carry-save adders, one signal per level
   for (genvar level = 0; level < TREE_LEVELS; level++) begin : g_level
     localparam int unsigned IN_TERMS = terms_at(level);
     localparam int unsigned GROUPS = IN_TERMS / 3;
     localparam int unsigned OUT_TERMS = terms_after(IN_TERMS);
+    logic [IN_TERMS-1:0][PRODUCT_W-1:0] in_terms;
+    logic [OUT_TERMS-1:0][PRODUCT_W-1:0] out_terms;
+    if (level == 0) begin : g_first
+      assign in_terms = terms_ex2[IN_TERMS-1:0];
+    end else begin : g_next
+      assign in_terms = g_level[level-1].out_terms;
+    end
     for (genvar group = 0; group < GROUPS; group++) begin : g_group
       logic [PRODUCT_W-1:0] x;
       logic [PRODUCT_W-1:0] y;
       logic [PRODUCT_W-1:0] z;
-      assign x = tree[level][3*group];
-      assign y = tree[level][3*group+1];
-      assign z = tree[level][3*group+2];
-      assign tree[level+1][2*group] = x ^ y ^ z;
-      assign tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      assign x = in_terms[3*group];
+      assign y = in_terms[3*group+1];
+      assign z = in_terms[3*group+2];
+      assign out_terms[2*group] = x ^ y ^ z;
+      assign out_terms[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
     end
     for (genvar rest = 0; rest < IN_TERMS - 3 * GROUPS; rest++) begin : g_rest
-      assign tree[level+1][2*GROUPS+rest] = tree[level][3*GROUPS+rest];
-    end
-    for (genvar unused = OUT_TERMS; unused < NUM_TERMS; unused++) begin : g_unused
-      assign tree[level+1][unused] = '0;
+      assign out_terms[2*GROUPS+rest] = in_terms[3*GROUPS+rest];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_ex2_i) begin
-      sum_ex3_q   <= tree[TREE_LEVELS][0];
-      carry_ex3_q <= tree[TREE_LEVELS][1];
+      sum_ex3_q   <= g_level[TREE_LEVELS-1].out_terms[0];
+      carry_ex3_q <= g_level[TREE_LEVELS-1].out_terms[1];
       high_ex3_q  <= high_ex2_q;
       word_ex3_q  <= word_ex2_q;
     end
