@@ -294,10 +294,10 @@ module bsm_lsu_port
 
   // Load the port register. The address stage goes first, then the choice of
   // the unit itself. A flush of this cycle keeps a request out of the register.
-  // The access stop turns away an atomic that the address stage would perform,
-  // which then waits at the head like one that finds the register busy.
+  // The access stop turns away an atomic or device access of the address
+  // stage, which then waits at the head like one that finds the register busy.
   always_comb begin
-    exec_go = ex_wants_port_i && !(access_stop_i && exec_req.performed);
+    exec_go = ex_wants_port_i && !(access_stop_i && (exec_req.performed || exec_req.device));
     pick_go = pick.valid && !pick_killed;
     req_d = req_q;
     req_d.br_mask = mask_cleared(br_clear_i, req_q.thread, req_q.br_mask);

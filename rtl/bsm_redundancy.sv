@@ -231,11 +231,13 @@ module bsm_redundancy
   end
 
   // Retirement watchdog
+  // Pause the count while a switch holds the head accesses. A held thread
+  // cannot retire until the other thread's performed accesses have answered.
   bsm_redundancy_watchdog u_watchdog (
       .clk_i,
       .rst_ni,
       .limit_i(watchdog_limit),
-      .enable_i(!fatal),
+      .enable_i(!fatal && !access_stop_o),
       .redundant_i(redundant),
       .clear_i(recovery),
       .has_work_i,
