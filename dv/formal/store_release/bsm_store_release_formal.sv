@@ -123,6 +123,7 @@ module bsm_store_release_formal
       .store_release_allow_i,
       .head_words_agree_i,
       .halted_i             (1'b0),
+      .access_stop_i        (1'b0),
       .dev_base_i           (DEVICE_BASE),
       .dev_mask_i           (DEVICE_MASK),
       .sq_drained_o         (),

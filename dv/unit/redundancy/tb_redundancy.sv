@@ -1325,6 +1325,46 @@ module tb_redundancy;
     has_work = '0;
   endtask
 
+  // The watchdog pauses while a switch holds the head accesses
+  task automatic test_watchdog_switch();
+    int cycles;
+    $display("test: watchdog during a switch");
+    do_reset();
+    model_rename   = 1'b1;
+    rebuild_cycles = 3;
+    clear_switch_log();
+    apb_write(REG_WATCHDOG, 32'd20);
+    @(negedge clk);
+    has_work = 2'b10;
+    repeat (10) @(negedge clk);
+    performed_pending[0] = 1'b1;
+    apb_write(REG_MODE, 32'h1);
+    repeat (60) begin
+      @(negedge clk);
+      #1;
+      check(!u_dut.recovery, "no watchdog recovery while the switch holds accesses");
+    end
+    check(access_stop && drain_log.size() == 0, "switch still held by the performed access");
+    performed_pending[0] = 1'b0;
+    cycles = 0;
+    while (access_stop && cycles < 100) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    cycles = 0;
+    while (!u_dut.recovery && cycles < 40) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    // The pair counts on counter 0 from the new configuration on
+    check(apply_log.size() == 1, "switch applied after the performed access");
+    check(cycles == 20, $sformatf("pair watchdog after the switch fired after %0d", cycles));
+    model_rename = 1'b0;
+    has_work = '0;
+  endtask
+
   // Software header against the package
   task automatic test_header();
     logic [APB_ADDR_W-1:0] offsets[20];
@@ -1400,6 +1440,7 @@ module tb_redundancy;
     test_switch_recovery();
     test_switch_divergence_fatal();
     test_watchdog_pair();
+    test_watchdog_switch();
     test_event_count_carries();
     test_status_clear_meets();
     $display("%0d passed, %0d failed", passed, failed);
