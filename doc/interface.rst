@@ -227,6 +227,13 @@ The memory system therefore sees every ordinary load twice, usually a few
 cycles apart. Memory written by another master between the two loads makes
 the copies diverge, and the replay that follows reads it again.
 
+During a mode switch, from the cycle after the access phase of the accepted
+``MODE`` write until the configuration changes, no new AMO, SC or device
+request is sent, and in redundant mode no LR either. The exception is a
+wait for a recovery, in which they are sent as usual. A request that was
+already offered in the first cycle of the switch stays offered until it is
+accepted. Loads and committed stores are sent as usual throughout.
+
 An error response to a load, LR, AMO or SC gives a precise access fault on
 that instruction. A store's error response arrives after the store has
 retired, so it is reported as an event of class ``EVENT_STORE_ERROR`` with

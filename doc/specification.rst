@@ -717,7 +717,10 @@ by the CSR unit when the two copies of a CSR access differ, or by the
 load/store unit when the two copies of a pair operation differ. All three are
 replays.
 The watchdog counts, per thread, the cycles in which the thread has work,
-retires nothing and is not waiting in ``wfi``. At the limit a recovery
+retires nothing and is not waiting in ``wfi``, except in the stop, flush and
+drain steps of a mode switch, where a held access can keep a thread from
+retiring while the other thread's accesses are answered. It keeps its count
+through those steps. At the limit a recovery
 follows in the next cycle. Its count clears at a retirement, when the thread
 has no work and at every recovery. In redundant mode the watchdog counts the
 pair on one counter: the pair has work when either copy has, retires when
@@ -921,11 +924,11 @@ cycle of the resume.
 ==========  ==============================================================  ===========================
 Step        Work                                                            Leaves when
 ==========  ==============================================================  ===========================
-Stop        Fetch and interrupts of both threads are stopped from the       No AMO, SC or device access
-            cycle after the access phase of the ``MODE`` write. From the    waits for its response
-            same cycle no AMO, SC or device access (or LR of a redundant
-            pair) is performed until the apply step, or until the
-            sequencer waits for a recovery. Instructions keep retiring
+Stop        Fetch and interrupts of both threads are stopped from the       No performed access of
+            cycle after the access phase of the ``MODE`` write. From the    either thread is left
+            same cycle no AMO, SC or device access (or LR of a redundant    unretired (each has retired
+            pair) is performed until the apply step, or until the           or been removed by the
+            sequencer waits for a recovery. Instructions keep retiring      flush of its trap)
             up to the first such access.
 Flush       Retirement is stopped in the request cycle and in the next      Next cycle
             cycle, and the drain flush removes everything unretired of
@@ -941,9 +944,13 @@ Resume      The resume redirects each running thread and clears its         Next
 ==========  ==============================================================  ===========================
 
 An access that the stop holds waits at its head, and the drain flush removes
-it with everything else unretired. It runs after the resume, in the new
-configuration. Loads and committed stores are still sent during the stop, so
-the store queues drain as usual.
+it with everything else unretired. An access of thread 0, or of a redundant
+pair, runs again after the resume in the new configuration. One of thread 1
+in split mode goes with the rest of its state when the switch parks thread 1
+or makes it a copy of thread 0. A request that entered the data port's
+register before the stop stays there until it is accepted. Loads and
+committed stores are still sent during the stop, so the store queues drain
+as usual.
 
 The configuration changes in exactly one cycle. ``mode_redundant_o``, the
 ``STATUS`` mode bits and the ``mode_switch`` pulse all change in it, and
