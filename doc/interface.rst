@@ -350,7 +350,9 @@ and from the cycle before the ``RECOVERY`` or ``REPLAY`` pulse or before
 ``fault_fatal_o`` rises. A report and a write therefore meet in one cycle
 when the write's access phase is the cycle before the bit first reads set.
 When an error report and a write that clears its ``ERR_STATUS`` bit meet in
-one cycle, the bit stays set. The counters hold at their largest value.
+one cycle, the bit stays set. A counter read whose access phase is the cycle
+after the pulse of its event, or later, returns the count with that event.
+The counters hold at their largest value.
 
 =======  ==================  ======  ===============  ====================================
 Offset   Name                Access  Reset            Content

@@ -80,6 +80,7 @@ module bsm_apb_regs
   logic [NUM_ERR_KINDS-1:0] err_status_q;
   err_t syndrome_q;
   logic [NUM_EVENTS-1:0][EVENT_STEP_W-1:0] event_step;
+  logic [NUM_EVENTS-1:0][EVENT_STEP_W-1:0] event_step_q;
   logic [NUM_EVENTS-1:0][APB_DATA_W-1:0] event_count;
   logic [XLEN-1:0] store_err_q;
 
@@ -294,6 +295,14 @@ module bsm_apb_regs
   assign event_step[COUNT_RECOVERY] = EVENT_STEP_W'(recovery_inc_i);
   assign event_step[COUNT_REPLAY] = EVENT_STEP_W'(replay_inc_i);
 
+  // Register the steps, because the corrected count arrives late from the
+  // retire decision of the reorder buffer. A count therefore reads one cycle
+  // after its fault event pulse.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) event_step_q <= '0;
+    else event_step_q <= event_step;
+  end
+
   for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_event
     logic [EVENT_PARTS-1:0][EVENT_PART_W-1:0] part_q;
     logic [EVENT_PARTS-1:0][EVENT_PART_W-1:0] part_sum;
@@ -302,7 +311,7 @@ module bsm_apb_regs
     logic [ EVENT_PART_W:0]                   low_sum;
 
     // Add the step, and saturate on a carry out of the top part
-    assign low_sum = {1'b0, part_q[0]} + (EVENT_PART_W + 1)'(event_step[e]);
+    assign low_sum = {1'b0, part_q[0]} + (EVENT_PART_W + 1)'(event_step_q[e]);
 
     always_comb begin
       logic ones_run;
@@ -323,7 +332,7 @@ module bsm_apb_regs
       if (!rst_ni) begin
         part_q       <= '0;
         ones_below_q <= EVENT_PARTS'(1);
-      end else if (event_step[e] != '0) begin
+      end else if (event_step_q[e] != '0) begin
         part_q       <= part_sum;
         ones_below_q <= ones_below_d;
       end
