@@ -1288,8 +1288,62 @@ TOP_ARGS_recover_flush_miss_red := $(TOP_FLUSH_MISS_ARGS) +FETCH_STREAM
 top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) \
   $(TOP_FETCH_FULL) $(TOP_FLUSH_MISS)))
 
+# Fetch block alignment. Each program enters blocks at every slot, leaves
+# them at every later slot and checks a sum of the landings on its path. An
+# image holds one program for each hart, so that the harts run different
+# code in split mode. Hart 0's program runs alone as the pair in redundant
+# mode, each copy checked against its own fetch answers.
+TOP_ALIGN_PROGRAMS := branch call jal stream error
+TOP_ALIGN_HART1_branch := call
+TOP_ALIGN_HART1_call := branch
+TOP_ALIGN_HART1_jal := stream
+TOP_ALIGN_HART1_stream := jal
+TOP_ALIGN_HART1_error := branch
+TOP_ALIGN_SEEDS := 1 2
+TOP_ALIGN_SEEDS_stream := 1 2 3
+top_align_seeds = $(or $(TOP_ALIGN_SEEDS_$(1)),$(TOP_ALIGN_SEEDS))
+TOP_ALIGN := $(foreach program,$(TOP_ALIGN_PROGRAMS),$(foreach seed,$(call top_align_seeds,$(program)), \
+  fetch_align_$(program)_$(seed) fetch_align_$(program)_red_$(seed)))
+TOP_TESTS += $(TOP_ALIGN)
+
+$(TOP_BUILD)/obj/fetch_align_%.hart0.o: $(TOP_CASES)/fetch_align_%.S $(TOP_CASES)/fetch_align.h \
+    $(TOP_CASES)/bsm_test.h
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_ARCH) -I$(TOP_CASES) -c $< -o $@
+
+$(TOP_BUILD)/obj/fetch_align_%.hart1.o: $(TOP_CASES)/fetch_align_%.S $(TOP_CASES)/fetch_align.h \
+    $(TOP_CASES)/bsm_test.h
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_ARCH) -I$(TOP_CASES) -DHART=1 -c $< -o $@
+
+define top_align_image
+$(TOP_BUILD)/prog/fetch_align_$(1).elf: $(TOP_BUILD)/obj/fetch_align_$(1).hart0.o \
+    $(TOP_BUILD)/obj/fetch_align_$(2).hart1.o $(TOP_STARTUP)
+	@mkdir -p $$(dir $$@)
+	$$(TOP_CC) $$(TOP_LDFLAGS) $$(TOP_CASES)/crt0.S $$(filter %.o,$$^) -o $$@
+endef
+$(foreach program,$(TOP_ALIGN_PROGRAMS),$(eval $(call top_align_image,$(program),$(TOP_ALIGN_HART1_$(program)))))
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/fetch_align_,$(addsuffix .hex,$(TOP_ALIGN_PROGRAMS)))
+
+# A fifth of all fetches miss, and the fetch port stalls in a tenth of all
+# cycles on the stream program
+TOP_ALIGN_ARGS := +IMISS=200
+TOP_ALIGN_ARGS_stream := +IMISS=300 +IBACKPRESSURE=100
+TOP_ALIGN_RED_ARGS := $(TOP_MODE_VECTOR) +MODE_WRITES=40:3 +HARTS=1 +FETCH_STREAM
+$(foreach program,$(TOP_ALIGN_PROGRAMS),$(foreach seed,$(call top_align_seeds,$(program)),$(eval \
+  TOP_PROGRAM_fetch_align_$(program)_$(seed) := fetch_align_$(program))$(eval \
+  TOP_PROGRAM_fetch_align_$(program)_red_$(seed) := fetch_align_$(program))$(eval \
+  TOP_SEED_fetch_align_$(program)_$(seed) := $(seed))$(eval \
+  TOP_SEED_fetch_align_$(program)_red_$(seed) := $(seed))$(eval \
+  TOP_ARGS_fetch_align_$(program)_$(seed) := $(or $(TOP_ALIGN_ARGS_$(program)),$(TOP_ALIGN_ARGS)))$(eval \
+  TOP_ARGS_fetch_align_$(program)_red_$(seed) := $(or $(TOP_ALIGN_ARGS_$(program)),$(TOP_ALIGN_ARGS)) \
+  $(TOP_ALIGN_RED_ARGS))))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_ALIGN)))
+
 # The fetch port runs alone, for a change of the fetch unit or its model
-TOP_FETCH_RUNS := $(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) $(TOP_FETCH_FULL) $(TOP_FLUSH_MISS)
+TOP_FETCH_RUNS := $(TOP_FETCH_LOAD) $(TOP_FETCH_SWITCH) $(TOP_FETCH_FULL) $(TOP_FLUSH_MISS) $(TOP_ALIGN)
 
 .PHONY: test-fetch-port
 
