@@ -18,7 +18,9 @@ the head pair before it completes) were reviewed in the same way and added
 PR-1 to PR-5. PF-1 and PF-2 are faults that top-level runs with one copy's
 instruction word changed at its first fetch found in those rules. PR-2 was
 corrected for what runs of device accesses in a row showed, and PR-5 for
-PF-2.
+PF-2. SW-1 is the timing fault of the mode switch's stop step found by the
+synthesis of the whole core, and the review of its fix, the access stop,
+added SW-2 to SW-5.
 
 The table gives the fix that the specification now contains and the test or
 run that covers it. Where a case is covered only in part, or a covering run
@@ -718,3 +720,63 @@ too.
        ``patch_device_load_rd_t0`` and ``_t1``, which ended fatal on the tree
        before the fix, and the load/store unit and reorder buffer testbench
        cases of the flag.
+   * - SW-1
+     - The stop step of a mode switch left only when no access was performed
+       in the same cycle. That cycle's port choice of the load/store unit
+       went through the sequencer's drain decision and the retirement stop
+       into the reorder buffer's thread choice and its group register. With
+       its wires counted in full, the whole core missed the clock by 626 ps
+       on that path, and synthesis aimed below the clock everywhere.
+     - Medium
+     - The sequencer drives ``access_stop`` from its state register in the
+       stop, flush and drain steps. The data port's register then takes no
+       AMO, SC, device access or pair operation, and the stop step waits only
+       for accesses performed before it. Held accesses are removed by the
+       drain flush and run after the resume.
+     - ``make synth`` (the path is gone), the redundancy and load/store unit
+       testbench cases of the stop, the checker's ``a_no_access_in_stop``,
+       ``a_drain_none_performed`` and ``a_drain_accesses_held``, and the
+       ``switch_access_*`` runs with the data port monitor of the switch.
+   * - SW-2
+     - A device load performed before the stop gets its response during the
+       stop. If the step left once no access waited for its response, the
+       drain flush could remove the load before it retires, and the load
+       would read the device again after the resume.
+     - High
+     - The step leaves only when no performed access of either thread is
+       left unretired. ``performed_pending`` clears at the access's
+       retirement or at the flush of its trap, so an access fault never
+       keeps the step waiting.
+     - ``a_drain_none_performed``, the redundancy testbench's waiting
+       states, and the ``switch_access_device_*`` runs, which count every
+       device load.
+   * - SW-3
+     - A hold that masked the port itself would withdraw a request already
+       offered, which must stay until it is accepted, and one applied a
+       cycle late would let an access be performed in the first stop cycle
+       unseen by the step.
+     - High
+     - The stop gates the load of the port register in the same cycle,
+       from the first stop cycle. A request already in the register stays
+       offered until it is accepted.
+     - The load/store unit testbench's cases of a held access and
+       ``a_no_access_in_stop``.
+   * - SW-4
+     - A fatal error reported during the stop sends the sequencer to its
+       recovery wait, which lifts the hold. A head access loaded in the
+       cycle of the fatal decision would be offered after
+       ``fault_fatal_o`` rises.
+     - Medium
+     - None needed. The sequencer sees the recovery from the decision
+       cycle on and lifts the hold in the cycle of the broadcast, whose
+       flush keeps every request of that cycle out of the port register.
+     - Covered by reasoning only. No test aims at a fatal report during a
+       stop with a held access.
+   * - SW-5
+     - In split mode the held thread cannot retire while the other thread's
+       performed accesses are answered, so a slow device could make the
+       retirement watchdog start a false recovery during the stop.
+     - Medium
+     - The watchdog keeps its count through the stop, flush and drain
+       steps.
+     - The redundancy testbench's watchdog case in a switch.
