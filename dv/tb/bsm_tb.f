@@ -28,4 +28,5 @@ dv/tb/bsm_corner_cover.sv
 dv/tb/bsm_window_monitor.sv
 dv/tb/bsm_irq_access_monitor.sv
 dv/tb/bsm_irq_monitor.sv
+dv/tb/bsm_switch_access_monitor.sv
 dv/tb/bsm_tb_top.sv

@@ -301,6 +301,35 @@ module bsm_tb_top;
       .commit_trace_i(dut.commit_trace[0])
   );
 
+  bsm_switch_access_monitor u_switch_access (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cycle_i            (cycle),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .prdata_i           (prdata),
+      .pready_i           (pready),
+      .pslverr_i          (pslverr),
+      .req_valid_i        (dmem_req_valid),
+      .req_ready_i        (dmem_req_ready),
+      .req_id_i           (dmem_req_id),
+      .req_op_i           (dmem_req_op),
+      .req_hart_i         (dmem_req_hart),
+      .req_device_i       (dmem_req_device),
+      .req_addr_i         (dmem_req_addr),
+      .rsp_valid_i        (dmem_rsp_valid),
+      .rsp_id_i           (dmem_rsp_id),
+      .rsp_rdata_i        (dmem_rsp_rdata),
+      .rsp_error_i        (dmem_rsp_error),
+      .fault_fatal_i      (fault_fatal),
+      .fault_event_valid_i(fault_event_valid),
+      .fault_event_class_i(fault_event_class),
+      .mode_redundant_i   (mode_redundant)
+  );
+
   // Drive the interrupt wires from the device control register
   for (genvar h = 0; h < NUM_THREADS; h++) begin : g_irq
     assign irq_timer[h] = irq_level[3*h];
@@ -1129,6 +1158,7 @@ module bsm_tb_top;
     failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     failures += u_irq_access.report();
+    failures += u_switch_access.report();
     bsm_ref_pkg::sb.final_report();
 
     if (failures == 0) begin
