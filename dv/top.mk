@@ -202,6 +202,67 @@ $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(filter-out switch_roundtrip,$(
 
 top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_MODE_PROGRAMS)))
 
+# Mode switches that meet device accesses, AMOs and LR/SC pairs at the head,
+# waiting for a response, on the port or queued behind one another. The
+# testbench writes MODE 16 times (to redundant, split, parked, split, ...),
+# 1,013 cycles apart, from a start that moves by 7 cycles from one step to
+# the next. Steps 0 and 1 make hart 0's accesses answer late, steps 2 and 3
+# let them hit. No held request may reach the port between an accepted write
+# and the end of its switch (+SWITCH_ACCESS), and hart 0's counter loads,
+# device stores, AMOs and successful SCs at the port must equal the
+# program's own counts. The irq runs raise thread 0's timer in the cycle
+# after the first write to each configuration.
+TOP_ACCESS_KINDS := device amo lrsc mixed
+TOP_ACCESS_STEPS := 0 1 2 3
+TOP_ACCESS_IRQ := redundant split parked
+TOP_ACCESS_PROGRAMS := $(addprefix switch_access_,$(TOP_ACCESS_KINDS) irq)
+TOP_ACCESS := $(foreach kind,$(TOP_ACCESS_KINDS),$(addprefix switch_access_$(kind)_,$(TOP_ACCESS_STEPS))) \
+              $(addprefix switch_access_irq_,$(TOP_ACCESS_IRQ))
+TOP_TESTS += $(TOP_ACCESS)
+
+TOP_ACCESS_FLAGS_device := -DACCESS_DEVICE
+TOP_ACCESS_FLAGS_amo := -DACCESS_AMO
+TOP_ACCESS_FLAGS_lrsc := -DACCESS_LRSC
+TOP_ACCESS_FLAGS_mixed := -DACCESS_MIXED
+TOP_ACCESS_FLAGS_irq := -DACCESS_MIXED -DIRQ_EXPECTED=1
+
+$(addprefix $(TOP_BUILD)/prog/,$(addsuffix .elf,$(TOP_ACCESS_PROGRAMS))): $(TOP_BUILD)/prog/switch_access_%.elf: \
+    $(TOP_CASES)/switch_access.S $(TOP_MODE_STARTUP)
+	@mkdir -p $(dir $@)
+	$(TOP_CC) $(TOP_LDFLAGS) $(TOP_ACCESS_FLAGS_$*) $(TOP_CASES)/crt0.S $< -o $@
+
+top-programs: $(addprefix $(TOP_BUILD)/prog/,$(addsuffix .hex,$(TOP_ACCESS_PROGRAMS)) \
+    $(addsuffix .elf,$(TOP_ACCESS_PROGRAMS)))
+
+# MODE writes of a step: value list, first cycle
+TOP_ACCESS_VALUES := 3 2 0 2 3 0 3 2 0 2 3 0 3 2 0 2
+top_access_writes = +MODE_WRITES=$(shell i=0; sep=; for value in $(TOP_ACCESS_VALUES); do \
+  printf '%s%d:%s' "$$sep" $$(( 800 + 7 * $(1) + 1013 * i )) $$value; sep=,; i=$$((i + 1)); done)
+
+# The doublewords that answer late for hart 0 in steps 0 and 1
+TOP_ACCESS_SLOW_device = +DSLOW=0:10000010
+TOP_ACCESS_SLOW_amo = +DSLOW=0:$(call top_symbol,switch_access_amo,amo_word)
+TOP_ACCESS_SLOW_lrsc = +DSLOW=0:$(call top_symbol,switch_access_lrsc,lrsc_word)
+TOP_ACCESS_SLOW_mixed = +DSLOW=0:10000010,0:$(call top_symbol,switch_access_mixed,amo_word)
+TOP_ACCESS_ARGS = $(TOP_MODE_VECTOR) +HARTS=1 +DMISS=300 +DBACKPRESSURE=200 +SWITCH_ACCESS \
+                  +SWITCH_ACCESS_COUNT=$(call top_symbol,$(1),access_counts) +SWITCH_ACCESS_MET=2 \
+                  +MAX_CYCLES=200000
+$(foreach kind,$(TOP_ACCESS_KINDS),$(foreach step,$(TOP_ACCESS_STEPS),$(eval \
+  TOP_PROGRAM_switch_access_$(kind)_$(step) := switch_access_$(kind))))
+$(foreach kind,$(TOP_ACCESS_KINDS),$(foreach step,$(TOP_ACCESS_STEPS),$(eval \
+  TOP_ARGS_switch_access_$(kind)_$(step) = $$(call TOP_ACCESS_ARGS,switch_access_$(kind)) \
+  $$(call top_access_writes,$(step)) $(if $(filter 0 1,$(step)),$$(TOP_ACCESS_SLOW_$(kind))))))
+
+TOP_ACCESS_IRQ_VALUE_redundant := 3
+TOP_ACCESS_IRQ_VALUE_split := 2
+TOP_ACCESS_IRQ_VALUE_parked := 0
+$(foreach target,$(TOP_ACCESS_IRQ),$(eval TOP_PROGRAM_switch_access_irq_$(target) := switch_access_irq))
+$(foreach target,$(TOP_ACCESS_IRQ),$(eval TOP_ARGS_switch_access_irq_$(target) = \
+  $$(call TOP_ACCESS_ARGS,switch_access_irq) $$(call top_access_writes,0) $$(TOP_IRQ_BOUND) \
+  +IRQ_AT_MODE_WRITE=$(TOP_ACCESS_IRQ_VALUE_$(target)):1))
+
+top-runs: $(addprefix $(TOP_BUILD)/run/,$(addsuffix .result,$(TOP_ACCESS)))
+
 # LR reservations across each kind of refetch, in split and redundant mode
 TOP_MODE_CORNER := lrsc_refetch lrsc_refetch_red red_order
 TOP_TESTS += $(TOP_MODE_CORNER)
