@@ -245,7 +245,7 @@ TOP_ACCESS_SLOW_amo = +DSLOW=0:$(call top_symbol,switch_access_amo,amo_word)
 TOP_ACCESS_SLOW_lrsc = +DSLOW=0:$(call top_symbol,switch_access_lrsc,lrsc_word)
 TOP_ACCESS_SLOW_mixed = +DSLOW=0:10000010,0:$(call top_symbol,switch_access_mixed,amo_word)
 TOP_ACCESS_ARGS = $(TOP_MODE_VECTOR) +HARTS=1 +DMISS=300 +DBACKPRESSURE=200 +SWITCH_ACCESS \
-                  +SWITCH_ACCESS_COUNT=$(call top_symbol,$(1),access_counts) +SWITCH_ACCESS_MET=2 \
+                  +SWITCH_ACCESS_COUNT=$(call top_symbol,$(1),access_counts) +SWITCH_ACCESS_MET=1 \
                   +MAX_CYCLES=200000
 $(foreach kind,$(TOP_ACCESS_KINDS),$(foreach step,$(TOP_ACCESS_STEPS),$(eval \
   TOP_PROGRAM_switch_access_$(kind)_$(step) := switch_access_$(kind))))

@@ -166,7 +166,21 @@ round:
   li t1, END_CYCLE
   bltu t0, t1, round
 
+  # Stop hart 1, so that its last stores reach the port before the exit.
+  # A parked hart 1 never answers, and the wait then runs out.
+  la t0, hart0_done
+  li t1, 1
+  sd t1, 0(t0)
+  la t0, hart1_idle
+  li t2, 4000
+wait_hart1:
+  ld t1, 0(t0)
+  bnez t1, check_memory
+  addi t2, t2, -1
+  bnez t2, wait_hart1
+
   # Check that memory holds every AMO and every successful SC once
+check_memory:
   ld t0, 0(a1)
   bne t0, s2, fail_amo
   ld t0, 0(a2)
@@ -211,6 +225,9 @@ main1:
   ld s0, DEVICE_COUNTER(a0)
   srli s0, s0, 32
 hart1_round:
+  la t0, hart0_done
+  ld t0, 0(t0)
+  bnez t0, hart1_done
   ld t0, DEVICE_COUNTER(a0)
   amoadd.d t1, s5, (a1)
   ld t2, DEVICE_COUNTER(a0)
@@ -232,7 +249,12 @@ hart1_round:
   sd s2, 0(t4)
   j hart1_round
 
-# Leave a flag for hart 0 and stop
+# Tell hart 0 that every store has gone, or leave a flag for it, and stop
+hart1_done:
+  la t0, hart1_idle
+  li t1, 1
+  sd t1, 0(t0)
+  j hart1_stop
 hart1_failed:
   la t0, hart1_fail
   li t1, 1
@@ -267,4 +289,10 @@ hart1_buffer:
   .section .shared, "aw", @nobits
   .balign 64
 hart1_fail:
+  .zero 8
+  .balign 64
+hart0_done:
+  .zero 8
+  .balign 64
+hart1_idle:
   .zero 8
