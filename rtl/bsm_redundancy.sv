@@ -12,7 +12,6 @@ module bsm_redundancy
     input  logic         [NUM_THREADS-1:0][       XLEN-1:0] arch_pc_i,
     input  logic         [NUM_THREADS-1:0]                  performed_pending_i,
     input  logic         [NUM_THREADS-1:0]                  performed_next_i,
-    input  logic         [NUM_THREADS-1:0]                  performing_i,
     output flush_t       [NUM_THREADS-1:0]                  flush_o,
     output logic         [NUM_THREADS-1:0]                  flush_keep_o,
     output br_clear_t    [            1:0]                  br_clear_o,
@@ -33,6 +32,7 @@ module bsm_redundancy
     output logic         [NUM_THREADS-1:0]                  fetch_stop_o,
     output logic         [NUM_THREADS-1:0]                  dispatch_stop_o,
     output logic         [NUM_THREADS-1:0]                  retire_stop_o,
+    output logic                                            access_stop_o,
     output logic         [NUM_THREADS-1:0]                  irq_block_o,
     output logic         [NUM_THREADS-1:0]                  store_release_allow_o,
     output logic         [       XLEN-1:0]                  dev_base_o,
@@ -231,11 +231,13 @@ module bsm_redundancy
   end
 
   // Retirement watchdog
+  // Pause the count while a switch holds the head accesses. A held thread
+  // cannot retire until the other thread's performed accesses have answered.
   bsm_redundancy_watchdog u_watchdog (
       .clk_i,
       .rst_ni,
       .limit_i(watchdog_limit),
-      .enable_i(!fatal),
+      .enable_i(!fatal && !access_stop_o),
       .redundant_i(redundant),
       .clear_i(recovery),
       .has_work_i,
@@ -302,7 +304,6 @@ module bsm_redundancy
       .request_i        (mode_request),
       .request_cfg_i    (mode_request_cfg),
       .performed_pending_i,
-      .performing_i,
       .sq_drained_i,
       .lsu_idle_i,
       .recovery_active_i(recovery_active),
@@ -320,6 +321,7 @@ module bsm_redundancy
       .dispatch_stop_o  (switch_dispatch_stop),
       .retire_stop_o    (switch_retire_stop),
       .drain_flush_o    (drain_flush),
+      .access_stop_o,
       .resume_o         (resume),
       .resume_pc_o      (resume_pc)
   );

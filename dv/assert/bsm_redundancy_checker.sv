@@ -7,7 +7,6 @@ module bsm_redundancy_checker
     input logic                                         rst_ni,
     input logic      [NUM_THREADS-1:0][       XLEN-1:0] arch_pc_i,
     input logic      [NUM_THREADS-1:0]                  performed_pending_i,
-    input logic      [NUM_THREADS-1:0]                  performing_i,
     input flush_t    [NUM_THREADS-1:0]                  flush_o,
     input br_clear_t [            1:0]                  br_clear_o,
     input retire_t   [NUM_THREADS-1:0][GROUP_WIDTH-1:0] retire_i,
@@ -18,6 +17,7 @@ module bsm_redundancy_checker
     input logic      [NUM_THREADS-1:0]                  fetch_stop_o,
     input logic      [NUM_THREADS-1:0]                  dispatch_stop_o,
     input logic      [NUM_THREADS-1:0]                  retire_stop_o,
+    input logic                                         access_stop_o,
     input logic                                         fault_fatal_o,
     input logic                                         fault_fatal_n_o,
     input logic                                         psel_i,
@@ -116,8 +116,19 @@ module bsm_redundancy_checker
                    switch_o.valid |-> (switch_o.t1_init != T1_KEEP));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    drain_flush |-> (&retire_stop_o) && (&fetch_stop_o) && (&irq_block_o)
-                                   && (performed_pending_i == '0) && (performing_i == '0)
                                    && !fault_fatal_o);
+
+  // Request the drain flush only with no access performed, and with every
+  // head access held, so that none becomes performed in that cycle
+  a_drain_none_performed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_flush |-> performed_pending_i == '0)
+  else
+    $error("drain flush requested while performed_pending is %b", $sampled(performed_pending_i));
+
+  a_drain_accesses_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_flush |-> access_stop_o)
+  else $error("drain flush requested while the access stop is clear");
 
   // Nothing is released after the fatal stop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -160,7 +171,6 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .rst_ni,
     .arch_pc_i,
     .performed_pending_i,
-    .performing_i,
     .flush_o,
     .br_clear_o,
     .retire_i,
@@ -171,6 +181,7 @@ bind bsm_redundancy bsm_redundancy_checker u_checker (
     .fetch_stop_o,
     .dispatch_stop_o,
     .retire_stop_o,
+    .access_stop_o,
     .fault_fatal_o,
     .fault_fatal_n_o,
     .psel_i,
