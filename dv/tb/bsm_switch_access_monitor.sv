@@ -14,6 +14,8 @@ module bsm_switch_access_monitor
     input logic             [APB_DATA_W-1:0]  prdata_i,
     input logic                               pready_i,
     input logic                               pslverr_i,
+    input logic                               ifetch_req_valid_i,
+    input logic                               ifetch_req_ready_i,
     input logic                               req_valid_i,
     input logic                               req_ready_i,
     input logic             [ DMEM_ID_W-1:0]  req_id_i,
@@ -53,6 +55,7 @@ module bsm_switch_access_monitor
   // Switch window
   logic checking;
   logic window_open;
+  logic window_redundant;
   logic mode_last;
   int unsigned switches;
   int unsigned recovered;
@@ -62,6 +65,16 @@ module bsm_switch_access_monitor
   int unsigned window_outstanding;
   int unsigned window_offers;
   int unsigned window_sends;
+
+  // Request offered in the first cycle of a switch, exempt until accepted
+  logic first_offered;
+  dmem_op_e first_op;
+  logic first_hart;
+  logic [XLEN-1:0] first_addr;
+  int unsigned exempted;
+
+  // Fetch requests loaded after the stop
+  logic fetch_waiting;
 
   // Held violations, confirmed once no recovery pulse can excuse them
   longint unsigned pending_cycle[$];
@@ -87,11 +100,16 @@ module bsm_switch_access_monitor
     met_required = 0;
     void'($value$plusargs("SWITCH_ACCESS_MET=%d", met_required));
     if (enabled) begin
-      $display("switch access: no AMO, LR, SC or device request from a MODE write to its end");
+      $display("switch access: no AMO, SC or device request, nor a redundant LR, %s",
+               "from a MODE write to the new configuration");
     end
     if (counting) $display("switch access: counts of hart 0 checked against %h", count_addr);
     checking = 1'b0;
     window_open = 1'b0;
+    window_redundant = 1'b0;
+    first_offered = 1'b0;
+    exempted = 0;
+    fetch_waiting = 1'b0;
     mode_last = 1'b0;
     switches = 0;
     recovered = 0;
@@ -116,9 +134,17 @@ module bsm_switch_access_monitor
     end
   endfunction
 
-  // A request that the stop must hold back
-  function automatic logic held(dmem_op_e op, logic device);
-    return device || op == DOP_AMO || op == DOP_LR || op == DOP_SC;
+  // A request that the stop must hold back. An LR is held only for a
+  // redundant pair.
+  function automatic logic held(dmem_op_e op, logic device, logic redundant);
+    return device || op == DOP_AMO || op == DOP_SC || (redundant && op == DOP_LR);
+  endfunction
+
+  // The same access as the one offered in the first cycle. The identifier
+  // is left out, because a waiting request can take another one, as seen
+  // when an earlier identifier is freed while it waits.
+  function automatic logic first_request();
+    return req_op_i == first_op && req_hart_i == first_hart && req_addr_i == first_addr;
   endfunction
 
   function automatic string describe();
@@ -139,6 +165,7 @@ module bsm_switch_access_monitor
              "outstanding at the start", window_offers, "cycles offered", window_sends);
     window_open = 1'b0;
     checking = 1'b0;
+    first_offered = 1'b0;
   endfunction
 
   // Sample in the middle of each cycle, when the ports and the testbench's
@@ -150,16 +177,60 @@ module bsm_switch_access_monitor
       pending_cycle.delete();
       pending_text.delete();
       mode_last = 1'b0;
+      fetch_waiting = 1'b0;
     end else begin
       logic sent;
       logic status_clear;
+      logic fetch_new;
+      logic exempt;
 
       sent = req_valid_i === 1'b1 && req_ready_i === 1'b1;
       status_clear = psel_i && penable_i && pready_i && !pwrite_i && !pslverr_i &&
           paddr_i == REG_STATUS && !prdata_i[STATUS_SWITCHING_BIT];
+      fetch_new = ifetch_req_valid_i === 1'b1 && !fetch_waiting;
+
+      // End the window once the configuration has changed. A switch that
+      // keeps mode_redundant_o shows its end only by the first fetch request
+      // loaded after the stop, which the resume sends, or by a STATUS read
+      // with bit 2 clear. A fetch request loaded in the access phase of the
+      // MODE write is still new on the port in the first cycle, so fetch
+      // counts from the second cycle on.
+      if (window_open && mode_redundant_i !== mode_last) begin
+        close_window("mode output changed");
+      end else if (window_open && checking && fetch_new && cycle_i >= window_start + 2) begin
+        close_window("fetch restarted");
+      end else if (window_open && status_clear) begin
+        close_window("STATUS read clear");
+      end
+      if (window_open && fault_fatal_i === 1'b1) close_window("fatal stop");
+
+      // Follow a held request offered in the first cycle until it is
+      // accepted. Other requests may change or be withdrawn as usual.
+      exempt = 1'b0;
+      if (window_open && checking && first_offered) begin
+        if (req_valid_i !== 1'b1 || !first_request()) begin
+          fail($sformatf("%s offered in the first cycle of switch %0d was withdrawn before %s",
+                         first_op.name(), switches, "it was accepted"));
+          first_offered = 1'b0;
+        end else begin
+          exempt = 1'b1;
+          if (sent) first_offered = 1'b0;
+        end
+      end else if (window_open && checking && cycle_i == window_start + 1 &&
+                   req_valid_i === 1'b1 && held(req_op_i, req_device_i, window_redundant)) begin
+        exempt = 1'b1;
+        exempted++;
+        first_offered = !sent;
+        first_op = req_op_i;
+        first_hart = req_hart_i;
+        first_addr = req_addr_i;
+        $display("switch access: %s offered in the first cycle of switch %0d, exempt until accepted",
+                 describe(), switches);
+      end
 
       // Check the request of this cycle against an open window
-      if (window_open && req_valid_i === 1'b1 && held(req_op_i, req_device_i)) begin
+      if (window_open && !exempt && req_valid_i === 1'b1 &&
+          held(req_op_i, req_device_i, window_redundant)) begin
         window_offers++;
         if (sent) window_sends++;
         if (checking && sent) begin
@@ -187,6 +258,7 @@ module bsm_switch_access_monitor
         if (window_open && checking) begin
           recovered++;
           checking = 1'b0;
+          first_offered = 1'b0;
           $display("switch access: switch %0d waits for a recovery at cycle %0d, not checked further",
                    switches, cycle_i);
         end
@@ -197,28 +269,23 @@ module bsm_switch_access_monitor
         void'(pending_text.pop_front());
       end
 
-      // End the window at the new configuration or at a STATUS read that
-      // shows no switch. Dispatch waits for the rebuild after the resume,
-      // so no access can follow the real end before either is seen.
-      if (window_open && (mode_redundant_i !== mode_last || status_clear)) begin
-        close_window(mode_redundant_i !== mode_last ? "mode output changed" : "STATUS read clear");
-      end
-      if (window_open && fault_fatal_i === 1'b1) close_window("fatal stop");
-
       // Open a window after the access phase of an accepted MODE write
       if (psel_i && penable_i && pready_i && pwrite_i && !pslverr_i && paddr_i == REG_MODE) begin
         if (window_open) fail("MODE write accepted while a switch is still open");
         switches++;
         window_open = enabled;
         checking = enabled;
+        window_redundant = mode_redundant_i === 1'b1;
         window_start = cycle_i;
         window_value = pwdata_i;
         window_outstanding = held_outstanding();
         window_offers = 0;
         window_sends = 0;
+        first_offered = 1'b0;
         if (window_outstanding != 0) met++;
       end
       mode_last = mode_redundant_i;
+      fetch_waiting = ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i !== 1'b1;
 
       // Follow requests to their responses
       if (rsp_valid_i === 1'b1) begin
@@ -230,7 +297,7 @@ module bsm_switch_access_monitor
       end
       if (sent) begin
         outstanding[req_id_i] = 1'b1;
-        held_kind[req_id_i] = held(req_op_i, req_device_i);
+        held_kind[req_id_i] = held(req_op_i, req_device_i, 1'b1);
         hart0_sc[req_id_i] = req_op_i == DOP_SC && !req_hart_i;
         if (!req_hart_i) begin
           if (req_device_i && req_op_i == DOP_LOAD && (req_addr_i >> 3) == (COUNTER_DWORD >> 3)) begin
@@ -258,7 +325,8 @@ module bsm_switch_access_monitor
     if (window_open) $display("switch access: switch %0d still open at the end", switches);
     $display("switch access: %0d switches, %0d with a held access outstanding at the start, %0d %s",
              switches, met, recovered, "waited for a recovery");
-    $display("switch access: %0d requests excused by a recovery", dismissed);
+    $display("switch access: %0d requests excused by a recovery, %0d %s", dismissed, exempted,
+             "exempt as offered in the first cycle of a switch");
     if (enabled && met < met_required) begin
       fail($sformatf("%0d switches met an outstanding access, at least %0d required", met,
                      met_required));

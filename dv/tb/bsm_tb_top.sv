@@ -313,6 +313,8 @@ module bsm_tb_top;
       .prdata_i           (prdata),
       .pready_i           (pready),
       .pslverr_i          (pslverr),
+      .ifetch_req_valid_i (ifetch_req_valid),
+      .ifetch_req_ready_i (ifetch_req_ready),
       .req_valid_i        (dmem_req_valid),
       .req_ready_i        (dmem_req_ready),
       .req_id_i           (dmem_req_id),
