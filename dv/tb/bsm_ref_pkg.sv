@@ -1730,17 +1730,30 @@ package bsm_ref_pkg;
         $display("[ref] redundant mode from cycle %0d, hart 1 copies hart 0 at pc %h", model.cycle,
                  model.pc[0]);
       end else begin
-        // A switch clears the LR reservation, so an SC after it fails
-        model.resv_valid[0] = 1'b0;
+        clear_reservations();
         model.set_boot(1, t1_vector);
         $display("[ref] split mode from cycle %0d, hart 1 restarts at %h", model.cycle, t1_vector);
       end
       redundant = on;
     endfunction
 
+    // Every switch clears the LR reservations, so an SC after it fails. Hart
+    // 0 retires nothing from the drain flush until the rebuild after the
+    // resume, so the clear can come at any point of that gap.
+    function void clear_reservations();
+      for (int h = 0; h < NUM_THREADS; h++) model.resv_valid[h] = 1'b0;
+    endfunction
+
+    // A switch between split and parked, seen by the STATUS poll
     function void start_hart1();
+      clear_reservations();
       model.set_boot(1, t1_vector);
       $display("[ref] hart 1 starts again at %h at cycle %0d", t1_vector, model.cycle);
+    endfunction
+
+    function void park_hart1();
+      clear_reservations();
+      $display("[ref] hart 1 parked at cycle %0d", model.cycle);
     endfunction
 
     // Both copies of a pair retire in one cycle and slot with equal traces.

@@ -911,10 +911,13 @@ module bsm_tb_top;
           previous = bsm_mode_model_pkg::model.mode;
           bsm_mode_model_pkg::model.mode_changed(cycle, status[1:0]);
 
-          // Thread 1 starts again after parking. Its first retirement comes
-          // after the rebuild, long after this poll.
+          // Tell the model of a switch between split and parked. Thread 1
+          // starts again after parking, and neither thread retires before
+          // the rebuild ends, long after this poll.
           if (previous == 2'b00 && bsm_mode_model_pkg::model.mode == 2'b10) begin
             bsm_ref_pkg::sb.start_hart1();
+          end else if (previous == 2'b10 && bsm_mode_model_pkg::model.mode == 2'b00) begin
+            bsm_ref_pkg::sb.park_hart1();
           end
         end
       end
