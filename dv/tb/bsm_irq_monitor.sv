@@ -7,6 +7,7 @@ module bsm_irq_monitor
     input  logic                     rst_ni,
     input  logic [3*NUM_THREADS-1:0] irq_level_i,
     input  logic                     ifetch_req_valid_i,
+    input  logic                     ifetch_req_ready_i,
     input  logic [         XLEN-1:0] ifetch_req_addr_i,
     input  logic [  IFETCH_ID_W-1:0] ifetch_req_id_i,
     input  logic                     mode_redundant_i,
@@ -62,6 +63,7 @@ module bsm_irq_monitor
   logic mode_at_write;
   logic mode_changed;
   logic holding;
+  logic fetch_waiting;
   longint unsigned replay_cycle;
 
   initial begin
@@ -112,6 +114,7 @@ module bsm_irq_monitor
     mode_at_write = 1'b0;
     mode_changed = 1'b0;
     holding = 1'b0;
+    fetch_waiting = 1'b0;
     mode_raise_armed = mode_raise_set;
     replay_raise_armed = replay_raise_set;
     replay_cycle = 0;
@@ -176,11 +179,16 @@ module bsm_irq_monitor
   end
 
   // Follow accepted MODE writes. A switch holds interrupts until
-  // mode_redundant_o changes, or until the mode model sees the new
-  // configuration for a switch that leaves it unchanged.
+  // mode_redundant_o changes. A switch between split and parked leaves it
+  // unchanged, so its hold ends at the first fetch request loaded after the
+  // stop, which the resume sends, or when the mode model sees the new
+  // configuration. Interrupts run again from the cycle after the resume.
   task automatic track_switch();
     bsm_mode_model_pkg::bsm_mode_model model;
+    logic fetch_new;
     model = bsm_mode_model_pkg::model;
+    fetch_new = ifetch_req_valid_i === 1'b1 && !fetch_waiting;
+    fetch_waiting = ifetch_req_valid_i === 1'b1 && ifetch_req_ready_i !== 1'b1;
     if (model.switching && model.switch_cycle != last_switch_cycle) begin
       last_switch_cycle = model.switch_cycle;
       hold_start = cycle;
@@ -194,6 +202,10 @@ module bsm_irq_monitor
       end
     end
     if (mode_redundant_i !== mode_at_write) mode_changed = 1'b1;
+
+    // Take fetch from the second cycle of the switch, because a request
+    // loaded in the access phase of the write is still new in the first
+    if (model.switching && fetch_new && cycle > hold_start) mode_changed = 1'b1;
     holding = model.switching && !mode_changed && !model.stopped;
   endtask
 

@@ -233,6 +233,7 @@ module bsm_tb_top;
       .rst_ni             (rst_n),
       .irq_level_i        (irq_level),
       .ifetch_req_valid_i (ifetch_req_valid),
+      .ifetch_req_ready_i (ifetch_req_ready),
       .ifetch_req_addr_i  (ifetch_req_addr),
       .ifetch_req_id_i    (ifetch_req_id),
       .mode_redundant_i   (mode_redundant),
