@@ -47,7 +47,7 @@ exercise it (`dv/README.rst` describes every run).
 | Commit comparator: up to three pairs retire per cycle only when both copies agree on PC, next PC, destination and value, exception and, for stores, address, size and data. A divergence flushes both threads and replays from the last agreed state, and the second failed replay of one instruction stops the core with a latched, dual-rail fatal output | `diverge_alu0`, `diverge_alu1`, `diverge_mul`, `diverge_div`, `diverge_lsu`, `diverge_branch`, `diverge_persistent`, `diverge_sweep_1` to `diverge_sweep_8`, `mispredict_diverge_t0`, `mispredict_diverge_t1`, `diverge_switch_fatal`, `diverge_parked_fatal`, `diverge_irq_0` to `diverge_irq_3`, `patch_pairops`, the eight `patch_<site>_t<n>` runs, `patch_fence`, `patch_fence_i`, `patch_csr_write`, `patch_ecall`, `patch_amo_persistent`, `patch_fence_persistent`, `addr_device_load_t0`, `addr_device_load_t1`, `addr_device_store_t0`, `addr_device_store_t1`, `addr_device_load_persistent`, `patch_block_offset_<seed>` and `patch_block_data_<seed>` (four seeds each), and the sixteen `patch_<site>_<change>_t<n>` runs of `race_pairops` with the watchdog off |
 | Store comparison from registers: the views of each thread's two oldest unretired stores are compared in `_cm1`, and an outcome is used only for the store it names | `red_store_pairs`, `diverge_store_pairs` |
 | Store release gate: in redundant mode only thread 0's copy of a store leaves, after agreement, and it is compared again with thread 1's retained copy at release. AMOs, LR, SC, CSR accesses and device accesses are pair operations, compared and performed once | `diverge_store_release`, `diverge_pair_amo`, `diverge_pair_lrsc`, `diverge_pair_device`, `red_order`, `patch_amo_or` |
-| Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost, no store sent twice and no AMO, LR, SC or device access sent while a switch stops | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_irq_pending`, `switch_irq_pending_split`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11`, `switch_access_<kind>_<step>` (`device`, `amo`, `lrsc` and `mixed`, steps 0 to 3), `switch_access_irq_redundant`, `switch_access_irq_split`, `switch_access_irq_parked` |
+| Mode switches without reset: split to redundant (thread 0's registers and CSRs are copied to thread 1), redundant to split (thread 1 restarts at a programmed vector), parking and starting thread 1, with no interrupt lost, no store sent twice and no AMO, SC or device access (or LR of a redundant pair) sent while a switch stops | `switch_roundtrip`, `switch_wfi`, `switch_traffic`, `switch_back_to_back`, `switch_refused`, `switch_irq_drain`, `switch_irq_redundant`, `switch_irq_pending`, `switch_irq_pending_split`, `switch_tb_refused`, `switch_reset_sort`, `switch_parked_redundant`, `switch_fetch_miss`, `switch_traffic_fetch_miss`, `diverge_switch`, `diverge_switch_parked`, `diverge_switch_escape`, `diverge_drain`, `diverge_drain_persistent`, `diverge_mode_after_0` to `diverge_mode_after_11`, `switch_access_<kind>_<step>` (`device`, `amo`, `lrsc` and `mixed`, steps 0 to 3), `switch_access_irq_redundant`, `switch_access_irq_split`, `switch_access_irq_parked` |
 | Decoupled front end: a predictor (512-entry BTB, gshare with a 12-bit history per thread trained from the latest counter value, 8-entry return stacks) runs ahead into a 32-block target queue per thread. A request stage picks by ICOUNT and drives the fetch port from a register, with up to four sequential requests outstanding per thread besides its restart identifiers, responses in any order delivered in request order, and a 32-instruction fetch queue per thread | `imiss_sort_crc`, `imiss_matmul_listwalk`, `imiss_red_sort`, `imiss_red_random`, `recover_fetch_full`, `recover_fetch_full_red`, `recover_flush_miss`, `recover_flush_miss_red`, `flush_branches`, the window runs of `make throughput` |
 | Three-wide decode, rename and retirement, precise exceptions and interrupts | `isa`, `exceptions`, `interrupts`, `csr`, `privilege`, `wide`, `irq_amo`, `lrsc_refetch`, `irq_refetch`, `irq_refetch_red` and the twelve single-kind `irq_refetch_*` runs, `irq_device`, `irq_device_red`, `irq_device_store`, `irq_device_store_red`, `irq_device_amo`, `irq_device_amo_red`, `irq_device_sc`, `irq_device_sc_red`, `irq_latency_div_1` to `irq_latency_div_8`, `irq_latency_div_red_1` to `irq_latency_div_red_8`, `irq_device_run`, `irq_device_run_store` and `irq_device_run_steer` in both modes on seeds 2, 6 and 16 |
 | Duplicated rename map tables with SECDED on every entry and copy comparison, free lists with parity and allocated bits, six checkpoints per thread, and a rebuild engine that recovers both threads. A thread retires nothing behind an erroneous lookup until the recovery flush | `upset_map_both`, `upset_map_both_red`, `upset_map_both_double`, `upset_hold_system`, `upset_map_fatal`, `upset_map_fatal_red`, `recover_restart_ids`, `recover_restart_busy`, and the campaigns of `make upsets` |
