@@ -233,6 +233,7 @@ module bsm_tb_top;
       .rst_ni             (rst_n),
       .irq_level_i        (irq_level),
       .ifetch_req_valid_i (ifetch_req_valid),
+      .ifetch_req_ready_i (ifetch_req_ready),
       .ifetch_req_addr_i  (ifetch_req_addr),
       .ifetch_req_id_i    (ifetch_req_id),
       .mode_redundant_i   (mode_redundant),
@@ -299,6 +300,37 @@ module bsm_tb_top;
       .irq_level_i   (irq_level[2:0]),
       .trap_trace_i  (dut.trap_trace[0]),
       .commit_trace_i(dut.commit_trace[0])
+  );
+
+  bsm_switch_access_monitor u_switch_access (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cycle_i            (cycle),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .prdata_i           (prdata),
+      .pready_i           (pready),
+      .pslverr_i          (pslverr),
+      .ifetch_req_valid_i (ifetch_req_valid),
+      .ifetch_req_ready_i (ifetch_req_ready),
+      .req_valid_i        (dmem_req_valid),
+      .req_ready_i        (dmem_req_ready),
+      .req_id_i           (dmem_req_id),
+      .req_op_i           (dmem_req_op),
+      .req_hart_i         (dmem_req_hart),
+      .req_device_i       (dmem_req_device),
+      .req_addr_i         (dmem_req_addr),
+      .rsp_valid_i        (dmem_rsp_valid),
+      .rsp_id_i           (dmem_rsp_id),
+      .rsp_rdata_i        (dmem_rsp_rdata),
+      .rsp_error_i        (dmem_rsp_error),
+      .fault_fatal_i      (fault_fatal),
+      .fault_event_valid_i(fault_event_valid),
+      .fault_event_class_i(fault_event_class),
+      .mode_redundant_i   (mode_redundant)
   );
 
   // Drive the interrupt wires from the device control register
@@ -880,10 +912,13 @@ module bsm_tb_top;
           previous = bsm_mode_model_pkg::model.mode;
           bsm_mode_model_pkg::model.mode_changed(cycle, status[1:0]);
 
-          // Thread 1 starts again after parking. Its first retirement comes
-          // after the rebuild, long after this poll.
+          // Tell the model of a switch between split and parked. Thread 1
+          // starts again after parking, and neither thread retires before
+          // the rebuild ends, long after this poll.
           if (previous == 2'b00 && bsm_mode_model_pkg::model.mode == 2'b10) begin
             bsm_ref_pkg::sb.start_hart1();
+          end else if (previous == 2'b10 && bsm_mode_model_pkg::model.mode == 2'b00) begin
+            bsm_ref_pkg::sb.park_hart1();
           end
         end
       end
@@ -1129,6 +1164,7 @@ module bsm_tb_top;
     failures += dut.u_diverge_inject.report();
     failures += u_window.report(u_dmem.window_cycles != 0);
     failures += u_irq_access.report();
+    failures += u_switch_access.report();
     bsm_ref_pkg::sb.final_report();
 
     if (failures == 0) begin
