@@ -231,8 +231,8 @@ During a mode switch, from the cycle after the access phase of the accepted
 ``MODE`` write until the configuration changes, no new AMO, SC or device
 request is sent, and in redundant mode no LR either. The exception is a
 wait for a recovery, in which they are sent as usual. A request that was
-already offered in the first cycle of the switch stays offered until it is
-accepted. Loads and committed stores are sent as usual throughout.
+already offered in the first cycle of the switch stays offered, with the same
+operation, hart and address, until it is accepted. Loads and committed stores are sent as usual throughout.
 
 An error response to a load, LR, AMO or SC gives a precise access fault on
 that instruction. A store's error response arrives after the store has
