@@ -86,8 +86,15 @@ checkpoint. Conditional branches and ``jalr`` take a checkpoint
 
 The head block of each thread is predecoded in the cycle before ``_f3``,
 beside the choice of the block, and the results (the instruction class and
-every ``jal`` target) enter the ``_f3`` register with the block. In ``_f3``
-fetch only checks the prediction against them and builds the queue entries.
+every ``jal`` target) enter the ``_f3`` register with the block. The block
+enters the register in fetch order, as four lanes: lane 0 holds the slot of
+the fetch PC and each further lane the next slot, so the lanes past slot 3
+wrap to the unfetched slots ahead of the start. Each lane also holds its slot
+number and whether it was fetched and ends the block. The turn is selected by
+the start slot of the thread's oldest request, which comes from a register,
+so the response from the port passes one multiplexer more. In ``_f3`` fetch
+only checks the prediction against them and builds the queue entries, each
+lane from its own bits of the register.
 The fetch queue keeps its ``GROUP_WIDTH`` oldest entries in a head register
 and the others in a circular buffer of ``FQ_DEPTH - GROUP_WIDTH`` entries
 behind it. Before the pop is known, the queue lines up the candidates for the

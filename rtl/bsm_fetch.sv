@@ -132,7 +132,7 @@ module bsm_fetch
   // Stage _f3
   logic                                                                     valid_f3;
   logic        [FETCH_DATA_W-1:0]                                           data_f3;
-  predecode_t  [FETCH_INSTRS-1:0]                                           decode_f3;
+  lane_t       [FETCH_INSTRS-1:0]                                           lane_f3;
   logic        [        XLEN-1:0]                                           next_block_f3;
   logic                                                                     error_f3;
   request_t                                                                 req_f3;
@@ -359,7 +359,7 @@ module bsm_fetch
   bsm_fetch_block u_block (
       .data_i       (data_f3),
       .error_i      (error_f3),
-      .decode_i     (decode_f3),
+      .lane_i       (lane_f3),
       .next_block_i (next_block_f3),
       .request_i    (req_f3),
       .victim_i     (victim_q),
@@ -498,7 +498,7 @@ module bsm_fetch
       .req_f3_o        (req_f3),
       .data_f3_o       (data_f3),
       .error_f3_o      (error_f3),
-      .decode_f3_o     (decode_f3),
+      .lane_f3_o       (lane_f3),
       .next_block_f3_o (next_block_f3),
       .rsp_discard_o   (rsp_discard)
   );

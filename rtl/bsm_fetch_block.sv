@@ -6,7 +6,7 @@ module bsm_fetch_block
 (
     input  logic        [FETCH_DATA_W-1:0] data_i,
     input  logic                           error_i,
-    input  predecode_t  [FETCH_INSTRS-1:0] decode_i,
+    input  lane_t       [FETCH_INSTRS-1:0] lane_i,
     input  logic        [        XLEN-1:0] next_block_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  request_t                       request_i,
@@ -21,94 +21,101 @@ module bsm_fetch_block
     output btb_update_t                    btb_update_o
 );
 
-  logic        [FETCH_SLOT_W-1:0]           start;
-  logic        [FETCH_INSTRS-1:0][ILEN-1:0] instr;
-  ctrl_kind_e  [FETCH_INSTRS-1:0]           ctrl;
-  logic        [FETCH_INSTRS-1:0]           ckpt;
-  logic        [FETCH_INSTRS-1:0]           writes_rd;
-  logic        [FETCH_INSTRS-1:0]           load;
-  logic        [FETCH_INSTRS-1:0]           store;
-  iq_sel_e     [FETCH_INSTRS-1:0]           iq;
-  logic        [FETCH_INSTRS-1:0]           jal;
-  logic        [FETCH_INSTRS-1:0][XLEN-1:0] slot_pc;
-  logic        [FETCH_INSTRS-1:0][XLEN-1:0] next_pc;
-  logic        [FETCH_INSTRS-1:0][XLEN-1:0] jal_target;
-  logic        [FETCH_INSTRS-1:0]           fix;
-  logic                                     fix_found;
-  logic        [FETCH_SLOT_W-1:0]           fix_slot;
-  logic        [FETCH_SLOT_W-1:0]           last;
-  logic        [        XLEN-1:0]           target;
-  logic        [ BLOCK_CNT_W-1:0]           write_count;
-  fq_entry_t   [FETCH_INSTRS-1:0]           write_entry;
-  btb_update_t                              btb_update;
+  logic        [FETCH_INSTRS-1:0][FETCH_SLOT_W-1:0] slot;
+  logic        [FETCH_INSTRS-1:0][        ILEN-1:0] instr;
+  ctrl_kind_e  [FETCH_INSTRS-1:0]                   ctrl;
+  logic        [FETCH_INSTRS-1:0]                   ckpt;
+  logic        [FETCH_INSTRS-1:0]                   writes_rd;
+  logic        [FETCH_INSTRS-1:0]                   load;
+  logic        [FETCH_INSTRS-1:0]                   store;
+  iq_sel_e     [FETCH_INSTRS-1:0]                   iq;
+  logic        [FETCH_INSTRS-1:0]                   jal;
+  logic        [FETCH_INSTRS-1:0][        XLEN-1:0] lane_pc;
+  logic        [FETCH_INSTRS-1:0][        XLEN-1:0] next_pc;
+  logic        [FETCH_INSTRS-1:0][        XLEN-1:0] jal_target;
+  logic        [FETCH_INSTRS-1:0]                   predicted;
+  logic        [FETCH_INSTRS-1:0]                   fix;
+  logic        [FETCH_INSTRS-1:0]                   first_fix;
+  logic                                             fix_found;
+  logic        [FETCH_SLOT_W-1:0]                   fix_lane;
+  logic        [FETCH_SLOT_W-1:0]                   fix_slot;
+  logic        [        XLEN-1:0]                   target;
+  logic        [ BLOCK_CNT_W-1:0]                   write_count;
+  fq_entry_t   [FETCH_INSTRS-1:0]                   write_entry;
+  btb_update_t                                      btb_update;
 
-  assign start = request_i.pc[BLOCK_W-1:2];
+  // Take the instruction, predecode and slot of every lane
+  for (genvar k = 0; k < FETCH_INSTRS; k++) begin : g_lane
+    assign slot[k] = lane_i[k].slot;
+    assign instr[k] = data_i[k*ILEN+:ILEN];
+    assign ctrl[k] = lane_i[k].decode.ctrl;
+    assign ckpt[k] = lane_i[k].decode.needs_ckpt;
+    assign writes_rd[k] = lane_i[k].decode.writes_rd;
+    assign load[k] = lane_i[k].decode.is_load;
+    assign store[k] = lane_i[k].decode.is_store;
+    assign iq[k] = lane_i[k].decode.iq;
+    assign jal[k] = lane_i[k].decode.is_jal;
+    assign jal_target[k] = lane_i[k].decode.jal_target;
+    assign lane_pc[k] = {request_i.pc[XLEN-1:BLOCK_W], slot[k], 2'b00};
 
-  // Take the predecode of every slot
-  for (genvar j = 0; j < FETCH_INSTRS; j++) begin : g_slot
-    assign instr[j] = data_i[j*ILEN+:ILEN];
-    assign ctrl[j] = decode_i[j].ctrl;
-    assign ckpt[j] = decode_i[j].needs_ckpt;
-    assign writes_rd[j] = decode_i[j].writes_rd;
-    assign load[j] = decode_i[j].is_load;
-    assign store[j] = decode_i[j].is_store;
-    assign iq[j] = decode_i[j].iq;
-    assign jal[j] = decode_i[j].is_jal;
-    assign jal_target[j] = decode_i[j].jal_target;
-    assign slot_pc[j] = {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(j), 2'b00};
+    // Fall through, with the block increment made a cycle ahead
+    assign next_pc[k] = lane_i[k].block_end ? next_block_i
+                      : {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(slot[k] + 1'b1), 2'b00};
+
+    assign predicted[k] = request_i.pred_taken && (request_i.pred_slot == slot[k]);
   end
 
-  // Fall-through addresses, the block increment made a cycle ahead
-  always_comb begin
-    for (int j = 0; j < FETCH_INSTRS; j++) begin
-      if (j == FETCH_INSTRS - 1) next_pc[j] = next_block_i;
-      else next_pc[j] = {request_i.pc[XLEN-1:BLOCK_W], FETCH_SLOT_W'(j + 1), 2'b00};
-    end
-  end
-
-  // Find the first slot whose prediction predecode must correct
+  // Find the first lane whose prediction predecode must correct. Only the
+  // fetched lanes can need it, and they hold their slots in order.
   always_comb begin
     logic in_range;
-    logic predicted;
-    for (int j = 0; j < FETCH_INSTRS; j++) begin
-      in_range = (FETCH_SLOT_W'(j) >= start)
-               && (!request_i.pred_taken || (FETCH_SLOT_W'(j) <= request_i.pred_slot));
-      predicted = request_i.pred_taken && (request_i.pred_slot == FETCH_SLOT_W'(j));
-      fix[j] = in_range && !error_i
-                && ((jal[j] && !(predicted && (request_i.pred_target == jal_target[j])))
-                    || (predicted && (ctrl[j] != request_i.pred_kind)));
+    for (int k = 0; k < FETCH_INSTRS; k++) begin
+      in_range = lane_i[k].fetched
+               && (!request_i.pred_taken || (slot[k] <= request_i.pred_slot));
+      fix[k] = in_range && !error_i
+                && ((jal[k] && !(predicted[k] && (request_i.pred_target == jal_target[k])))
+                    || (predicted[k] && (ctrl[k] != request_i.pred_kind)));
     end
     fix_found = |fix;
-    fix_slot  = '0;
-    for (int j = FETCH_INSTRS - 1; j >= 0; j--) begin
-      if (fix[j]) fix_slot = FETCH_SLOT_W'(j);
+    for (int k = 0; k < FETCH_INSTRS; k++) begin
+      first_fix[k] = fix[k];
+      for (int i = 0; i < k; i++) begin
+        if (fix[i]) first_fix[k] = 1'b0;
+      end
     end
-    if (fix_found) last = fix_slot;
-    else if (request_i.pred_taken) last = request_i.pred_slot;
-    else last = FETCH_SLOT_W'(FETCH_INSTRS - 1);
-    target = jal[fix_slot] ? jal_target[fix_slot] : next_pc[fix_slot];
-    write_count = BLOCK_CNT_W'(last) - BLOCK_CNT_W'(start) + 1'b1;
+    fix_lane = '0;
+    for (int k = FETCH_INSTRS - 1; k >= 0; k--) begin
+      if (fix[k]) fix_lane = FETCH_SLOT_W'(k);
+    end
+    fix_slot = slot[fix_lane];
+    target = jal[fix_lane] ? jal_target[fix_lane] : next_pc[fix_lane];
   end
 
-  // Build the queue entries, first fetched slot first
+  // Count the lanes up to the block's exit
+  always_comb begin
+    logic [FETCH_SLOT_W-1:0] last;
+    last = request_i.pred_taken ? request_i.pred_slot : FETCH_SLOT_W'(FETCH_INSTRS - 1);
+    if (fix_found) write_count = BLOCK_CNT_W'(fix_lane) + 1'b1;
+    else write_count = BLOCK_CNT_W'(last) - BLOCK_CNT_W'(slot[0]) + 1'b1;
+  end
+
+  // Build the queue entries, one a lane
   always_comb begin
     fq_entry_t entry;
-    logic [FETCH_SLOT_W-1:0] slot;
     for (int k = 0; k < FETCH_INSTRS; k++) begin
-      slot = start + FETCH_SLOT_W'(k);
       entry = '0;
-      entry.pc = slot_pc[slot];
-      entry.instr = instr[slot];
+      entry.pc = lane_pc[k];
+      entry.instr = instr[k];
       entry.fetch_error = error_i;
       entry.ftq_idx = request_i.ftq_idx;
       entry.pred_taken = 1'b0;
-      entry.pred_target = next_pc[slot];
-      if (fix_found && (slot == fix_slot)) begin
-        if (jal[slot]) begin
+      entry.pred_target = next_pc[k];
+      if (first_fix[k]) begin
+        if (jal[k]) begin
           entry.pred_taken  = 1'b1;
-          entry.pred_target = jal_target[slot];
+          entry.pred_target = jal_target[k];
         end
-      end else if (request_i.pred_taken && (slot == request_i.pred_slot)) begin
+      end else if (predicted[k]) begin
         entry.pred_taken  = 1'b1;
         entry.pred_target = request_i.pred_target;
       end
@@ -116,12 +123,12 @@ module bsm_fetch_block
         entry.ctrl = CTRL_NONE;
         entry.iq   = IQ_NONE;
       end else begin
-        entry.ctrl = ctrl[slot];
-        entry.needs_ckpt = ckpt[slot];
-        entry.writes_rd = writes_rd[slot];
-        entry.is_load = load[slot];
-        entry.is_store = store[slot];
-        entry.iq = iq[slot];
+        entry.ctrl = ctrl[k];
+        entry.needs_ckpt = ckpt[k];
+        entry.writes_rd = writes_rd[k];
+        entry.is_load = load[k];
+        entry.is_store = store[k];
+        entry.iq = iq[k];
       end
       write_entry[k] = entry;
     end
@@ -134,12 +141,12 @@ module bsm_fetch_block
     btb_update.way =
         btb_way(request_i.btb_match, request_i.btb_valid, request_i.btb_slot, fix_slot, victim_i);
     if (fix_found) begin
-      if (jal[fix_slot]) begin
+      if (jal[fix_lane]) begin
         btb_update.entry.valid = 1'b1;
-        btb_update.entry.kind = ctrl[fix_slot];
+        btb_update.entry.kind = ctrl[fix_lane];
         btb_update.entry.slot = fix_slot;
         btb_update.entry.tag = btb_tag(request_i.pc);
-        btb_update.entry.target = jal_target[fix_slot][2+:BTB_TARGET_W];
+        btb_update.entry.target = jal_target[fix_lane][2+:BTB_TARGET_W];
       end else begin
         btb_update.way = request_i.pred_way;
       end
@@ -148,8 +155,8 @@ module bsm_fetch_block
 
   assign fix_o = fix_found;
   assign target_o = target;
-  assign call_o = jal[fix_slot] && (ctrl[fix_slot] == CTRL_CALL);
-  assign return_addr_o = next_pc[fix_slot];
+  assign call_o = jal[fix_lane] && (ctrl[fix_lane] == CTRL_CALL);
+  assign return_addr_o = next_pc[fix_lane];
   assign count_o = write_count;
   assign entry_o = write_entry;
   assign btb_update_o = btb_update;

@@ -66,6 +66,16 @@ package bsm_fetch_pkg;
     logic [XLEN-1:0] jal_target;
   } predecode_t;
 
+  // Lane of the block in fetch 3. Lane k holds slot start + k, so lane 0 is
+  // the slot of the fetch PC and the lanes past slot 3 wrap to the slots
+  // ahead of it, which are not fetched.
+  typedef struct packed {
+    predecode_t              decode;
+    logic [FETCH_SLOT_W-1:0] slot;
+    logic                    fetched;
+    logic                    block_end;
+  } lane_t;
+
   // Fetch block in the target queue, with its prediction state
   typedef struct packed {
     logic [XLEN-1:0]                       pc;

@@ -37,7 +37,7 @@ module bsm_fetch_slots
     output logic       [      SLOT_W-1:0]                   slot_f3_o,
     output request_t                                        req_f3_o,
     output logic       [FETCH_DATA_W-1:0]                   data_f3_o,
-    output predecode_t [FETCH_INSTRS-1:0]                   decode_f3_o,
+    output lane_t      [FETCH_INSTRS-1:0]                   lane_f3_o,
     output logic       [        XLEN-1:0]                   next_block_f3_o,
     output logic                                            error_f3_o,
     output logic                                            rsp_discard_o
@@ -60,20 +60,21 @@ module bsm_fetch_slots
   logic       [ NUM_THREADS-1:0][IFETCH_SLOTS-1:0][      SLOT_W-1:0] order_q;
   logic       [ NUM_THREADS-1:0][ ORDER_CNT_W-1:0]                   order_count_q;
 
-  // Block in fetch 3, taken out of its slot in the cycle before
+  // Block in fetch 3, taken out of its slot in the cycle before, in lanes
   logic                                                              f3_valid_q;
   logic                                                              f3_thread_q;
   logic       [      SLOT_W-1:0]                                     f3_slot_q;
   request_t                                                          f3_req_q;
   logic       [FETCH_DATA_W-1:0]                                     f3_data_q;
   logic                                                              f3_error_q;
-  predecode_t [FETCH_INSTRS-1:0]                                     f3_decode_q;
+  lane_t      [FETCH_INSTRS-1:0]                                     f3_lane_q;
   logic       [        XLEN-1:0]                                     f3_next_block_q;
 
   logic       [ NUM_THREADS-1:0][      SLOT_W-1:0]                   head_slot;
   logic       [ NUM_THREADS-1:0]                                     head_arriving;
   logic       [ NUM_THREADS-1:0]                                     head_predicted;
   logic       [ NUM_THREADS-1:0][        XLEN-1:0]                   head_pc;
+  logic       [ NUM_THREADS-1:0][FETCH_SLOT_W-1:0]                   head_start;
   logic       [ NUM_THREADS-1:0][FETCH_DATA_W-1:0]                   head_data;
   logic       [ NUM_THREADS-1:0]                                     head_error;
   logic       [   NUM_THREADS:0][FETCH_DATA_W-1:0]                   source_data;
@@ -91,7 +92,7 @@ module bsm_fetch_slots
   request_t                                                          pick_req;
   logic       [FETCH_DATA_W-1:0]                                     pick_data;
   logic                                                              pick_error;
-  predecode_t [FETCH_INSTRS-1:0]                                     pick_decode;
+  lane_t      [FETCH_INSTRS-1:0]                                     pick_lane;
   logic       [        XLEN-1:0]                                     pick_next_block;
   logic                                                              rsp_thread;
   logic       [      SLOT_W-1:0]                                     rsp_slot;
@@ -114,6 +115,21 @@ module bsm_fetch_slots
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Put a block's slots in fetch order, from its start slot on
+  function automatic logic [FETCH_INSTRS-1:0][ILEN-1:0] data_lanes(
+      logic [FETCH_INSTRS-1:0][ILEN-1:0] data, logic [FETCH_SLOT_W-1:0] start);
+    logic [FETCH_INSTRS-1:0][ILEN-1:0] lanes;
+    for (int k = 0; k < FETCH_INSTRS; k++) lanes[k] = data[start+FETCH_SLOT_W'(k)];
+    return lanes;
+  endfunction
+
+  function automatic predecode_t [FETCH_INSTRS-1:0] decode_lanes(
+      predecode_t [FETCH_INSTRS-1:0] decode, logic [FETCH_SLOT_W-1:0] start);
+    predecode_t [FETCH_INSTRS-1:0] lanes;
+    for (int k = 0; k < FETCH_INSTRS; k++) lanes[k] = decode[start+FETCH_SLOT_W'(k)];
+    return lanes;
+  endfunction
+
   // Pick the thread whose oldest live request has its response and its
   // prediction, or gets them now, alternating. The block moves into the fetch 3 register, so fetch 3
   // starts from flops. The flush broadcast comes from a register and keeps a
@@ -134,17 +150,20 @@ module bsm_fetch_slots
     for (int t = 0; t < NUM_THREADS; t++) take[t] = pick_valid && (pick_thread == t[0]);
   end
 
-  // Take the head block of each thread from the port or from its slot
+  // Take the head block of each thread from the port or from its slot, in
+  // lanes. The start slot comes from the slot's request, so the rotation
+  // selects are known early and the port data passes one mux more.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_pc[t] = req_q[t][head_slot[t]].pc;
-      source_data[t] = data_q[t][head_slot[t]];
+      head_start[t] = head_pc[t][BLOCK_W-1:2];
+      source_data[t] = data_lanes(data_q[t][head_slot[t]], head_start[t]);
       source_pc[t] = head_pc[t];
       if (head_arriving[t]) begin
-        head_data[t]  = rsp_data_i;
+        head_data[t]  = data_lanes(rsp_data_i, head_start[t]);
         head_error[t] = rsp_error_i;
       end else begin
-        head_data[t]  = data_q[t][head_slot[t]];
+        head_data[t]  = source_data[t];
         head_error[t] = error_q[t][head_slot[t]];
       end
     end
@@ -154,15 +173,23 @@ module bsm_fetch_slots
 
   // Predecode the stored head block of each thread and the block on the port,
   // a cycle ahead of fetch 3. The port data is decoded apart from the stored
-  // blocks, so the late response only picks a result.
+  // blocks, so the late response only picks a result. The stored blocks are
+  // decoded in lanes and the port block in slots.
   for (genvar b = 0; b <= NUM_THREADS; b++) begin : g_source
     for (genvar j = 0; j < FETCH_INSTRS; j++) begin : g_predecode
       logic [ILEN-1:0] instr;
+      logic [FETCH_SLOT_W-1:0] slot;
       logic [XLEN-1:0] slot_pc;
       logic [XLEN-1:0] jal_offset;
 
+      if (b < NUM_THREADS) begin : g_lane
+        assign slot = head_start[b] + FETCH_SLOT_W'(j);
+      end else begin : g_slot
+        assign slot = FETCH_SLOT_W'(j);
+      end
+
       assign instr = source_data[b][j*ILEN+:ILEN];
-      assign slot_pc = {source_pc[b][XLEN-1:BLOCK_W], FETCH_SLOT_W'(j), 2'b00};
+      assign slot_pc = {source_pc[b][XLEN-1:BLOCK_W], slot, 2'b00};
       assign jal_offset = {
         {(XLEN - 21) {instr[31]}}, instr[31], instr[19:12], instr[20], instr[30:21], 1'b0
       };
@@ -183,7 +210,8 @@ module bsm_fetch_slots
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_decode[t] = head_arriving[t] ? source_decode[NUM_THREADS] : source_decode[t];
+      head_decode[t] = head_arriving[t] ? decode_lanes(source_decode[NUM_THREADS], head_start[t])
+                                        : source_decode[t];
     end
   end
 
@@ -195,8 +223,20 @@ module bsm_fetch_slots
     end
     pick_data = head_data[pick_thread];
     pick_error = head_error[pick_thread];
-    pick_decode = head_decode[pick_thread];
     pick_next_block = next_block_q[pick_thread][pick_slot];
+  end
+
+  // Give each lane of the picked block its slot, so that fetch 3 reads no
+  // start slot
+  always_comb begin
+    logic [FETCH_SLOT_W:0] slot;
+    for (int k = 0; k < FETCH_INSTRS; k++) begin
+      slot = {1'b0, head_start[pick_thread]} + (FETCH_SLOT_W + 1)'(k);
+      pick_lane[k].decode = head_decode[pick_thread][k];
+      pick_lane[k].slot = slot[FETCH_SLOT_W-1:0];
+      pick_lane[k].fetched = !slot[FETCH_SLOT_W];
+      pick_lane[k].block_end = (slot == (FETCH_SLOT_W + 1)'(FETCH_INSTRS - 1));
+    end
   end
 
   // Kill every request of a flushed thread, and every request behind a
@@ -335,7 +375,7 @@ module bsm_fetch_slots
       f3_req_q <= '0;
       f3_data_q <= '0;
       f3_error_q <= 1'b0;
-      f3_decode_q <= '0;
+      f3_lane_q <= '0;
       f3_next_block_q <= '0;
     end else begin
       f3_valid_q <= pick_valid && !kill_now[pick_thread];
@@ -345,7 +385,7 @@ module bsm_fetch_slots
         f3_req_q <= pick_req;
         f3_data_q <= pick_data;
         f3_error_q <= pick_error;
-        f3_decode_q <= pick_decode;
+        f3_lane_q <= pick_lane;
         f3_next_block_q <= pick_next_block;
       end
     end
@@ -357,7 +397,7 @@ module bsm_fetch_slots
   assign req_f3_o    = f3_req_q;
   assign data_f3_o   = f3_data_q;
   assign error_f3_o  = f3_error_q;
-  assign decode_f3_o = f3_decode_q;
+  assign lane_f3_o   = f3_lane_q;
   assign next_block_f3_o = f3_next_block_q;
 
 endmodule
