@@ -95,16 +95,18 @@ the start slot of the thread's oldest request, which comes from a register,
 so the response from the port passes one multiplexer more. In ``_f3`` fetch
 only checks the prediction against them and builds the queue entries, each
 lane from its own bits of the register.
-The fetch queue keeps its ``GROUP_WIDTH`` oldest entries in a head register
-and the others in a circular buffer of ``FQ_DEPTH - GROUP_WIDTH`` entries
-behind it. Before the pop is known, the queue lines up the candidates for the
-head: the head entries, the buffer's three oldest entries read at a registered
+The fetch queue keeps its ``GROUP_WIDTH`` oldest entries in a head register and
+the others in a circular buffer of ``FQ_DEPTH - GROUP_WIDTH`` entries behind
+it. Before the pop is known, the queue lines up the candidates for the head:
+the head entries, the buffer's three oldest entries read at a registered
 pointer, and the new block placed behind the stored entries. ``fq_pop_i`` then
 only selects the head's next entries among these six, and adds to the buffer's
-read pointer. New entries that fall behind the head are written into the buffer
-without waiting for the pop, and an entry that the same pop takes into the head
-is passed over by the pointer. The capacity stays ``FQ_DEPTH``, and a written
-entry reaches ``fq_head_o`` at the next edge as before.
+read pointer. A head without a pop keeps its entries, or takes the new block,
+through the same select instead of a load enable. New entries that fall behind
+the head are written into the buffer without waiting for the pop, and an entry
+that the same pop takes into the head is passed over by the pointer. The
+capacity stays ``FQ_DEPTH``, and a written entry reaches ``fq_head_o`` at the
+next edge as before.
 
 The target queue registers its retirement index and its read indices itself
 (the training reads, loaded with each resolution, and the flush read, loaded

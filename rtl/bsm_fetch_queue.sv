@@ -24,8 +24,8 @@ module bsm_fetch_queue
   localparam int unsigned POS_W = FQ_CNT_W + 1;
 
   fq_entry_t [HEAD_DEPTH-1:0] head_q;
+  fq_entry_t [HEAD_DEPTH-1:0] head_stay;
   fq_entry_t [HEAD_DEPTH-1:0] head_d;
-  logic                       head_en;
   fq_entry_t [BODY_DEPTH-1:0] body_q;
   fq_entry_t [BODY_DEPTH-1:0] body_d;
   logic      [BODY_DEPTH-1:0] body_en;
@@ -63,15 +63,17 @@ module bsm_fetch_queue
     end
   end
 
-  // Shift the head by the pop
+  // Shift the head by the pop. A head without a pop or a write keeps its
+  // entries through the same select instead of a load enable, so the pop
+  // passes one multiplexer on its way to the head.
   always_comb begin
     for (int i = 0; i < HEAD_DEPTH; i++) begin
-      head_d[i] = candidate[i];
+      head_stay[i] = write_valid_i ? candidate[i] : head_q[i];
+      head_d[i] = head_stay[i];
       for (int p = 1; p <= MAX_POP; p++) begin
         if (int'(pop_i) == p) head_d[i] = candidate[i+p];
       end
     end
-    head_en = (pop_i != '0) || write_valid_i;
   end
 
   // Write the new entries that fall behind the head into the body. An entry
@@ -113,7 +115,7 @@ module bsm_fetch_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
-    end else if (head_en) begin
+    end else begin
       head_q <= head_d;
     end
   end
