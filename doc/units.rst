@@ -112,7 +112,11 @@ The target queue registers its retirement index and its read indices itself
 (the training reads, loaded with each resolution, and the flush read, loaded
 with the kill), as well as its occupancy ``count_o``. Each takes effect in the
 same cycle as before, and no index flop of the caller drives the queue's
-decoders across the module border.
+decoders across the module border. The room check of ``_f1`` starts from
+flops of ``bsm_fetch`` instead: the queue gives the room for one block and for
+two after the current cycle (``room_next_o``), and fetch registers both. The
+caller never allocates in the cycle of a cut or a clear, so the allocation
+alone enables the entry writes, and the fetch checker asserts it.
 
 Resource accounting
 -------------------

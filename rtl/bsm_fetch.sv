@@ -149,7 +149,8 @@ module bsm_fetch
 
   // Fetch queues, target queues and return stacks
   logic        [ NUM_THREADS-1:0][    FQ_CNT_W-1:0]                         fq_count;
-  logic        [ NUM_THREADS-1:0][     FTQ_IDX_W:0]                         ftq_count;
+  logic        [ NUM_THREADS-1:0][             1:0]                         ftq_room_next;
+  logic        [ NUM_THREADS-1:0][             1:0]                         ftq_room_q;
   logic        [ NUM_THREADS-1:0][   FTQ_IDX_W-1:0]                         ftq_tail;
   logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0]                         ftq_read_load;
   logic        [ NUM_THREADS-1:0][   FTQ_READS-1:0][         FTQ_IDX_W-1:0] ftq_read_idx;
@@ -182,10 +183,11 @@ module bsm_fetch
   logic        [    BTB_PUSH-1:0][ BTB_ENTRY_W-1:0]                         btb_push_entry;
   logic                                                                     btb_alloc;
 
-  // Events counted by the bound checker
+  // Events and counts that only the bound checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                                     rsp_discard;
   logic        [ NUM_THREADS-1:0][  SLOT_COUNT-1:0]                         slot_dropped;
+  logic        [ NUM_THREADS-1:0][     FTQ_IDX_W:0]                         ftq_count;
   logic        [      SLOT_W-1:0]                                           slot_f3;
   logic        [ NUM_RESOLVE-1:0]                                           pht_dropped;
   logic        [    BTB_PUSH-1:0]                                           btb_dropped;
@@ -210,12 +212,12 @@ module bsm_fetch
   // request has not been loaded waits, so its redirect block is always
   // predicted after that request.
   always_comb begin
-    logic ftq_room;
+    logic room;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ftq_room = ((FTQ_IDX_W + 1)'(ftq_count[t]) + (FTQ_IDX_W + 1)'(valid_f2_q && (thread_f2_q == t[0])))
-               < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
+      // Leave room for the thread's block in fetch 2
+      room = (valid_f2_q && (thread_f2_q == t[0])) ? ftq_room_q[t][1] : ftq_room_q[t][0];
       eligible_f1[t] = active_f1 && thread_runs(cfg_i, t[0]) && !fetch_stop_i[t] && !idle[t] &&
-          !waiting[t] && ftq_room;
+          !waiting[t] && room;
     end
   end
 
@@ -673,10 +675,20 @@ module bsm_fetch
         .retire_valid_i(retire_free),
         .retire_idx_i(retire_idx),
         .count_o(ftq_count[t]),
+        .room_next_o(ftq_room_next[t]),
         .read_load_i(ftq_read_load[t]),
         .read_idx_i(ftq_read_idx[t]),
         .read_data_o(ftq_read_data[t])
     );
+
+    // Register the target queue's room for fetch 1
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ftq_room_q[t] <= '1;
+      end else begin
+        ftq_room_q[t] <= ftq_room_next[t];
+      end
+    end
 
     // Fetch queue
     bsm_fetch_queue u_queue (

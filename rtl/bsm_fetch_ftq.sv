@@ -22,6 +22,7 @@ module bsm_fetch_ftq
     input  logic                                retire_valid_i,
     input  logic [FTQ_IDX_W-1:0]                retire_idx_i,
     output logic [  FTQ_IDX_W:0]                count_o,
+    output logic [          1:0]                room_next_o,
     input  logic [ NUM_READ-1:0]                read_load_i,
     input  logic [ NUM_READ-1:0][FTQ_IDX_W-1:0] read_idx_i,
     output logic [ NUM_READ-1:0][    WIDTH-1:0] read_data_o
@@ -37,8 +38,8 @@ module bsm_fetch_ftq
   logic [FTQ_IDX_W:0] request_d;
   logic [FTQ_IDX_W:0] tail_d;
   logic [FTQ_IDX_W:0] count_q;
+  logic [FTQ_IDX_W:0] count_d;
   logic [FTQ_DEPTH-1:0][WIDTH-1:0] entry_q;
-  logic alloc;
   logic retire_valid_q;
   logic [FTQ_IDX_W-1:0] retire_idx_q;
   logic [NUM_READ-1:0][FTQ_IDX_W-1:0] read_idx_q;
@@ -72,32 +73,38 @@ module bsm_fetch_ftq
 
   assign retire_distance = retire_idx_q - head_q[FTQ_IDX_W-1:0];
   assign cut_distance = cut_idx_i - head_q[FTQ_IDX_W-1:0];
-  assign alloc = alloc_valid_i && !cut_valid_i && !clear_i;
 
   // A redirect leaves only requested blocks, so the request pointer follows
-  // the tail of a cut
+  // the tail of a cut. The late request only picks one of two results.
   always_comb begin
+    logic [FTQ_IDX_W:0] request_stay;
+    logic [FTQ_IDX_W:0] request_step;
     head_d = head_q;
     tail_d = tail_q;
-    request_d = request_q;
+    request_stay = request_q;
+    request_step = request_q + 1'b1;
     if (retire_valid_q) begin
       head_d = head_q + {1'b0, retire_distance};
     end
-    if (request_i) begin
-      request_d = request_q + 1'b1;
-    end
     if (cut_valid_i) begin
       tail_d = head_q + {1'b0, cut_distance} + 1'b1;
-      request_d = tail_d;
+      request_stay = tail_d;
+      request_step = tail_d;
     end else if (alloc_valid_i) begin
       tail_d = tail_q + 1'b1;
-      if (alloc_requested_i) request_d = tail_d;
+      if (alloc_requested_i) begin
+        request_stay = tail_d;
+        request_step = tail_d;
+      end
     end
     if (clear_i) begin
       head_d = '0;
       tail_d = '0;
-      request_d = '0;
+      request_stay = '0;
+      request_step = '0;
     end
+    request_d = request_i ? request_step : request_stay;
+    count_d = tail_d - head_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,16 +117,17 @@ module bsm_fetch_ftq
       head_q <= head_d;
       request_q <= request_d;
       tail_q <= tail_d;
-      count_q <= tail_d - head_d;
+      count_q <= count_d;
     end
   end
 
-  // Write the new block at the tail
+  // Write the new block at the tail. The caller never allocates in the cycle
+  // of a cut or a clear, so the late allocation alone enables the writes.
   for (genvar i = 0; i < FTQ_DEPTH; i++) begin : g_entry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         entry_q[i] <= '0;
-      end else if (alloc && (tail_q[FTQ_IDX_W-1:0] == FTQ_IDX_W'(i))) begin
+      end else if (alloc_valid_i && (tail_q[FTQ_IDX_W-1:0] == FTQ_IDX_W'(i))) begin
         entry_q[i] <= alloc_data_i;
       end
     end
@@ -135,5 +143,10 @@ module bsm_fetch_ftq
   assign request_data_o = entry_q[request_q[FTQ_IDX_W-1:0]];
   assign alloc_idx_o = tail_q[FTQ_IDX_W-1:0];
   assign count_o = count_q;
+
+  // Room for one block and for two after this cycle, which the caller
+  // registers beside the readers rather than behind this module's border
+  assign room_next_o[0] = count_d < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
+  assign room_next_o[1] = count_d < (FTQ_IDX_W + 1)'(FTQ_DEPTH - 1);
 
 endmodule

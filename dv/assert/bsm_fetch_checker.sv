@@ -24,6 +24,8 @@ module bsm_fetch_checker
     input logic      [ BLOCK_CNT_W-1:0]                  write_count_f3,
     input fq_entry_t [FETCH_INSTRS-1:0]                  write_entry_f3,
     input logic      [ NUM_THREADS-1:0][    FTQ_IDX_W:0] ftq_count,
+    input logic      [ NUM_THREADS-1:0][             1:0] ftq_room_q,
+    input logic      [ NUM_THREADS-1:0]                  alloc_f2,
     input logic      [ NUM_THREADS-1:0][     ROOM_W-1:0] inflight,
     input flush_t    [ NUM_THREADS-1:0]                  flush_i,
     input logic                                          load_rq,
@@ -228,6 +230,16 @@ module bsm_fetch_checker
     a_ftq_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ftq_count[t] <= (FTQ_IDX_W + 1)'(FTQ_DEPTH));
+
+    a_ftq_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ftq_room_q[t] == {ftq_count[t] < (FTQ_IDX_W + 1)'(FTQ_DEPTH - 1),
+                        ftq_count[t] < (FTQ_IDX_W + 1)'(FTQ_DEPTH)});
+
+    // The target queue enables its writes by the allocation alone
+    a_ftq_alloc_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_f2[t] |-> !flush_i[t].valid && !(redirect_f3 && (thread_f3 == t[0])));
 
     a_thread_outstanding :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
