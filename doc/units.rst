@@ -86,24 +86,37 @@ checkpoint. Conditional branches and ``jalr`` take a checkpoint
 
 The head block of each thread is predecoded in the cycle before ``_f3``,
 beside the choice of the block, and the results (the instruction class and
-every ``jal`` target) enter the ``_f3`` register with the block. In ``_f3``
-fetch only checks the prediction against them and builds the queue entries.
-The fetch queue keeps its ``GROUP_WIDTH`` oldest entries in a head register
-and the others in a circular buffer of ``FQ_DEPTH - GROUP_WIDTH`` entries
-behind it. Before the pop is known, the queue lines up the candidates for the
-head: the head entries, the buffer's three oldest entries read at a registered
+every ``jal`` target) enter the ``_f3`` register with the block. The block
+enters the register in fetch order, as four lanes: lane 0 holds the slot of
+the fetch PC and each further lane the next slot, so the lanes past slot 3
+wrap to the unfetched slots ahead of the start. Each lane also holds its slot
+number and whether it was fetched and ends the block. The turn is selected by
+the start slot of the thread's oldest request, which comes from a register,
+so the response from the port passes one multiplexer more. In ``_f3`` fetch
+only checks the prediction against them and builds the queue entries, each
+lane from its own bits of the register.
+The fetch queue keeps its ``GROUP_WIDTH`` oldest entries in a head register and
+the others in a circular buffer of ``FQ_DEPTH - GROUP_WIDTH`` entries behind
+it. Before the pop is known, the queue lines up the candidates for the head:
+the head entries, the buffer's three oldest entries read at a registered
 pointer, and the new block placed behind the stored entries. ``fq_pop_i`` then
 only selects the head's next entries among these six, and adds to the buffer's
-read pointer. New entries that fall behind the head are written into the buffer
-without waiting for the pop, and an entry that the same pop takes into the head
-is passed over by the pointer. The capacity stays ``FQ_DEPTH``, and a written
-entry reaches ``fq_head_o`` at the next edge as before.
+read pointer. A head without a pop keeps its entries, or takes the new block,
+through the same select instead of a load enable. New entries that fall behind
+the head are written into the buffer without waiting for the pop, and an entry
+that the same pop takes into the head is passed over by the pointer. The
+capacity stays ``FQ_DEPTH``, and a written entry reaches ``fq_head_o`` at the
+next edge as before.
 
 The target queue registers its retirement index and its read indices itself
 (the training reads, loaded with each resolution, and the flush read, loaded
 with the kill), as well as its occupancy ``count_o``. Each takes effect in the
 same cycle as before, and no index flop of the caller drives the queue's
-decoders across the module border.
+decoders across the module border. The room check of ``_f1`` starts from
+flops of ``bsm_fetch`` instead: the queue gives the room for one block and for
+two after the current cycle (``room_next_o``), and fetch registers both. The
+caller never allocates in the cycle of a cut or a clear, so the allocation
+alone enables the entry writes, and the fetch checker asserts it.
 
 Resource accounting
 -------------------
