@@ -109,6 +109,15 @@ module bsm_thread_select
     return (used >= limit) ? '0 : limit - used;
   endfunction
 
+  // Work out the room left after every count that a group can take, so that
+  // the late choice of the group only selects one
+  function automatic logic [SUM_W-1:0] left_after(logic [SUM_W-1:0] room,
+                                                 logic [GROUP_CNT_W-1:0] taken);
+    logic [GROUP_WIDTH:0][SUM_W-1:0] rooms;
+    for (int n = 0; n <= GROUP_WIDTH; n++) rooms[n] = left_of(room, SUM_W'(n));
+    return rooms[taken];
+  endfunction
+
   group_take_t [NUM_STAGES-1:0] shadow_q;
   group_take_t [NUM_STAGES-1:0] shadow_d;
   group_take_t [NUM_THREADS-1:0] candidate;
@@ -188,11 +197,11 @@ module bsm_thread_select
       room_sq_d[t] = left_of(SUM_W'(sq_free_i[t]), flight_sq[t]);
       room_preg_d[t] = left_of(SUM_W'(freelist_count_i[t]), flight_preg[t]);
       room_ckpt_d[t] = left_of(SUM_W'(ckpt_free_i[t]), flight_ckpt[t]);
-      room_rob_d[t] = left_of(room_rob_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].uops) : '0);
-      room_lq_d[t] = left_of(room_lq_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].loads) : '0);
-      room_sq_d[t] = left_of(room_sq_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].stores) : '0);
-      room_preg_d[t] = left_of(room_preg_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].pregs) : '0);
-      room_ckpt_d[t] = left_of(room_ckpt_d[t], chosen_own ? widen(shadow_d[STAGE_RN1].ckpts) : '0);
+      room_rob_d[t] = left_after(room_rob_d[t], chosen_own ? shadow_d[STAGE_RN1].uops : '0);
+      room_lq_d[t] = left_after(room_lq_d[t], chosen_own ? shadow_d[STAGE_RN1].loads : '0);
+      room_sq_d[t] = left_after(room_sq_d[t], chosen_own ? shadow_d[STAGE_RN1].stores : '0);
+      room_preg_d[t] = left_after(room_preg_d[t], chosen_own ? shadow_d[STAGE_RN1].pregs : '0);
+      room_ckpt_d[t] = left_after(room_ckpt_d[t], chosen_own ? shadow_d[STAGE_RN1].ckpts : '0);
     end
     for (int q = 0; q < NUM_IQS; q++) begin
       total = '0;
