@@ -154,7 +154,8 @@ rules and run times of the protocol models are given in the specification
 
 ## Known issues
 
-- `make race-sweep`, which runs outside CI, fails nine of its runs on the
+- `make race-sweep`, which runs outside CI and was not run again after the
+  access stop, failed nine of its runs on the
   testbench's own check that a patched fetch answer is followed by a replay
   within 300 cycles (for example `race_store_addi_t0_p0_s2` and
   `race_ecall_after_t0_p0_s2`). In these runs the patched block is fetched
@@ -182,25 +183,40 @@ rules and run times of the protocol models are given in the specification
   raised parked matmul from 1.064 to 1.201 and redundant matmul only from
   0.738 to 0.781. Why redundant mode gains less was not measured.
 - The synthesis estimate of the layout of the whole core misses 425 MHz by
-  73.9 ps (`make synth`), on a path from the fetch unit's request register
-  into the fetch queue's write port, where one bit drives 115 loads. The
-  fetch unit's files did not change between this tree and commits `fe5621c`
-  and `aaa4b2e`, on which the same target gave -16.8 ps and -17.2 ps, so the
-  figure moves by tens of picoseconds with changes in other units. Two
-  attempts were made for release 1.0 at the fetch queue's loop, which then
-  failed by 18.4 ps, and one since, which kept only the listed safety
-  registers apart and brought the estimate from -172.0 ps to -16.8 ps on
-  commit `fe5621c`. The closing note of the same synthesis run, which counts
-  the wires of the estimate in full, misses the clock by 626 ps on a path from
-  the store queue's head to the reorder buffer's `next_group_q`, which the
-  estimate's report does not hold. `make synth` prints both figures. Every
-  unit layout meets the clock at both corners, so only the timing of the
-  whole core shows these paths, and a path between two units is timed in
-  full only there. The tables are in `syn/README.rst` (Synthesis of the
-  whole core). Before repair the core misses by 1,514.6 ps (`make synth`,
-  21,674 failing endpoints), a figure that times ideal clocks and wires from
-  fan-out and moves by hundreds of picoseconds between runs of nearly the
-  same tree.
+  18.1 ps (`make synth`) on the fetch queue's head. The head's loop runs
+  through thread select and decode and back to the queue as the pop, and
+  synthesis splits its cycle between the queue, which it builds once for
+  both threads, and the queue's readers. Timed with wires from fan-out alone,
+  the paths from the head into thread select and decode have more than
+  600 ps to spare, so the miss comes from the wires between the fetch unit
+  and its readers. Five attempts have been made at this loop, and the three
+  that this tree keeps are the split queue with the target queue's own index
+  registers, the head register without a load enable, and thread select's
+  room worked out for every count of the chosen group. The closing note of
+  the same synthesis run, which counts the wires of the estimate in full,
+  misses the clock by 188 ps on a path from the mode-switch sequencer's state
+  through the reorder buffer's retirement choice to the flush broadcast
+  register. The report of the estimate does not hold that path. `make synth`
+  prints both figures. Every unit layout meets the clock at both corners, so
+  only the timing of the whole core shows these paths, and a path between
+  two units is timed in full only there. The tables are in `syn/README.rst`
+  (Synthesis of the whole core). Before repair the core misses by 1,501.7 ps
+  (`make synth`, 14,374 failing endpoints), a figure that times ideal clocks
+  and wires from fan-out.
+- An LR to the device region in split mode leaves the data port from the
+  address stage without being marked performed, so an interrupt or a flush
+  before it retires can send it again. The interface expects the device to
+  answer such an access with an error. The mode switch's access stop holds it
+  like the other device accesses.
+- The switch access monitor and the interrupt monitor stop checking a switch
+  once a recovery is reported during it, so a stop that holds accesses again
+  after a recovery wait is not checked. For a switch between split mode and
+  split mode with thread 1 parked the monitors take the switch's end from
+  the first fetch request after the stop or from a `STATUS` read, up to
+  about 9 cycles late, and an interrupt taken in the cycle of the resume's
+  fetch request passes with no margin (`switch_access_irq_parked`).
+- A fatal error reported while a mode switch holds an access is covered by
+  reasoning only (review row SW-4). No test aims at it.
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
