@@ -133,7 +133,8 @@ entries in ``_ds``. Each owner's count shows a take from the next clock edge.
 Free counts may lag a release by a cycle, which only delays a group. Thread
 select registers the room that the owners' counts, the groups in flight and
 the group it chooses in the same cycle leave, so each check of a group
-compares against flops. A take shows in that room at once and a release one
+compares against flops. The room left after every count that a group can
+take is formed ahead of the choice, which then only selects one. A take shows in that room at once and a release one
 cycle after the owner's count shows it, so the room never exceeds what is
 free, and no share or cap is passed even when entries are released in the
 cycle that fills them. A group needs, per thread:

@@ -113,20 +113,21 @@ must fail. The product never contains them.
 
 Each figure was measured with the make target named beside it, on the
 full-size build. The rows that `.ci/run` measures come from its run on
-commit `2c6b7ed`, and the later commits change documents only. The upset
-campaigns, the synthesis and the netlist simulation ran on the same commit,
-and the layouts on commits whose files that each unit reads equal this
-tree's (`syn/README.rst` names them). The window runs of `make ipc` and `make red-ipc` ran on commit `2c6b7ed`
-too. The protocol models were run on
-release 1.0 and not again, because nothing that they model changed. The
-constraints, port delays and clock in `syn/` are those of release 1.0. The
-layout has one hook more, which moves a macro whose pins lie on the M5
-tracks and moves none in these layouts (`syn/README.rst`).
+commit `e037a54`, and the later commits change documents only. The upset
+campaigns and the window runs of `make ipc` and `make red-ipc` ran on commit
+`f74bfb6`, and the synthesis and the netlist simulation on commit `4bac2d5`,
+whose RTL, constraints and scripts equal this tree's. The layouts ran on
+commits whose files that each unit reads equal this tree's (`syn/README.rst`
+names them). The protocol models were run on release 1.0 and not again,
+because nothing that they model changed. The constraints, port delays and
+clock in `syn/` are those of release 1.0. The layout has one hook more, which
+moves a macro whose pins lie on the M5 tracks and moves none in these
+layouts (`syn/README.rst`).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
-| Unit testbenches | all pass 12 of 12 pass in `.ci/run` (19 runs), the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
+| Unit testbenches | all pass | 12 of 12 pass in `.ci/run` (19 runs), the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
 | Top-level programs, split and redundant | all pass | 265 of 265 pass in `.ci/run` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.540 | `make throughput` |
@@ -134,10 +135,10 @@ tracks and moves none in these layouts (`syn/README.rst`).
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
 | Random single-bit upsets in maps, free lists, ROB and issue queues ending with matching state | at least 99% of 2,000 in each mode | Split mode: 2,020 of 2,020 (100.00%), 1,400 detected, 599 masked, 21 latent, none failed. Redundant mode: 2,020 of 2,020 (100.00%), 1,377 detected, 642 masked, 1 latent, none failed. Each count includes the 20 upsets of its bound run, and no upset is on either miss list | `make upsets`, `make upsets UPSET_MODE=redundant` |
 | Detection to restart fetch request of every thread, every fetch missing | at most 24 cycles | 3 cycles from the error report at the redundancy controller to the first thread's request, which is one cycle after the `RECOVERY` or `REPLAY` pulse, in both modes, and 7 to the later thread's in split mode and 4 in redundant mode, over 1,180 recoveries in split mode and 1,240 in redundant mode, 20 of each with every fetch missing. The report comes one cycle after the detection, or two for an error that rename finds, so the first request comes at most 5 cycles after the detection | `make upsets` |
-| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -73.9 ps (missed), inside the fetch unit. The run's closing note, which counts long wires in full, gives -626 ps from the load/store unit to the reorder buffer (see Known issues) | `make synth` |
-| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -1,514.6 ps, 21,674 failing endpoints | `make synth` |
-| Cells and registers (per unit in `build/synth/units.rpt`) | none | 823,665 and 126,865 | `make synth` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no listed safety register joined or dropped. The least setup slack at WC is 48.9 ps (load/store unit) and the least hold slack at BC 15.2 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
+| Worst setup slack of the synthesis estimate of the layout at 2353 ps, slow corner | 0 ps or better | -18.1 ps (missed), on the fetch queue's head. The run's closing note, which counts long wires in full, gives -188 ps from the mode-switch sequencer through retirement to the flush broadcast register (see Known issues) | `make synth` |
+| Worst setup slack at 2353 ps, slow corner, before layout (ideal clocks, wires from fan-out, no repair) | information | -1,501.7 ps, 14,374 failing endpoints | `make synth` |
+| Cells and registers (per unit in `build/synth/units.rpt`) | none | 788,336 and 127,393 | `make synth` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no listed safety register joined or dropped. The least setup slack at WC is 43.9 ps (load/store unit) and the least hold slack at BC 16.6 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
 | Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,724 of 3,742) and 98.1% of branches (1,363 of 1,389), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
