@@ -129,7 +129,7 @@ layouts (`syn/README.rst`).
 | Lint and elaboration check, default and macro builds | no finding | none | `make lint`, `make elab` |
 | Unit testbenches | all pass | 12 of 12 pass in `.ci/run` (19 runs), the reorder buffer's on eight seeds (1, 2, 3, 10, 12, 16, 22 and 25) and the others on seed 1 | `make test` (unit-tests) |
 | Reference model against Spike, one commit stream per program and hart | all match | 47 of 47 streams match: hart 0 of the model's 3 programs, 8 directed programs and the 4 kernels, and both harts of 2 directed programs, the 2 kernel pairs and the 12 random programs. `privilege` and `store_error` are left out (see Known issues) | `make test` (spike-check) |
-| Top-level programs, split and redundant | all pass | 265 of 265 pass in `.ci/run` | `make test-top` |
+| Top-level programs, split and redundant | all pass | 306 of 306 pass in `.ci/run` | `make test-top` |
 | Split-mode throughput over a 100,000-cycle window, each of the six kernel pairs | at least 1.5 IPC | sort+crc 1.629, sort+matmul 1.509, sort+listwalk 1.397 (missed), crc+matmul 1.775, crc+listwalk 1.624, matmul+listwalk 1.540 | `make throughput` |
 | Single-thread IPC over a window, thread 1 idle: sort, crc, matmul, listwalk | none | 0.821, 1.105, 0.958, 0.689 | `make ipc` |
 | Redundant-mode IPC against thread 1 parked: sort, crc, matmul, listwalk | at least 65% | 0.634 against 0.806 (78.7%), 0.871 against 1.235 (70.5%), 0.781 against 1.201 (65.0%), 0.569 against 0.663 (85.8%) | `make red-ipc` |
@@ -141,12 +141,12 @@ layouts (`syn/README.rst`).
 | Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, and the routed netlist proved equal to the RTL | 13 of 13 | 13 of 13, each with no listed safety register joined or dropped. The least setup slack at WC is 43.9 ps (load/store unit) and the least hold slack at BC 16.6 ps (fetch unit), table in `syn/README.rst` | `make pnr` (`make pnr-units`) |
 | Synthesized core running `isa` from unknown flops against the reference model, every control output known after reset | pass | pass: `isa` runs 2,289 cycles and matches the model (361 doublewords of memory), no control output unknown from the second reset cycle on | `make gate-sim` |
 | Mutants killed or proved equivalent | all but at most two waived | 33 of 35: 30 killed and M03, M12 and M14 proved equivalent, M32 and M40 waived | `make test` (mutants) |
-| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,724 of 3,742) and 98.1% of branches (1,363 of 1,389), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` under Verilator, exclusions with reasons | at least 90% each | 99.5% of lines (3,746 of 3,764) and 98.1% of branches (1,377 of 1,403), 32 exclusions with reasons, in `.ci/run`, where all 69 top-level coverage runs and the 12 unit testbenches pass. 30 of the 33 cover points of the checkers are hit (see Known issues) | `make coverage` |
 | Corner cover points of the test plan | all hit | 18 of 18 | `make coverage` |
 | Formal proofs on the proof-size build: retirement order and replay flush (unbounded), register ownership (7 steps), and store release split by kind of write, plain stores (10 cycles), device stores and AMOs (9 cycles) and SCs (12 cycles) | all pass | 6 of 6, in `.ci/run` | `make formal` |
 | Formal proof of the replay restart bound with the fetch memory's longest answer | pass | pass, unbounded: every restart request valid within 6 cycles of the recovery broadcast, or 9 once the trap flush of another thread's kept access has met it (9 and 12 of the 24 from detection with `replay_flush`) | `make formal` |
 | Protocol models, and the faulted copies of the retire model | no error in the models, an error in each copy | as targeted: `release_protocol` (13,106 states) and `retire_pipeline` (43,343 states) end with no error, and the faulted copies report a marked load retired and a compare group not at the head, each within 5 seconds | `make model` |
-| `.ci/run` wall time | under 30 minutes on 8 cores | 15.6 minutes on eight cores, every suite passing (463 passed, 0 failed), with 118.9 minutes of processor time. It was not held to two cores on this tree, where release 1.0 took 53.2 minutes for 105.5 minutes of processor time. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes on 8 cores | 23.8 minutes on eight cores, every suite passing (504 passed, 0 failed), with 143.4 minutes of processor time. It was not held to two cores on this tree. The processor time of every suite is in `dv/README.rst` (CI time) | `.ci/run` |
 
 The throughput figure counts the cycles of a window in which both kernels
 loop on fresh input (`dv/README.rst`, Throughput measurement). The states,
@@ -333,7 +333,7 @@ rules and run times of the protocol models are given in the specification
   runs built to reach them are not coverage runs, and the simulator reports
   no cover hits of its own: line 240 of
   `bsm_replay_restart_checker.sv`, a trap flush meeting a waiting restart
-  (`recover_trap_restart`), and lines 378 and 404 of `bsm_rob_checker.sv`, a
+  (`recover_trap_restart`), and lines 406 and 432 of `bsm_rob_checker.sv`, a
   head pair that differs in its word while one copy is incomplete (the
   `patch_*` runs) and one that waits alone as a pair operation (the
   `addr_device_*` runs).
