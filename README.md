@@ -218,6 +218,13 @@ rules and run times of the protocol models are given in the specification
   fetch request passes with no margin (`switch_access_irq_parked`).
 - A fatal error reported while a mode switch holds an access is covered by
   reasoning only (review row SW-4). No test aims at it.
+- The fetch unit testbench fails one phase at seeds 37, 130 and 142, which
+  `make test` does not run (it runs seed 1). At seed 37 the third hit behind
+  a miss in phase "miss with three hits behind" is not seen reaching the
+  queue in its round, at 130 phase "redundant training" reports an error and
+  at 142 phase "same offsets". The same seeds fail on the fetch unit before
+  the fetch lanes, so the change did not bring them, and whether the
+  testbench or the unit is at fault was not looked into.
 - A guessed request is killed by its identifier. The front end keeps no
   epoch counter, because a killed identifier is not reused until its answer
   has come back.
