@@ -1907,6 +1907,16 @@ module tb_lsu;
     end
   endtask
 
+  // Retire an atomic with the thread flush of its refetch and drain the unit
+  task automatic d_retire_flushed(int thread, int slot, op_kind_e kind, int index);
+    d_retire(thread, slot, kind, index);
+    flush_i[thread].valid = 1'b1;
+    flush_i[thread].kind  = FLUSH_THREAD;
+    d_step();
+    d_steps(3);
+    d_check_empty();
+  endtask
+
   // Retire both copies of a pair, with the thread flush that follows an AMO or
   // SC when asked, and end the case with empty queues
   task automatic d_retire_pair(op_kind_e kind, int index[NUM_THREADS], logic flush);
@@ -2680,12 +2690,7 @@ module tb_lsu;
     d_wait_completion(0, 1, 40, found, value);
     check(found && value == expected, $sformatf("the AMO completed with %h", value));
     check(d_read(REGION_BASE + 64'h208) == expected + 7, "memory not updated exactly once");
-    d_retire(0, 1, OP_AMO, index);
-    flush_i[0].valid = 1'b1;
-    flush_i[0].kind  = FLUSH_THREAD;
-    d_step();
-    d_steps(3);
-    d_check_empty();
+    d_retire_flushed(0, 1, OP_AMO, index);
     d_finish();
   endtask
 
@@ -2788,12 +2793,7 @@ module tb_lsu;
     check(found && value == expected, $sformatf("the released AMO completed with %h", value));
     check(d_count_requests(DOP_AMO) == 1 && d_read(REGION_BASE + 64'h310) == expected + 5,
           "the released AMO was not sent exactly once");
-    d_retire(0, 0, OP_AMO, index);
-    flush_i[0].valid = 1'b1;
-    flush_i[0].kind  = FLUSH_THREAD;
-    d_step();
-    d_steps(3);
-    d_check_empty();
+    d_retire_flushed(0, 0, OP_AMO, index);
 
     // Take a reservation with the stop clear, then hold the SC that uses it
     d_dispatch(1, 1, OP_LR, SIZE_D, '0, index);
@@ -2821,12 +2821,7 @@ module tb_lsu;
     check(found && value == '0, $sformatf("the released SC completed with %h", value));
     check(d_count_requests(DOP_SC) == 1 && d_read(REGION_BASE + 64'h318) == 64'h5c,
           "the released SC was not sent exactly once");
-    d_retire(1, 2, OP_SC, index);
-    flush_i[1].valid = 1'b1;
-    flush_i[1].kind  = FLUSH_THREAD;
-    d_step();
-    d_steps(3);
-    d_check_empty();
+    d_retire_flushed(1, 2, OP_SC, index);
     d_finish();
   endtask
 
