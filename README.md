@@ -113,7 +113,10 @@ must fail. The product never contains them.
 
 Each figure was measured with the make target named beside it, on the
 full-size build. The rows that `.ci/run` measures come from its run on
-commit `e037a54`, and the later commits change documents only. The upset
+commit `e037a54`. The later commits change documents only, but for one
+change of the load/store unit testbench that gathers repeated lines into a
+task, after which that testbench passed again on seeds 1 to 4 and in the
+coverage build with the same 52 checks. The upset
 campaigns and the window runs of `make ipc` and `make red-ipc` ran on commit
 `f74bfb6`, and the synthesis and the netlist simulation on commit `4bac2d5`,
 whose RTL, constraints and scripts equal this tree's. The layouts ran on
